@@ -1,0 +1,59 @@
+BUILD ?= build
+PYTHON ?= python3
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+INCDIRS := +incdir+rtl/include
+export BUILD PYTHON
+
+# shipped builds: one file list per unit, named after its top module
+FILELISTS := $(sort $(wildcard rtl/*/*.f))
+UNITS := $(basename $(notdir $(FILELISTS)))
+
+TESTS :=
+
+-include dv/model/model.mk
+-include model/model.mk
+-include $(sort $(wildcard dv/tb/*/*.mk))
+
+.PHONY: all lint test elab tables-check vectors-check list-tests model ber help
+
+all: lint test elab
+
+help:
+	@echo "make lint     verilator -Wall and slang on every shipped file list"
+	@echo "make test     unit and top-level tests (summary line at the end)"
+	@echo "make elab     yosys elaboration checks of every shipped file list"
+	@echo "make model    Murphi models (outside CI)"
+	@echo "make ber      correction BER sweep of the reference model (outside CI)"
+
+list-tests:
+	@echo tables-check vectors-check $(TESTS)
+
+tables-check:
+	$(PYTHON) rtl/tables/gen_tables.py --check
+
+vectors-check:
+	$(PYTHON) dv/model/gen_vectors.py --check
+
+lint:
+	@test -n "$(FILELISTS)" || { echo "lint: no file lists found"; exit 1; }
+	@set -e; for f in $(FILELISTS); do \
+	  top=$$(basename $$f .f); \
+	  echo "lint $$top"; \
+	  $(VERILATOR) --lint-only -Wall $(INCDIRS) --top-module $$top -f $$f; \
+	  $(SLANG) -q $(INCDIRS:+incdir+%=-I %) --top $$top -f $$f; \
+	done
+
+elab:
+	@test -n "$(FILELISTS)" || { echo "elab: no file lists found"; exit 1; }
+	@mkdir -p $(BUILD)/elab
+	@set -e; for f in $(FILELISTS); do \
+	  top=$$(basename $$f .f); \
+	  echo "elab $$top"; \
+	  sh scripts/elab.sh $$f $$top $(BUILD)/elab > $(BUILD)/elab/$$top.log 2>&1 || { tail -40 $(BUILD)/elab/$$top.log; exit 1; }; \
+	done
+
+test:
+	@sh scripts/run_tests.sh

@@ -1,0 +1,99 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part in it. Each finding below was shown with a concrete failing case, and the architecture was changed to fix it. A second reading of the plan added findings 14 to 17. The last column names the test or run that covers each finding, or says that it is not yet written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - A set leaves and its syndrome slot becomes the forming slot while it still holds nonzero syndromes, or a crossing delta validated just before the boundary lands after it. New deltas are XORed onto stale values and clean data is miscorrected.
+     - high
+     - Each entry stores the epoch and generation it was written under. An entry of an older generation reads as zero and a delta of a stale generation is dropped.
+     - not yet written
+   * - 2
+     - A crossing delta still in a bank queue marks codeword X dirty, X is issued and reads the old syndrome, its result is discarded as stale, and X stays nonzero without being dirty.
+     - high
+     - A discarded result sets dirty again, and a set beats a clear of the same dirty bit in one cycle.
+     - not yet written
+   * - 3
+     - A forming entry written as zero early is made nonzero later by a miscorrection's crossing delta and never becomes ready.
+     - high
+     - Every syndrome write in kb_wmem sets or clears dirty by its result.
+     - not yet written
+   * - 4
+     - Two results in one cycle both cross into row c of the next set, or a kb_syn and a kb_supd delta meet one cycle apart, and a read-modify-write loses one delta.
+     - high
+     - Syndrome changes are XOR deltas through one read-modify-write pipeline per bank with forwarding and merging.
+     - not yet written
+   * - 5
+     - One serial validation order for all carriers lets a carrier on a bad fiber stall the others through full bank queues.
+     - high
+     - Validation order per carrier, and a result enters validation only with credits for all its writes, so nothing after validation waits.
+     - not yet written
+   * - 6
+     - A flip validated just ahead of retirement lands after the arriving row has been written and inverts a bit of the new block. Old flips were also never cleared.
+     - high
+     - The arriving row write clears its flip row, the guard G covers the fixed apply latency, and a toggle into a retired row is an assertion failure.
+     - not yet written
+   * - 7
+     - A disabled or unlocked carrier has no block boundaries, so shadowed settings never apply and the carrier cannot be brought up.
+     - high
+     - While a direction is disabled or unlocked, its settings apply at the next scheduling interval, with a pending bit.
+     - not yet written
+   * - 8
+     - The first block after lock has no predecessor and keeps uncorrectable columns, yet was to be delivered.
+     - high
+     - Priming blocks are not delivered and are counted (see also 16).
+     - not yet written
+   * - 9
+     - With skipping off, readiness still needed a nonzero syndrome, so the isolation target could not be measured.
+     - medium
+     - With skipping off, every active codeword not in flight is ready.
+     - not yet written
+   * - 10
+     - The floor proof at two carriers and four engines cannot hold at full size and would need a depth of 975 cycles.
+     - high
+     - Block dimension, lanes, interval and floor are parameters, and the proof runs at two carriers, four lanes, 8 rows, a 24-cycle interval and a floor of 40.
+     - not yet written
+   * - 11
+     - kb_syn, kb_enc and kb_sched are each over 100,000 cells at full size, and unit layout would need more than 30 GB.
+     - high
+     - Layout runs at a reduced block dimension and the full size goes through synthesis only.
+     - not yet written
+   * - 12
+     - A block is 812.8125 line words, so retirement paced by arrival gives two latencies one word apart.
+     - high
+     - A retirement timer per carrier armed at each marker, a fixed delay of 5,850 cycles plus a constant, an ingress row buffer and a rate alarm.
+     - not yet written
+   * - 13
+     - A model that retires whole blocks after a full pass gives an optimistic error rate.
+     - medium
+     - The reference model retires row by row on the same schedule and guard and spends its floor budget in the same scan order.
+     - not yet written
+   * - 14
+     - A locked line that stops sending valid leaves old rows in the arriving slot, the timer delivers them as data, and a disable waits for a block boundary that never comes.
+     - high
+     - A line stop (no row for 64 cycles in lock) raises an alarm and flushes the carrier, after which pending settings apply at the next interval.
+     - not yet written
+   * - 15
+     - Reset restores epoch and generation counters but not the syndrome RAM, so old or random entries can match them and corrupt the first sets after relock.
+     - high
+     - The syndrome store of a carrier is cleared after reset and after each flush before the carrier takes rows.
+     - not yet written
+   * - 16
+     - With only one priming block, about a fifth of the rows of the first set keep four or more errors from the priming block, and the first delivered block often has residual errors.
+     - high
+     - The first two blocks after lock are priming blocks and neither is delivered.
+     - not yet written
+   * - 17
+     - 952 words in 975 cycles carry 99.984 Gb/s, less than a 100 Gb/s client supplies.
+     - high
+     - Transmit blocks start every 975, 975, 975, 975 and 974 cycles (100.005 Gb/s), and a justification bit lets a block carry one word less.
+     - not yet written

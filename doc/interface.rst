@@ -1,0 +1,385 @@
+Keelback-FEC interface specification
+====================================
+
+Keelback-FEC encodes and decodes four independent carriers with a hard-decision staircase code of rate 239/255. Each carrier has a 320-bit line interface toward the DSP and a 256-bit AXI4-Stream interface toward the client in each direction. All carriers share one pool of sixteen syndrome decoders. A carrier that loses lock, is reconfigured or carries only noise never changes the slots, latency or data of the other three. The block runs on one clock of 400 MHz (2.5 ns) and has one synchronous, active-low reset.
+
+This document fixes everything seen at the ports and registers. Numbers that appear here are also defined in ``rtl/include/kb_defs.vh`` and, for software, in ``sw/kb_regs.h``.
+
+Ports
+-----
+
+Carrier c (0 to 3) owns bits [320c+319:320c] of the line buses, [256c+255:256c] of the client data buses and bit c of every per-carrier strobe.
+
+=====================  =====  =========  ==========================================================
+port                   dir    width      description
+=====================  =====  =========  ==========================================================
+clk                    in     1          clock, rising edge
+rst_n                  in     1          synchronous reset, active low
+s_line_data            in     4 x 320    received hard decisions from the DSP
+s_line_valid           in     4          s_line_data of the carrier holds a word
+m_line_data            out    4 x 320    coded transmit line words
+m_line_valid           out    4          m_line_data of the carrier holds a word
+s_axis_tdata           in     4 x 256    transmit client data
+s_axis_tvalid          in     4          AXI4-Stream valid
+s_axis_tready          out    4          AXI4-Stream ready
+m_axis_tdata           out    4 x 256    received, corrected client data
+m_axis_tvalid          out    4          AXI4-Stream valid
+m_axis_tready          in     4          AXI4-Stream ready
+m_axis_tlast           out    4          last payload word of a block
+m_axis_tuser           out    4          with tlast: the block was cut short by a flush
+s_apb_psel             in     1          APB4 select
+s_apb_penable          in     1          APB4 enable
+s_apb_pwrite           in     1          APB4 write
+s_apb_paddr            in     12         byte address
+s_apb_pwdata           in     32         write data
+s_apb_pstrb            in     4          write strobes
+s_apb_pprot            in     3          protection type, ignored
+s_apb_prdata           out    32         read data
+s_apb_pready           out    1          transfer done
+s_apb_pslverr          out    1          transfer error
+irq                    out    1          level interrupt, active high
+=====================  =====  =========  ==========================================================
+
+The line interfaces have no flow control. A word is taken on every cycle where its valid is high. The client interfaces follow AXI4-Stream: a word moves on a cycle where valid and ready are both high, and valid never waits for ready. Bit b of a line word is the stream bit 320w + b of word w, and bit b of a client word is payload bit 256n + b of word n, so the first bit of each stream is the least significant bit of the first word.
+
+The line carries at most 128 Gb/s and the client 102.4 Gb/s. A carrier at the nominal rate has line valid on 83.4% of cycles, and its client moves 952 words per block interval.
+
+Code and frame
+--------------
+
+Component code
+~~~~~~~~~~~~~~
+
+Every row of the concatenation [B(i-1)^T B(i)] of two neighbouring blocks is a codeword of a shortened, extended binary BCH code of length 1020 with 32 check bits, a (1020, 988) code. The code is built over GF(2^10) with the primitive polynomial p(x) = x^10 + x^3 + 1, and alpha is a root of p(x). Its generator is
+
+  g(x) = (x + 1)^2 m1(x) m3(x) m5(x)
+
+where mk(x) is the minimal polynomial of alpha^k. The code corrects every pattern of up to three errors and detects every pattern of four.
+
+Element k of a codeword row (k = 0 is the leftmost element of [B(i-1)^T B(i)], k = 1019 the rightmost) is the coefficient of x^j with j = 1019 - k. For row r of the set whose right half is block B(i):
+
+* the left half holds column r of B(i-1), and its element R (0 to 509) is bit B(i-1)[R][r] at position j = 1019 - R;
+* the right half holds row r of B(i), and its element 510 + C is bit B(i)[r][C] at position j = 509 - C.
+
+The 32 parity bits of row r of B(i) are its columns 478 to 509, which are positions 31 down to 0. Encoding is systematic. The 988 message bits sit at positions 32 to 1019 and form the polynomial m(x), and the codeword is c(x) = m(x) + (m(x) mod g(x)), so the parity bits are the remainder of m(x) divided by g(x). Positions 1020 to 1022 belong to the unshortened code and never carry a bit.
+
+The block dimension ROWS is a parameter of the RTL (510 in the product). At a reduced dimension the same rules apply with 2 ROWS in place of 1020: positions run from 0 to 2 ROWS - 1, the right half holds positions ROWS - 1 down to 0, and every position from 2 ROWS upward is shortened.
+
+Syndrome
+~~~~~~~~
+
+The 32-bit syndrome of a received row v(x) is laid out as follows.
+
+========  =====  ====================================================
+bits      name   value
+========  =====  ====================================================
+9:0       S1     v(alpha)
+19:10     S3     v(alpha^3)
+29:20     S5     v(alpha^5)
+30        Pe     XOR of the bits at even positions
+31        Po     XOR of the bits at odd positions
+========  =====  ====================================================
+
+A GF(2^10) element is held as a 10-bit vector whose bit b is the coefficient of alpha^b. A row is a codeword exactly when its syndrome is zero, because (x + 1)^2 divides v(x) exactly when v(1) = 0 and v'(1) = Po = 0. The syndrome is linear. A bit at position j contributes the column
+
+  h(j) = {j odd, j even, alpha^(5j), alpha^(3j), alpha^j}
+
+(bit 31 first), and flipping that bit XORs h(j) into the syndrome. The table of h(j) for j = 0 to 1023 is generated by ``rtl/tables/gen_tables.py`` into ``kb_rom_h``.
+
+Decoding outcome
+~~~~~~~~~~~~~~~~
+
+A decode of syndrome S with position limit L has one of three outcomes:
+
+* clean, when S = 0;
+* corrected, when S is not zero and an error pattern E of weight 1 to 3 exists with H E = S and every position of E below both 2 ROWS and L. The decoder returns the positions of E;
+* rejected, in every other case.
+
+The minimum distance is 8, so the pattern E of a corrected outcome is unique. A syndrome produced by four errors is always rejected. A syndrome produced by five or more errors is rejected or decoded to a wrong pattern (a miscorrection). The engine and the reference model must both match the outcomes computed by ``dv/model/gen_vectors.py``, which builds the code independently.
+
+Block layout
+~~~~~~~~~~~~
+
+A block B(i) is 510 rows of 510 bits, sent row by row from row 0, each row from column 0. A block is 260,100 stream bits, and stream bit 510 r + C of a block is B[r][C]. Columns 0 to 477 of each row carry information and columns 478 to 509 carry parity.
+
+=================  ==========================  ===========================================
+columns of row 0   content                     notes
+=================  ==========================  ===========================================
+0 to 47            alignment marker            bit b of 48'hF3A51C6E0B97 in column b
+48 to 67           header                      header bit b in column 48 + b
+68 to 477          payload bits 0 to 409       scrambled
+478 to 509         parity
+=================  ==========================  ===========================================
+
+Rows 1 to 509 carry payload in columns 0 to 477, continuing the payload bit count, so a block carries 243,712 payload bits, which are 952 client words. The marker and header are not scrambled.
+
+========  ===========  ==============================================================
+header    name         meaning
+========  ===========  ==============================================================
+15:0      SEQUENCE     transmit block count, modulo 2^16
+16        JUSTIFY      client word 951 of this block is a justification word
+19:17     (zero)
+========  ===========  ==============================================================
+
+The payload is scrambled by adding the sequence of the generator x^31 + x^28 + 1. The generator restarts at every block with all 31 state bits set. Its output bit n, for n from 0, is s(n + 31) where s(0) to s(30) are 1 and s(k) = s(k - 31) XOR s(k - 28), and it is added to payload bit n.
+
+The first block of a transmission is encoded against an all-zero B(-1).
+
+Transmit path
+-------------
+
+The transmitter of a carrier starts a block every 975 or 974 cycles, in the repeating pattern 975, 975, 975, 975, 974. The average interval of 974.8 cycles carries 243,712 payload bits in 2,437 ns, which is 100.005 Gb/s, so a client at exactly 100 Gb/s is never held back for long. The line words of consecutive blocks form one unbroken bit stream. A line word is sent on a cycle chosen by a rate accumulator so that exactly 260,100 bits leave in each block interval on average. The first valid line word after the transmitter is enabled carries the first marker at bit 0.
+
+Client words enter a 16-word FIFO. A block takes 952 words, or 951 when the framer justifies it. At the start of each block the framer looks at the FIFO level. When fewer than 8 words are waiting, the block is justified: header bit JUSTIFY is set, client word 951 of the block is a fixed fill word (zero before scrambling), and the receiver drops it. This keeps the transmit FIFO near half full for any client between 99.98 and 100.005 Gb/s.
+
+When a payload word must be built into a row and the FIFO is empty, a fill word (zero before scrambling) takes its place, the word is counted in TX_UNDERRUN, and the UNDERRUN alarm is raised. The receiver cannot tell such a word from data. A word is taken from the FIFO no earlier than 64 cycles before the line word that carries its first bit, so a client that keeps its FIFO above one word never underruns.
+
+While the transmitter is disabled, m_line_valid stays low and s_axis_tready is low. The FIFO contents are dropped when the transmitter is disabled.
+
+Receive path
+------------
+
+Marker search and lock
+~~~~~~~~~~~~~~~~~~~~~~
+
+The receiver searches for the marker at every bit offset of the line stream. A receiver is in one of three states.
+
+==========  ===================================================================================================
+state       behaviour
+==========  ===================================================================================================
+HUNT        every offset is compared with the marker. An exact match of all 48 bits makes the offset a candidate and moves to CONFIRM.
+CONFIRM     the marker is expected 260,100 bits after the previous one. A compare with at most 6 differing bits counts as good. Two good compares in a row move to LOCK; a bad compare returns to HUNT.
+LOCK        the marker is expected every 260,100 bits. At most 6 differing bits is good and clears the bad count. A bad compare counts, and the block boundary is kept where it was expected. Four bad compares in a row are a loss of lock.
+==========  ===================================================================================================
+
+The block whose marker moved the receiver into LOCK is the first block after lock. It and the block after it are priming blocks (see Window). The receiver leaves LOCK and flushes the carrier on a loss of lock, on a rate alarm, on a line stop, or when the receive direction is disabled.
+
+Line stop and rate alarm
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+In LOCK, a carrier on which no complete 510-bit row has arrived for 64 cycles has a line stop: the LINE_STOP alarm is raised and the carrier is flushed. At the nominal rate a row arrives every 1.91 cycles on average.
+
+Arriving rows wait in an ingress buffer of 4 rows until the row of the same number of the retiring block has been read. When a row arrives to a full buffer, the RATE alarm is raised and the carrier is flushed. This happens when the line runs faster than the transmit pacing of this document allows. A line that runs slower is accepted.
+
+Window
+~~~~~~
+
+A receiving carrier keeps six block slots. Block n after lock (n = 0 for the first) is held in slot n mod 6. The set n is the codeword set [B(n-1)^T B(n)] for n >= 1, and its syndromes are held in syndrome slot n mod 6. Block 0 has no set of its own.
+
+Set n is forming while block n arrives, and it becomes active when the last row of block n has been written. At the same moment set n - 5 leaves the window. Up to five sets are active (2,550 codewords). The syndrome slot of the set that leaves becomes the forming slot of the next set.
+
+Blocks 0 and 1 after lock are priming blocks. They are decoded and retired like any block but not delivered to the client, and each is counted in PRIMING. Block 0 is the left half of set 1 and lies in no other codeword, so about a fifth of the rows of set 1 keep four or more errors at the target input error rate and block 1 is left underprotected. Block 2 is the first block delivered.
+
+Retirement
+~~~~~~~~~~
+
+Retirement runs on a timer per carrier and never waits for decoding. When the line word that holds bit 0 of a block's marker is taken (at cycle T), a timer is armed for that block. Row r of the block is read at cycle T + 5850 + floor(19 r / 10) + K_READ, where K_READ is a fixed pipeline constant of the design. Row 509 is read 967 cycles after row 0, so the reads of one block end before those of the next begin.
+
+The read of row r of a retiring block always comes before the write of row r of the block that arrives in the same slot. A row is retired once it has been read or is fewer than G = 16 rows ahead of the next read. A correction that would flip a retired bit is rejected whole. The first client word of block n is presented at T + 5850 + K_OUT for every block n >= 2, where K_OUT is a fixed constant of the design, as long as the client was ready for every word of the previous block. The constant is given in the README with the test that measured it.
+
+Client output
+~~~~~~~~~~~~~
+
+Each retired row of a delivered block contributes its information columns (478 bits, or 410 for row 0), after correction and descrambling, to the client stream. The 952 client words of a block (951 when its header has JUSTIFY set) are presented in order, and the last has m_axis_tlast set. A corrected bit is the received bit XOR the XOR of all flips applied to it.
+
+The client output has a 64-word elastic buffer, and retirement never waits for it. When m_axis_tvalid has been high without m_axis_tready for more than BP_LIMIT cycles, the BACKPRESSURE alarm is raised. A word that finds the buffer full is dropped and counted in CLIENT_DROP. When a carrier is flushed while a block is being delivered, the words of that block not yet in the buffer are dropped, and one zero word with m_axis_tlast and m_axis_tuser set closes the block.
+
+Decoding pool
+-------------
+
+Lanes and slots
+~~~~~~~~~~~~~~~
+
+Codeword row r of any set belongs to lane r mod 16, and engine k decodes only lane-k codewords. Each engine takes one syndrome per cycle, so the pool has 15,600 decode slots in each scheduling interval of 975 cycles. The scheduling interval is global, starts at reset, and is independent of every carrier's block timing.
+
+A carrier is active when its receive direction is enabled and in LOCK. An active carrier is guaranteed a floor of 2,550 slots per interval whenever it has that much ready work. Slots left over after the floors (5,400 per interval when all four are active, plus any floor slots that are not used) go to carriers with ready work in proportion to their programmed weights.
+
+Ready codewords
+~~~~~~~~~~~~~~~
+
+A codeword is dirty when its syndrome has changed since it was last issued and the change left it nonzero. Every syndrome write sets the dirty bit when the new syndrome is nonzero and clears it when it is zero. Issue clears dirty and marks the codeword in flight. A result that is discarded sets dirty again while the codeword's set is still in the window. When a set and a clear of one dirty bit meet in the same cycle, the set wins.
+
+A codeword is ready when it is in an active set, not in flight, and dirty. With skipping turned off for a carrier (RX_CFG.SKIP_OFF), every active codeword that is not in flight is ready. At most one decode of a codeword is in flight at a time.
+
+Scan order
+~~~~~~~~~~
+
+For each carrier and lane the codewords are numbered p = 32 s + q, where s is the syndrome slot (0 to 5) and q = floor(r / 16) is the row within the lane, so row r = 16 q + lane. Positions whose row is 510 or more do not exist. Each carrier and lane keeps a pointer. When the lane issues for the carrier, it takes the first ready position at or after the pointer, wrapping from 191 to 0, and the pointer moves to the next position after it. The pointer is 0 after reset and after a flush.
+
+Ranking
+~~~~~~~
+
+Each cycle the carriers are ranked:
+
+1. active carriers below their floor in the current interval, in a rotating order that advances by one carrier every cycle;
+2. the other active carriers, by their deficit, largest first, with ties broken by the lower carrier number.
+
+Each lane issues for the highest-ranked carrier that has a ready codeword in that lane. A carrier is not ranked while kb_supd holds fewer than 16 free result credits for it, so a carrier whose results are slow to apply throttles only itself. A slot counts toward the floor while the carrier's count for the interval is below 2,550 at the start of the cycle. Every other slot is a spare slot.
+
+Each carrier has a signed deficit. A spare slot issued for a carrier decrements its deficit by one. When every carrier that is active, at or above its floor and has ready work holds a deficit of zero or less, each of them adds its weight (WEIGHT, 0 to 255) to its deficit in the next cycle. A carrier with weight 0 receives spare slots only when no other carrier can use them. The deficit of an inactive carrier is zero.
+
+Under saturation (all four carriers active with skipping off) each carrier receives 2,550 slots per interval plus 5,400 W_c / (W_0 + W_1 + W_2 + W_3), within 5% when counted over 64 intervals.
+
+Decode and update
+~~~~~~~~~~~~~~~~~
+
+An issued codeword's syndrome is read from the store together with its version tag and decoded. The position limit sent with it is 2 ROWS, except in the oldest active set, where it is 2 ROWS - min(ROWS, N + 16) and N is the number of rows of the retiring block read so far. A result with a corrected outcome is validated before it is applied.
+
+Results of one carrier are validated one at a time in a fixed order. Results that reach validation in the same cycle are ordered by lane. A result is applied when all of the following hold, judged against the state left by every earlier result of the carrier:
+
+* the carrier's epoch is unchanged since issue;
+* the codeword's set is still in the window with the same generation;
+* no write to the codeword's syndrome has happened or been accepted since its syndrome was read (its version tag still matches);
+* none of its positions has retired.
+
+Otherwise the result is discarded and the codeword is dirty again. An applied result flips each of its bits once. For each bit it toggles the flip plane and XORs h(j') into the crossing codeword, and it XORs the sum of its own h(j) into its own syndrome, which becomes zero. A flip in the right half of set s at position j lies in column C = ROWS - 1 - j of block s and crosses into row C of set s + 1 at position 2 ROWS - 1 - r, which may be the forming set. A flip in the left half at position j lies in row R = 2 ROWS - 1 - j of block s - 1 and crosses into row R of set s - 1 at position ROWS - 1 - r, unless set s - 1 has left the window. Every syndrome write bumps the codeword's version tag.
+
+When two results of a carrier would flip the same bit in the same cycle (the two codewords through one bit), the earlier in the validation order is applied and the later one is discarded, because the earlier one wrote its syndrome. The later codeword is decoded again from its new syndrome. Two syndrome deltas to one codeword, from kb_syn and kb_supd in any order or in the same cycle, both take effect, because syndrome writes are XOR deltas and the order of deltas is free.
+
+The pool applies up to 8 flips per cycle among the carriers. A carrier that has results waiting receives at least 2 of them per cycle.
+
+Errors, flush and reconfiguration
+---------------------------------
+
+A flush returns one carrier's receive side to its state after reset, without touching any other carrier. Its epoch is incremented, its sets leave the window, its timers and pointers restart, its results in the pool are discarded, and its syndrome store is cleared (192 cycles) before it takes rows again. A carrier is flushed on a loss of lock, a rate alarm, a line stop, and when its receive direction is disabled or its receive settings change from a value that needs it (RX_CFG.ENABLE cleared).
+
+Per-carrier settings are written to shadow registers and take effect as follows.
+
+======================  =========================================================================================
+setting                 takes effect
+======================  =========================================================================================
+RX_CFG, BP_LIMIT        at the next receive block boundary (the marker of the next block after lock); while the receive direction is disabled or not in LOCK, at the start of the next scheduling interval
+TX_CFG                  at the next transmit block start; while the transmitter is disabled, at the start of the next scheduling interval
+WEIGHT                  at the start of the next scheduling interval
+======================  =========================================================================================
+
+Each setting has a bit in PENDING that is set by a write to its shadow register and cleared when the shadow value takes effect. A write to a shadow register while its apply is pending replaces the pending value. A write in the cycle of the apply itself is not applied then, and its pending bit stays set for the next apply.
+
+Registers
+---------
+
+The register file is 32 bits wide on APB4 with byte addresses. Every transfer completes with PREADY high in its access phase and no wait states. A read of an unmapped address returns zero with PSLVERR set, and a write to an unmapped or read-only address is ignored with PSLVERR set. Writes honour PSTRB.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+=======  ============  ======  =========================================================================
+offset   name          access  fields
+=======  ============  ======  =========================================================================
+0x000    ID            RO      0x4B420100
+0x004    PARAM         RO      [7:0] carriers (4), [15:8] lanes (16), [24:16] ROWS (510)
+0x008    CTRL          RW      [0] SNAP (write 1 takes a snapshot, reads 0), [1] SNAP_CLEAR (live counters are cleared by each snapshot)
+0x00C    IRQ_STATUS    W1C     bit 8c + a: alarm a of carrier c has occurred
+0x010    IRQ_ENABLE    RW      bit 8c + a: alarm a of carrier c drives irq
+0x014    ALARM         RO      bit 8c + a: alarm a of carrier c is present now
+0x018    INTERVAL      RO      number of scheduling intervals since reset, wrapping
+=======  ============  ======  =========================================================================
+
+irq is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. An alarm event and a write of 1 to its IRQ_STATUS bit in the same cycle leave the bit set.
+
+============  =====  =========================================================
+alarm (a)     name   event
+============  =====  =========================================================
+0             LOL           loss of lock
+1             RATE          ingress buffer overflow
+2             LINE_STOP     no row for 64 cycles in LOCK
+3             BACKPRESSURE  client not ready for more than BP_LIMIT cycles
+4             DROP          client word dropped
+5             UNDERRUN      transmit fill word inserted
+6             UNCORR        a codeword left the window with a nonzero syndrome
+7             LOCK          lock acquired
+============  =====  =========================================================
+
+Carrier registers
+~~~~~~~~~~~~~~~~~
+
+Carrier c has the block at 0x100 + 0x100 c.
+
+=======  ==============  ======  ===================================================================
+offset   name            access  fields
+=======  ==============  ======  ===================================================================
+0x00     RX_CFG          RW      shadow. [0] ENABLE, [1] SKIP_OFF. Reset 0
+0x04     TX_CFG          RW      shadow. [0] ENABLE. Reset 0
+0x08     WEIGHT          RW      [7:0] weight for spare slots. Reset 1
+0x0C     BP_LIMIT        RW      shadow. [15:0] cycles. Reset 64
+0x10     PENDING         RO      [0] RX_CFG, [1] TX_CFG, [2] WEIGHT, [3] BP_LIMIT
+0x14     STATUS          RO      [1:0] receive state (0 HUNT, 1 CONFIRM, 2 LOCK), [2] active, [3] transmitter running, [4] syndrome store clear in progress
+0x18     RX_HEADER       RO      [19:0] header of the last retired block
+0x20     CORR_ONES       RO      snapshot: delivered bits received as 1 and corrected to 0
+0x24     CORR_ZEROS      RO      snapshot: delivered bits received as 0 and corrected to 1
+0x28     UNCORR          RO      snapshot: decodes with a rejected outcome
+0x2C     NONZERO         RO      snapshot: codewords that left the window with a nonzero syndrome
+0x30     SLOTS_LO        RO      snapshot: decode slots used, bits 31:0
+0x34     SLOTS_HI        RO      snapshot: decode slots used, bits 47:32
+0x38     SLOTS_MIN       RO      snapshot: fewest slots used in one completed interval while active
+0x3C     BLOCKS          RO      snapshot: blocks delivered
+0x40     PRIMING         RO      snapshot: priming blocks
+0x44     CLIENT_DROP     RO      snapshot: client words dropped
+0x48     TX_UNDERRUN     RO      snapshot: transmit fill words
+0x4C     TX_JUSTIFY      RO      snapshot: justified transmit blocks
+0x50     LOCK_LOSS       RO      snapshot: flushes of the receive side
+=======  ==============  ======  ===================================================================
+
+Counters are 32 bits (SLOTS 48 bits) and wrap. SLOTS_MIN starts at all ones and is reset by SNAP_CLEAR. CORR_ONES and CORR_ZEROS count every delivered bit of a block, including its marker, header and parity bits, so on a block whose errors were all corrected they sum to the number of errors received in that block. A priming block's bits are not counted.
+
+A snapshot copies every counter of every carrier in one cycle, the cycle after the write to CTRL. An event in that cycle is counted in the snapshot. With SNAP_CLEAR the live counters restart from zero in the next cycle, so no event is lost or counted twice. A read of a counter register returns its value at the last snapshot.
+
+Reset
+-----
+
+rst_n is sampled on the rising edge of clk and must be held low for at least 2 cycles. While it is low, s_axis_tready, m_axis_tvalid, m_line_valid, s_apb_pready and irq are low and line words are ignored. Every register returns to its reset value, every counter to zero, every carrier to HUNT with both directions disabled, and the scheduling interval restarts. RAM contents are not reset. From the first cycle after rst_n rises every port works, and an APB transfer in that cycle completes normally.
+
+Every carrier's syndrome store is cleared in the 192 cycles after reset and after each flush, and the carrier takes no row before its clear is complete. This matters because the entries carry only a few bits of epoch and generation, and old or random contents could otherwise match them.
+
+Unit interfaces
+---------------
+
+This section fixes the signals between units, so that each unit can be built and tested alone. Widths use the names of ``kb_defs.vh``. Per-carrier units have one instance per carrier and a ``flush`` input. Shared units carry per-carrier vectors with carrier c in the slice c. ADDR_W is the width of a syndrome bank address a = 32 s + q (slot s, row within lane q, 8 bits at full size), and RPL = 32 is the number of rows per lane.
+
+Carrier window state
+~~~~~~~~~~~~~~~~~~~~
+
+kb_wmem owns the window of its carrier and drives these signals to kb_syn, kb_sched, kb_supd and kb_out.
+
+================  ==================  ========================================================================
+signal            width               meaning
+================  ==================  ========================================================================
+win_epoch         EPOCH_W             incremented by every flush
+win_gen           6 x GEN_W           generation of each syndrome slot, incremented when the slot starts forming
+win_active        6                   syndrome slots holding active sets
+win_forming       SLOT_W              slot of the forming set
+win_oldest        SLOT_W              slot of the oldest active set
+win_limit         POS_W               position limit for the oldest active set, 2 ROWS - min(ROWS, N + G)
+win_leave         1                   strobe: win_oldest leaves and the forming set becomes active
+win_clearing      1                   the syndrome store clear is running
+================  ==================  ========================================================================
+
+The forming set becomes active (and the oldest leaves) in the cycle after kb_wmem has written the kb_syn delta of the last row of the forming block, so kb_syn never writes to an active set.
+
+Rows and retirement
+~~~~~~~~~~~~~~~~~~~
+
+kb_rxsync hands rows to kb_wmem and kb_syn with a valid and ready handshake (``row_valid``, ``row_ready``, ``row_data`` of ROWS bits with column C in bit C, ``row_index``, ``row_block0`` set for the rows of block 0 after lock). kb_wmem drives row_ready, and kb_syn takes every row that moves. kb_rxsync also sends ``mark_valid`` in the cycle the line word holding marker bit 0 of a block in LOCK is taken, with ``mark_block`` (block number after lock, saturating at 3), and ``flush`` with ``flush_cause``.
+
+kb_out reads rows of the retiring block from kb_wmem with ``ret_valid``, ``ret_slot`` and ``ret_row``. The data plane row and flip plane row return exactly RET_LAT cycles later on ``ret_data`` and ``ret_flip``. kb_wmem makes the arriving row wait until its row number has been read from the slot.
+
+Syndrome deltas
+~~~~~~~~~~~~~~~
+
+kb_syn sends one delta per row of blocks 1 and up (``syn_valid``, ``syn_row``, ``syn_slot``, ``syn_gen``, ``syn_delta``, ``syn_last`` for row ROWS - 1). The slot and generation are those of win_forming when the row moved. kb_wmem queues kb_syn deltas without backpressure.
+
+kb_supd sends syndrome deltas to kb_wmem at most one per lane bank per cycle (``sd_valid``, ``sd_addr``, ``sd_gen``, ``sd_delta`` per lane), and flip toggles at most one per flip bank per cycle. A flip bank is a block slot and a row modulo 4, 24 banks per carrier (``ft_valid``, ``ft_row``, ``ft_col`` per flip bank). kb_wmem returns one credit per lane bank (``sd_credit``) and per flip bank (``ft_credit``) for each entry that leaves its queue. kb_supd starts with SD_CREDITS and FT_CREDITS credits per bank and sends nothing to a bank without a credit.
+
+Every syndrome write is a read-modify-write through one pipeline per lane bank that forwards between writes to the same entry and merges deltas that meet on one entry. An entry whose epoch or generation is not the current one reads as zero, and a delta whose generation is not the slot's current one is dropped. After each write kb_wmem reports to kb_sched whether the new syndrome is nonzero (``wr_valid``, ``wr_addr``, ``wr_nonzero`` per lane bank).
+
+Issue and results
+~~~~~~~~~~~~~~~~~
+
+kb_sched issues at most one codeword per lane per cycle, for one carrier, as a read of that carrier's lane bank (``rd_valid``, ``rd_addr`` per lane). kb_wmem accepts every read and returns the syndrome exactly RD_LAT cycles later. The value returned includes every delta already accepted into the bank's queue or pipeline, so an issued codeword never decodes a syndrome that misses an accepted write. kb_sched forwards the syndrome to the lane's engine with the sideband {carrier, epoch, slot, generation, q, position limit}.
+
+kb_supd receives each engine result. Clean and rejected results release the in-flight bit at once (and set dirty under SKIP_OFF). Corrected results enter the carrier's queue, and release the in-flight bit when validated, setting dirty when discarded. kb_supd keeps the version tag of every codeword of its carriers as one change bit. An issue clears it, and every delta that kb_supd accepts for the codeword sets it. A result passes the tag check when the change bit of its own codeword is clear after every earlier result of the carrier has been taken into account. kb_supd offers kb_sched a per-carrier ``credit_ok`` while at least 16 result entries are free beyond those queued and in flight.
+
+Statistics and registers
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every counted event reaches kb_stat as an increment per carrier and cycle: corrected ones and zeros from kb_out (per row), rejected decodes from kb_supd, nonzero codewords of a leaving set from kb_sched, slots from kb_sched, delivered and priming blocks and client drops from kb_out, fill words and justified blocks from kb_txfrm, and flushes from kb_rxsync. kb_regs drives the applied settings of each carrier (rx_enable, skip_off, bp_limit, tx_enable, weight) and takes the boundary strobes that apply them: ``mark_valid`` for receive, ``tx_block_start`` for transmit and ``interval_start`` from kb_sched.

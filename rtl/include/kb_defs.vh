@@ -1,0 +1,74 @@
+`ifndef KB_DEFS_VH
+`define KB_DEFS_VH
+
+// block and code
+`define KB_CARRIERS 4
+`define KB_ROWS 510
+`define KB_PARITY 32
+`define KB_INFO 478
+`define KB_SYN_W 32
+`define KB_POS_W 10
+`define KB_GF_W 10
+`define KB_ROW_W 9
+
+// window
+`define KB_BLOCK_SLOTS 6
+`define KB_SET_SLOTS 6
+`define KB_SLOT_W 3
+`define KB_ACTIVE_SETS 5
+`define KB_DELAY 5850
+`define KB_GUARD 16
+`define KB_ROW_TIMEOUT 64
+`define KB_PRIMING_BLOCKS 2
+`define KB_RETIRE_NUM 19
+`define KB_RETIRE_DEN 10
+
+// syndrome entry: syndrome, version tag, generation, epoch
+`define KB_TAG_W 8
+`define KB_GEN_W 4
+`define KB_EPOCH_W 4
+`define KB_ENTRY_W 48
+
+// decoding pool
+`define KB_LANES 16
+`define KB_LANE_W 4
+`define KB_INTERVAL 975
+`define KB_FLOOR 2550
+`define KB_FLIPS 8
+`define KB_WEIGHT_W 8
+
+// proof size
+`define KB_PROOF_CARRIERS 2
+`define KB_PROOF_LANES 4
+`define KB_PROOF_ROWS 8
+`define KB_PROOF_INTERVAL 24
+`define KB_PROOF_FLOOR 40
+
+// line and client
+`define KB_LINE_W 320
+`define KB_CLIENT_W 256
+`define KB_WORDS_PER_BLOCK 952
+`define KB_MARKER_W 48
+`define KB_MARKER 48'hF3A51C6E0B97
+`define KB_HEADER_W 20
+`define KB_OVERHEAD 68
+`define KB_MARKER_TOL 6
+`define KB_LOCK_GOOD 2
+`define KB_LOCK_BAD 4
+`define KB_INGRESS_ROWS 4
+`define KB_TX_FIFO_WORDS 16
+`define KB_JUST_THRESHOLD 8
+`define KB_CLIENT_BUFFER_WORDS 64
+`define KB_PACE_LONG 975
+`define KB_PACE_SHORT 974
+`define KB_PACE_PERIOD 5
+
+// scrambler x^31 + x^28 + 1
+`define KB_SCR_W 31
+`define KB_SCR_TAP 28
+
+// registers
+`define KB_APB_ADDR_W 12
+`define KB_APB_DATA_W 32
+
+`endif
