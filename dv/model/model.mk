@@ -1,0 +1,29 @@
+BUILD ?= build
+REFMODEL_DIR := dv/model
+REFMODEL_BUILD := $(BUILD)/model
+REFMODEL_CXX ?= g++
+REFMODEL_CXXFLAGS ?= -O2 -std=c++17 -Wall -Wextra
+REFMODEL_CASES ?= dv/tests/cases
+REFMODEL_JOBS ?= 4
+
+REFMODEL_LIB_SRC := $(REFMODEL_DIR)/kb_model.cpp $(REFMODEL_DIR)/kb_link.cpp
+REFMODEL_HDR := $(REFMODEL_DIR)/kb_model.h $(REFMODEL_DIR)/kb_link.h
+
+.PHONY: test-model ber
+
+$(REFMODEL_BUILD)/kb_model_test: $(REFMODEL_LIB_SRC) $(REFMODEL_DIR)/kb_model_test.cpp $(REFMODEL_HDR)
+	@mkdir -p $(REFMODEL_BUILD)
+	$(REFMODEL_CXX) $(REFMODEL_CXXFLAGS) -I$(REFMODEL_DIR) $(REFMODEL_LIB_SRC) $(REFMODEL_DIR)/kb_model_test.cpp -o $@
+
+$(REFMODEL_BUILD)/ber_sweep: $(REFMODEL_LIB_SRC) $(REFMODEL_DIR)/ber_sweep.cpp $(REFMODEL_HDR)
+	@mkdir -p $(REFMODEL_BUILD)
+	$(REFMODEL_CXX) $(REFMODEL_CXXFLAGS) -pthread -I$(REFMODEL_DIR) $(REFMODEL_LIB_SRC) $(REFMODEL_DIR)/ber_sweep.cpp -o $@
+
+test-model: $(REFMODEL_BUILD)/kb_model_test
+	$(REFMODEL_BUILD)/kb_model_test $(REFMODEL_CASES)
+
+# correction BER of the floor-only model, outside CI
+ber: $(REFMODEL_BUILD)/ber_sweep
+	$(REFMODEL_BUILD)/ber_sweep --jobs $(REFMODEL_JOBS) | tee $(REFMODEL_BUILD)/ber_sweep.txt
+
+TESTS += test-model
