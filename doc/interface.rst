@@ -123,7 +123,7 @@ header    name         meaning
 
 The payload is scrambled by adding the sequence of the generator x^31 + x^28 + 1. The generator restarts at every block with all 31 state bits set. Its output bit n, for n from 0, is s(n + 31) where s(0) to s(30) are 1 and s(k) = s(k - 31) XOR s(k - 28), and it is added to payload bit n.
 
-The first block of a transmission is encoded against an all-zero B(-1).
+The first block of a transmission is encoded against an all-zero B(-1), and its SEQUENCE is 0.
 
 Transmit path
 -------------
@@ -159,7 +159,7 @@ Line stop and rate alarm
 
 In LOCK, a carrier on which no complete 510-bit row has arrived for 64 cycles has a line stop: the LINE_STOP alarm is raised and the carrier is flushed. At the nominal rate a row arrives every 1.91 cycles on average.
 
-Arriving rows wait in an ingress buffer of 4 rows until the row of the same number of the retiring block has been read. When a row arrives to a full buffer, the RATE alarm is raised and the carrier is flushed. This happens when the line runs faster than the transmit pacing of this document allows. A line that runs slower is accepted.
+Arriving rows wait in an ingress buffer of 8 rows until the row of the same number of the retiring block has been read. When a row arrives to a full buffer, the RATE alarm is raised and the carrier is flushed. This happens when the line runs faster than the transmit pacing of this document allows. A line that runs slower is accepted.
 
 Window
 ~~~~~~
@@ -173,9 +173,9 @@ Blocks 0 and 1 after lock are priming blocks. They are decoded and retired like 
 Retirement
 ~~~~~~~~~~
 
-Retirement runs on a timer per carrier and never waits for decoding. When the line word that holds bit 0 of a block's marker is taken (at cycle T), a timer is armed for that block. Row r of the block is read at cycle T + 5850 + floor(19 r / 10) + K_READ, where K_READ is a fixed pipeline constant of the design. Row 509 is read 967 cycles after row 0, so the reads of one block end before those of the next begin.
+Retirement runs on a timer per carrier and never waits for decoding. When the line word that holds bit 0 of a block's marker is taken (at cycle T), a timer is armed for that block. Row r of the block is read at cycle T + 5850 + floor(19 r / 10) + K_READ, where K_READ is a fixed pipeline constant of the design of at most 4 cycles. A larger constant would let arriving rows at the nominal rate pile up in the ingress buffer. Row 509 is read 967 cycles after row 0, so the reads of one block end before those of the next begin.
 
-The read of row r of a retiring block always comes before the write of row r of the block that arrives in the same slot. A row is retired once it has been read or is fewer than G = 16 rows ahead of the next read. A correction that would flip a retired bit is rejected whole. The first client word of block n is presented at T + 5850 + K_OUT for every block n >= 2, where K_OUT is a fixed constant of the design, as long as the client was ready for every word of the previous block. The constant is given in the README with the test that measured it.
+The read of row r of a retiring block always comes before the write of row r of the block that arrives in the same slot. The retiring block of a carrier is the oldest block in its window that has not been read completely, and N is the number of its rows read so far. A bit is retired when its block has been read completely, or when it lies in the retiring block in a row below N + G, with the guard G = 16. A correction that would flip a retired bit is rejected whole. The first client word of block n is presented at T + 5850 + K_OUT for every block n >= 2, where K_OUT is a fixed constant of the design, as long as the client was ready for every word of the previous block. The constant is given in the README with the test that measured it.
 
 Client output
 ~~~~~~~~~~~~~
@@ -223,7 +223,11 @@ Under saturation (all four carriers active with skipping off) each carrier recei
 Decode and update
 ~~~~~~~~~~~~~~~~~
 
-An issued codeword's syndrome is read from the store together with its version tag and decoded. The position limit sent with it is 2 ROWS, except in the oldest active set, where it is 2 ROWS - min(ROWS, N + 16) and N is the number of rows of the retiring block read so far. A result with a corrected outcome is validated before it is applied.
+An issued codeword's syndrome is read from the store together with its version tag and decoded. The position limit sent with it follows from the retirement rule, with NG = min(ROWS, N + G):
+
+* 2 ROWS - NG when the left half of the codeword's set is the retiring block;
+* 0 when the right half is the retiring block and the codeword's row is below NG, and ROWS for the other rows of that set (its left half has been read completely);
+* 2 ROWS otherwise. A result with a corrected outcome is validated before it is applied.
 
 Results of one carrier are validated one at a time in a fixed order. Results that reach validation in the same cycle are ordered by lane. A result is applied when all of the following hold, judged against the state left by every earlier result of the carrier:
 
@@ -237,6 +241,29 @@ Otherwise the result is discarded and the codeword is dirty again. An applied re
 When two results of a carrier would flip the same bit in the same cycle (the two codewords through one bit), the earlier in the validation order is applied and the later one is discarded, because the earlier one wrote its syndrome. The later codeword is decoded again from its new syndrome. Two syndrome deltas to one codeword, from kb_syn and kb_supd in any order or in the same cycle, both take effect, because syndrome writes are XOR deltas and the order of deltas is free.
 
 The pool applies up to 8 flips per cycle among the carriers. A carrier that has results waiting receives at least 2 of them per cycle.
+
+Correction target
+-----------------
+
+The correction target is an input bit error rate of 4.0e-3 on a binary symmetric channel. At that rate each carrier must deliver 64 consecutive blocks after its two priming blocks with no residual error, with all four carriers loaded.
+
+The figure was fixed with the reference model before any RTL result existed, by ``make ber``. The model ran one carrier with the floor budget only (at most 2,550 decodes per scheduling interval), a decode latency of 24 cycles, and retirement and guard as specified. Each run locks, passes the two priming blocks, and delivers 64 blocks, for five fixed channel seeds at each point of a grid from 3.0e-3 to 5.5e-3 in steps of 0.25e-3. The recorded rate is the largest grid value at which every seed delivers all 64 blocks without a residual error, with every smaller grid value doing the same.
+
+=========  ==============================================  =====================
+input BER  delivered blocks with residual errors, seeds 1-5  residual bits, total
+=========  ==============================================  =====================
+3.00e-3    0 0 0 0 0                                       0
+3.25e-3    0 0 0 0 0                                       0
+3.50e-3    0 0 0 0 0                                       0
+3.75e-3    0 0 0 0 0                                       0
+4.00e-3    0 0 0 0 0                                       0
+4.25e-3    1 0 0 0 1                                       8
+4.50e-3    2 2 2 1 2                                       1,371
+4.75e-3    13 28 9 3 9                                     24,935
+5.00e-3    64 64 64 64 64                                  235,825
+=========  ==============================================  =====================
+
+Every grid point above 5.0e-3 also fails all 64 blocks. Between 4.25e-3 and 4.5e-3 only the first two delivered blocks fail, and the later blocks stay clean up to 4.5e-3. With a single priming block the first delivered block had residual errors for each of 24 seeds at 4.0e-3, and with two priming blocks for none of them.
 
 Errors, flush and reconfiguration
 ---------------------------------
@@ -277,6 +304,8 @@ offset   name          access  fields
 
 irq is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. An alarm event and a write of 1 to its IRQ_STATUS bit in the same cycle leave the bit set.
 
+Sets 1 and 2 after lock hold a priming block, whose errors partly stay uncorrected by design. Their codewords are not counted in NONZERO and do not raise UNCORR.
+
 ============  =====  =========================================================
 alarm (a)     name   event
 ============  =====  =========================================================
@@ -308,7 +337,7 @@ offset   name            access  fields
 0x20     CORR_ONES       RO      snapshot: delivered bits received as 1 and corrected to 0
 0x24     CORR_ZEROS      RO      snapshot: delivered bits received as 0 and corrected to 1
 0x28     UNCORR          RO      snapshot: decodes with a rejected outcome
-0x2C     NONZERO         RO      snapshot: codewords that left the window with a nonzero syndrome
+0x2C     NONZERO         RO      snapshot: codewords of sets 3 and up that left the window with a nonzero syndrome
 0x30     SLOTS_LO        RO      snapshot: decode slots used, bits 31:0
 0x34     SLOTS_HI        RO      snapshot: decode slots used, bits 47:32
 0x38     SLOTS_MIN       RO      snapshot: fewest slots used in one completed interval while active
@@ -349,7 +378,8 @@ win_gen           6 x GEN_W           generation of each syndrome slot, incremen
 win_active        6                   syndrome slots holding active sets
 win_forming       SLOT_W              slot of the forming set
 win_oldest        SLOT_W              slot of the oldest active set
-win_limit         POS_W               position limit for the oldest active set, 2 ROWS - min(ROWS, N + G)
+win_retire_slot   SLOT_W              block slot of the retiring block
+win_retire_ng     ROW_W + 1           min(ROWS, N + G) for the retiring block
 win_leave         1                   strobe: win_oldest leaves and the forming set becomes active
 win_clearing      1                   the syndrome store clear is running
 ================  ==================  ========================================================================
@@ -377,7 +407,7 @@ Issue and results
 
 kb_sched issues at most one codeword per lane per cycle, for one carrier, as a read of that carrier's lane bank (``rd_valid``, ``rd_addr`` per lane). kb_wmem accepts every read and returns the syndrome exactly RD_LAT cycles later. The value returned includes every delta already accepted into the bank's queue or pipeline, so an issued codeword never decodes a syndrome that misses an accepted write. kb_sched forwards the syndrome to the lane's engine with the sideband {carrier, epoch, slot, generation, q, position limit}.
 
-kb_supd receives each engine result. Clean and rejected results release the in-flight bit at once (and set dirty under SKIP_OFF). Corrected results enter the carrier's queue, and release the in-flight bit when validated, setting dirty when discarded. kb_supd keeps the version tag of every codeword of its carriers as one change bit. An issue clears it, and every delta that kb_supd accepts for the codeword sets it. A result passes the tag check when the change bit of its own codeword is clear after every earlier result of the carrier has been taken into account. kb_supd offers kb_sched a per-carrier ``credit_ok`` while at least 16 result entries are free beyond those queued and in flight.
+kb_supd receives each engine result. Clean and rejected results release the in-flight bit at once (and set dirty under SKIP_OFF). Corrected results enter the carrier's queue, and release the in-flight bit when validated, setting dirty when discarded. kb_supd keeps the version tag of every codeword of its carriers as one change bit. Every delta that kb_supd accepts for the codeword sets it. An issue clears it, but only when kb_supd holds no delta for that codeword that has not yet been offered to kb_wmem on sd_valid, because the issue read would miss such a delta. A delta on sd_valid in the cycle of the issue is part of the read, and a set in the cycle of an issue wins over the clear. A result passes the tag check when the change bit of its own codeword is clear after every earlier result of the carrier has been taken into account. kb_supd offers kb_sched a per-carrier ``credit_ok`` while at least 16 result entries are free beyond those queued and in flight.
 
 Statistics and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -36,6 +36,11 @@
 `define KB_FLOOR 2550
 `define KB_FLIPS 8
 `define KB_WEIGHT_W 8
+`define KB_SD_CREDITS 4
+`define KB_FT_CREDITS 4
+`define KB_RD_LAT 2
+`define KB_RET_LAT 2
+`define KB_BCH_LATENCY 7
 
 // proof size
 `define KB_PROOF_CARRIERS 2
@@ -55,7 +60,7 @@
 `define KB_MARKER_TOL 6
 `define KB_LOCK_GOOD 2
 `define KB_LOCK_BAD 4
-`define KB_INGRESS_ROWS 4
+`define KB_INGRESS_ROWS 8
 `define KB_TX_FIFO_WORDS 16
 `define KB_JUST_THRESHOLD 8
 `define KB_CLIENT_BUFFER_WORDS 64

@@ -1,0 +1,955 @@
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <type_traits>
+#include <vector>
+
+#include "Vkb_wmem.h"
+#include "verilated.h"
+
+#ifndef T_ROWS
+#define T_ROWS 64
+#endif
+#ifndef T_LANES
+#define T_LANES 16
+#endif
+#ifndef T_SD_CREDITS
+#define T_SD_CREDITS 4
+#endif
+#ifndef T_FT_CREDITS
+#define T_FT_CREDITS 4
+#endif
+#ifndef T_GUARD
+#define T_GUARD 16
+#endif
+#ifndef T_SCALE
+#define T_SCALE 1
+#endif
+
+namespace {
+
+constexpr int kRows = T_ROWS;
+constexpr int kLanes = T_LANES;
+constexpr int kSdCredits = T_SD_CREDITS;
+constexpr int kFtCredits = T_FT_CREDITS;
+constexpr int kGuard = T_GUARD;
+constexpr int kSlots = 6;
+constexpr int kFlipBanks = 24;
+constexpr int kSlotW = 3;
+constexpr int kRowW = 9;
+constexpr int kSynW = 32;
+constexpr int kGenW = 4;
+
+constexpr int clog2(int value) {
+  int bits = 0;
+  while ((1 << bits) < value) bits++;
+  return bits;
+}
+
+constexpr int kQW = clog2((kRows + kLanes - 1) / kLanes);
+constexpr int kRpl = 1 << kQW;
+constexpr int kAddrW = kSlotW + kQW;
+constexpr int kDepth = kSlots * kRpl;
+constexpr int kClears = kSlots * kRpl;
+constexpr int kWords = (kRows + 31) / 32;
+
+// timing promised by the unit
+constexpr int kRetLat = 2;
+constexpr int kRdLat = 2;
+constexpr int kLft = 2 * kFtCredits + 1 + kFtCredits % 2;
+
+// mock kb_syn latency from row move to delta
+constexpr int kSynLat = 3;
+// rows kept between a toggle and the next retirement read of its block
+constexpr int kMargin = kLft + 2;
+
+// bit access on verilated ports of any width
+template <typename T>
+void put_bits(T& signal, int lsb, int width, uint64_t value) {
+  if constexpr (std::is_integral<T>::value) {
+    uint64_t mask = width >= 64 ? ~0ull : ((1ull << width) - 1);
+    uint64_t word = static_cast<uint64_t>(signal);
+    word = (word & ~(mask << lsb)) | ((value & mask) << lsb);
+    signal = static_cast<T>(word);
+  } else {
+    for (int index = 0; index < width; index++) {
+      int bit = lsb + index;
+      uint32_t& word = signal[bit / 32];
+      if ((value >> index) & 1) {
+        word |= 1u << (bit % 32);
+      } else {
+        word &= ~(1u << (bit % 32));
+      }
+    }
+  }
+}
+
+template <typename T>
+uint64_t get_bits(const T& signal, int lsb, int width) {
+  if constexpr (std::is_integral<T>::value) {
+    uint64_t mask = width >= 64 ? ~0ull : ((1ull << width) - 1);
+    return (static_cast<uint64_t>(signal) >> lsb) & mask;
+  } else {
+    uint64_t value = 0;
+    for (int index = 0; index < width; index++) {
+      int bit = lsb + index;
+      value |= static_cast<uint64_t>((signal[bit / 32] >> (bit % 32)) & 1) << index;
+    }
+    return value;
+  }
+}
+
+using Row = std::vector<uint32_t>;
+
+Row zero_row() { return Row(kWords, 0); }
+
+template <typename T>
+void put_row(T& signal, const Row& row) {
+  for (int word = 0; word < kWords; word++) {
+    int width = std::min(32, kRows - 32 * word);
+    put_bits(signal, 32 * word, width, row[word]);
+  }
+}
+
+template <typename T>
+Row get_row(const T& signal) {
+  Row row = zero_row();
+  for (int word = 0; word < kWords; word++) {
+    int width = std::min(32, kRows - 32 * word);
+    row[word] = static_cast<uint32_t>(get_bits(signal, 32 * word, width));
+  }
+  return row;
+}
+
+struct Knobs {
+  const char* name = "random";
+  uint64_t seed = 1;
+  long cycles = 20000;
+  double p_row = 0.7;         // a new row is offered
+  double p_sd = 0.3;          // a lane sends a delta
+  double p_ft = 0.5;          // toggle attempts per cycle (times four)
+  double p_rd = 0.3;          // a lane issues a read
+  double p_stale = 0.05;      // a delta carries a stale generation or slot
+  double p_merge = 0.3;       // a delta meets the kb_syn delta of the cycle
+  double p_focus = 0.0;       // deltas and reads aim at one entry per lane
+  double p_toggle_run = 0.0;  // toggles repeat one row in consecutive cycles
+  double p_arrival_bank = 0.0;  // toggles aim at the bank of the next arriving row
+  double p_leave_delta = 0.0;   // deltas to the leaving slot in the cycle of the leave
+  int retire_delay = 4;         // cycles from the completion of block b + 5 to the reads of block b
+  int retire_pace = 0;          // 0: floor(19 r / 10), 1: random 1 to 3 cycles, 2: every cycle
+  std::vector<long> flushes;    // cycles of a flush
+  double p_flush = 0.0;         // random flush per cycle
+  bool zero_reads = false;      // no deltas at all, every read returns zero
+  int quiet_period = 700;
+  int quiet_length = 24;
+};
+
+struct SynEvent {
+  long cycle;
+  int row;
+  int slot;
+  int gen;
+  uint32_t delta;
+  bool last;
+};
+
+struct Expect {
+  long cycle;
+  int lane;
+  uint32_t value;
+  int entry;
+};
+
+struct RetExpect {
+  long cycle;
+  Row data;
+  Row flip;
+};
+
+class Bench {
+ public:
+  Bench(VerilatedContext* context, Vkb_wmem* top) : context_(context), top_(top) {}
+
+  bool run(const Knobs& knobs);
+
+ private:
+  VerilatedContext* context_;
+  Vkb_wmem* top_;
+  Knobs knobs_;
+  std::mt19937_64 rng_;
+  long cycle_ = 0;
+  int errors_ = 0;
+  long moves_ = 0;
+  long last_move_ = 0;
+  long deltas_ = 0;
+  long reads_checked_ = 0;
+  long rets_checked_ = 0;
+  long toggles_ = 0;
+  long quiet_checks_ = 0;
+  long leaves_ = 0;
+  long flushes_ = 0;
+
+  // window model
+  int epoch_ = 0;
+  int gen_[kSlots] = {};
+  int forming_set_ = 1;
+  int clear_left_ = 0;
+  bool wait_activate_ = false;
+  long expect_leave_ = -1;
+
+  // blocks
+  int source_block_ = 0;
+  int source_row_ = 0;
+  bool pending_ = false;
+  Row pending_data_;
+  int last_complete_ = -1;
+  std::map<int, long> done_cycle_;
+  std::map<int, int> reads_;
+
+  // retirement reader
+  int ret_block_ = 0;
+  int ret_row_ = 0;
+  long ret_next_ = -1;
+  long ret_start_ = -1;
+  int ret_read_block_ = -1;
+  int ret_read_rows_ = 0;
+
+  // planes
+  std::vector<Row> data_[kSlots];
+  std::vector<Row> flip_[kSlots];
+
+  // syndrome store
+  uint32_t syndrome_[kLanes][kDepth] = {};
+  bool reported_[kLanes][kDepth] = {};
+  bool report_nonzero_[kLanes][kDepth] = {};
+  long last_delta_ = 0;
+
+  // stimulus state
+  std::deque<SynEvent> syn_queue_;
+  std::deque<Expect> read_expect_;
+  std::deque<RetExpect> ret_expect_;
+  int sd_credits_[kLanes] = {};
+  int ft_credits_[kFlipBanks] = {};
+  int focus_q_[kLanes] = {};
+  int run_bank_ = -1;
+  int run_row_ = 0;
+  int run_left_ = 0;
+
+  double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_); }
+  int pick(int count) { return static_cast<int>(rng_() % static_cast<uint64_t>(count)); }
+  uint32_t random32() { return static_cast<uint32_t>(rng_()); }
+
+  void fail(const char* what, long detail = 0, long more = 0) {
+    if (errors_ < 20) {
+      std::printf("  cycle %ld: %s (%ld, %ld)\n", cycle_, what, detail, more);
+    }
+    errors_++;
+  }
+
+  bool clearing() const { return clear_left_ > 0; }
+  int slot_of_set(int set) const { return set % kSlots; }
+  int oldest_set() const { return std::max(1, forming_set_ - 5); }
+
+  unsigned active_mask() const {
+    unsigned mask = 0;
+    for (int set = std::max(1, forming_set_ - 5); set < forming_set_; set++) {
+      mask |= 1u << slot_of_set(set);
+    }
+    return mask;
+  }
+
+  bool in_window(int slot) const {
+    return ((active_mask() >> slot) & 1) || slot == slot_of_set(forming_set_);
+  }
+
+  bool delta_current(int slot, int gen, bool flush) const {
+    return !clearing() && !flush && slot < kSlots && in_window(slot) && gen == gen_[slot];
+  }
+
+  int row_of(int lane, int q) const { return q * kLanes + lane; }
+  int reads_of(int block) const {
+    auto found = reads_.find(block);
+    return found == reads_.end() ? 0 : found->second;
+  }
+
+  Row random_row() {
+    Row row = zero_row();
+    for (int word = 0; word < kWords; word++) row[word] = random32();
+    if (kRows % 32) row[kWords - 1] &= (1u << (kRows % 32)) - 1;
+    return row;
+  }
+
+  void reset_model();
+  void reset_dut();
+  void zero_slot(int slot);
+  void step();
+  void drive_rows();
+  void drive_retirement();
+  void drive_syn(bool flush, int& syn_lane, int& syn_addr);
+  void drive_deltas(bool flush, int syn_lane, int syn_addr);
+  void drive_toggles();
+  void drive_reads();
+  void check_outputs(bool flush);
+  void quiet_check();
+};
+
+void Bench::reset_model() {
+  epoch_ = 0;
+  for (int slot = 0; slot < kSlots; slot++) gen_[slot] = 0;
+  forming_set_ = 1;
+  clear_left_ = kClears;
+  wait_activate_ = false;
+  expect_leave_ = -1;
+  source_block_ = 0;
+  source_row_ = 0;
+  pending_ = false;
+  last_complete_ = -1;
+  done_cycle_.clear();
+  reads_.clear();
+  ret_block_ = 0;
+  ret_row_ = 0;
+  ret_next_ = -1;
+  ret_start_ = -1;
+  for (int slot = 0; slot < kSlots; slot++) {
+    data_[slot].assign(kRows, zero_row());
+    flip_[slot].assign(kRows, zero_row());
+  }
+  for (int lane = 0; lane < kLanes; lane++) {
+    for (int entry = 0; entry < kDepth; entry++) {
+      syndrome_[lane][entry] = 0;
+      reported_[lane][entry] = false;
+      report_nonzero_[lane][entry] = false;
+    }
+    sd_credits_[lane] = kSdCredits;
+    focus_q_[lane] = 0;
+  }
+  for (int bank = 0; bank < kFlipBanks; bank++) ft_credits_[bank] = kFtCredits;
+  syn_queue_.clear();
+  read_expect_.clear();
+  ret_expect_.clear();
+  run_left_ = 0;
+}
+
+void Bench::zero_slot(int slot) {
+  for (int lane = 0; lane < kLanes; lane++) {
+    for (int q = 0; q < kRpl; q++) {
+      int entry = slot * kRpl + q;
+      syndrome_[lane][entry] = 0;
+      reported_[lane][entry] = false;
+      report_nonzero_[lane][entry] = false;
+    }
+  }
+}
+
+void Bench::reset_dut() {
+  top_->rst_n = 0;
+  top_->flush = 0;
+  top_->row_valid = 0;
+  top_->ret_valid = 0;
+  top_->syn_valid = 0;
+  put_bits(top_->sd_valid, 0, kLanes, 0);
+  put_bits(top_->ft_valid, 0, kFlipBanks, 0);
+  put_bits(top_->rd_valid, 0, kLanes, 0);
+  for (int index = 0; index < 3; index++) {
+    top_->clk = 0;
+    top_->eval();
+    top_->clk = 1;
+    top_->eval();
+  }
+  top_->rst_n = 1;
+}
+
+void Bench::drive_rows() {
+  bool quiet = (cycle_ % knobs_.quiet_period) >= knobs_.quiet_period - knobs_.quiet_length;
+  if (!pending_ && !quiet && uniform() < knobs_.p_row) {
+    pending_ = true;
+    pending_data_ = random_row();
+  }
+  top_->row_valid = pending_;
+  put_row(top_->row_data, pending_ ? pending_data_ : zero_row());
+  top_->row_index = source_row_;
+  top_->row_block0 = source_block_ == 0;
+}
+
+void Bench::drive_retirement() {
+  top_->ret_valid = 0;
+  ret_read_block_ = -1;
+  if (ret_next_ < 0) {
+    auto found = done_cycle_.find(ret_block_ + 5);
+    if (found != done_cycle_.end()) {
+      ret_start_ = std::max(found->second + knobs_.retire_delay, cycle_);
+      ret_next_ = ret_start_;
+      ret_row_ = 0;
+    }
+  }
+  if (ret_next_ >= 0 && cycle_ >= ret_next_) {
+    int slot = ret_block_ % kSlots;
+    top_->ret_valid = 1;
+    top_->ret_slot = slot;
+    top_->ret_row = ret_row_;
+    ret_expect_.push_back({cycle_ + kRetLat, data_[slot][ret_row_], flip_[slot][ret_row_]});
+    ret_read_block_ = ret_block_;
+    ret_read_rows_ = ret_row_ + 1;
+    ret_row_++;
+    if (ret_row_ == kRows) {
+      ret_block_++;
+      ret_next_ = -1;
+    } else if (knobs_.retire_pace == 0) {
+      ret_next_ = ret_start_ + (19L * ret_row_) / 10;
+    } else if (knobs_.retire_pace == 1) {
+      ret_next_ = cycle_ + 1 + pick(3);
+    } else {
+      ret_next_ = cycle_ + 1;
+    }
+  }
+}
+
+void Bench::drive_syn(bool flush, int& syn_lane, int& syn_addr) {
+  top_->syn_valid = 0;
+  syn_lane = -1;
+  syn_addr = -1;
+  if (syn_queue_.empty() || syn_queue_.front().cycle != cycle_) return;
+  SynEvent event = syn_queue_.front();
+  syn_queue_.pop_front();
+  top_->syn_valid = 1;
+  top_->syn_row = event.row;
+  top_->syn_slot = event.slot;
+  top_->syn_gen = event.gen;
+  top_->syn_delta = event.delta;
+  top_->syn_last = event.last;
+  int lane = event.row % kLanes;
+  int entry = event.slot * kRpl + event.row / kLanes;
+  if (delta_current(event.slot, event.gen, flush)) {
+    syndrome_[lane][entry] ^= event.delta;
+    last_delta_ = cycle_;
+    deltas_++;
+    syn_lane = lane;
+    syn_addr = entry;
+    if (event.last) expect_leave_ = cycle_ + 1;
+  }
+}
+
+void Bench::drive_deltas(bool flush, int syn_lane, int syn_addr) {
+  bool quiet = (cycle_ % knobs_.quiet_period) >= knobs_.quiet_period - knobs_.quiet_length;
+  bool leave_now = expect_leave_ == cycle_;
+  for (int lane = 0; lane < kLanes; lane++) {
+    sd_credits_[lane] += static_cast<int>(get_bits(top_->sd_credit, lane, 1));
+    put_bits(top_->sd_valid, lane, 1, 0);
+    if (knobs_.zero_reads || quiet || sd_credits_[lane] == 0) continue;
+    bool leave_delta = leave_now && uniform() < knobs_.p_leave_delta;
+    if (!leave_delta && uniform() >= knobs_.p_sd) continue;
+
+    int slot = -1;
+    int q = 0;
+    int gen = 0;
+    if (lane == syn_lane && uniform() < knobs_.p_merge) {
+      slot = syn_addr / kRpl;
+      q = syn_addr % kRpl;
+      gen = gen_[slot];
+    } else {
+      std::vector<int> open;
+      for (int index = 0; index < kSlots; index++) {
+        if (in_window(index)) open.push_back(index);
+      }
+      slot = leave_delta ? slot_of_set(oldest_set()) : open[pick(static_cast<int>(open.size()))];
+      q = pick(kRpl);
+      if (uniform() < knobs_.p_focus) q = focus_q_[lane];
+      gen = gen_[slot];
+      if (uniform() < knobs_.p_stale) {
+        if (uniform() < 0.5) {
+          // an older generation; kb_supd never holds a newer one
+          gen = (gen + 15 - pick(4)) % 16;
+        } else {
+          slot = pick(kSlots);
+          gen = gen_[slot];
+        }
+      }
+    }
+    if (row_of(lane, q) >= kRows) continue;
+    int entry = slot * kRpl + q;
+    uint32_t delta = random32();
+    put_bits(top_->sd_valid, lane, 1, 1);
+    put_bits(top_->sd_addr, lane * kAddrW, kAddrW, entry);
+    put_bits(top_->sd_gen, lane * kGenW, kGenW, gen);
+    put_bits(top_->sd_delta, lane * kSynW, kSynW, delta);
+    sd_credits_[lane]--;
+    if (delta_current(slot, gen, flush)) {
+      syndrome_[lane][entry] ^= delta;
+      last_delta_ = cycle_;
+      deltas_++;
+    }
+  }
+}
+
+void Bench::drive_toggles() {
+  bool used[kFlipBanks] = {};
+  for (int bank = 0; bank < kFlipBanks; bank++) {
+    ft_credits_[bank] += static_cast<int>(get_bits(top_->ft_credit, bank, 1));
+  }
+  put_bits(top_->ft_valid, 0, kFlipBanks, 0);
+
+  // blocks of active sets; a block whose retirement may start keeps a margin ahead of its reads
+  int first = std::max(1, forming_set_ - 5) - 1;
+  int arriving = forming_set_;
+  auto legal_row = [&](int block, int row) {
+    if (forming_set_ < 2 || block < first || block >= arriving || row >= kRows) return false;
+    if (block + 5 <= last_complete_ + 1 && row < reads_of(block) + kMargin) return false;
+    return true;
+  };
+
+  auto send = [&](int block, int row) {
+    int slot = block % kSlots;
+    int bank = slot * 4 + row % 4;
+    if (used[bank] || ft_credits_[bank] == 0) return false;
+    int col = pick(kRows);
+    used[bank] = true;
+    ft_credits_[bank]--;
+    put_bits(top_->ft_valid, bank, 1, 1);
+    put_bits(top_->ft_row, bank * kRowW, kRowW, row);
+    put_bits(top_->ft_col, bank * kRowW, kRowW, col);
+    if (!clearing() && !top_->flush) {
+      flip_[slot][row][col / 32] ^= 1u << (col % 32);
+      toggles_++;
+    }
+    return true;
+  };
+
+  // dropped toggles while the store clears
+  if (clearing()) {
+    if (uniform() < knobs_.p_ft) {
+      int bank = pick(kFlipBanks);
+      int row = (bank % 4) + 4 * pick(std::max(1, kRows / 4));
+      if (row < kRows && !used[bank] && ft_credits_[bank] > 0) {
+        used[bank] = true;
+        ft_credits_[bank]--;
+        put_bits(top_->ft_valid, bank, 1, 1);
+        put_bits(top_->ft_row, bank * kRowW, kRowW, row);
+        put_bits(top_->ft_col, bank * kRowW, kRowW, pick(kRows));
+      }
+    }
+    return;
+  }
+  if (forming_set_ < 2) return;
+
+  // one row toggled in consecutive cycles
+  if (run_left_ > 0) {
+    int block = run_bank_;
+    if (legal_row(block, run_row_)) send(block, run_row_);
+    run_left_--;
+  } else if (uniform() < knobs_.p_toggle_run) {
+    run_bank_ = first + pick(arriving - first);
+    run_row_ = pick(kRows);
+    run_left_ = 2 + pick(6);
+  }
+
+  for (int attempt = 0; attempt < 4; attempt++) {
+    if (uniform() >= knobs_.p_ft) continue;
+    int block = first + pick(arriving - first);
+    int row = pick(kRows);
+    if (last_complete_ >= 5 && uniform() < knobs_.p_arrival_bank) {
+      // same bank as the next arriving row, in the retiring block
+      block = last_complete_ - 5;
+      int next_row = pending_ ? source_row_ : (source_row_ % kRows);
+      row = next_row % 4 + 4 * pick(std::max(1, kRows / 4));
+    }
+    if (legal_row(block, row)) send(block, row);
+  }
+}
+
+void Bench::drive_reads() {
+  bool quiet = (cycle_ % knobs_.quiet_period) >= knobs_.quiet_period - knobs_.quiet_length;
+  unsigned active = active_mask();
+  for (int lane = 0; lane < kLanes; lane++) {
+    put_bits(top_->rd_valid, lane, 1, 0);
+    bool sweep = quiet && active;
+    if (!sweep && uniform() >= knobs_.p_rd) continue;
+    int slot = pick(kSlots);
+    if (active && uniform() < 0.9) {
+      do {
+        slot = pick(kSlots);
+      } while (!((active >> slot) & 1));
+    }
+    int q = pick(kRpl);
+    if (uniform() < knobs_.p_focus) q = focus_q_[lane];
+    if (sweep) {
+      int index = static_cast<int>(cycle_ % (kSlots * kRpl));
+      slot = index / kRpl;
+      q = index % kRpl;
+    }
+    if (row_of(lane, q) >= kRows) continue;
+    put_bits(top_->rd_valid, lane, 1, 1);
+    put_bits(top_->rd_addr, lane * kAddrW, kAddrW, slot * kRpl + q);
+  }
+}
+
+void Bench::check_outputs(bool flush) {
+  // window state
+  if (top_->win_epoch != static_cast<unsigned>(epoch_ % 16)) fail("win_epoch", top_->win_epoch, epoch_);
+  for (int slot = 0; slot < kSlots; slot++) {
+    if (get_bits(top_->win_gen, slot * kGenW, kGenW) != static_cast<uint64_t>(gen_[slot] % 16)) {
+      fail("win_gen", slot, gen_[slot]);
+    }
+  }
+  if (top_->win_active != active_mask()) fail("win_active", top_->win_active, active_mask());
+  if (top_->win_forming != static_cast<unsigned>(slot_of_set(forming_set_))) {
+    fail("win_forming", top_->win_forming, forming_set_);
+  }
+  if (top_->win_oldest != static_cast<unsigned>(slot_of_set(oldest_set()))) {
+    fail("win_oldest", top_->win_oldest, oldest_set());
+  }
+  if (top_->win_clearing != clearing()) fail("win_clearing", top_->win_clearing, clear_left_);
+  // the retiring block is the oldest block not read completely
+  int retiring = 0;
+  while (reads_of(retiring) == kRows) retiring++;
+  int guarded = std::min(kRows, reads_of(retiring) + kGuard);
+  if (top_->win_retire_slot != static_cast<unsigned>(retiring % kSlots)) {
+    fail("win_retire_slot", top_->win_retire_slot, retiring);
+  }
+  if (top_->win_retire_ng != static_cast<unsigned>(guarded)) fail("win_retire_ng", top_->win_retire_ng, guarded);
+  bool leave = expect_leave_ == cycle_ && !flush;
+  if (top_->win_leave != leave) fail("win_leave", top_->win_leave, leave);
+
+  // row gating
+  if (pending_) {
+    int block = source_block_;
+    bool read_done = block < 6 || reads_of(block - 6) > source_row_;
+    bool ready = !clearing() && !wait_activate_ && read_done;
+    if (top_->row_ready != ready) fail("row_ready", top_->row_ready, ready);
+  } else if (clearing() && top_->row_ready) {
+    fail("row_ready while clearing");
+  }
+
+  // issue reads
+  while (!read_expect_.empty() && read_expect_.front().cycle == cycle_) {
+    Expect expect = read_expect_.front();
+    read_expect_.pop_front();
+    uint32_t value = static_cast<uint32_t>(get_bits(top_->rd_data, expect.lane * kSynW, kSynW));
+    if (value != expect.value) fail("rd_data", expect.lane, expect.entry);
+    reads_checked_++;
+  }
+
+  // retirement reads
+  while (!ret_expect_.empty() && ret_expect_.front().cycle == cycle_) {
+    RetExpect expect = ret_expect_.front();
+    ret_expect_.pop_front();
+    if (get_row(top_->ret_data) != expect.data) fail("ret_data");
+    if (get_row(top_->ret_flip) != expect.flip) fail("ret_flip");
+    rets_checked_++;
+  }
+
+  // write reports
+  for (int lane = 0; lane < kLanes; lane++) {
+    if (!get_bits(top_->wr_valid, lane, 1)) continue;
+    int entry = static_cast<int>(get_bits(top_->wr_addr, lane * kAddrW, kAddrW));
+    int slot = entry / kRpl;
+    if (slot >= kSlots || row_of(lane, entry % kRpl) >= kRows) {
+      fail("wr_addr out of range", lane, entry);
+      continue;
+    }
+    if (!in_window(slot) || clearing()) fail("write outside the window", lane, entry);
+    reported_[lane][entry] = true;
+    report_nonzero_[lane][entry] = get_bits(top_->wr_nonzero, lane, 1);
+  }
+}
+
+void Bench::quiet_check() {
+  if (cycle_ - last_delta_ < 8 || clearing()) return;
+  quiet_checks_++;
+  for (int slot = 0; slot < kSlots; slot++) {
+    if (!in_window(slot)) continue;
+    for (int lane = 0; lane < kLanes; lane++) {
+      for (int q = 0; q < kRpl; q++) {
+        if (row_of(lane, q) >= kRows) continue;
+        int entry = slot * kRpl + q;
+        bool nonzero = syndrome_[lane][entry] != 0;
+        bool shown = reported_[lane][entry] && report_nonzero_[lane][entry];
+        if (nonzero != shown) fail("last write report", lane, entry);
+      }
+    }
+  }
+}
+
+void Bench::step() {
+  bool flush = false;
+  for (long at : knobs_.flushes) flush |= at == cycle_;
+  if (knobs_.p_flush > 0 && uniform() < knobs_.p_flush) flush = true;
+  top_->flush = flush;
+
+  int syn_lane = -1;
+  int syn_addr = -1;
+  drive_rows();
+  drive_retirement();
+  drive_syn(flush, syn_lane, syn_addr);
+  drive_deltas(flush, syn_lane, syn_addr);
+  drive_toggles();
+  drive_reads();
+
+  top_->clk = 0;
+  top_->eval();
+  check_outputs(flush);
+
+  // issue read expectations include the deltas of this cycle
+  unsigned active = active_mask();
+  bool leave = expect_leave_ == cycle_ && !flush;
+  for (int lane = 0; lane < kLanes; lane++) {
+    if (!get_bits(top_->rd_valid, lane, 1)) continue;
+    int entry = static_cast<int>(get_bits(top_->rd_addr, lane * kAddrW, kAddrW));
+    int slot = entry / kRpl;
+    if (knobs_.zero_reads && !flush) {
+      read_expect_.push_back({cycle_ + kRdLat, lane, 0, entry});
+    } else if (((active >> slot) & 1) && !clearing() && !flush && !leave) {
+      read_expect_.push_back({cycle_ + kRdLat, lane, syndrome_[lane][entry], entry});
+    }
+  }
+
+  // reads count from the next cycle
+  if (ret_read_block_ >= 0) reads_[ret_read_block_] = ret_read_rows_;
+
+  // arriving row
+  if (pending_ && top_->row_ready) {
+    int block = source_block_;
+    int slot = block % kSlots;
+    data_[slot][source_row_] = pending_data_;
+    flip_[slot][source_row_] = zero_row();
+    moves_++;
+    last_move_ = cycle_;
+    if (block >= 1) {
+      syn_queue_.push_back({cycle_ + kSynLat, source_row_, top_->win_forming,
+                            static_cast<int>(get_bits(top_->win_gen, top_->win_forming * kGenW, kGenW)),
+                            random32(), source_row_ == kRows - 1});
+    }
+    pending_ = false;
+    source_row_++;
+    if (source_row_ == kRows) {
+      done_cycle_[block] = cycle_;
+      last_complete_ = block;
+      if (block >= 1) wait_activate_ = true;
+      source_row_ = 0;
+      source_block_++;
+    }
+  }
+
+  // window transitions
+  if (clear_left_ > 0) clear_left_--;
+  if (leave) {
+    leaves_++;
+    forming_set_++;
+    int slot = slot_of_set(forming_set_);
+    gen_[slot] = (gen_[slot] + 1) % 16;
+    zero_slot(slot);
+    wait_activate_ = false;
+  }
+  if (flush) {
+    flushes_++;
+    epoch_++;
+    gen_[1] = (gen_[1] + 1) % 16;
+    forming_set_ = 1;
+    clear_left_ = kClears;
+    wait_activate_ = false;
+    expect_leave_ = -1;
+    source_block_ = 0;
+    source_row_ = 0;
+    pending_ = false;
+    last_complete_ = -1;
+    done_cycle_.clear();
+    reads_.clear();
+    ret_block_ = 0;
+    ret_next_ = -1;
+    run_left_ = 0;
+    for (int slot = 0; slot < kSlots; slot++) zero_slot(slot);
+  }
+  if (expect_leave_ >= 0 && expect_leave_ <= cycle_) expect_leave_ = -1;
+
+  bool quiet_end = (cycle_ % knobs_.quiet_period) == knobs_.quiet_period - 1;
+  if (quiet_end) quiet_check();
+  if (knobs_.p_focus > 0 && cycle_ % 64 == 0) {
+    for (int lane = 0; lane < kLanes; lane++) focus_q_[lane] = pick(kRpl);
+  }
+
+  top_->clk = 1;
+  top_->eval();
+  cycle_++;
+}
+
+bool Bench::run(const Knobs& knobs) {
+  knobs_ = knobs;
+  rng_.seed(knobs.seed);
+  cycle_ = 0;
+  errors_ = 0;
+  moves_ = deltas_ = reads_checked_ = rets_checked_ = toggles_ = quiet_checks_ = leaves_ = flushes_ = 0;
+  last_move_ = 0;
+  last_delta_ = 0;
+  int assertions = context_->errorCount();
+  reset_model();
+  reset_dut();
+
+  // watchdog: rows must keep moving while they are offered
+  const long stall_limit = 4000 + 40L * kRows;
+  while (cycle_ < knobs_.cycles) {
+    step();
+    if (context_->gotFinish()) {
+      fail("simulation finished early");
+      break;
+    }
+    if (pending_ && cycle_ - last_move_ > stall_limit) {
+      fail("watchdog: no row moved", last_move_);
+      break;
+    }
+  }
+  if (knobs_.p_row > 0 && moves_ < kRows) fail("too little traffic", moves_);
+  int assertion_failures = context_->errorCount() - assertions;
+  if (assertion_failures) fail("assertion failures", assertion_failures);
+
+  std::printf("%-14s %s  rows %ld, deltas %ld, reads %ld, retired %ld, toggles %ld, leaves %ld, flushes %ld, quiet %ld\n",
+              knobs_.name, errors_ ? "FAIL" : "pass", moves_, deltas_, reads_checked_, rets_checked_, toggles_,
+              leaves_, flushes_, quiet_checks_);
+  return errors_ == 0;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  context->errorLimit(1000000);
+  auto top = std::make_unique<Vkb_wmem>(context.get());
+  Bench bench(context.get(), top.get());
+
+  // +test=name,name selects tests
+  std::string only;
+  for (int index = 1; index < argc; index++) {
+    std::string arg = argv[index];
+    if (arg.rfind("+test=", 0) == 0) only = "," + arg.substr(6) + ",";
+  }
+
+  const long block = static_cast<long>(kRows) * 2 + 40;
+  std::vector<Knobs> tests;
+  {
+    Knobs knobs;
+    knobs.name = "clear";
+    knobs.seed = 11;
+    knobs.zero_reads = true;
+    knobs.p_row = 0.0;
+    knobs.p_rd = 0.8;
+    knobs.cycles = 4 * block;
+    knobs.flushes = {2 * block, 2 * block + kClears / 2};
+    tests.push_back(knobs);
+  }
+  {
+    Knobs knobs;
+    knobs.name = "back_to_back";
+    knobs.seed = 12;
+    knobs.p_sd = 0.9;
+    knobs.p_focus = 0.9;
+    knobs.p_rd = 0.9;
+    knobs.p_stale = 0.0;
+    knobs.cycles = 14 * block * T_SCALE;
+    tests.push_back(knobs);
+  }
+  {
+    Knobs knobs;
+    knobs.name = "syn_merge";
+    knobs.seed = 13;
+    knobs.p_merge = 1.0;
+    knobs.p_sd = 0.5;
+    knobs.p_row = 1.0;
+    knobs.retire_pace = 2;
+    knobs.retire_delay = 0;
+    knobs.cycles = 14 * block * T_SCALE;
+    tests.push_back(knobs);
+  }
+  {
+    Knobs knobs;
+    knobs.name = "stale";
+    knobs.seed = 14;
+    knobs.p_stale = 0.4;
+    knobs.p_leave_delta = 1.0;
+    knobs.p_sd = 0.5;
+    knobs.cycles = 14 * block * T_SCALE;
+    tests.push_back(knobs);
+  }
+  {
+    Knobs knobs;
+    knobs.name = "read_race";
+    knobs.seed = 15;
+    knobs.p_sd = 1.0;
+    knobs.p_rd = 1.0;
+    knobs.p_focus = 0.5;
+    knobs.cycles = 14 * block * T_SCALE;
+    tests.push_back(knobs);
+  }
+  {
+    Knobs knobs;
+    knobs.name = "toggle_run";
+    knobs.seed = 16;
+    knobs.p_toggle_run = 0.3;
+    knobs.p_ft = 0.9;
+    knobs.retire_pace = 2;
+    knobs.cycles = 14 * block * T_SCALE;
+    tests.push_back(knobs);
+  }
+  {
+    Knobs knobs;
+    knobs.name = "arrival_race";
+    knobs.seed = 17;
+    knobs.p_arrival_bank = 0.8;
+    knobs.p_ft = 1.0;
+    knobs.p_row = 1.0;
+    knobs.retire_pace = 1;
+    knobs.cycles = 14 * block * T_SCALE;
+    tests.push_back(knobs);
+  }
+  {
+    Knobs knobs;
+    knobs.name = "gating";
+    knobs.seed = 18;
+    knobs.p_row = 1.0;
+    knobs.retire_delay = 3 * kRows;
+    knobs.retire_pace = 1;
+    knobs.cycles = 16 * block * T_SCALE;
+    tests.push_back(knobs);
+  }
+  {
+    Knobs knobs;
+    knobs.name = "flush";
+    knobs.seed = 19;
+    knobs.p_sd = 0.6;
+    knobs.p_ft = 0.8;
+    knobs.p_rd = 0.6;
+    knobs.cycles = 30 * block * T_SCALE;
+    knobs.flushes = {9 * block, 9 * block + kClears / 2, 20 * block};
+    tests.push_back(knobs);
+  }
+  {
+    Knobs knobs;
+    knobs.name = "random";
+    knobs.seed = 20;
+    knobs.cycles = 60 * block * T_SCALE;
+    knobs.p_flush = 1.0 / (12.0 * block);
+    knobs.flushes = {15 * block, 33 * block + 7, 47 * block + 3};
+    knobs.p_toggle_run = 0.05;
+    knobs.p_arrival_bank = 0.2;
+    knobs.p_leave_delta = 0.3;
+    knobs.retire_pace = 1;
+    tests.push_back(knobs);
+  }
+
+  int passed = 0;
+  int failed = 0;
+  for (const Knobs& knobs : tests) {
+    if (!only.empty() && only.find(std::string(",") + knobs.name + ",") == std::string::npos) continue;
+    if (bench.run(knobs)) {
+      passed++;
+    } else {
+      failed++;
+    }
+  }
+  top->final();
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}

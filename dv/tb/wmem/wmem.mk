@@ -1,0 +1,29 @@
+BUILD ?= build
+
+WMEM_TB := dv/tb/wmem
+WMEM_BUILD := $(BUILD)/wmem
+WMEM_SOURCES := $(wildcard rtl/core/kb_wmem*.v) rtl/core/kb_wmem_chk.sv rtl/core/kb_wmem.f \
+	rtl/ram/kb_ram_1r1w.v rtl/include/kb_defs.vh $(WMEM_TB)/tb_wmem.cpp
+WMEM_VERILATOR := verilator --cc --exe --build --assert -Wall -O2 -CFLAGS -O2 \
+	--x-assign unique --x-initial unique --top-module kb_wmem -j 0
+# RAM contents start random, so the store clear is exercised from garbage
+WMEM_RUN := +verilator+rand+reset+2 +verilator+seed+7
+
+# $(1) build name, $(2) ROWS, $(3) LANES, $(4) length scale
+define wmem_build
+$(WMEM_BUILD)/$(1)/Vkb_wmem: $(WMEM_SOURCES)
+	mkdir -p $(WMEM_BUILD)/$(1)
+	$(WMEM_VERILATOR) -f rtl/core/kb_wmem.f rtl/core/kb_wmem_chk.sv $(WMEM_TB)/tb_wmem.cpp \
+		-GROWS=$(2) -GLANES=$(3) -CFLAGS "-DT_ROWS=$(2) -DT_LANES=$(3) -DT_SCALE=$(4)" \
+		--Mdir $(WMEM_BUILD)/$(1) -o Vkb_wmem
+endef
+
+$(eval $(call wmem_build,rows64,64,16,1))
+$(eval $(call wmem_build,rows510,510,16,1))
+$(eval $(call wmem_build,proof,8,4,2))
+
+.PHONY: test-wmem
+test-wmem: $(WMEM_BUILD)/rows64/Vkb_wmem $(WMEM_BUILD)/rows510/Vkb_wmem $(WMEM_BUILD)/proof/Vkb_wmem
+	$(WMEM_BUILD)/proof/Vkb_wmem $(WMEM_RUN)
+	$(WMEM_BUILD)/rows64/Vkb_wmem $(WMEM_RUN)
+	$(WMEM_BUILD)/rows510/Vkb_wmem $(WMEM_RUN) +test=flush,toggle_run
