@@ -23,6 +23,8 @@ $(eval $(call wmem_build,rows510,510,16,1))
 $(eval $(call wmem_build,proof,8,4,2))
 
 .PHONY: test-wmem
+TESTS += test-wmem
+
 test-wmem: $(WMEM_BUILD)/rows64/Vkb_wmem $(WMEM_BUILD)/rows510/Vkb_wmem $(WMEM_BUILD)/proof/Vkb_wmem
 	$(WMEM_BUILD)/proof/Vkb_wmem $(WMEM_RUN)
 	$(WMEM_BUILD)/rows64/Vkb_wmem $(WMEM_RUN)
