@@ -41,6 +41,7 @@
 `define KB_RD_LAT 2
 `define KB_RET_LAT 2
 `define KB_BCH_LATENCY 7
+`define KB_MARK_LAT 16
 
 // proof size
 `define KB_PROOF_CARRIERS 2

@@ -1,0 +1,36 @@
+BUILD ?= build
+
+RX_TB := dv/tb/rx
+RX_BUILD := $(BUILD)/rx
+RX_FLAGS := --cc --exe --build -j 0 -Wall --assert --x-assign unique --x-initial unique \
+	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2" -CFLAGS "-O2 -std=c++17" \
+	+incdir+rtl/include
+
+RXSYNC_SOURCES := $(shell sed -n 's/^rtl/rtl/p' rtl/rx/kb_rxsync.f) rtl/common/kb_fifo_chk.sv \
+	rtl/rx/kb_rxsync_chk.sv
+OUT_SOURCES := $(shell sed -n 's/^rtl/rtl/p' rtl/rx/kb_out.f) rtl/common/kb_fifo_chk.sv \
+	rtl/rx/kb_out_chk.sv
+
+$(RX_BUILD)/rxsync/Vkb_rxsync: $(RXSYNC_SOURCES) $(RX_TB)/tb_rxsync.cpp rtl/include/kb_defs.vh
+	mkdir -p $(RX_BUILD)/rxsync
+	verilator $(RX_FLAGS) --top-module kb_rxsync --Mdir $(RX_BUILD)/rxsync -o Vkb_rxsync \
+		$(RXSYNC_SOURCES) $(abspath $(RX_TB)/tb_rxsync.cpp)
+
+$(RX_BUILD)/out/Vkb_out: $(OUT_SOURCES) $(RX_TB)/tb_out.cpp dv/model/kb_model.cpp \
+		dv/model/kb_model.h rtl/include/kb_defs.vh
+	mkdir -p $(RX_BUILD)/out
+	verilator $(RX_FLAGS) -CFLAGS -I$(abspath dv/model) --top-module kb_out \
+		--Mdir $(RX_BUILD)/out -o Vkb_out \
+		$(OUT_SOURCES) $(abspath $(RX_TB)/tb_out.cpp) $(abspath dv/model/kb_model.cpp)
+
+.PHONY: test-rx test-rx-rxsync test-rx-out
+test-rx: test-rx-rxsync test-rx-out
+
+# random RAM and register contents at start, fixed seeds
+test-rx-rxsync: $(RX_BUILD)/rxsync/Vkb_rxsync
+	$(RX_BUILD)/rxsync/Vkb_rxsync
+
+test-rx-out: $(RX_BUILD)/out/Vkb_out
+	$(RX_BUILD)/out/Vkb_out
+
+TESTS += test-rx

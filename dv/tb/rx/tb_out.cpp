@@ -1,0 +1,745 @@
+#include <algorithm>
+#include <array>
+#include <cinttypes>
+#include <cstdarg>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vkb_out.h"
+#include "kb_model.h"
+#include "verilated.h"
+
+namespace {
+
+// frame and output rules
+constexpr int kRows = kb::kRows;
+constexpr int kInfo = kb::kInfo;
+constexpr int kOverhead = kb::kOverhead;
+constexpr int kWords = kb::kClientWords;
+constexpr int kHeaderColumn = kb::kMarkerWidth;
+constexpr int kHeaderWidth = kb::kHeaderWidth;
+constexpr int kJustifyBit = kb::kJustifyBit;
+constexpr uint64_t kDelay = 5850;
+constexpr int kRetireNum = 19;
+constexpr int kRetireDen = 10;
+constexpr int kBufferWords = 64;
+constexpr int kPriming = 2;
+constexpr int kSlots = 6;
+
+// design constants: marks trail the marker word, rows return from the window
+constexpr uint64_t kMarkLat = 16;
+constexpr uint64_t kRetLat = 2;
+constexpr uint64_t kReadLat = 0;
+constexpr uint64_t kOutLat = 10;
+
+int passed = 0;
+int failed = 0;
+
+struct Log {
+  std::string test;
+  int errors = 0;
+  void check(bool ok, const char* format, ...) {
+    if (ok) {
+      ++passed;
+      return;
+    }
+    ++failed;
+    ++errors;
+    if (errors > 12) return;
+    char text[512];
+    va_list args;
+    va_start(args, format);
+    vsnprintf(text, sizeof text, format, args);
+    va_end(args);
+    printf("  [%s] FAIL %s\n", test.c_str(), text);
+  }
+};
+
+const kb::Code& code() {
+  static const kb::Code instance;
+  return instance;
+}
+
+uint64_t read_offset(int r) { return uint64_t(kRetireNum) * r / kRetireDen; }
+
+// payload descrambling sequence: s(0..30) = 1, s(k) = s(k-31) ^ s(k-28), bit n uses s(n+31)
+const std::vector<uint8_t>& descrambler() {
+  static std::vector<uint8_t> seq;
+  if (seq.empty()) {
+    int n = kb::kPayloadBits + 31;
+    std::vector<uint8_t> s(n, 1);
+    for (int k = 31; k < n; ++k) s[k] = s[k - 31] ^ s[k - 28];
+    seq.assign(s.begin() + 31, s.end());
+  }
+  return seq;
+}
+
+// client words of a corrected block, from the frame layout
+std::vector<kb::Word256> client_words(const kb::Block& block, uint32_t* header) {
+  uint32_t h = 0;
+  for (int b = 0; b < kHeaderWidth; ++b) h |= uint32_t(block.get(0, kHeaderColumn + b)) << b;
+  *header = h;
+  const auto& seq = descrambler();
+  std::vector<kb::Word256> words(kWords);
+  int n = 0;
+  for (int r = 0; r < kRows; ++r) {
+    for (int c = r == 0 ? kOverhead : 0; c < kInfo; ++c, ++n) {
+      words[n / 256].set(n % 256, block.get(r, c) ^ seq[n]);
+    }
+  }
+  if ((h >> kJustifyBit) & 1) words.pop_back();
+  return words;
+}
+
+struct Stored {
+  kb::Block data{kRows};
+  kb::Block flip{kRows};
+  bool deliver = false;
+  uint32_t header = 0;
+  std::vector<kb::Word256> expected;
+  std::vector<kb::Word256> sent;
+  bool residual = false;
+  uint64_t ones = 0;
+  uint64_t zeros = 0;
+  uint64_t marker_cycle = 0;
+};
+
+struct ClientWord {
+  uint64_t cycle;
+  kb::Word256 data;
+  bool last;
+  bool user;
+};
+
+class OutBench {
+ public:
+  OutBench(const std::string& name, uint64_t seed) : rng_(seed), tx_(code()) {
+    log.test = name;
+    context_ = std::make_unique<VerilatedContext>();
+    context_->fatalOnError(false);
+    context_->randReset(2);
+    context_->randSeed(int(seed & 0x7fffffff));
+    top_ = std::make_unique<Vkb_out>(context_.get());
+  }
+
+  Log log;
+  uint64_t cycle = 0;
+  uint64_t watchdog = 100000;
+  bool reset = true;
+  uint16_t bp_limit = 64;
+  std::function<bool(uint64_t)> ready = [](uint64_t) { return true; };
+  std::vector<ClientWord> client;
+  std::vector<int> backpressure;
+  std::vector<int> tvalid;
+  uint64_t ones = 0;
+  uint64_t zeros = 0;
+  uint64_t delivered = 0;
+  uint64_t priming = 0;
+  uint64_t drops = 0;
+  std::map<uint64_t, Stored> blocks;  // by global block number
+  std::vector<uint32_t> headers_seen;
+
+  // a new lock: the next blocks are numbered from 0 after it
+  void lock() {
+    episode_base_ = next_block_;
+  }
+
+  // block k after the current lock, with its marker word at cycle t
+  void add_block(uint64_t t, bool justify, int errors, int wrong) {
+    uint64_t n = next_block_++;
+    uint64_t after_lock = n - episode_base_;
+    Stored& s = blocks[n];
+    std::vector<kb::Word256> words(kWords);
+    for (auto& w : words) {
+      for (auto& q : w.w) q = rng_();
+    }
+    const kb::Block& sent = tx_.send(words, justify);
+    if (justify) words.pop_back();
+    s.sent = words;
+    s.data = sent;
+    s.flip = kb::Block(kRows);
+    for (int e = 0; e < errors; ++e) {
+      int r = rng_() % kRows;
+      int c = rng_() % kRows;
+      s.data.flip(r, c);
+      s.flip.flip(r, c);
+    }
+    for (int e = 0; e < wrong; ++e) s.flip.flip(rng_() % kRows, rng_() % kRows);
+    s.residual = wrong > 0;
+    kb::Block corrected(kRows);
+    for (int r = 0; r < kRows; ++r) {
+      for (int c = 0; c < kRows; ++c) {
+        bool d = s.data.get(r, c);
+        bool f = s.flip.get(r, c);
+        corrected.set(r, c, d ^ f);
+        if (f && d) ++s.ones;
+        if (f && !d) ++s.zeros;
+      }
+    }
+    s.expected = client_words(corrected, &s.header);
+    s.deliver = after_lock >= kPriming;
+    s.marker_cycle = t;
+    marks_.push_back({t + kMarkLat, int(std::min<uint64_t>(after_lock, 3))});
+    for (int r = 0; r < kRows; ++r) {
+      reads_.push_back({t + kDelay + read_offset(r) + kReadLat, n, r, int(after_lock % kSlots)});
+    }
+  }
+
+  void flush_at(uint64_t c) { flushes_.push_back(c); }
+
+  void step() {
+    if (cycle >= watchdog) {
+      log.check(false, "watchdog: %" PRIu64 " cycles", cycle);
+      printf("FAIL %s\n%d passed, %d failed\n", log.test.c_str(), passed, failed);
+      exit(1);
+    }
+    auto& t = *top_;
+    t.rst_n = !reset;
+    t.bp_limit = bp_limit;
+
+    bool mark = !marks_.empty() && marks_.front().cycle == cycle && !reset;
+    t.mark_valid = mark;
+    t.mark_block = mark ? marks_.front().block : rng_() & 3;
+    tvalid.push_back(0);
+    backpressure.push_back(0);
+    headers_seen.push_back(0);
+    if (mark) marks_.pop_front();
+
+    bool flush = !flushes_.empty() && flushes_.front() == cycle;
+    if (flush) {
+      flushes_.erase(flushes_.begin());
+      flush_cycles_.push_back(cycle);
+      // reads not yet issued are cancelled
+      while (!reads_.empty() && reads_.back().cycle > cycle) reads_.pop_back();
+      marks_.clear();
+    }
+    t.flush = flush;
+
+    // window memory: rows return RET_LAT cycles after the read, garbage otherwise
+    bool back = !returns_.empty() && returns_.front().cycle == cycle;
+    for (int i = 0; i < 16; ++i) {
+      t.ret_data[i] = uint32_t(rng_());
+      t.ret_flip[i] = uint32_t(rng_());
+    }
+    if (back) {
+      const Read& rd = returns_.front();
+      const Stored& s = blocks[rd.block];
+      put_row(t.ret_data, s.data.row(rd.row));
+      put_row(t.ret_flip, s.flip.row(rd.row));
+      returns_.pop_front();
+    }
+
+    bool take = !reset && ready(cycle);
+    t.m_axis_tready = take;
+    t.clk = 0;
+    t.eval();
+
+    if (reset) {
+      if (cycle > reset_start_) log.check(!t.m_axis_tvalid, "tvalid in reset at %" PRIu64, cycle);
+    } else {
+      sample(t, take);
+    }
+
+    t.clk = 1;
+    t.eval();
+    ++cycle;
+    if (context_->gotError()) {
+      assertion_failed_ = true;
+      context_->gotError(false);
+    }
+  }
+
+  void apply_reset(int cycles) {
+    reset = true;
+    reset_start_ = cycle;
+    for (int k = 0; k < cycles; ++k) step();
+    reset = false;
+    reads_.clear();
+    returns_.clear();
+    marks_.clear();
+  }
+
+  void run_until(uint64_t end) {
+    while (cycle < end) step();
+  }
+
+  bool assertion_failed() const { return assertion_failed_; }
+  uint64_t unread() const { return reads_.size(); }
+  uint64_t bad_reads() const { return bad_reads_; }
+  std::mt19937_64& rng() { return rng_; }
+  const std::vector<uint64_t>& flush_cycles() const { return flush_cycles_; }
+
+ private:
+  struct Mark {
+    uint64_t cycle;
+    int block;
+  };
+  struct Read {
+    uint64_t cycle;
+    uint64_t block;
+    int row;
+    int slot;
+  };
+
+  static void put_row(VlWide<16>& port, const uint64_t* bits) {
+    for (int i = 0; i < 16; ++i) port[i] = uint32_t(bits[i >> 1] >> (32 * (i & 1)));
+    port[15] &= (1u << (kRows - 15 * 32)) - 1;
+  }
+
+  void sample(Vkb_out& t, bool take) {
+    // retirement reads against the schedule
+    if (t.ret_valid) {
+      bool ok = !reads_.empty() && reads_.front().cycle == cycle &&
+                t.ret_row == unsigned(reads_.front().row) &&
+                t.ret_slot == unsigned(reads_.front().slot);
+      if (!ok && bad_reads_++ < 4) {
+        printf("  [%s] read at %" PRIu64 " slot %u row %u, expected %" PRIu64 " row %d\n",
+               log.test.c_str(), cycle, unsigned(t.ret_slot), unsigned(t.ret_row),
+               reads_.empty() ? 0 : reads_.front().cycle, reads_.empty() ? -1 : reads_.front().row);
+      }
+      if (!reads_.empty()) {
+        returns_.push_back({cycle + kRetLat, reads_.front().block, reads_.front().row, 0});
+        reads_.pop_front();
+      }
+    } else if (!reads_.empty() && reads_.front().cycle == cycle) {
+      if (bad_reads_++ < 4) {
+        printf("  [%s] no read at %" PRIu64 " of row %d\n", log.test.c_str(), cycle,
+               reads_.front().row);
+      }
+      reads_.pop_front();
+    }
+
+    if (t.m_axis_tvalid && take) {
+      ClientWord w;
+      w.cycle = cycle;
+      for (int i = 0; i < 8; ++i) w.data.w[i >> 1] |= uint64_t(t.m_axis_tdata[i]) << (32 * (i & 1));
+      w.last = t.m_axis_tlast;
+      w.user = t.m_axis_tuser;
+      client.push_back(w);
+    }
+    backpressure.back() = t.backpressure;
+    tvalid.back() = t.m_axis_tvalid;
+    ones += t.corr_ones;
+    zeros += t.corr_zeros;
+    delivered += t.block_delivered;
+    priming += t.block_priming;
+    drops += t.client_drop;
+    headers_seen.back() = t.rx_header;
+  }
+
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vkb_out> top_;
+  std::mt19937_64 rng_;
+  kb::Transmitter tx_;
+  std::deque<Mark> marks_;
+  std::deque<Read> reads_;
+  std::deque<Read> returns_;
+  std::vector<uint64_t> flushes_;
+  std::vector<uint64_t> flush_cycles_;
+  uint64_t next_block_ = 0;
+  uint64_t episode_base_ = 0;
+  uint64_t reset_start_ = 0;
+  uint64_t bad_reads_ = 0;
+  bool assertion_failed_ = false;
+};
+
+// marker words at the transmit pacing 975, 975, 975, 975, 974
+uint64_t pace(uint64_t k) { return k % 5 == 4 ? 974 : 975; }
+
+// client words of one block, split from the stream by tlast
+struct Delivery {
+  std::vector<ClientWord> words;
+};
+
+std::vector<Delivery> split_blocks(const std::vector<ClientWord>& client) {
+  std::vector<Delivery> out;
+  Delivery cur;
+  for (const ClientWord& w : client) {
+    cur.words.push_back(w);
+    if (w.last) {
+      out.push_back(cur);
+      cur.words.clear();
+    }
+  }
+  if (!cur.words.empty()) out.push_back(cur);
+  return out;
+}
+
+void finish(OutBench& bench) {
+  if (bench.log.errors && getenv("OUT_TRACE")) {
+    for (uint64_t f : bench.flush_cycles()) printf("    flush at %" PRIu64 "\n", f);
+    for (const auto& b : bench.blocks) {
+      printf("    block %" PRIu64 " marker %" PRIu64 " header %05x deliver %d\n", b.first,
+             b.second.marker_cycle, b.second.header, b.second.deliver);
+    }
+    std::vector<Delivery> got = split_blocks(bench.client);
+    for (const Delivery& d : got) {
+      printf("    client block: %zu words from %" PRIu64 " to %" PRIu64 " user %d\n",
+             d.words.size(), d.words.front().cycle, d.words.back().cycle, d.words.back().user);
+    }
+  }
+  bench.log.check(!bench.assertion_failed(), "assertion failed in the checker");
+  bench.log.check(bench.bad_reads() == 0, "%" PRIu64 " retirement reads off schedule",
+                  bench.bad_reads());
+  printf("%s %s\n", bench.log.errors ? "FAIL" : "PASS", bench.log.test.c_str());
+}
+
+// delivered blocks in order: words, tlast, latency, counts and header
+void check_blocks(OutBench& bench, const std::vector<uint64_t>& numbers, bool timing,
+                  bool exact_counts) {
+  std::vector<Delivery> got = split_blocks(bench.client);
+  bench.log.check(got.size() == numbers.size(), "%zu blocks delivered, expected %zu",
+                  got.size(), numbers.size());
+  uint64_t ones = 0;
+  uint64_t zeros = 0;
+  for (size_t i = 0; i < got.size() && i < numbers.size(); ++i) {
+    const Stored& s = bench.blocks[numbers[i]];
+    const auto& words = got[i].words;
+    bool same = words.size() == s.expected.size();
+    for (size_t k = 0; same && k < words.size(); ++k) {
+      same = words[k].data == s.expected[k] && words[k].last == (k + 1 == words.size()) &&
+             !words[k].user;
+    }
+    bench.log.check(same, "block %" PRIu64 ": %zu words, expected %zu, content %s",
+                    numbers[i], words.size(), s.expected.size(), same ? "ok" : "wrong");
+    if (!s.residual) {
+      bench.log.check(s.expected == s.sent, "block %" PRIu64 ": reference descrambler", numbers[i]);
+    }
+    if (timing && !words.empty()) {
+      uint64_t latency = words[0].cycle - s.marker_cycle;
+      bench.log.check(latency == kDelay + kOutLat,
+                      "block %" PRIu64 ": first word %" PRIu64 " cycles after the marker word",
+                      numbers[i], latency);
+    }
+    ones += s.ones;
+    zeros += s.zeros;
+  }
+  if (exact_counts) {
+    bench.log.check(bench.ones == ones && bench.zeros == zeros,
+                    "corrected ones %" PRIu64 " zeros %" PRIu64 ", expected %" PRIu64 " %" PRIu64,
+                    bench.ones, bench.zeros, ones, zeros);
+  }
+}
+
+// locked traffic with errors, justification and a ready client
+void test_stream(uint64_t seed) {
+  OutBench bench("stream", seed);
+  bench.apply_reset(4);
+  bench.lock();
+  uint64_t t = bench.cycle + 20;
+  const int blocks = 12;
+  for (int k = 0; k < blocks; ++k) {
+    bool justify = k == 3 || k == 6 || k == 7 || k == 11;
+    bench.add_block(t, justify, 1000 + int(bench.rng()() % 200), k == 5 ? 30 : 0);
+    t += pace(k);
+  }
+  uint64_t end = t + kDelay + 1100;
+  while (bench.cycle < end) bench.step();
+  std::vector<uint64_t> numbers;
+  for (int k = kPriming; k < blocks; ++k) numbers.push_back(k);
+  check_blocks(bench, numbers, true, true);
+  bench.log.check(bench.delivered == blocks - kPriming && bench.priming == kPriming,
+                  "delivered %" PRIu64 " priming %" PRIu64, bench.delivered, bench.priming);
+  bench.log.check(bench.drops == 0, "%" PRIu64 " words dropped", bench.drops);
+  bench.log.check(bench.unread() == 0, "%" PRIu64 " reads missing", bench.unread());
+  bench.log.check(std::count(bench.backpressure.begin(), bench.backpressure.end(), 1) == 0,
+                  "backpressure with a ready client");
+
+  // header of each retired block once its row 0 is read, priming blocks included
+  bool headers = true;
+  for (int k = 0; k < blocks; ++k) {
+    const Stored& s = bench.blocks[k];
+    uint64_t c = s.marker_cycle + kDelay + 100;
+    if (c < bench.headers_seen.size() && bench.headers_seen[c] != s.header) headers = false;
+  }
+  bench.log.check(headers, "RX_HEADER after each retired block");
+  if (!headers) {
+    for (int k = 0; k < blocks; ++k) {
+      const Stored& s = bench.blocks[k];
+      uint64_t c = s.marker_cycle + kDelay + 100;
+      printf("    block %d header %05x seen %05x\n", k, s.header, bench.headers_seen[c]);
+    }
+  }
+  finish(bench);
+}
+
+// random backpressure within the spare cycles of a block
+void test_backpressure(uint64_t seed) {
+  OutBench bench("backpressure", seed);
+  bench.apply_reset(4);
+  bench.lock();
+  std::mt19937_64 client_rng(seed * 7);
+  bench.ready = [&](uint64_t) { return client_rng() % 64 != 0; };
+  uint64_t t = bench.cycle + 5;
+  const int blocks = 10;
+  for (int k = 0; k < blocks; ++k) {
+    bench.add_block(t, k % 4 == 2, 800, 0);
+    t += pace(k + 2);
+  }
+  bench.run_until(t + kDelay + 1200);
+  std::vector<uint64_t> numbers;
+  for (int k = kPriming; k < blocks; ++k) numbers.push_back(k);
+  check_blocks(bench, numbers, false, true);
+  bench.log.check(bench.drops == 0, "%" PRIu64 " words dropped", bench.drops);
+  finish(bench);
+}
+
+// a long stall: backpressure alarm, 64 words held, the rest dropped and counted
+void test_stall(uint64_t seed) {
+  OutBench bench("stall", seed);
+  bench.bp_limit = 100;
+  bench.apply_reset(4);
+  bench.lock();
+  uint64_t t = bench.cycle + 8;
+  const int blocks = 5;
+  for (int k = 0; k < blocks; ++k) {
+    bench.add_block(t, false, 500, 0);
+    t += pace(k);
+  }
+  // stall in the middle of block 3
+  uint64_t stall_from = bench.blocks[3].marker_cycle + kDelay + 300;
+  uint64_t stall_to = stall_from + 400;
+  bench.ready = [&](uint64_t c) { return c < stall_from || c >= stall_to; };
+  bench.run_until(t + kDelay + 1200);
+
+  std::vector<Delivery> got = split_blocks(bench.client);
+  bench.log.check(got.size() == 3, "%zu blocks delivered", got.size());
+  if (got.size() == 3) {
+    // block 2 complete and on time
+    const Stored& b2 = bench.blocks[2];
+    bool same = got[0].words.size() == b2.expected.size();
+    for (size_t k = 0; same && k < got[0].words.size(); ++k) {
+      same = got[0].words[k].data == b2.expected[k];
+    }
+    bench.log.check(same, "block 2 before the stall");
+
+    // block 3: an ordered subset, with exactly 64 words held through the stall
+    const Stored& b3 = bench.blocks[3];
+    std::vector<int> index;
+    for (const ClientWord& w : got[1].words) {
+      auto it = std::find(b3.expected.begin(), b3.expected.end(), w.data);
+      index.push_back(it == b3.expected.end() ? -1 : int(it - b3.expected.begin()));
+    }
+    bool ordered = !index.empty() && index.back() == int(b3.expected.size()) - 1;
+    for (size_t k = 1; ordered && k < index.size(); ++k) ordered = index[k] > index[k - 1];
+    bench.log.check(ordered, "block 3 words out of order or unknown");
+    size_t first_after = 0;
+    while (first_after < got[1].words.size() && got[1].words[first_after].cycle < stall_to) {
+      ++first_after;
+    }
+    size_t run = 0;
+    while (first_after + run + 1 < index.size() &&
+           index[first_after + run + 1] == index[first_after + run] + 1) {
+      ++run;
+    }
+    bench.log.check(run + 1 == kBufferWords, "%zu words held through the stall", run + 1);
+    uint64_t lost = b3.expected.size() - got[1].words.size();
+    bench.log.check(bench.drops == lost && lost > 0,
+                    "%" PRIu64 " drops counted, %" PRIu64 " words missing", bench.drops, lost);
+
+    // block 4 complete again
+    const Stored& b4 = bench.blocks[4];
+    same = got[2].words.size() == b4.expected.size();
+    for (size_t k = 0; same && k < got[2].words.size(); ++k) {
+      same = got[2].words[k].data == b4.expected[k];
+    }
+    bench.log.check(same, "block 4 after the stall");
+  }
+
+  // alarm from the cycle after the (BP_LIMIT + 1)th stalled cycle to the end of the stall
+  uint64_t first_stalled = stall_from;
+  while (first_stalled < stall_to && !bench.tvalid[first_stalled]) ++first_stalled;
+  bool alarm = true;
+  for (uint64_t c = stall_from - 10; c < stall_to + 10; ++c) {
+    bool want = c > first_stalled + bench.bp_limit && c <= stall_to;
+    if (bench.backpressure[c] != want) {
+      if (alarm) printf("    backpressure %d at cycle %" PRIu64 "\n", bench.backpressure[c], c);
+      alarm = false;
+    }
+  }
+  bench.log.check(alarm, "backpressure alarm timing");
+  finish(bench);
+}
+
+// flushes during delivery, during priming and between blocks; relock after each
+void test_flush(uint64_t seed) {
+  OutBench bench("flush", seed);
+  bench.apply_reset(4);
+
+  // lock 1: flush in the middle of delivered block 3
+  bench.lock();
+  uint64_t t = bench.cycle + 10;
+  for (int k = 0; k < 6; ++k) {
+    bench.add_block(t, k == 3, 300, 0);
+    t += pace(k);
+  }
+  uint64_t flush1 = bench.blocks[3].marker_cycle + kDelay + 500;
+  bench.flush_at(flush1);
+  bench.run_until(flush1 + 50);
+  size_t after1 = bench.client.size();
+  bench.run_until(flush1 + 6000);
+  bench.log.check(bench.client.size() == after1, "words after the close of a flushed block");
+
+  // lock 2: flush during a priming block
+  bench.lock();
+  t = bench.cycle + 10;
+  for (int k = 0; k < 3; ++k) {
+    bench.add_block(t, false, 300, 0);
+    t += pace(k);
+  }
+  uint64_t flush2 = bench.blocks[6].marker_cycle + kDelay + 400;
+  bench.flush_at(flush2);
+  bench.run_until(flush2 + 100);
+
+  // lock 3: flush between delivered blocks
+  bench.lock();
+  t = bench.cycle + 10;
+  for (int k = 0; k < 5; ++k) {
+    bench.add_block(t, false, 300, 0);
+    t += pace(k);
+  }
+  // block 13 has started its reads but offered no word yet
+  uint64_t flush3 = bench.blocks[9 + 4].marker_cycle + kDelay + 5;
+  bench.flush_at(flush3);
+  bench.run_until(flush3 + 100);
+
+  // lock 4: flush with the buffer full, closing word waits for space
+  bench.lock();
+  t = bench.cycle + 10;
+  for (int k = 0; k < 4; ++k) {
+    bench.add_block(t, false, 300, 0);
+    t += pace(k);
+  }
+  uint64_t stall_from = bench.blocks[14 + 2].marker_cycle + kDelay + 100;
+  uint64_t flush4 = stall_from + 200;
+  uint64_t stall_to = flush4 + 300;
+  bench.ready = [&](uint64_t c) { return c < stall_from || c >= stall_to; };
+  bench.flush_at(flush4);
+  bench.run_until(stall_to + 200);
+
+  // lock 5: normal delivery resumes with the same latency
+  bench.ready = [](uint64_t) { return true; };
+  bench.lock();
+  t = bench.cycle + 10;
+  for (int k = 0; k < 4; ++k) {
+    bench.add_block(t, false, 300, 0);
+    t += pace(k);
+  }
+  bench.run_until(t + kDelay + 1100);
+
+  // expected client blocks: 2, 3 (cut), 11, 12, 16 (cut while full), 20, 21
+  std::vector<Delivery> got = split_blocks(bench.client);
+  bench.log.check(got.size() == 7, "%zu client blocks", got.size());
+  auto complete = [&](size_t i, uint64_t n, bool timing) {
+    if (i >= got.size()) return;
+    const Stored& s = bench.blocks[n];
+    bool same = got[i].words.size() == s.expected.size();
+    for (size_t k = 0; same && k < s.expected.size(); ++k) {
+      same = got[i].words[k].data == s.expected[k] && !got[i].words[k].user;
+    }
+    bench.log.check(same, "block %" PRIu64 " complete", n);
+    if (timing && !got[i].words.empty()) {
+      bench.log.check(got[i].words[0].cycle == s.marker_cycle + kDelay + kOutLat,
+                      "block %" PRIu64 " latency %" PRIu64, n,
+                      got[i].words[0].cycle - s.marker_cycle);
+    }
+  };
+  auto cut = [&](size_t i, uint64_t n, const char* what, bool contiguous) {
+    if (i >= got.size()) return;
+    const Stored& s = bench.blocks[n];
+    const auto& w = got[i].words;
+    bool ok = w.size() >= 2 && w.back().last && w.back().user && w.back().data == kb::Word256();
+    size_t k = 0;
+    for (; ok && k + 1 < w.size(); ++k) {
+      ok = !w[k].last && !w[k].user && (contiguous ? w[k].data == s.expected[k] : true);
+    }
+    bench.log.check(ok, "block %" PRIu64 " cut %s: %zu words then the closing word", n, what,
+                    w.size() - 1);
+  };
+  complete(0, 2, true);
+  cut(1, 3, "in delivery", true);
+  complete(2, 11, true);
+  complete(3, 12, true);
+  cut(4, 16, "with the buffer full", true);
+  if (got.size() > 4) {
+    size_t held = 0;
+    for (const ClientWord& w : got[4].words) held += w.cycle >= stall_to;
+    bench.log.check(held == kBufferWords + 1, "%zu words after the stall, expected the %d held "
+                    "and the closing word", held, kBufferWords);
+  }
+  complete(5, 20, true);
+  complete(6, 21, true);
+  bench.log.check(bench.priming == 2 + 0 + 2 + 2 + 2,
+                  "%" PRIu64 " priming blocks counted", bench.priming);
+  bench.log.check(bench.delivered == 1 + 2 + 2, "%" PRIu64 " blocks delivered", bench.delivered);
+  finish(bench);
+}
+
+// reset in mid delivery, then a new lock
+void test_reset(uint64_t seed) {
+  OutBench bench("reset", seed);
+  bench.apply_reset(4);
+  bench.lock();
+  uint64_t t = bench.cycle + 10;
+  for (int k = 0; k < 4; ++k) {
+    bench.add_block(t, false, 300, 0);
+    t += pace(k);
+  }
+  bench.run_until(bench.blocks[2].marker_cycle + kDelay + 400);
+  size_t before = bench.client.size();
+  bench.apply_reset(3);
+  bench.lock();
+  t = bench.cycle + 1;
+  for (int k = 0; k < 4; ++k) {
+    bench.add_block(t, false, 300, 0);
+    t += pace(k);
+  }
+  bench.run_until(t + kDelay + 1100);
+  std::vector<ClientWord> tail(bench.client.begin() + before, bench.client.end());
+  std::vector<Delivery> got = split_blocks(tail);
+  bench.log.check(got.size() == 2, "%zu blocks after reset", got.size());
+  for (size_t i = 0; i < got.size() && i < 2; ++i) {
+    const Stored& s = bench.blocks[4 + 2 + i];
+    bool same = got[i].words.size() == s.expected.size();
+    for (size_t k = 0; same && k < s.expected.size(); ++k) same = got[i].words[k].data == s.expected[k];
+    bench.log.check(same, "block %zu after reset", 2 + i);
+    bench.log.check(!got[i].words.empty() &&
+                        got[i].words[0].cycle == s.marker_cycle + kDelay + kOutLat,
+                    "latency after reset");
+  }
+  finish(bench);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  std::string only;
+  for (int i = 1; i < argc; ++i) {
+    if (!strncmp(argv[i], "+test=", 6)) only = argv[i] + 6;
+  }
+  struct Case {
+    const char* name;
+    void (*run)(uint64_t);
+    uint64_t seed;
+  } cases[] = {
+      {"stream", test_stream, 21},     {"backpressure", test_backpressure, 22},
+      {"stall", test_stall, 23},       {"flush", test_flush, 24},
+      {"reset", test_reset, 25},
+  };
+  for (const Case& c : cases) {
+    if (!only.empty() && only.find(c.name) == std::string::npos) continue;
+    c.run(c.seed);
+  }
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}

@@ -1,0 +1,140 @@
+module kb_out_chk #(
+    parameter ROWS     = 510,
+    parameter ROW_W    = 9,
+    parameter SLOT_W   = 3,
+    parameter CLIENT_W = 256,
+    parameter TIMERS   = 7,
+    parameter LEVEL_W  = 7,
+    parameter WORDS    = 64,
+    parameter NUM      = 19,
+    parameter DEN      = 10
+) (
+    input wire                clk,
+    input wire                rst_n,
+    input wire                flush,
+    input wire                mark_valid,
+    input wire                timer_full,
+    input wire                ret_valid,
+    input wire [  SLOT_W-1:0] ret_slot,
+    input wire [   ROW_W-1:0] ret_row,
+    input wire [CLIENT_W-1:0] m_axis_tdata,
+    input wire                m_axis_tvalid,
+    input wire                m_axis_tready,
+    input wire                m_axis_tlast,
+    input wire                m_axis_tuser,
+    input wire [ LEVEL_W-1:0] buffer_level
+);
+
+  localparam [ROW_W-1:0] LAST_ROW = ROWS - 1;
+  localparam CYCLE_W = 16;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // geometry
+  initial begin
+    whole_words :
+    assert ((ROWS * (ROWS - 32) - 68) % CLIENT_W == 0)
+    else $error("kb_out: a block must hold whole client words");
+    header_in_row0 :
+    assert (ROWS - 32 > 68)
+    else $error("kb_out: the marker and header must fit in the information columns of row 0");
+    retire_step :
+    assert (DEN <= NUM && NUM < 2 * DEN)
+    else $error("kb_out: rows must be read one or two cycles apart");
+  end
+
+  // client stream
+  tvalid_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_axis_tvalid);
+
+  word_held_until_taken :
+  assert property (disable iff (!rst_n) m_axis_tvalid && !m_axis_tready |=>
+                   m_axis_tvalid && $stable(
+      m_axis_tdata
+  ) && $stable(
+      m_axis_tlast
+  ) && $stable(
+      m_axis_tuser
+  ))
+  else $error("kb_out: client word withdrawn or changed before it was taken");
+
+  tuser_only_on_closing_word :
+  assert property (disable iff (!rst_n) m_axis_tvalid && m_axis_tuser |->
+                   m_axis_tlast && m_axis_tdata == '0);
+
+  buffer_within_limit :
+  assert property (disable iff (!rst_n) buffer_level <= WORDS);
+
+  // timers
+  timer_queue_never_full_on_arm :
+  assert property (disable iff (!rst_n) mark_valid |-> !timer_full)
+  else $error("kb_out: more than %0d blocks armed", TIMERS);
+
+  // retirement reads: rows in order, row r at floor(NUM r / DEN) after row 0
+  reg               reading_reg;
+  reg [  ROW_W-1:0] last_row_reg;
+  reg [ SLOT_W-1:0] slot_reg;
+  reg [CYCLE_W-1:0] since_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      reading_reg  <= 1'b0;
+      last_row_reg <= LAST_ROW;
+      slot_reg     <= '0;
+      since_reg    <= '0;
+    end else begin
+      since_reg <= since_reg + 1'b1;
+      if (ret_valid) begin
+        reading_reg  <= ret_row != LAST_ROW;
+        last_row_reg <= ret_row;
+        slot_reg     <= ret_slot;
+        if (ret_row == '0) begin
+          since_reg <= 1;
+        end
+      end
+    end
+  end
+
+  reads_in_row_order :
+  assert property (disable iff (!rst_n) ret_valid |->
+                   (reading_reg ? ret_row == last_row_reg + 1'b1 && ret_slot == slot_reg :
+                                  ret_row == '0))
+  else $error("kb_out: read of row %0d after row %0d", ret_row, last_row_reg);
+
+  reads_on_schedule :
+  assert property (disable iff (!rst_n) ret_valid && ret_row != '0 |->
+                   DEN * since_reg <= NUM * ret_row && NUM * ret_row < DEN * (since_reg + 1))
+  else $error("kb_out: row %0d read %0d cycles after row 0", ret_row, since_reg);
+
+  no_read_after_flush :
+  assert property (disable iff (!rst_n) flush |=> !ret_valid);
+
+endmodule
+
+bind kb_out kb_out_chk #(
+    .ROWS    (ROWS),
+    .ROW_W   (ROW_W),
+    .SLOT_W  (SLOT_W),
+    .CLIENT_W(CLIENT_W),
+    .TIMERS  (TIMERS),
+    .LEVEL_W ($clog2(BUFFER_WORDS + 1)),
+    .WORDS   (BUFFER_WORDS),
+    .NUM     (NUM),
+    .DEN     (DEN)
+) u_kb_out_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .flush        (flush),
+    .mark_valid   (mark_valid),
+    .timer_full   (timer_full),
+    .ret_valid    (ret_valid),
+    .ret_slot     (ret_slot),
+    .ret_row      (ret_row),
+    .m_axis_tdata (m_axis_tdata),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tlast (m_axis_tlast),
+    .m_axis_tuser (m_axis_tuser),
+    .buffer_level (u_buffer.level_reg)
+);
