@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/ctrl/kb_regs.v

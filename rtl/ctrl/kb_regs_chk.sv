@@ -1,0 +1,169 @@
+`include "kb_defs.vh"
+
+module kb_regs_chk #(
+    parameter CARRIERS   = `KB_CARRIERS,
+    parameter ALARMS     = 8,
+    parameter STATE_W    = 2,
+    parameter BP_LIMIT_W = 16
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire                        s_apb_psel,
+    input wire                        s_apb_penable,
+    input wire                        s_apb_pwrite,
+    input wire [  `KB_APB_ADDR_W-1:0] s_apb_paddr,
+    input wire [  `KB_APB_DATA_W-1:0] s_apb_pwdata,
+    input wire [`KB_APB_DATA_W/8-1:0] s_apb_pstrb,
+    input wire                        s_apb_pready,
+    input wire                        s_apb_pslverr,
+    input wire                        irq,
+
+    input wire                             interval_start,
+    input wire [             CARRIERS-1:0] mark_valid,
+    input wire [             CARRIERS-1:0] tx_block_start,
+    input wire [     CARRIERS*STATE_W-1:0] rx_state,
+    input wire [             CARRIERS-1:0] tx_running,
+    input wire [             CARRIERS-1:0] rx_enable,
+    input wire [             CARRIERS-1:0] skip_off,
+    input wire [  CARRIERS*BP_LIMIT_W-1:0] bp_limit,
+    input wire [             CARRIERS-1:0] tx_enable,
+    input wire [CARRIERS*`KB_WEIGHT_W-1:0] weight,
+
+    input wire [CARRIERS*ALARMS-1:0] irq_status_reg,
+    input wire [CARRIERS*ALARMS-1:0] irq_enable_reg,
+    input wire [     CARRIERS*4-1:0] pending
+);
+
+  localparam WEIGHT_W = `KB_WEIGHT_W;
+  localparam [STATE_W-1:0] STATE_LOCK = 2'd2;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // reset outputs
+  no_ready_in_reset :
+  assert property (disable iff (1'b0) !rst_n |-> !s_apb_pready && !irq);
+
+  // host side of the bus
+  enable_needs_select :
+  assert property (s_apb_penable |-> s_apb_psel);
+
+  setup_then_access :
+  assert property (s_apb_psel && !s_apb_penable |=> s_apb_psel && s_apb_penable);
+
+  access_after_setup :
+  assert property (s_apb_psel && s_apb_penable |-> $past(
+      s_apb_psel
+  ) && (!$past(
+      s_apb_penable
+  ) || !$past(
+      s_apb_pready
+  )));
+
+  access_holds_request :
+  assert property (s_apb_psel && s_apb_penable |-> $stable(
+      s_apb_paddr
+  ) && $stable(
+      s_apb_pwrite
+  ) && (!s_apb_pwrite || ($stable(
+      s_apb_pwdata
+  ) && $stable(
+      s_apb_pstrb
+  ))));
+
+  // register side of the bus
+  ready_in_access :
+  assert property (s_apb_psel && s_apb_penable |-> s_apb_pready);
+
+  error_only_in_access :
+  assert property (s_apb_pslverr |-> s_apb_psel && s_apb_penable);
+
+  // interrupt
+  irq_is_enabled_status :
+  assert property (irq == |(irq_status_reg & irq_enable_reg));
+
+  // per-carrier properties compare with registered copies and use ##1 only,
+  // because Verilator samples $past, $stable and |=> of the wrong loop
+  // iteration inside a generate loop
+  genvar c;
+  genvar k;
+  generate
+    for (c = 0; c < CARRIERS; c = c + 1) begin : g_carrier
+      wire locked = rx_state[c*STATE_W+:STATE_W] == STATE_LOCK;
+      wire rx_apply = (rx_enable[c] && locked) ? mark_valid[c] : interval_start;
+      wire tx_apply = (tx_enable[c] && tx_running[c]) ? tx_block_start[c] : interval_start;
+      wire [3:0] apply = {rx_apply, interval_start, tx_apply, rx_apply};
+      wire [3:0] bits = pending[c*4+:4];
+      wire [BP_LIMIT_W+1:0] rx_settings = {
+        rx_enable[c], skip_off[c], bp_limit[c*BP_LIMIT_W+:BP_LIMIT_W]
+      };
+      wire [WEIGHT_W-1:0] weight_setting = weight[c*WEIGHT_W+:WEIGHT_W];
+
+      reg rx_apply_q;
+      reg tx_apply_q;
+      reg interval_q;
+      reg [BP_LIMIT_W+1:0] rx_settings_q;
+      reg tx_enable_q;
+      reg [WEIGHT_W-1:0] weight_q;
+
+      always @(posedge clk) begin
+        rx_apply_q    <= rx_apply;
+        tx_apply_q    <= tx_apply;
+        interval_q    <= interval_start;
+        rx_settings_q <= rx_settings;
+        tx_enable_q   <= tx_enable[c];
+        weight_q      <= weight_setting;
+      end
+
+      for (k = 0; k < 4; k = k + 1) begin : g_pending
+        pending_clears_at_apply :
+        assert property (bits[k] && !apply[k] |-> ##1 bits[k]);
+      end
+
+      rx_cfg_moves_at_apply :
+      assert property (!rx_apply_q |-> rx_settings == rx_settings_q);
+
+      tx_cfg_moves_at_apply :
+      assert property (!tx_apply_q |-> tx_enable[c] == tx_enable_q);
+
+      weight_moves_at_interval :
+      assert property (!interval_q |-> weight_setting == weight_q);
+    end
+  endgenerate
+
+endmodule
+
+bind kb_regs kb_regs_chk #(
+    .CARRIERS  (CARRIERS),
+    .ALARMS    (ALARMS),
+    .STATE_W   (STATE_W),
+    .BP_LIMIT_W(BP_LIMIT_W)
+) u_kb_regs_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_apb_psel    (s_apb_psel),
+    .s_apb_penable (s_apb_penable),
+    .s_apb_pwrite  (s_apb_pwrite),
+    .s_apb_paddr   (s_apb_paddr),
+    .s_apb_pwdata  (s_apb_pwdata),
+    .s_apb_pstrb   (s_apb_pstrb),
+    .s_apb_pready  (s_apb_pready),
+    .s_apb_pslverr (s_apb_pslverr),
+    .irq           (irq),
+    .interval_start(interval_start),
+    .mark_valid    (mark_valid),
+    .tx_block_start(tx_block_start),
+    .rx_state      (rx_state),
+    .tx_running    (tx_running),
+    .rx_enable     (rx_enable),
+    .skip_off      (skip_off),
+    .bp_limit      (bp_limit),
+    .tx_enable     (tx_enable),
+    .weight        (weight),
+    .irq_status_reg(irq_status_reg),
+    .irq_enable_reg(irq_enable_reg),
+    .pending       (pending)
+);
