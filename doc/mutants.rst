@@ -1,0 +1,122 @@
+RTL mutants
+===========
+
+A mutant is a one-line fault in the shipped RTL that the unit's own test is expected to catch. Mutants are deliberate test bugs. Each one is applied to a copy of the tree in the build folder and run against one test target, and no file, parameter or build option of the product selects one. The set holds 30 mutants, 15 in control logic and 15 in data logic, drawn by ``scripts/mutants.py`` and kept in ``dv/mutants/mutants.tsv``.
+
+Table
+-----
+
+The table has one row per mutant, tab-separated, with a header line.
+
+======  ===========================================================================
+column  content
+======  ===========================================================================
+id      m01, m02 and so on
+unit    unit whose file list holds the file
+file    RTL file, relative to the repository
+line    line number in that file at the time of the draw
+class   control or data
+old     the line as drawn, without its indentation
+new     the line with the fault applied
+target  the unit's own test target
+======  ===========================================================================
+
+============================  ============
+units                         test target
+============================  ============
+kb_bch                        test-bch
+kb_syn                        test-syn
+kb_wmem                       test-wmem
+kb_sched                      test-sched
+kb_supd                       test-supd
+kb_txfrm, kb_enc              test-tx
+kb_rxsync, kb_out             test-rx
+kb_regs, kb_stat              test-regs
+============================  ============
+
+Drawing lines
+-------------
+
+Candidate lines come from the file lists ``rtl/*/<unit>.f`` of the eleven units above. Include files, the constant tables in ``rtl/tables``, the RAM wrappers in ``rtl/ram``, the top level in ``rtl/top`` and the bound checkers (``*_chk.sv``) are skipped. A file named in several lists belongs to the first of those units in the order of the table, so ``kb_fifo`` counts for kb_txfrm.
+
+A candidate is a line of a logic statement: a continuous or procedural assignment, a net declaration with an assignment, an if condition, a case item, or a continuation line of one of these. Declarations, ports, parameters, instance connections, comments, lines of only begin, end or endcase, loop headers and generate conditions are not candidates. Neither is a bare reset test (``if (!rst_n)``) or a lint sink (``unused_*``), because a fault there says nothing about the tests. A line that no operator below changes is not a candidate either.
+
+A line is control when it is a condition or a case item, or when its statement compares or combines conditions (==, !=, <, <=, >, >=, &&, ||, !). A statement without XOR that counts with + or -, or that assigns a 1-bit signal, a register that is counted or compared elsewhere in the file, or a signal named after control state (valid, ready, state, count, enable, credit, pointer, pending, slot, generation and similar) is control as well. Every other line is data: XOR trees, data multiplexers, packing and wide data registers.
+
+The candidates of each class are listed as ``file:line`` in file-list order and drawn with ``shuf -n 15 --random-source=scripts/mutants.seed``. The seed file holds 4,096 random bytes and never changes, so the same tree always gives the same draw. There is no quota per unit, so each unit's share follows its number of candidate lines.
+
+The fault of a drawn line is the first operator of the list below that changes it. Operators act on the expression of the line (the right-hand side of an assignment, the condition of an if, the statement of a case item) at their first match from the left.
+
+=====  ========================================================================
+order  operator
+=====  ========================================================================
+1      negate the condition of an if (``if (a)`` becomes ``if (!(a))``, ``if (!a)`` becomes ``if (a)``)
+2      == becomes !=
+3      != becomes ==
+4      < becomes <=
+5      <= in a comparison becomes <
+6      > becomes >=
+7      >= becomes >
+8      && becomes ||
+9      || becomes &&
+10     + 1 becomes - 1, outside a bit select and a replication count
+11     - 1 becomes + 1, outside a bit select and a replication count
+12     ^ becomes |
+13     & becomes |
+14     | becomes &
+15     1'b1 becomes 1'b0, or 1'b0 becomes 1'b1
+16     a single bit index i becomes i + 1
+17     the two branches of ?: are swapped
+18     the right-hand side of a nonblocking assignment becomes its first operand
+=====  ========================================================================
+
+``python3 scripts/mutants.py draw`` writes the table and refuses to run when it exists. ``draw --add N`` appends N rows, half of them control (the odd one goes to control), drawn from lines not yet in the table and numbered on from the last id. ``draw --list`` prints the candidates with their class and fault and writes nothing.
+
+Running
+-------
+
+::
+
+   python3 scripts/mutants.py run
+   python3 scripts/mutants.py run m03 m17
+   python3 scripts/mutants.py run --units kb_bch,kb_syn
+
+For each selected row the script copies ``Makefile``, ``rtl``, ``dv``, ``scripts`` and ``sw`` into ``$BUILD/mutants/<id>`` (``BUILD`` defaults to ``build``), checks that the line at the given number still holds the old text (whitespace aside), writes the new text and runs ``make -s <target> BUILD=$BUILD/mutants/<id>/build`` in the copy. The output goes to ``run.log`` in the copy. The real tree is never written. ``--timeout`` sets the wall-clock limit per mutant (1200 s by default), and ``--jobs`` runs several mutants at once.
+
+=========  =========================================================================================
+outcome    meaning
+=========  =========================================================================================
+killed     the test recipe failed after its testbench ran, on a failed check, an assertion or the cycle watchdog
+survived   the test target passed
+no-build   Verilator or the C++ compiler failed, or the test recipe failed without any testbench output
+timeout    the wall-clock limit was reached, which is not a kill
+line gone  the line at that number no longer holds the old text (a line elsewhere with that text is named)
+=========  =========================================================================================
+
+Testbench output is recognized by the summary line (``N passed, N failed``), a PASS or FAIL line, an assertion failure, a watchdog message or a crash of the testbench, and the make target that failed must be the test target itself. The run prints one line per mutant and a count of each outcome. It exits non-zero when a selected mutant survived or timed out and is not waived, when the selection is empty, and when ``dv/mutants/waivers.tsv`` holds more than two rows.
+
+Rules
+-----
+
+The table is committed before any run. A row leaves it only when the mutant does not build or its line is gone, and later draws only add rows. A survivor gets a new test that kills it, or is proved equivalent with eqy or mcy. At most two mutants are waived, each in ``dv/mutants/waivers.tsv`` with its id and reason. A unit's rows join CI through ``run --units`` from the change in which the unit's own tests first pass.
+
+Results
+-------
+
+No mutant has been run yet.
+
+==========  =======  ====  ====================  ===========
+unit        control  data  rows                  outcome
+==========  =======  ====  ====================  ===========
+kb_bch      1        3     m01 m16 m17 m18       not yet run
+kb_syn      0        2     m19 m20               not yet run
+kb_wmem     2        2     m02 m03 m21 m22       not yet run
+kb_sched    1        1     m04 m23               not yet run
+kb_supd     5        0     m05 to m09            not yet run
+kb_txfrm    0        1     m24                   not yet run
+kb_enc      0        3     m25 m26 m27           not yet run
+kb_rxsync   2        0     m10 m11               not yet run
+kb_out      4        2     m12 to m15, m28, m29  not yet run
+kb_regs     0        1     m30                   not yet run
+kb_stat     0        0     none                  not yet run
+==========  =======  ====  ====================  ===========
