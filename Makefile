@@ -56,4 +56,4 @@ elab:
 	done
 
 test:
-	@sh scripts/run_tests.sh
+	@bash scripts/run_tests.sh

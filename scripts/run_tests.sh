@@ -1,41 +1,63 @@
-#!/bin/sh
-# run every test target, log each, and print one summary line
+#!/usr/bin/env bash
+# run every test target, several at a time, log each, and print one summary line
 # targets named in dv/known_failures.txt are known issues: they run and are reported, but do not fail the run
 build=${BUILD:-build}
+jobs=${TEST_JOBS:-4}
 logs=$build/logs
 mkdir -p "$logs"
 known=dv/known_failures.txt
-passed=0
-failed=0
-known_failed=0
-known_passed=0
-failures=""
-for target in $(make -s list-tests); do
+
+run_one() {
+  target=$1
   start=$(date +%s)
   if make -s "$target" > "$logs/$target.log" 2>&1; then
     status=pass
   else
     status=fail
   fi
-  took=$(( $(date +%s) - start ))
+  echo "$status $(( $(date +%s) - start ))" > "$logs/$target.status"
+}
+
+targets=$(make -s list-tests)
+for target in $targets; do
+  rm -f "$logs/$target.status"
+done
+
+# run in parallel, at most $jobs at a time
+running=0
+for target in $targets; do
+  run_one "$target" &
+  running=$((running + 1))
+  if [ $running -ge "$jobs" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
+done
+wait
+
+passed=0
+failed=0
+known_failed=0
+for target in $targets; do
+  if [ -f "$logs/$target.status" ]; then
+    read -r status took < "$logs/$target.status"
+  else
+    status=fail
+    took=0
+  fi
   if [ -f "$known" ] && grep -q "^$target[[:space:]]" "$known"; then
-    if [ $status = pass ]; then
-      known_passed=$((known_passed + 1))
-      echo "PASS  $target (${took}s) listed as a known failure: remove it from $known"
+    if [ "$status" = pass ]; then
       failed=$((failed + 1))
-      failures="$failures $target"
+      echo "PASS  $target (${took}s) is listed as a known failure: remove it from $known"
     else
       known_failed=$((known_failed + 1))
       echo "KNOWN $target (${took}s) fails as listed in $known"
     fi
-    continue
-  fi
-  if [ $status = pass ]; then
+  elif [ "$status" = pass ]; then
     passed=$((passed + 1))
     echo "PASS  $target (${took}s)"
   else
     failed=$((failed + 1))
-    failures="$failures $target"
     echo "FAIL  $target (${took}s), last lines of $logs/$target.log:"
     tail -20 "$logs/$target.log" | sed 's/^/      /'
   fi
