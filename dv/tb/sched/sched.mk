@@ -1,0 +1,37 @@
+BUILD ?= build
+VERILATOR ?= verilator
+
+SCHED_BUILD := $(BUILD)/sched
+SCHED_SOURCES := $(filter rtl/%,$(shell cat rtl/core/kb_sched.f)) rtl/core/kb_sched_chk.sv rtl/include/kb_defs.vh \
+	dv/tb/sched/tb_sched.cpp dv/tb/sched/sched_model.h
+
+# carriers lanes rows interval floor
+SCHED_SIZE_proof := 2 4 8 24 40
+SCHED_SIZE_mid := 4 16 64 100 320
+SCHED_SIZE_full := 4 16 510 975 2550
+SCHED_SIZES := proof mid full
+
+sched_size = $(word $(2),$(SCHED_SIZE_$(1)))
+sched_params = -GCARRIERS=$(call sched_size,$(1),1) -GLANES=$(call sched_size,$(1),2) \
+	-GROWS=$(call sched_size,$(1),3) -GINTERVAL=$(call sched_size,$(1),4) -GFLOOR=$(call sched_size,$(1),5)
+sched_defines = -CFLAGS "-DTB_CARRIERS=$(call sched_size,$(1),1) -DTB_LANES=$(call sched_size,$(1),2) \
+	-DTB_ROWS=$(call sched_size,$(1),3) -DTB_INTERVAL=$(call sched_size,$(1),4) -DTB_FLOOR=$(call sched_size,$(1),5)"
+
+SCHED_VERILATE := $(VERILATOR) --cc --exe --build -j 0 -O2 -Wall --assert --x-assign unique --x-initial unique \
+	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2" -CFLAGS -O2 \
+	-f rtl/core/kb_sched.f rtl/core/kb_sched_chk.sv --top-module kb_sched
+
+$(SCHED_BUILD)/%/Vkb_sched: $(SCHED_SOURCES)
+	@mkdir -p $(SCHED_BUILD)
+	$(SCHED_VERILATE) $(call sched_params,$*) $(call sched_defines,$*) --Mdir $(SCHED_BUILD)/$* \
+		-CFLAGS -I$(abspath dv/tb/sched) -o Vkb_sched $(abspath dv/tb/sched/tb_sched.cpp) \
+		> $(SCHED_BUILD)/$*.log 2>&1 || { tail -30 $(SCHED_BUILD)/$*.log; exit 1; }
+
+TESTS += test-sched
+
+.PHONY: test-sched
+test-sched: $(foreach size,$(SCHED_SIZES),$(SCHED_BUILD)/$(size)/Vkb_sched)
+	@status=0; for size in $(SCHED_SIZES); do \
+		echo "kb_sched at the $$size size"; \
+		$(SCHED_BUILD)/$$size/Vkb_sched +verilator+seed+1 +verilator+rand+reset+2 || status=1; \
+	done; exit $$status

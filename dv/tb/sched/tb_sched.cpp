@@ -1,0 +1,792 @@
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <functional>
+#include <random>
+#include <string>
+#include <type_traits>
+#include <vector>
+
+#include "Vkb_sched.h"
+#include "sched_model.h"
+#include "verilated.h"
+
+#if !defined(TB_CARRIERS) || !defined(TB_LANES) || !defined(TB_ROWS) || !defined(TB_INTERVAL) || \
+    !defined(TB_FLOOR)
+#error "the build must give the size of the scheduler"
+#endif
+
+namespace {
+
+constexpr int kCarriers = TB_CARRIERS;
+constexpr int kLanes = TB_LANES;
+constexpr int kRows = TB_ROWS;
+constexpr int kInterval = TB_INTERVAL;
+constexpr int kFloor = TB_FLOOR;
+constexpr int kReadLatency = 2;
+constexpr int kSlots = 6;
+constexpr int kGenW = 4;
+constexpr int kEpochW = 4;
+constexpr int kSlotW = 3;
+constexpr int kPosW = 10;
+constexpr int kRowW = 9;
+constexpr int kSynW = 32;
+constexpr int kWeightW = 8;
+constexpr int kDeficitMin = -32768;
+constexpr int kWatchdog = 64;
+
+constexpr int clog2(int value) {
+  int bits = 0;
+  while ((1 << bits) < value) ++bits;
+  return bits;
+}
+
+constexpr int kCarrierW = kCarriers > 1 ? clog2(kCarriers) : 1;
+constexpr int kQW = clog2((kRows + kLanes - 1) / kLanes);
+constexpr int kRpl = 1 << kQW;
+constexpr int kAddrW = kSlotW + kQW;
+constexpr int kPositions = kSlots * kRpl;
+constexpr int kSideW = kCarrierW + kEpochW + kGenW + kAddrW;
+constexpr int kCountW = clog2(kLanes * kInterval + 1);
+constexpr int kUsedW = clog2(kLanes + 1);
+constexpr int kNonzeroW = clog2(kRows + 1);
+
+// bit fields of verilated ports of any width
+uint64_t mask(int width) { return width >= 64 ? ~0ull : ((1ull << width) - 1); }
+
+template <typename T, typename std::enable_if<std::is_integral<T>::value, int>::type = 0>
+uint64_t get(const T& port, int lsb, int width) {
+  return (static_cast<uint64_t>(port) >> lsb) & mask(width);
+}
+
+template <typename T, typename std::enable_if<std::is_integral<T>::value, int>::type = 0>
+void put(T& port, int lsb, int width, uint64_t value) {
+  uint64_t word = static_cast<uint64_t>(port);
+  word = (word & ~(mask(width) << lsb)) | ((value & mask(width)) << lsb);
+  port = static_cast<T>(word);
+}
+
+template <std::size_t N>
+uint64_t get(const VlWide<N>& port, int lsb, int width) {
+  uint64_t value = 0;
+  for (int b = 0; b < width; ++b) {
+    int index = lsb + b;
+    value |= static_cast<uint64_t>((port[index / 32] >> (index % 32)) & 1u) << b;
+  }
+  return value;
+}
+
+template <std::size_t N>
+void put(VlWide<N>& port, int lsb, int width, uint64_t value) {
+  for (int b = 0; b < width; ++b) {
+    int index = lsb + b;
+    uint32_t bit = 1u << (index % 32);
+    if ((value >> b) & 1)
+      port[index / 32] |= bit;
+    else
+      port[index / 32] &= ~bit;
+  }
+}
+
+// one carrier's window, in the manner of kb_wmem
+struct Window {
+  int active = 0;
+  int forming = 1;
+  int oldest = 1;
+  int gen[kSlots] = {0, 0, 0, 0, 0, 0};
+  int epoch = 0;
+  int retire_slot = 0;
+  int retire_ng = 0;
+  int blocks = 0;
+
+  void restart() {
+    active = 0;
+    forming = 1;
+    oldest = 1;
+    epoch = (epoch + 1) % (1 << kEpochW);
+    retire_slot = 0;
+    retire_ng = 0;
+    blocks = 0;
+  }
+
+  // the forming set becomes active; from a full window the oldest leaves
+  void advance() {
+    bool full = SchedModel::popcount6(active) == 5;
+    int leaving = oldest;
+    active |= 1 << forming;
+    if (full) {
+      active &= ~(1 << leaving);
+      oldest = (leaving + 1) % kSlots;
+      forming = leaving;
+    } else {
+      forming = (forming + 1) % kSlots;
+    }
+    gen[forming] = (gen[forming] + 1) % (1 << kGenW);
+    ++blocks;
+  }
+
+  // a full window at once, for the saturation tests
+  void fill() {
+    active = 0x3e;
+    oldest = 1;
+    forming = 0;
+  }
+};
+
+struct Pending {
+  uint64_t due;
+  int carrier;
+  int lane;
+  int addr;
+  bool dirty;
+};
+
+struct Request {
+  uint64_t due;
+  int lane;
+  int carrier;
+  int addr;
+  int epoch;
+  int gen;
+};
+
+struct Profile {
+  int wr_pct = 20;        // chance of a write report per carrier, lane and cycle
+  int nonzero_pct = 60;   // chance that a report is nonzero
+  int collide_pct = 20;   // chance that a report aims at this cycle's issue
+  int dirty_pct = 20;     // chance that a release sets dirty
+  int latency_min = 3;    // issue to release
+  int latency_max = 20;
+  int credit_drop_pct = 1;
+  int credit_back_pct = 10;
+  int flush_per_100k = 0;
+  int block_min = kRows;
+  int block_max = 3 * kRows;
+  bool leaves = true;
+  bool saturate = false;  // skip off on every carrier
+  int weight_change_pct = 10;
+};
+
+class Bench {
+ public:
+  Bench(uint32_t seed, const SchedConfig& config)
+      : rng_(seed), config_(config), model_(config) {
+    context_.randReset(2);
+    top_ = new Vkb_sched(&context_);
+    in_.size(config_);
+    windows_.assign(kCarriers, Window());
+    lock_timer_.assign(kCarriers, 0);
+    block_timer_.assign(kCarriers, 0);
+    completed_.assign(kCarriers, std::vector<int>());
+    completed_active_.assign(kCarriers, std::vector<int>());
+    leave_expected_.assign(kCarriers, 0);
+    reset();
+  }
+  ~Bench() {
+    top_->final();
+    delete top_;
+  }
+
+  void reset() {
+    top_->rst_n = 0;
+    drive();
+    for (int i = 0; i < 3; ++i) clock();
+    top_->rst_n = 1;
+    model_.reset();
+    cycle_ = 0;
+    pending_.clear();
+    expect_reads_.clear();
+  }
+
+  // carrier set-up
+  void bring_up(int c, bool skip_off, int weight) {
+    in_.enable[c] = 1;
+    in_.lock[c] = 1;
+    in_.skip_off[c] = skip_off;
+    in_.credit_ok[c] = 1;
+    in_.weight[c] = weight;
+  }
+  void set_weight(int c, int weight) { in_.weight[c] = weight; }
+  void fill_window(int c) { windows_[c].fill(); }
+
+  void run(uint64_t cycles, const Profile& profile) {
+    for (uint64_t i = 0; i < cycles; ++i) cycle(profile);
+  }
+
+  long errors() const { return errors_; }
+  long issues() const { return issues_; }
+  void clear_counts() {
+    errors_ = 0;
+    issues_ = 0;
+    for (auto& list : completed_) list.clear();
+    for (auto& list : completed_active_) list.clear();
+  }
+  const std::vector<int>& completed(int c) const { return completed_[c]; }
+  const std::vector<int>& completed_active(int c) const { return completed_active_[c]; }
+
+ private:
+  bool chance(int pct) { return static_cast<int>(rng_() % 100) < pct; }
+  bool chance_per_mille(int value) { return static_cast<int>(rng_() % 1000) < value; }
+  int uniform(int low, int high) { return low + static_cast<int>(rng_() % (high - low + 1)); }
+
+  // carrier, window and credit inputs of the cycle
+  void carrier_inputs(const Profile& profile) {
+    for (int c = 0; c < kCarriers; ++c) {
+      in_.flush[c] = 0;
+      in_.win_leave[c] = 0;
+      Window& w = windows_[c];
+      if (profile.flush_per_100k && in_.enable[c] &&
+          static_cast<int>(rng_() % 100000) < profile.flush_per_100k) {
+        in_.flush[c] = 1;
+        in_.lock[c] = 0;
+        w.restart();
+        // relock only after every release of the old epoch has come back
+        lock_timer_[c] = profile.latency_max + 40 + uniform(0, 4 * kRows);
+        continue;
+      }
+      if (!in_.lock[c] && in_.enable[c] && lock_timer_[c] > 0 && --lock_timer_[c] == 0) {
+        in_.lock[c] = 1;
+        block_timer_[c] = uniform(profile.block_min, profile.block_max);
+      }
+      if (profile.leaves && in_.lock[c]) {
+        if (block_timer_[c] <= 0) block_timer_[c] = uniform(profile.block_min, profile.block_max);
+        if (--block_timer_[c] == 0) in_.win_leave[c] = 1;
+      }
+      // the retiring block is mostly the left half of the oldest set
+      if (chance(5)) {
+        int pick = uniform(0, 3);
+        w.retire_slot = pick == 0 ? uniform(0, kSlots - 1) : (w.oldest + (pick == 1 ? 0 : kSlots - 1)) % kSlots;
+        w.retire_ng = uniform(0, kRows);
+      }
+      if (!profile.saturate) {
+        if (in_.credit_ok[c] && chance_per_mille(10 * profile.credit_drop_pct)) in_.credit_ok[c] = 0;
+        if (!in_.credit_ok[c] && chance(profile.credit_back_pct)) in_.credit_ok[c] = 1;
+      }
+      in_.win_active[c] = w.active;
+      in_.win_oldest[c] = w.oldest;
+    }
+  }
+
+  // write reports and releases of the cycle, some aimed at this cycle's issues
+  void traffic_inputs(const Profile& profile, const std::vector<int>& issue_carrier,
+                      const std::vector<int>& issue_addr) {
+    for (int c = 0; c < kCarriers; ++c) {
+      for (int l = 0; l < kLanes; ++l) {
+        in_.wr_valid[c][l] = 0;
+        if (!chance(profile.wr_pct)) continue;
+        int addr;
+        if (issue_carrier[l] == c && chance(profile.collide_pct)) {
+          addr = issue_addr[l];
+        } else {
+          do {
+            addr = static_cast<int>(rng_() % kPositions);
+          } while (!model_.exists(l, addr));
+        }
+        in_.wr_valid[c][l] = 1;
+        in_.wr_addr[c][l] = addr;
+        in_.wr_nonzero[c][l] = chance(profile.nonzero_pct);
+      }
+    }
+    for (int port = 0; port < 2; ++port)
+      for (int l = 0; l < kLanes; ++l) in_.rel_valid[port][l] = 0;
+    std::deque<Pending> later;
+    for (const Pending& p : pending_) {
+      if (p.due > cycle_) {
+        later.push_back(p);
+        continue;
+      }
+      int port = !in_.rel_valid[0][p.lane] ? 0 : (!in_.rel_valid[1][p.lane] ? 1 : -1);
+      if (port < 0) {
+        later.push_back(p);
+        continue;
+      }
+      in_.rel_valid[port][p.lane] = 1;
+      in_.rel_carrier[port][p.lane] = p.carrier;
+      in_.rel_addr[port][p.lane] = p.addr;
+      in_.rel_dirty[port][p.lane] = p.dirty;
+    }
+    pending_.swap(later);
+  }
+
+  void drive() {
+    for (int c = 0; c < kCarriers; ++c) {
+      put(top_->flush, c, 1, in_.flush[c]);
+      put(top_->rx_enable, c, 1, in_.enable[c]);
+      put(top_->rx_lock, c, 1, in_.lock[c]);
+      put(top_->skip_off, c, 1, in_.skip_off[c]);
+      put(top_->credit_ok, c, 1, in_.credit_ok[c]);
+      put(top_->weight, c * kWeightW, kWeightW, in_.weight[c]);
+      const Window& w = windows_[c];
+      put(top_->win_epoch, c * kEpochW, kEpochW, w.epoch);
+      for (int s = 0; s < kSlots; ++s) put(top_->win_gen, (c * kSlots + s) * kGenW, kGenW, w.gen[s]);
+      put(top_->win_active, c * kSlots, kSlots, in_.win_active[c]);
+      put(top_->win_oldest, c * kSlotW, kSlotW, in_.win_oldest[c]);
+      put(top_->win_retire_slot, c * kSlotW, kSlotW, w.retire_slot);
+      put(top_->win_retire_ng, c * (kRowW + 1), kRowW + 1, w.retire_ng);
+      put(top_->win_leave, c, 1, in_.win_leave[c]);
+      for (int l = 0; l < kLanes; ++l) {
+        int index = c * kLanes + l;
+        put(top_->wr_valid, index, 1, in_.wr_valid[c][l]);
+        put(top_->wr_addr, index * kAddrW, kAddrW, in_.wr_addr[c][l]);
+        put(top_->wr_nonzero, index, 1, in_.wr_nonzero[c][l]);
+      }
+    }
+    for (int port = 0; port < 2; ++port) {
+      for (int l = 0; l < kLanes; ++l) {
+        int index = port * kLanes + l;
+        put(top_->rel_valid, index, 1, in_.rel_valid[port][l]);
+        put(top_->rel_carrier, index * kCarrierW, kCarrierW, in_.rel_carrier[port][l]);
+        put(top_->rel_addr, index * kAddrW, kAddrW, in_.rel_addr[port][l]);
+        put(top_->rel_dirty, index, 1, in_.rel_dirty[port][l]);
+      }
+    }
+    // syndrome store: data for the reads issued RD_LAT cycles ago
+    for (int index = 0; index < kCarriers * kLanes; ++index)
+      put(top_->rd_data, index * kSynW, kSynW, 0xdead0000u + index);
+    for (const auto& read : expect_reads_) {
+      if (read.due != cycle_) continue;
+      put(top_->rd_data, (read.carrier * kLanes + read.lane) * kSynW, kSynW, syndrome(read));
+    }
+  }
+
+  static uint32_t syndrome(const Request& r) {
+    return static_cast<uint32_t>(0x9e3779b9u * (r.due + 1) ^ (r.carrier << 24) ^ (r.lane << 16) ^
+                                 (r.addr << 4));
+  }
+
+  void clock() {
+    top_->clk = 0;
+    top_->eval();
+    context_.timeInc(1);
+    top_->clk = 1;
+    top_->eval();
+    context_.timeInc(1);
+  }
+
+  void fail(const char* what) {
+    ++errors_;
+    if (errors_ <= 12)
+      std::printf("cycle %lu: %s\n", static_cast<unsigned long>(cycle_), what);
+  }
+
+  void cycle(const Profile& profile) {
+    carrier_inputs(profile);
+
+    // the decisions of a cycle depend only on state and carrier inputs, so
+    // the traffic can be aimed at them
+    SchedDecision planned = model_.decide(in_);
+    traffic_inputs(profile, planned.carrier, planned.addr);
+
+    drive();
+    top_->clk = 0;
+    top_->eval();
+    compare_outputs();
+
+    // watchdog: ready work must not wait long for a read
+    bool reading = false;
+    for (int index = 0; index < kCarriers * kLanes; ++index) reading = reading || get(top_->rd_valid, index, 1);
+    bool waiting = false;
+    for (int c : planned.carrier) waiting = waiting || c >= 0;
+    waited_ = (waiting && !reading) ? waited_ + 1 : 0;
+    if (waited_ == kWatchdog) fail("watchdog: ready work without reads");
+
+    SchedDecision d = model_.step(in_);
+    if (d.carrier != planned.carrier || d.addr != planned.addr) fail("model decisions depend on traffic");
+    expect(d);
+
+    top_->clk = 1;
+    top_->eval();
+    context_.timeInc(2);
+    ++cycle_;
+
+    // window moves after the strobe
+    for (int c = 0; c < kCarriers; ++c)
+      if (in_.win_leave[c] && !in_.flush[c]) windows_[c].advance();
+  }
+
+  // expected outputs of the decisions made in this cycle
+  struct Outputs {
+    std::vector<int> read_carrier, read_addr;
+    std::vector<int> used;
+    bool interval_start = false;
+    std::vector<int> slots;
+    std::vector<uint8_t> whole;
+  };
+
+  void expect(const SchedDecision& d) {
+    Outputs next;
+    next.read_carrier = d.carrier;
+    next.read_addr = d.addr;
+    next.used = d.issued;
+    next.interval_start = d.interval_end;
+    next.slots = d.interval_slots;
+    next.whole = d.interval_active;
+    next_ = next;
+    have_next_ = true;
+    for (int l = 0; l < kLanes; ++l) {
+      int c = d.carrier[l];
+      if (c < 0) continue;
+      ++issues_;
+      Request r;
+      r.due = cycle_ + 1 + kReadLatency;
+      r.lane = l;
+      r.carrier = c;
+      r.addr = d.addr[l];
+      r.epoch = windows_[c].epoch;
+      r.gen = windows_[c].gen[d.addr[l] / kRpl];
+      expect_reads_.push_back(r);
+      int latency = uniform(profile_latency_min_, profile_latency_max_);
+      pending_.push_back({cycle_ + 1 + static_cast<uint64_t>(latency), c, l, d.addr[l],
+                          chance(profile_dirty_pct_)});
+    }
+    for (int c = 0; c < kCarriers; ++c)
+      if (d.leave_nonzero[c]) leave_queue_.push_back({cycle_ + 3, c, d.leave_nonzero[c]});
+  }
+
+  void compare_outputs() {
+    char text[200];
+    // reads and issue events of the previous cycle's decisions
+    if (have_next_) {
+      for (int l = 0; l < kLanes; ++l) {
+        int c = next_.read_carrier[l];
+        for (int k = 0; k < kCarriers; ++k) {
+          int valid = static_cast<int>(get(top_->rd_valid, k * kLanes + l, 1));
+          if (valid != (k == c)) {
+            std::snprintf(text, sizeof text, "lane %d carrier %d rd_valid %d, expected %d", l, k, valid,
+                          k == c);
+            fail(text);
+          }
+        }
+        int iss = static_cast<int>(get(top_->iss_valid, l, 1));
+        if (iss != (c >= 0)) fail("iss_valid");
+        if (c < 0) continue;
+        int addr = static_cast<int>(get(top_->rd_addr, (c * kLanes + l) * kAddrW, kAddrW));
+        if (addr != next_.read_addr[l]) {
+          std::snprintf(text, sizeof text, "lane %d carrier %d rd_addr %d, expected %d", l, c, addr,
+                        next_.read_addr[l]);
+          fail(text);
+        }
+        if (static_cast<int>(get(top_->iss_carrier, l * kCarrierW, kCarrierW)) != c ||
+            static_cast<int>(get(top_->iss_addr, l * kAddrW, kAddrW)) != next_.read_addr[l])
+          fail("issue event fields");
+      }
+      for (int c = 0; c < kCarriers; ++c) {
+        if (static_cast<int>(get(top_->slots_used, c * kUsedW, kUsedW)) != next_.used[c])
+          fail("slots_used");
+      }
+      int start = static_cast<int>(get(top_->interval_start, 0, 1));
+      if (start != next_.interval_start) fail("interval_start");
+      if (next_.interval_start) {
+        for (int c = 0; c < kCarriers; ++c) {
+          int slots = static_cast<int>(get(top_->interval_slots, c * kCountW, kCountW));
+          int whole = static_cast<int>(get(top_->interval_active, c, 1));
+          if (slots != next_.slots[c] || whole != next_.whole[c]) {
+            std::snprintf(text, sizeof text, "carrier %d interval slots %d active %d, expected %d %d",
+                          c, slots, whole, next_.slots[c], next_.whole[c]);
+            fail(text);
+          }
+          completed_[c].push_back(next_.slots[c]);
+          completed_active_[c].push_back(next_.whole[c]);
+        }
+      }
+    }
+
+    // engine requests
+    std::vector<int> want(kLanes, -1);
+    std::deque<Request> keep;
+    for (std::size_t i = 0; i < expect_reads_.size(); ++i) {
+      if (expect_reads_[i].due + 1 == cycle_) want[expect_reads_[i].lane] = static_cast<int>(i);
+    }
+    for (int l = 0; l < kLanes; ++l) {
+      int valid = static_cast<int>(get(top_->eng_valid, l, 1));
+      if (valid != (want[l] >= 0)) {
+        std::snprintf(text, sizeof text, "lane %d eng_valid %d", l, valid);
+        fail(text);
+        continue;
+      }
+      if (want[l] < 0) continue;
+      const Request& r = expect_reads_[want[l]];
+      uint32_t syn = static_cast<uint32_t>(get(top_->eng_syndrome, l * kSynW, kSynW));
+      int limit = static_cast<int>(get(top_->eng_limit, l * kPosW, kPosW));
+      uint64_t side = get(top_->eng_side, l * kSideW, kSideW);
+      int slot = r.addr / kRpl;
+      int row = kLanes * (r.addr % kRpl) + r.lane;
+      int retire = limit_slot_[r.carrier];
+      int ng = limit_ng_[r.carrier];
+      int want_limit = 2 * kRows;
+      if (slot == (retire + 1) % kSlots)
+        want_limit = 2 * kRows - ng;
+      else if (slot == retire)
+        want_limit = row < ng ? 0 : kRows;
+      uint64_t want_side = static_cast<uint64_t>(r.carrier);
+      want_side = (want_side << kEpochW) | static_cast<uint64_t>(r.epoch);
+      want_side = (want_side << kSlotW) | static_cast<uint64_t>(slot);
+      want_side = (want_side << kGenW) | static_cast<uint64_t>(r.gen);
+      want_side = (want_side << kQW) | static_cast<uint64_t>(r.addr % kRpl);
+      if (syn != syndrome(r) || limit != want_limit || side != want_side) {
+        std::snprintf(text, sizeof text, "lane %d engine request %08x %d %lx, expected %08x %d %lx", l,
+                      syn, limit, static_cast<unsigned long>(side), syndrome(r), want_limit,
+                      static_cast<unsigned long>(want_side));
+        fail(text);
+      }
+    }
+    for (const Request& r : expect_reads_)
+      if (r.due + 1 > cycle_) keep.push_back(r);
+    expect_reads_.swap(keep);
+    // the limit is judged in the cycle the syndrome returns
+    for (int c = 0; c < kCarriers; ++c) {
+      limit_slot_[c] = windows_[c].retire_slot;
+      limit_ng_[c] = windows_[c].retire_ng;
+    }
+
+    // nonzero count of leaving sets
+    std::vector<int> nonzero(kCarriers, 0);
+    std::deque<LeaveCount> rest;
+    for (const LeaveCount& e : leave_queue_) {
+      if (e.due == cycle_)
+        nonzero[e.carrier] += e.count;
+      else
+        rest.push_back(e);
+    }
+    leave_queue_.swap(rest);
+    for (int c = 0; c < kCarriers; ++c) {
+      int seen = static_cast<int>(get(top_->leave_nonzero, c * kNonzeroW, kNonzeroW));
+      if (seen != nonzero[c]) {
+        std::snprintf(text, sizeof text, "carrier %d leave_nonzero %d, expected %d", c, seen,
+                      nonzero[c]);
+        fail(text);
+      }
+    }
+  }
+
+ public:
+  void set_release(const Profile& profile) {
+    profile_latency_min_ = profile.latency_min;
+    profile_latency_max_ = profile.latency_max;
+    profile_dirty_pct_ = profile.dirty_pct;
+  }
+  void idle_carrier(int c) {
+    in_.enable[c] = 0;
+    in_.lock[c] = 0;
+  }
+
+ private:
+  struct LeaveCount {
+    uint64_t due;
+    int carrier;
+    int count;
+  };
+
+  VerilatedContext context_;
+  Vkb_sched* top_;
+  std::mt19937 rng_;
+  SchedConfig config_;
+  SchedModel model_;
+  SchedInputs in_;
+  std::vector<Window> windows_;
+  std::vector<int> lock_timer_, block_timer_;
+  std::deque<Pending> pending_;
+  std::deque<Request> expect_reads_;
+  std::deque<LeaveCount> leave_queue_;
+  std::vector<std::vector<int>> completed_, completed_active_;
+  std::vector<int> leave_expected_;
+  int limit_slot_[kCarriers] = {};
+  int limit_ng_[kCarriers] = {};
+  Outputs next_;
+  bool have_next_ = false;
+  uint64_t cycle_ = 0;
+  int waited_ = 0;
+  long errors_ = 0;
+  long issues_ = 0;
+  int profile_latency_min_ = 3;
+  int profile_latency_max_ = 20;
+  int profile_dirty_pct_ = 20;
+};
+
+SchedConfig make_config() {
+  SchedConfig k;
+  k.carriers = kCarriers;
+  k.lanes = kLanes;
+  k.rows = kRows;
+  k.interval = kInterval;
+  k.floor = kFloor;
+  k.rpl = kRpl;
+  k.positions = kPositions;
+  k.deficit_min = kDeficitMin;
+  return k;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  int passed = 0;
+  int failed = 0;
+  auto report = [&](const std::string& name, bool ok, const std::string& note) {
+    std::printf("%-48s %s %s\n", name.c_str(), ok ? "pass" : "FAIL", note.c_str());
+    (ok ? passed : failed)++;
+  };
+
+  const SchedConfig config = make_config();
+  uint32_t seed = 20261220u + kCarriers * 1000 + kLanes * 100 + kRows;
+  bool full = kRows > 100;
+  uint64_t intervals = full ? 12 : 200;
+
+  // random traffic with credits, flushes and leaving sets
+  {
+    Bench bench(seed, config);
+    Profile profile;
+    profile.flush_per_100k = full ? 20 : 400;
+    bench.set_release(profile);
+    for (int c = 0; c < kCarriers; ++c) {
+      bench.bring_up(c, c == kCarriers - 1, 1 + 3 * c);
+      bench.fill_window(c);
+    }
+    bench.run(intervals * kInterval, profile);
+    report("random traffic against the model", bench.errors() == 0 && bench.issues() > 0,
+           "(" + std::to_string(bench.issues()) + " issues)");
+  }
+
+  // dense collisions of sets and clears on the issued codewords
+  {
+    Bench bench(seed + 1, config);
+    Profile profile;
+    profile.wr_pct = 60;
+    profile.collide_pct = 70;
+    profile.dirty_pct = 60;
+    profile.latency_min = 1;
+    profile.latency_max = 4;
+    bench.set_release(profile);
+    for (int c = 0; c < kCarriers; ++c) {
+      bench.bring_up(c, false, 5);
+      bench.fill_window(c);
+    }
+    bench.run(intervals * kInterval / 2, profile);
+    report("set and clear in one cycle", bench.errors() == 0 && bench.issues() > 0,
+           "(" + std::to_string(bench.issues()) + " issues)");
+  }
+
+  // floor under contention: every carrier saturated
+  {
+    Bench bench(seed + 2, config);
+    Profile profile;
+    profile.saturate = true;
+    profile.leaves = true;
+    profile.block_min = kInterval - 2;
+    profile.block_max = kInterval + 2;
+    profile.wr_pct = 10;
+    profile.latency_min = 2;
+    profile.latency_max = full ? 12 : 5;
+    bench.set_release(profile);
+    int weights[4] = {1, 200, 7, 40};
+    for (int c = 0; c < kCarriers; ++c) {
+      bench.bring_up(c, true, weights[c % 4]);
+      bench.fill_window(c);
+    }
+    bench.run(kInterval, profile);
+    bench.clear_counts();
+    bench.run((full ? 8 : 64) * kInterval, profile);
+    int worst = 1 << 30;
+    bool ok = bench.errors() == 0;
+    for (int c = 0; c < kCarriers; ++c) {
+      for (std::size_t i = 0; i < bench.completed(c).size(); ++i) {
+        if (!bench.completed_active(c)[i]) continue;
+        worst = std::min(worst, bench.completed(c)[i]);
+      }
+    }
+    ok = ok && worst >= kFloor;
+    report("floor met in every interval under contention", ok,
+           "(fewest " + std::to_string(worst) + ", floor " + std::to_string(kFloor) + ")");
+  }
+
+  // floor of a carrier that joins a saturated pool
+  {
+    Bench bench(seed + 3, config);
+    Profile profile;
+    profile.saturate = true;
+    profile.leaves = false;
+    profile.latency_min = 2;
+    profile.latency_max = full ? 12 : 5;
+    bench.set_release(profile);
+    for (int c = 1; c < kCarriers; ++c) {
+      bench.bring_up(c, true, 255);
+      bench.fill_window(c);
+    }
+    bench.fill_window(0);
+    bench.run(kInterval + kInterval / 3, profile);
+    bench.bring_up(0, true, 1);
+    bench.clear_counts();
+    bench.run(4 * kInterval, profile);
+    const auto& slots = bench.completed(0);
+    bool ok = bench.errors() == 0 && slots.size() >= 3 && !bench.completed_active(0)[0];
+    for (std::size_t i = 1; i < slots.size(); ++i) ok = ok && slots[i] >= kFloor;
+    report("floor within one interval of joining", ok,
+           "(first whole interval " + std::to_string(slots.size() > 1 ? slots[1] : -1) + ")");
+  }
+
+  // weight 0 takes spare slots only when nobody else can
+  {
+    Bench bench(seed + 4, config);
+    Profile profile;
+    profile.saturate = true;
+    profile.leaves = false;
+    profile.latency_min = 2;
+    profile.latency_max = full ? 12 : 5;
+    bench.set_release(profile);
+    for (int c = 0; c < kCarriers; ++c) {
+      bench.bring_up(c, true, c == 0 ? 0 : 3);
+      bench.fill_window(c);
+    }
+    bench.run(kInterval, profile);
+    bench.clear_counts();
+    bench.run(6 * kInterval, profile);
+    int most = 0;
+    for (int slots : bench.completed(0)) most = std::max(most, slots);
+    bool ok = bench.errors() == 0 && most >= kFloor && most < kFloor + kLanes;
+    report("weight 0 gets no spare slots under saturation", ok, "(most " + std::to_string(most) + ")");
+  }
+
+  // sharing of spare slots by weight over 64 intervals
+  if (kCarriers == 4) {
+    int sets[2][4] = {{1, 2, 3, 4}, {10, 255, 60, 31}};
+    for (auto& weights : sets) {
+      Bench bench(seed + 5 + weights[1], config);
+      Profile profile;
+      profile.saturate = true;
+      profile.leaves = false;
+      profile.latency_min = 2;
+      profile.latency_max = full ? 12 : 5;
+      bench.set_release(profile);
+      for (int c = 0; c < kCarriers; ++c) {
+        bench.bring_up(c, true, weights[c]);
+        bench.fill_window(c);
+      }
+      bench.run(kInterval, profile);
+      bench.clear_counts();
+      bench.run(64 * kInterval, profile);
+      int sum = 0;
+      for (int c = 0; c < kCarriers; ++c) sum += weights[c];
+      double spare = static_cast<double>(kLanes * kInterval - kCarriers * kFloor);
+      bool ok = bench.errors() == 0;
+      std::string note = "(";
+      for (int c = 0; c < kCarriers; ++c) {
+        long total = 0;
+        for (int slots : bench.completed(c)) total += slots;
+        double expected = 64.0 * (kFloor + spare * weights[c] / sum);
+        double error = (total - expected) / expected;
+        ok = ok && std::fabs(error) <= 0.05 && bench.completed(c).size() == 64;
+        char part[64];
+        std::snprintf(part, sizeof part, "%s%+.2f%%", c ? " " : "", 100.0 * error);
+        note += part;
+      }
+      note += ")";
+      report("weights " + std::to_string(weights[0]) + ":" + std::to_string(weights[1]) + ":" +
+                 std::to_string(weights[2]) + ":" + std::to_string(weights[3]) + " within 5%",
+             ok, note);
+    }
+  }
+
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}

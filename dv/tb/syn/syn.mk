@@ -1,0 +1,25 @@
+BUILD ?= build
+VERILATOR ?= verilator
+
+SYN_BUILD := $(BUILD)/syn
+SYN_SIZES := 510 64 8
+SYN_SOURCES := $(filter rtl/%,$(shell cat rtl/core/kb_syn.f)) rtl/core/kb_syn_chk.sv rtl/include/kb_defs.vh \
+	dv/tb/syn/tb_syn.cpp
+SYN_VERILATE := $(VERILATOR) --cc --exe --build -j 0 -O2 -Wall --assert --x-assign unique --x-initial unique \
+	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2" -CFLAGS -O2 \
+	-f rtl/core/kb_syn.f rtl/core/kb_syn_chk.sv --top-module kb_syn
+
+$(SYN_BUILD)/rows%/Vkb_syn: $(SYN_SOURCES)
+	@mkdir -p $(SYN_BUILD)
+	$(SYN_VERILATE) -GROWS=$* -CFLAGS -DTB_ROWS=$* --Mdir $(SYN_BUILD)/rows$* \
+		-o Vkb_syn $(abspath dv/tb/syn/tb_syn.cpp) > $(SYN_BUILD)/rows$*.log 2>&1 \
+		|| { tail -30 $(SYN_BUILD)/rows$*.log; exit 1; }
+
+TESTS += test-syn
+
+.PHONY: test-syn
+test-syn: $(foreach rows,$(SYN_SIZES),$(SYN_BUILD)/rows$(rows)/Vkb_syn)
+	@status=0; for rows in $(SYN_SIZES); do \
+		echo "kb_syn at ROWS $$rows"; \
+		$(SYN_BUILD)/rows$$rows/Vkb_syn +verilator+seed+1 +verilator+rand+reset+2 || status=1; \
+	done; exit $$status

@@ -1,0 +1,3 @@
++incdir+rtl/include
+rtl/tables/kb_rom_h.v
+rtl/core/kb_syn.v
