@@ -26,7 +26,7 @@ module kb_stat #(
     input wire [CARRIERS*LANE_COUNT_W-1:0] slots_used,
     input wire [             CARRIERS-1:0] block_delivered,
     input wire [             CARRIERS-1:0] block_priming,
-    input wire [             CARRIERS-1:0] client_drop,
+    input wire [           CARRIERS*2-1:0] client_drop,
     input wire [             CARRIERS-1:0] tx_underrun,
     input wire [             CARRIERS-1:0] tx_justify,
     input wire [             CARRIERS-1:0] lock_loss,
@@ -146,13 +146,13 @@ module kb_stat #(
 
       kb_stat_counter #(
           .WIDTH(COUNTER_W),
-          .INC_W(1)
+          .INC_W(2)
       ) u_client_drop (
           .clk       (clk),
           .rst_n     (rst_n),
           .snap      (snap),
           .snap_clear(snap_clear),
-          .increment (client_drop[c]),
+          .increment (client_drop[c*2+:2]),
           .value     (snap_client_drop[c*COUNTER_W+:COUNTER_W])
       );
 

@@ -50,7 +50,7 @@ module kb_regs_tb #(
     input wire [CARRIERS*LANE_COUNT_W-1:0] slots_used,
     input wire [             CARRIERS-1:0] block_delivered,
     input wire [             CARRIERS-1:0] block_priming,
-    input wire [             CARRIERS-1:0] client_drop,
+    input wire [           CARRIERS*2-1:0] client_drop,
     input wire [             CARRIERS-1:0] tx_underrun,
     input wire [             CARRIERS-1:0] tx_justify,
     input wire [             CARRIERS-1:0] lock_loss,

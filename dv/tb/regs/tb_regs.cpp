@@ -76,6 +76,8 @@ uint32_t increment_limit(int k) {
     case UNCORR:
     case SLOTS:
       return TB_LANES;
+    case CLIENT_DROP:
+      return 2;
     default:
       return 1;
   }
@@ -334,7 +336,7 @@ class Bench {
       put_bits(top->slots_used, kLaneCountW * c, kLaneCountW, inc[SLOTS]);
       put_bits(top->block_delivered, c, 1, inc[BLOCKS]);
       put_bits(top->block_priming, c, 1, inc[PRIMING]);
-      put_bits(top->client_drop, c, 1, inc[CLIENT_DROP]);
+      put_bits(top->client_drop, 2 * c, 2, inc[CLIENT_DROP]);
       put_bits(top->tx_underrun, c, 1, inc[TX_UNDERRUN]);
       put_bits(top->tx_justify, c, 1, inc[TX_JUSTIFY]);
       put_bits(top->lock_loss, c, 1, inc[LOCK_LOSS]);
