@@ -175,7 +175,7 @@ Retirement
 
 Retirement runs on a timer per carrier and never waits for decoding. When the line word that holds bit 0 of a block's marker is taken (at cycle T), a timer is armed for that block. Row r of the block is read at cycle T + 5850 + floor(19 r / 10) + K_READ, where K_READ is a fixed pipeline constant of the design of at most 4 cycles. A larger constant would let arriving rows at the nominal rate pile up in the ingress buffer. Row 509 is read 967 cycles after row 0, so the reads of one block end before those of the next begin.
 
-The read of row r of a retiring block always comes before the write of row r of the block that arrives in the same slot. The retiring block of a carrier is the oldest block in its window that has not been read completely, and N is the number of its rows read so far. A bit is retired when its block has been read completely, or when it lies in the retiring block in a row below N + G, with the guard G = 16. A correction that would flip a retired bit is rejected whole. The first client word of block n is presented at T + 5850 + K_OUT for every block n >= 2, where K_OUT is a fixed constant of the design, as long as the client was ready for every word of the previous block. The constant is given in the README with the test that measured it.
+The read of row r of a retiring block always comes before the write of row r of the block that arrives in the same slot. The retiring block of a carrier is the oldest block in its window that has not been read completely, and N is the number of its rows read so far. A bit is retired when its block has been read completely, or when it lies in the retiring block in a row below N + G, with the guard G = 16. A correction that would flip a retired bit is rejected whole. The first client word of block n is presented at T + 5850 + K_OUT for every block n >= 2, where K_OUT = 10 is a fixed constant of the design, as long as the client was ready for every word of the previous block. The constant is given in the README with the test that measured it.
 
 Client output
 ~~~~~~~~~~~~~
@@ -212,11 +212,12 @@ Ranking
 Each cycle the carriers are ranked:
 
 1. active carriers below their floor in the current interval, in a rotating order that advances by one carrier every cycle;
-2. the other active carriers, by their deficit, largest first, with ties broken by the lower carrier number.
+2. the other active carriers with a nonzero weight, by their deficit, largest first, with ties broken by the lower carrier number;
+3. the other active carriers with weight 0, by carrier number.
 
 Each lane issues for the highest-ranked carrier that has a ready codeword in that lane. A carrier is not ranked while kb_supd holds fewer than 16 free result credits for it, so a carrier whose results are slow to apply throttles only itself. A slot counts toward the floor while the carrier's count for the interval is below 2,550 at the start of the cycle. Every other slot is a spare slot.
 
-Each carrier has a signed deficit. A spare slot issued for a carrier decrements its deficit by one. When every carrier that is active, at or above its floor and has ready work holds a deficit of zero or less, each of them adds its weight (WEIGHT, 0 to 255) to its deficit in the next cycle. A carrier with weight 0 receives spare slots only when no other carrier can use them. The deficit of an inactive carrier is zero.
+Each carrier has a 16-bit signed deficit that saturates at -32768. A spare slot issued for a carrier decrements its deficit by one. A carrier is eligible for a refill when it is active, credited, not being flushed, at or above its floor and has ready work. When every eligible carrier holds a deficit of zero or less, each of them adds M times its weight (WEIGHT, 0 to 255) to its deficit in the next cycle. M is the smallest power of two for which M times the sum of the eligible weights is at least 16, so that one refill covers at least one cycle of spare slots and the shares follow the weights even when the weights are small. A carrier with weight 0 receives spare slots only when no other carrier can use them. The deficit of an inactive carrier is zero.
 
 Under saturation (all four carriers active with skipping off) each carrier receives 2,550 slots per interval plus 5,400 W_c / (W_0 + W_1 + W_2 + W_3), within 5% when counted over 64 intervals.
 
@@ -280,12 +281,12 @@ TX_CFG                  at the next transmit block start; while the transmitter 
 WEIGHT                  at the start of the next scheduling interval
 ======================  =========================================================================================
 
-Each setting has a bit in PENDING that is set by a write to its shadow register and cleared when the shadow value takes effect. A write to a shadow register while its apply is pending replaces the pending value. A write in the cycle of the apply itself is not applied then, and its pending bit stays set for the next apply.
+Each setting has a bit in PENDING that is set by a write to its shadow register and cleared when the shadow value takes effect. A write to a shadow register while its apply is pending replaces the pending value. A write in the cycle of the apply itself is not applied then. The apply takes the value from before that write, and the new value stays pending for the next apply. A receive setting applies at the block boundary while the applied RX_CFG.ENABLE is set and the receiver is in LOCK, and a transmit setting at the block start while the applied TX_CFG.ENABLE is set and the transmitter is running.
 
 Registers
 ---------
 
-The register file is 32 bits wide on APB4 with byte addresses. Every transfer completes with PREADY high in its access phase and no wait states. A read of an unmapped address returns zero with PSLVERR set, and a write to an unmapped or read-only address is ignored with PSLVERR set. Writes honour PSTRB.
+The register file is 32 bits wide on APB4 with byte addresses. Every transfer completes with PREADY high in its access phase and no wait states. A read of an unmapped address returns zero with PSLVERR set, and a write to an unmapped or read-only address is ignored with PSLVERR set. An address whose two low bits are not zero is unmapped. Writes honour PSTRB, and a write to a shadow register sets its PENDING bit whatever its strobes. A read of a shadow register returns the last value written, which may not have taken effect yet. Read data shows the state at the start of the access cycle, so a counter read right after a write to CTRL.SNAP already returns the new snapshot.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -299,7 +300,7 @@ offset   name          access  fields
 0x00C    IRQ_STATUS    W1C     bit 8c + a: alarm a of carrier c has occurred
 0x010    IRQ_ENABLE    RW      bit 8c + a: alarm a of carrier c drives irq
 0x014    ALARM         RO      bit 8c + a: alarm a of carrier c is present now
-0x018    INTERVAL      RO      number of scheduling intervals since reset, wrapping
+0x018    INTERVAL      RO      number of scheduling intervals completed since reset, wrapping
 =======  ============  ======  =========================================================================
 
 irq is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. An alarm event and a write of 1 to its IRQ_STATUS bit in the same cycle leave the bit set.
