@@ -54,14 +54,6 @@ def h_column(position):
     return s1 | (s3 << 10) | (s5 << 20) | (even << 30) | (odd << 31)
 
 
-def quadratic_root(c):
-    """A root y of y^2 + y = c, or None when Tr(c) = 1."""
-    for y in range(GF_SIZE):
-        if gf_mul(y, y) ^ y == c:
-            return y
-    return None
-
-
 def cubic_roots(c):
     """The roots z of z^3 + z = c."""
     return [z for z in range(GF_SIZE) if gf_mul(gf_mul(z, z), z) ^ z == c]
@@ -112,24 +104,6 @@ def tables():
     result["kb_rom_inv"] = rom(
         "kb_rom_inv", 10, 10, [gf_inv(a) for a in range(GF_SIZE)],
         "multiplicative inverse; inverse of zero reads as 0")
-
-    quad = []
-    for c in range(GF_SIZE):
-        root = quadratic_root(c)
-        quad.append(((1 << 10) | root) if root is not None else 0)
-    result["kb_rom_quad"] = rom(
-        "kb_rom_quad", 10, 11, quad,
-        "y^2 + y = c: bit 10 set when roots exist, bits 9:0 the even root y0 (y0 ^ 1 is the other)")
-
-    cubic = []
-    for c in range(GF_SIZE):
-        roots = cubic_roots(c)
-        count = len(roots)
-        first = roots[0] if roots else 0
-        cubic.append((count << 10) | first)
-    result["kb_rom_cubic"] = rom(
-        "kb_rom_cubic", 10, 12, cubic,
-        "z^3 + z = c: bits 11:10 the number of distinct roots, bits 9:0 the smallest root")
 
     cubic_pair = []
     for c in range(GF_SIZE):
