@@ -1,0 +1,728 @@
+#include <algorithm>
+#include <cinttypes>
+#include <cstdarg>
+#include <cstdint>
+#include <cstdio>
+#include <fstream>
+#include <memory>
+#include <random>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "Vkb_tx_tb.h"
+#include "kb_model.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kRows = kb::kRows;
+constexpr int kInfo = kb::kInfo;
+constexpr int kParity = kb::kParity;
+constexpr int kWords = kb::kClientWords;
+constexpr int kLineWidth = kb::kLineWidth;
+constexpr uint64_t kBlockBits = kb::kBlockBits;
+constexpr int kMessageBits = 2 * kRows - kParity;
+
+// transmit rules checked here
+constexpr uint64_t kPreload = 16;
+constexpr uint64_t kPopToLine = 64;
+constexpr int64_t kLineDelay = 12;
+constexpr uint64_t kJustifyLevel = 8;
+constexpr int kCredits = 7;
+constexpr uint64_t kResetCycles = 4;
+
+std::string cases_dir = "dv/tests/cases";
+
+const kb::Code& code() {
+  static const kb::Code instance;
+  return instance;
+}
+
+// failure log of one test
+struct Log {
+  std::string test;
+  int errors = 0;
+  void fail(const char* format, ...) {
+    ++errors;
+    if (errors > 12) return;
+    char text[512];
+    va_list args;
+    va_start(args, format);
+    vsnprintf(text, sizeof text, format, args);
+    va_end(args);
+    printf("  [%s] FAIL %s\n", test.c_str(), text);
+  }
+};
+
+template <std::size_t N>
+void put_wide(VlWide<N>& port, const uint64_t* words, int bits) {
+  for (int i = 0; i < N; ++i) port[i] = 0;
+  for (int b = 0; b < bits; ++b) {
+    if ((words[b >> 6] >> (b & 63)) & 1) port[b >> 5] |= 1u << (b & 31);
+  }
+}
+
+kb::Word320 get_line(const VlWide<10>& port) {
+  kb::Word320 word;
+  for (int i = 0; i < 10; ++i) {
+    word.w[i >> 1] |= uint64_t(port[i]) << (32 * (i & 1));
+  }
+  return word;
+}
+
+// client source
+struct ClientConfig {
+  enum Kind { kRandom, kRate } kind = kRandom;
+  double valid_probability = 0.99;
+  uint64_t num = 125;
+  uint64_t den = 128;
+  uint64_t start = 0;
+  uint64_t stall_from = 0;
+  uint64_t stall_to = 0;
+};
+
+class Client {
+ public:
+  Client(const ClientConfig& config, uint64_t seed) : config_(config), rng_(seed) {}
+
+  // restart after reset; first_cycle offers a word at once
+  void restart(uint64_t cycle, bool first_cycle) {
+    holding_ = false;
+    backlog_ = 0;
+    acc_ = 0;
+    start_ = cycle + config_.start;
+    if (first_cycle) take_new();
+  }
+  void drop() {
+    holding_ = false;
+    backlog_ = 0;
+  }
+
+  void produce(uint64_t cycle) {
+    bool stalled = cycle >= config_.stall_from && cycle < config_.stall_to;
+    if (cycle < start_ || stalled) return;
+    if (config_.kind == ClientConfig::kRate) {
+      acc_ += config_.num;
+      while (acc_ >= config_.den) {
+        acc_ -= config_.den;
+        ++backlog_;
+      }
+      if (!holding_ && backlog_) {
+        --backlog_;
+        take_new();
+      }
+    } else if (!holding_) {
+      // the same draws on every compiler
+      double coin = double(rng_() >> 11) * 0x1.0p-53;
+      if (coin < config_.valid_probability) take_new();
+    }
+  }
+
+  bool valid() const { return holding_; }
+  const kb::Word256& word() const { return word_; }
+  void accepted() { holding_ = false; }
+
+ private:
+  void take_new() {
+    for (auto& w : word_.w) w = rng_();
+    holding_ = true;
+  }
+
+  ClientConfig config_;
+  std::mt19937_64 rng_;
+  bool holding_ = false;
+  uint64_t backlog_ = 0;
+  uint64_t acc_ = 0;
+  uint64_t start_ = 0;
+  kb::Word256 word_;
+};
+
+struct LineWord {
+  uint64_t cycle;
+  kb::Word320 data;
+};
+
+struct Accepted {
+  uint64_t cycle;
+  kb::Word256 word;
+};
+
+// one run of the transmitter from enable to disable or reset
+struct Session {
+  uint64_t enable_cycle = 0;
+  std::vector<uint64_t> starts;
+  std::vector<uint64_t> justify_pulses;
+  std::vector<Accepted> accepted;
+  std::vector<uint64_t> pops;
+  std::vector<uint64_t> fills;
+  std::vector<LineWord> line;
+};
+
+struct Totals {
+  uint64_t blocks = 0;
+  uint64_t justified = 0;
+  uint64_t fills = 0;
+  uint64_t words = 0;
+  uint64_t max_pop_to_line = 0;
+  int64_t line_delay = -1;
+  int64_t min_level = INT64_MAX;
+};
+
+struct TestConfig {
+  std::string name;
+  uint64_t seed = 1;
+  ClientConfig client;
+  int blocks = 4;
+  uint64_t reset_at = 0;
+  uint64_t disable_at = 0;
+  uint64_t disable_cycles = 0;
+  bool expect_fills = false;
+  uint64_t min_justified = 0;
+  bool first_transfer = false;
+};
+
+uint64_t count_before(const std::vector<uint64_t>& cycles, uint64_t t) {
+  return std::lower_bound(cycles.begin(), cycles.end(), t) - cycles.begin();
+}
+
+uint64_t accepted_before(const std::vector<Accepted>& accepted, uint64_t t) {
+  return std::lower_bound(accepted.begin(), accepted.end(), t,
+                          [](const Accepted& a, uint64_t v) { return a.cycle < v; }) -
+         accepted.begin();
+}
+
+// stream bit position of the first bit of client word n of block k
+uint64_t word_position(uint64_t k, int n) {
+  uint64_t info = kb::kOverhead + uint64_t(n) * kb::kClientWidth;
+  return k * kBlockBits + (info / kInfo) * kRows + info % kInfo;
+}
+
+void check_session(Session& s, Log& log, Totals& totals) {
+  if (s.starts.empty()) return;
+
+  // pacing
+  if (s.starts[0] != s.enable_cycle + kPreload) {
+    log.fail("first block start %" PRIu64 " cycles after enable, expected %" PRIu64,
+             s.starts[0] - s.enable_cycle, kPreload);
+  }
+  for (size_t k = 0; k < s.starts.size(); ++k) {
+    if (s.starts[k] - s.starts[0] != kb::Pacing::block_start(k)) {
+      log.fail("block %zu starts at +%" PRIu64 ", expected +%" PRIu64, k,
+               s.starts[k] - s.starts[0], kb::Pacing::block_start(k));
+    }
+  }
+
+  // word steps in time order: pops and fills
+  struct Step {
+    uint64_t cycle;
+    bool fill;
+  };
+  std::vector<Step> steps;
+  steps.reserve(s.pops.size() + s.fills.size());
+  for (uint64_t t : s.pops) steps.push_back({t, false});
+  for (uint64_t t : s.fills) steps.push_back({t, true});
+  std::sort(steps.begin(), steps.end(),
+            [](const Step& a, const Step& b) { return a.cycle < b.cycle; });
+  for (size_t i = 1; i < steps.size(); ++i) {
+    if (steps[i].cycle == steps[i - 1].cycle) log.fail("two word steps in cycle %" PRIu64, steps[i].cycle);
+  }
+  auto level = [&](uint64_t t) {
+    return int64_t(accepted_before(s.accepted, t)) - int64_t(count_before(s.pops, t));
+  };
+
+  kb::Transmitter reference(code());
+  struct PopPlace {
+    uint64_t cycle;
+    uint64_t line_word;
+  };
+  std::vector<PopPlace> places;
+  size_t step = 0;
+  size_t popped = 0;
+  std::vector<bool> justified(s.starts.size(), false);
+  for (size_t k = 0; k < s.starts.size(); ++k) {
+    uint64_t start = s.starts[k];
+    justified[k] = level(start) < int64_t(kJustifyLevel);
+  }
+  for (uint64_t t : s.justify_pulses) {
+    auto it = std::find(s.starts.begin(), s.starts.end(), t - 1);
+    if (it == s.starts.end() || !justified[it - s.starts.begin()]) {
+      log.fail("justification pulse in cycle %" PRIu64 " without a justified block", t);
+    }
+  }
+
+  for (size_t k = 0; k < s.starts.size(); ++k) {
+    uint64_t start = s.starts[k];
+    uint64_t end = (k + 1 < s.starts.size()) ? s.starts[k + 1] : UINT64_MAX;
+    int need = justified[k] ? kWords - 1 : kWords;
+    if (steps.size() - step < size_t(need)) break;
+    if (justified[k] &&
+        std::find(s.justify_pulses.begin(), s.justify_pulses.end(), start + 1) == s.justify_pulses.end()) {
+      log.fail("block %zu justified without a pulse", k);
+    }
+
+    std::vector<kb::Word256> words(kWords);
+    for (int n = 0; n < need; ++n, ++step) {
+      const Step& e = steps[step];
+      if (e.cycle <= start || e.cycle >= end) {
+        log.fail("word %d of block %zu taken in cycle %" PRIu64 ", outside its block", n, k, e.cycle);
+      }
+      if (e.fill) {
+        if (level(e.cycle) != 0) {
+          log.fail("fill word %d of block %zu with %" PRId64 " words waiting", n, k, level(e.cycle));
+        }
+        ++totals.fills;
+      } else {
+        if (popped >= s.accepted.size() || s.accepted[popped].cycle >= e.cycle) {
+          log.fail("word %d of block %zu popped before it was accepted", n, k);
+          return;
+        }
+        totals.min_level = std::min(totals.min_level, level(e.cycle));
+        words[n] = s.accepted[popped++].word;
+        places.push_back({e.cycle, word_position(k, n) / kLineWidth});
+      }
+    }
+    reference.send(words, justified[k]);
+    if (justified[k]) ++totals.justified;
+  }
+
+  // line timing
+  if (s.line.empty()) return;
+  int64_t delay = int64_t(s.line[0].cycle) - int64_t(s.starts[0]);
+  totals.line_delay = delay;
+  if (delay != kLineDelay) {
+    log.fail("first line word %" PRId64 " cycles after the block start, expected %" PRId64, delay, kLineDelay);
+  }
+  for (size_t w = 0; w < s.line.size(); ++w) {
+    uint64_t expected = s.starts[0] + delay + kb::Pacing::word_cycle(w);
+    if (s.line[w].cycle != expected) {
+      log.fail("line word %zu in cycle %" PRIu64 ", expected %" PRIu64, w, s.line[w].cycle, expected);
+      break;
+    }
+  }
+
+  // markers straight from the line
+  auto line_bit = [&](uint64_t i) { return s.line[i / kLineWidth].data.bit(int(i % kLineWidth)); };
+  uint64_t line_bits = s.line.size() * uint64_t(kLineWidth);
+  for (uint64_t k = 0; (k * kBlockBits + kb::kMarkerWidth) <= line_bits; ++k) {
+    uint64_t marker = 0;
+    for (int b = 0; b < kb::kMarkerWidth; ++b) {
+      if (line_bit(k * kBlockBits + b)) marker |= uint64_t(1) << b;
+    }
+    if (marker != kb::kMarker) log.fail("block %" PRIu64 " marker %012" PRIx64, k, marker);
+  }
+
+  // bit for bit against the model transmitter
+  uint64_t compared = std::min<uint64_t>(s.line.size(), reference.line_words());
+  int shown = 0;
+  for (uint64_t w = 0; w < compared; ++w) {
+    if (s.line[w].data != reference.line_word(w)) {
+      if (shown++ < 4) {
+        log.fail("line word %" PRIu64 " (block %" PRIu64 ") differs from the model", w,
+                 w * kLineWidth / kBlockBits);
+      } else {
+        ++log.errors;
+      }
+    }
+  }
+  totals.words += compared;
+  totals.blocks += compared * kLineWidth / kBlockBits;
+
+  // pop to line bound
+  for (const PopPlace& p : places) {
+    if (p.line_word >= s.line.size()) continue;
+    uint64_t line_cycle = s.line[p.line_word].cycle;
+    if (line_cycle <= p.cycle || line_cycle - p.cycle > kPopToLine) {
+      log.fail("word popped in cycle %" PRIu64 " leaves in cycle %" PRIu64, p.cycle, line_cycle);
+    }
+    totals.max_pop_to_line = std::max(totals.max_pop_to_line, line_cycle - p.cycle);
+  }
+}
+
+struct Dut {
+  std::unique_ptr<VerilatedContext> context;
+  std::unique_ptr<Vkb_tx_tb> top;
+  explicit Dut(uint64_t seed) : context(new VerilatedContext) {
+    context->fatalOnError(false);
+    context->errorLimit(1000000);
+    context->randReset(2);
+    context->randSeed(int(seed));
+    top.reset(new Vkb_tx_tb(context.get()));
+    top->clk = 0;
+    top->rst_n = 0;
+    top->tx_enable = 0;
+    top->direct = 0;
+    top->s_axis_tvalid = 0;
+    top->direct_info_valid = 0;
+    top->direct_block_start = 0;
+    top->eval();
+  }
+  ~Dut() { top->final(); }
+  void edge() {
+    top->clk = 1;
+    top->eval();
+    top->clk = 0;
+  }
+};
+
+bool run_traffic(const TestConfig& config) {
+  Log log{config.name};
+  Dut dut(config.seed);
+  Vkb_tx_tb& top = *dut.top;
+  Client client(config.client, config.seed * 7919 + 1);
+  Totals totals;
+
+  uint64_t settle = kPreload + 40;
+  uint64_t last_restart = kResetCycles;
+  if (config.reset_at) last_restart = std::max(last_restart, config.reset_at + kResetCycles);
+  if (config.disable_at) last_restart = std::max(last_restart, config.disable_at + config.disable_cycles);
+  uint64_t run_until = last_restart + settle + uint64_t(config.blocks + 1) * kb::kPaceLong + 40;
+  uint64_t watchdog = run_until + 4 * kb::kPaceLong;
+
+  Session session;
+  bool open = false;
+  bool was_reset = true;
+  for (uint64_t cycle = 0;; ++cycle) {
+    if (cycle > watchdog) {
+      log.fail("watchdog at cycle %" PRIu64, cycle);
+      break;
+    }
+    bool in_reset = cycle < kResetCycles ||
+                    (config.reset_at && cycle >= config.reset_at && cycle < config.reset_at + kResetCycles);
+    bool enabled = !(config.disable_at && cycle >= config.disable_at &&
+                     cycle < config.disable_at + config.disable_cycles);
+    bool active = !in_reset && enabled;
+
+    // client side of reset and enable
+    if (in_reset) {
+      client.drop();
+      was_reset = true;
+    } else if (active && was_reset) {
+      client.restart(cycle, config.first_transfer && cycle > kResetCycles);
+      was_reset = false;
+    }
+    if (!in_reset) client.produce(cycle);
+
+    top.rst_n = !in_reset;
+    top.tx_enable = enabled;
+    top.s_axis_tvalid = client.valid() && !in_reset;
+    put_wide(top.s_axis_tdata, client.word().w.data(), kb::kClientWidth);
+    top.eval();
+
+    bool ready = top.s_axis_tready;
+    bool line_valid = top.m_line_valid;
+    if ((in_reset || !enabled) && (ready || line_valid)) {
+      log.fail("port active in cycle %" PRIu64 " while %s", cycle, in_reset ? "in reset" : "disabled");
+    }
+
+    // pulses of the last active cycle still belong to the session
+    if (open) {
+      if (top.tx_underrun) session.fills.push_back(cycle - 1);
+      if (top.tx_justify) session.justify_pulses.push_back(cycle);
+    }
+    if (open && !active) {
+      check_session(session, log, totals);
+      session = Session();
+      open = false;
+    }
+    if (active && !open) {
+      open = true;
+      session.enable_cycle = cycle;
+    }
+    if (active) {
+      if (top.s_axis_tvalid && ready) {
+        session.accepted.push_back({cycle, client.word()});
+        if (config.first_transfer && session.accepted.size() == 1 && cycle != session.enable_cycle &&
+            session.enable_cycle > kResetCycles) {
+          log.fail("first word after reset taken in cycle %" PRIu64 ", reset ended in %" PRIu64, cycle,
+                   session.enable_cycle);
+        }
+        client.accepted();
+      }
+      if (top.fifo_pop) session.pops.push_back(cycle);
+      if (top.tx_block_start) session.starts.push_back(cycle);
+      if (line_valid) session.line.push_back({cycle, get_line(top.m_line_data)});
+    }
+
+    dut.edge();
+    if (cycle >= run_until) break;
+  }
+  if (open) check_session(session, log, totals);
+
+  if (totals.blocks < uint64_t(config.blocks)) {
+    log.fail("%" PRIu64 " blocks checked, %d expected", totals.blocks, config.blocks);
+  }
+  if (config.expect_fills && totals.fills == 0) log.fail("no fill word with a stalled client");
+  if (!config.expect_fills && totals.fills) log.fail("%" PRIu64 " fill words", totals.fills);
+  if (totals.justified < config.min_justified) {
+    log.fail("%" PRIu64 " justified blocks, at least %" PRIu64 " expected", totals.justified,
+             config.min_justified);
+  }
+  if (dut.context->errorCount()) log.fail("%d assertion failures", dut.context->errorCount());
+
+  printf("%-10s %s: %" PRIu64 " blocks, %" PRIu64 " words compared, %" PRIu64 " justified, %" PRIu64
+         " fills, line delay %" PRId64 ", pop to line at most %" PRIu64 ", lowest level at a pop %" PRId64 "\n",
+         config.name.c_str(), log.errors ? "FAIL" : "pass", totals.blocks, totals.words, totals.justified,
+         totals.fills, totals.line_delay, totals.max_pop_to_line, totals.min_level);
+  return log.errors == 0;
+}
+
+// encoder vectors, message bit of position j in bits[j]
+struct EncoderVector {
+  std::vector<uint8_t> bits;
+  uint32_t parity = 0;
+};
+
+bool read_encoder_vectors(const std::string& path, std::vector<EncoderVector>* vectors, Log& log) {
+  std::ifstream file(path);
+  if (!file) {
+    log.fail("cannot open %s", path.c_str());
+    return false;
+  }
+  std::string line;
+  while (std::getline(file, line)) {
+    if (line.empty() || line[0] == '#') continue;
+    std::istringstream fields(line);
+    std::string message, parity;
+    fields >> message >> parity;
+    if (message.size() != kMessageBits / 4 || parity.size() != 8) {
+      log.fail("malformed encoder vector: %.40s", line.c_str());
+      return false;
+    }
+    EncoderVector v;
+    v.bits.assign(2 * kRows, 0);
+    for (size_t d = 0; d < message.size(); ++d) {
+      int digit = std::stoi(message.substr(d, 1), nullptr, 16);
+      for (int b = 0; b < 4; ++b) {
+        int position = 2 * kRows - 1 - int(4 * d) - (3 - b);
+        v.bits[position] = (digit >> b) & 1;
+      }
+    }
+    v.parity = uint32_t(std::stoul(parity, nullptr, 16));
+    vectors->push_back(std::move(v));
+  }
+  if (vectors->empty()) log.fail("no encoder vectors in %s", path.c_str());
+  return !vectors->empty();
+}
+
+// rows straight into kb_enc: block 2i carries the left halves of batch i in
+// its columns, block 2i + 1 the right halves in its rows
+bool run_vectors() {
+  Log log{"vectors"};
+  std::vector<EncoderVector> vectors;
+  if (!read_encoder_vectors(cases_dir + "/enc_vectors.txt", &vectors, log)) {
+    printf("%-10s FAIL\n", log.test.c_str());
+    return false;
+  }
+
+  int batches = int((vectors.size() + kInfo - 1) / kInfo);
+  int blocks = 2 * batches + 1;
+  std::vector<kb::Block> sent;
+  for (int i = 0; i < blocks + 2; ++i) {
+    kb::Block block(kRows);
+    int batch = i / 2;
+    for (int index = 0; index < kInfo && i < 2 * batches; ++index) {
+      size_t vector = size_t(batch) * kInfo + index;
+      if (vector >= vectors.size()) break;
+      const std::vector<uint8_t>& bits = vectors[vector].bits;
+      if (i % 2 == 0) {
+        for (int r = 0; r < kRows; ++r) block.set(r, index, bits[2 * kRows - 1 - r]);
+      } else {
+        for (int c = 0; c < kInfo; ++c) block.set(index, c, bits[kRows - 1 - c]);
+      }
+    }
+    sent.push_back(block);
+  }
+
+  // reference encoding of the same info bits
+  std::vector<kb::Block> expected = sent;
+  kb::StaircaseEncoder encoder(code());
+  for (auto& block : expected) encoder.encode(&block);
+
+  Dut dut(17);
+  Vkb_tx_tb& top = *dut.top;
+  const uint64_t first_start = 10;
+  std::vector<LineWord> line;
+  int credits = kCredits;
+  size_t next_block = 0;
+  int next_row = 0;
+  uint64_t started = 0;
+  uint64_t last_send = 0;
+  uint64_t run_until = first_start + uint64_t(blocks) * kb::kPaceLong + 200;
+  for (uint64_t cycle = 0; cycle < run_until; ++cycle) {
+    top.rst_n = cycle >= kResetCycles;
+    top.tx_enable = 1;
+    top.direct = 1;
+    bool start = cycle >= first_start && cycle - first_start == kb::Pacing::block_start(started);
+    top.direct_block_start = start;
+    if (start) ++started;
+    bool send = next_block < sent.size() && next_block < started && credits > 0 &&
+                (next_row > 0 || (cycle > first_start + kb::Pacing::block_start(next_block) && cycle >= last_send + 2));
+    top.direct_info_valid = send;
+    if (send) {
+      put_wide(top.direct_info_data, sent[next_block].row(next_row), kInfo);
+      top.direct_info_row = next_row;
+    }
+    top.eval();
+    if (top.rst_n && top.direct_info_credit) ++credits;
+    if (send) {
+      last_send = cycle;
+      --credits;
+      if (++next_row == kRows) {
+        next_row = 0;
+        ++next_block;
+      }
+    }
+    if (top.m_line_valid) line.push_back({cycle, get_line(top.m_line_data)});
+    dut.edge();
+  }
+
+  auto line_bit = [&](uint64_t i) { return line[i / kLineWidth].data.bit(int(i % kLineWidth)); };
+  uint64_t checked_vectors = 0;
+  uint64_t wrong_bits = 0;
+  for (int i = 0; i < blocks; ++i) {
+    if ((uint64_t(i) + 1) * kBlockBits > line.size() * uint64_t(kLineWidth)) {
+      log.fail("line stopped in block %d", i);
+      break;
+    }
+    for (int r = 0; r < kRows; ++r) {
+      for (int c = 0; c < kRows; ++c) {
+        bool bit = line_bit(uint64_t(i) * kBlockBits + uint64_t(r) * kRows + c);
+        if (bit != expected[i].get(r, c)) ++wrong_bits;
+      }
+    }
+    if (i % 2 == 1 && i < 2 * batches) {
+      for (int r = 0; r < kInfo; ++r) {
+        size_t index = size_t(i / 2) * kInfo + r;
+        if (index >= vectors.size()) break;
+        uint32_t parity = 0;
+        for (int b = 0; b < kParity; ++b) {
+          if (line_bit(uint64_t(i) * kBlockBits + uint64_t(r) * kRows + (kRows - 1 - b))) parity |= 1u << b;
+        }
+        if (parity != vectors[index].parity) {
+          log.fail("vector %zu: parity %08x, expected %08x", index, parity, vectors[index].parity);
+        }
+        ++checked_vectors;
+      }
+    }
+  }
+  if (wrong_bits) log.fail("%" PRIu64 " line bits differ from the model encoder", wrong_bits);
+  if (checked_vectors != vectors.size()) {
+    log.fail("%" PRIu64 " of %zu vectors checked", checked_vectors, vectors.size());
+  }
+  if (dut.context->errorCount()) log.fail("%d assertion failures", dut.context->errorCount());
+  printf("%-10s %s: %" PRIu64 " encoder vectors, %d blocks against the model encoder\n", log.test.c_str(),
+         log.errors ? "FAIL" : "pass", checked_vectors, blocks);
+  return log.errors == 0;
+}
+
+std::vector<TestConfig> short_tests() {
+  std::vector<TestConfig> tests;
+
+  TestConfig random;
+  random.name = "random";
+  random.seed = 11;
+  random.client.kind = ClientConfig::kRandom;
+  random.client.valid_probability = 0.99;
+  random.blocks = 5;
+  tests.push_back(random);
+
+  TestConfig constant;
+  constant.name = "constant";
+  constant.seed = 12;
+  constant.client.kind = ClientConfig::kRate;
+  constant.blocks = 5;
+  tests.push_back(constant);
+
+  // 951.5 words per block interval from a short preload: justified about
+  // every other block once the fifo has drained below the threshold
+  TestConfig slow;
+  slow.name = "slow";
+  slow.seed = 13;
+  slow.client.kind = ClientConfig::kRate;
+  slow.client.num = 9515;
+  slow.client.den = 9748;
+  slow.client.start = kPreload - 10;
+  slow.blocks = 10;
+  slow.min_justified = 3;
+  tests.push_back(slow);
+
+  TestConfig stall;
+  stall.name = "stall";
+  stall.seed = 14;
+  stall.client.kind = ClientConfig::kRate;
+  stall.client.stall_from = 1500;
+  stall.client.stall_to = 3500;
+  stall.blocks = 6;
+  stall.expect_fills = true;
+  tests.push_back(stall);
+
+  TestConfig reset;
+  reset.name = "reset";
+  reset.seed = 15;
+  reset.client.kind = ClientConfig::kRandom;
+  reset.client.valid_probability = 0.995;
+  reset.reset_at = 2600;
+  reset.blocks = 6;
+  reset.first_transfer = true;
+  tests.push_back(reset);
+
+  TestConfig disable;
+  disable.name = "disable";
+  disable.seed = 16;
+  disable.client.kind = ClientConfig::kRate;
+  disable.disable_at = 2300;
+  disable.disable_cycles = 40;
+  disable.blocks = 6;
+  tests.push_back(disable);
+
+  return tests;
+}
+
+std::vector<TestConfig> long_tests() {
+  std::vector<TestConfig> tests;
+
+  TestConfig constant;
+  constant.name = "constant-long";
+  constant.seed = 21;
+  constant.client.kind = ClientConfig::kRate;
+  constant.blocks = 240;
+  constant.min_justified = 1;
+  tests.push_back(constant);
+
+  TestConfig slow;
+  slow.name = "slow-long";
+  slow.seed = 22;
+  slow.client.kind = ClientConfig::kRate;
+  slow.client.num = 9515;
+  slow.client.den = 9748;
+  slow.blocks = 100;
+  slow.min_justified = 30;
+  tests.push_back(slow);
+
+  return tests;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  bool long_run = false;
+  for (int i = 1; i < argc; ++i) {
+    std::string arg = argv[i];
+    if (arg == "--long") {
+      long_run = true;
+    } else if (arg.rfind("--cases=", 0) == 0) {
+      cases_dir = arg.substr(8);
+    }
+  }
+
+  int passed = 0;
+  int failed = 0;
+  auto tally = [&](bool ok) { ok ? ++passed : ++failed; };
+
+  if (!long_run) tally(run_vectors());
+  for (const TestConfig& test : long_run ? long_tests() : short_tests()) tally(run_traffic(test));
+
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}

@@ -1,0 +1,3 @@
++incdir+rtl/include
+rtl/common/kb_fifo.v
+rtl/tx/kb_txfrm.v
