@@ -57,3 +57,17 @@ elab:
 
 test:
 	@bash scripts/run_tests.sh
+
+# unit synthesis at full size on ASAP7, outside CI
+.PHONY: syn-bch syn-syn mutants
+syn-bch:
+	sh syn/bch/run.sh $(BUILD)/syn/bch
+
+syn-syn:
+	sh syn/syn/run.sh $(BUILD)/syn/syn
+
+# mutants of the units whose tests pass, each run on a copy of the tree
+MUTANT_UNITS ?= kb_bch,kb_syn,kb_wmem,kb_sched,kb_rxsync,kb_out,kb_regs,kb_stat
+MUTANT_JOBS ?= 4
+mutants:
+	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --jobs $(MUTANT_JOBS)

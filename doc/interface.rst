@@ -128,13 +128,13 @@ The first block of a transmission is encoded against an all-zero B(-1), and its 
 Transmit path
 -------------
 
-The transmitter of a carrier starts a block every 975 or 974 cycles, in the repeating pattern 975, 975, 975, 975, 974. The average interval of 974.8 cycles carries 243,712 payload bits in 2,437 ns, which is 100.005 Gb/s, so a client at exactly 100 Gb/s is never held back for long. The line words of consecutive blocks form one unbroken bit stream. A line word is sent on a cycle chosen by a rate accumulator so that exactly 260,100 bits leave in each block interval on average. The first valid line word after the transmitter is enabled carries the first marker at bit 0.
+The transmitter of a carrier starts a block every 975 or 974 cycles, in the repeating pattern 975, 975, 975, 975, 974. The average interval of 974.8 cycles carries 243,712 payload bits in 2,437 ns, which is 100.005 Gb/s, so a client at exactly 100 Gb/s is never held back for long. The line words of consecutive blocks form one unbroken bit stream. A line word is sent on a cycle chosen by a rate accumulator so that exactly 260,100 bits leave in each block interval on average. The first block starts 16 cycles after the transmitter is enabled, so that the FIFO can fill, and the first valid line word carries its marker at bit 0. A word whose first bit is at offset o of block k, of length L (975 or 974 cycles), is sent 12 + ceil(o L / 260,100) cycles after the start of the block.
 
 Client words enter a 16-word FIFO. A block takes 952 words, or 951 when the framer justifies it. At the start of each block the framer looks at the FIFO level. When fewer than 8 words are waiting, the block is justified: header bit JUSTIFY is set, client word 951 of the block is a fixed fill word (zero before scrambling), and the receiver drops it. This keeps the transmit FIFO near half full for any client between 99.98 and 100.005 Gb/s.
 
 When a payload word must be built into a row and the FIFO is empty, a fill word (zero before scrambling) takes its place, the word is counted in TX_UNDERRUN, and the UNDERRUN alarm is raised. The receiver cannot tell such a word from data. A word is taken from the FIFO no earlier than 64 cycles before the line word that carries its first bit, so a client that keeps its FIFO above one word never underruns.
 
-While the transmitter is disabled, m_line_valid stays low and s_axis_tready is low. The FIFO contents are dropped when the transmitter is disabled.
+While the transmitter is disabled, m_line_valid stays low and s_axis_tready is low. A disable takes effect in its first cycle: the block in progress is cut short, the FIFO contents are dropped, and a later enable starts a new transmission with SEQUENCE 0 and an all-zero B(-1). The FIFO level that decides justification is the level at the start of the block, when every word of the previous block has been taken. One justified word per block lets the framer follow a client down to 99.90 Gb/s.
 
 Receive path
 ------------

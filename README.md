@@ -1,8 +1,46 @@
 # Keelback-FEC
 
-Keelback-FEC is a four-carrier, hard-decision staircase FEC block for 400G-class coherent optics. Each carrier runs a staircase code of rate 239/255 on 510 x 510 bit blocks with triple-error-correcting BCH component codes, and all carriers share a pool of sixteen syndrome decoders. The RTL is Verilog-2005 with SystemVerilog checkers, for one 400 MHz clock.
+Keelback-FEC is a four-carrier, hard-decision staircase FEC block for 400G-class coherent optics. Each carrier runs a staircase code of rate 239/255 on 510 x 510 bit blocks with triple-error-correcting BCH component codes over GF(2^10). The four carriers share a pool of sixteen syndrome decoders, and each has its own framer, encoder, marker search, window memory and retirement timer. The RTL is Verilog-2005 with SystemVerilog bound checkers, for one 400 MHz clock.
 
-The specification is doc/interface.rst.
+```
+            per carrier (x4)                                     shared
+ s_axis -> kb_txfrm -> kb_enc ------------------------------------> m_line
+ s_line -> kb_rxsync -+-> kb_syn --- syndrome deltas ---+
+                      |                                 v
+                      +-> kb_wmem (data, flips, syndromes) <-- toggles, deltas -- kb_supd <-- results -- kb_bch x16
+                             |         ^  syndrome reads                                                ^
+                             |         +---------------------------- kb_sched -- requests --------------+
+                             v retirement rows
+                          kb_out -> m_axis
+ APB -> kb_regs <-> kb_stat        irq <- kb_regs
+```
+
+The specification is doc/interface.rst. The window memory, the scheduler, the protocol models, the mutants and the design review have pages of their own in doc/.
+
+## Status
+
+All units are written and integrated in kb_top (rtl/top). The units whose own testbenches pass are listed below. The top level builds and lints, but the top-level tests are not yet passing, so no claim is made here about end-to-end correction, isolation, sharing or latency at the top. doc/known_issues.rst lists what is missing and what fails.
+
+| unit | own test | what the test covers |
+| --- | --- | --- |
+| kb_bch | make test-bch | every galois vector of weight 0 to 5, every single and double error, random weights 0 to 4 at full and proof size |
+| kb_wmem | make test-wmem | syndrome store deltas, forwarding and merging, issue reads, flip toggles, retirement reads, row gating, flush and clear from random RAM contents |
+| kb_sched | make test-sched | scan order, ranking, floor, deficit and sharing against a cycle-level C++ model at three sizes |
+| kb_syn | make test-syn | row syndromes and column accumulator deltas against an independent C++ computation at three sizes |
+| kb_rxsync, kb_out | make test-rx | marker search at every offset, lock rules, line stop, rate alarm, retirement schedule, descrambling, packing, justification, backpressure, drops and flush |
+| kb_regs, kb_stat | make test-regs | every register, PSLVERR, strobes, W1C, pending and apply, snapshot atomicity, counter wrap, reset in traffic |
+| reference model | make test-model | encoder and decoder against the galois vectors, stall, guard and budget cases |
+
+## Results
+
+| figure | value | measured by |
+| --- | --- | --- |
+| correction target of the floor-budget model | input BER 4.0e-3, 64 delivered blocks clean for 5 seeds | make ber |
+| first delivered block with errors, 1 against 2 priming blocks, 24 seeds at 4.0e-3 | 24 against 0 | make ber |
+| kb_bch engine, ASAP7 slow corner, 2.5 ns, no wire parasitics | 11,300 cells, worst slack +1,187 ps, latency 7 cycles | make syn-bch |
+| marker word to first client word | 5,860 cycles (K_OUT = 10) at the kb_out ports | make test-rx |
+| spare slots against weights over 64 intervals, full size | within 0.5% | make test-sched |
+| Murphi models of the update protocol | 2,177,029 and 83,096 states, no error | make model |
 
 ## Test
 
@@ -10,4 +48,6 @@ The specification is doc/interface.rst.
 make lint test elab
 ```
 
-This is the command CI runs. It needs Verilator 5, slang, Yosys with read_slang, g++ and Python 3 with the packages in dv/model/requirements.txt.
+This is the command CI runs. It needs Verilator 5, slang, Yosys with read_slang, g++ and Python 3 with the packages in dv/model/requirements.txt. The test target ends with a line of the form `N passed, N failed`. Tests listed in dv/known_failures.txt run and are reported but do not fail the run.
+
+Other targets, outside CI: `make model` (Murphi, needs the rumur package), `make ber`, `make mutants`, `make syn-bch` and `make syn-syn` (need the OpenROAD flow scripts in `$FLOW_HOME`).
