@@ -16,8 +16,8 @@ for file in "$out"/*.lib; do
   libs="$libs -liberty $file"
 done
 
-# abc buffers and sizes after mapping; -p also buffers the flop outputs,
-# which drive the column accumulators
+# abc buffers and sizes after mapping, and -p also buffers the flop outputs
+# because they drive the column accumulators
 cat >"$out/abc.constr" <<CONSTR
 set_driving_cell BUFx2_ASAP7_75t_R
 set_load 3.898
@@ -50,7 +50,7 @@ yosys -q -l "$out/yosys.log" -p "
   write_verilog -noattr $out/kb_syn.v
 "
 
-# place, estimate the wires and buffer against them, then time the placed netlist;
+# buffer again against the wires of a global placement, then time it
 # the clock is given in ps, the unit of the ASAP7 libraries
 cat >"$out/place.tcl" <<PLACE
 set_thread_count [exec nproc]
