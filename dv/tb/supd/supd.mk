@@ -1,0 +1,32 @@
+# kb_supd with kb_wmem at 64 rows, the proof size, four carriers and the full size
+SUPD_DIR := $(BUILD)/supd
+SUPD_RTL := $(shell cat rtl/core/kb_supd.f rtl/core/kb_wmem.f | grep -v '^+incdir' | sort -u)
+SUPD_CHK := rtl/core/kb_supd_chk.sv rtl/core/kb_wmem_chk.sv
+SUPD_TB := dv/tb/supd/supd.vlt dv/tb/supd/tb_supd_top.v dv/tb/supd/tb_supd.cpp
+SUPD_VFLAGS := --cc --exe --build -j 0 -O2 --assert -Wall --x-initial unique \
+	-CFLAGS "-O2 -std=c++17" +incdir+rtl/include --top-module tb_supd_top
+
+BUILD ?= build
+
+# name, ROWS, LANES, CARRIERS, suite, result entries per carrier
+define SUPD_BUILD
+$(SUPD_DIR)/$(1)/Vtb_supd_top: $(SUPD_RTL) $(SUPD_CHK) $(SUPD_TB) dv/tb/supd/supd.mk
+	@mkdir -p $(SUPD_DIR)/$(1)
+	verilator $(SUPD_VFLAGS) -Mdir $(SUPD_DIR)/$(1) -GROWS=$(2) -GLANES=$(3) -GCARRIERS=$(4) -GRESULTS=$(6) \
+		-CFLAGS "-DTB_ROWS=$(2) -DTB_LANES=$(3) -DTB_CARRIERS=$(4) -DTB_SUITE=$(5)" \
+		$(SUPD_RTL) $(SUPD_CHK) $(SUPD_TB) > $(SUPD_DIR)/$(1).log 2>&1 || \
+		(tail -40 $(SUPD_DIR)/$(1).log; exit 1)
+endef
+
+$(eval $(call SUPD_BUILD,reduced,64,16,2,0,128))
+$(eval $(call SUPD_BUILD,proof,8,4,2,0,128))
+$(eval $(call SUPD_BUILD,four,64,16,4,2,32))
+$(eval $(call SUPD_BUILD,full,510,16,2,1,128))
+
+TESTS += test-supd
+
+.PHONY: test-supd
+SUPD_BINS := $(foreach build,reduced proof four full,$(SUPD_DIR)/$(build)/Vtb_supd_top)
+
+test-supd: $(SUPD_BINS)
+	@set -e; for bin in $(SUPD_BINS); do echo "$$bin"; $$bin; done

@@ -1,0 +1,1650 @@
+#include <verilated.h>
+
+#include <algorithm>
+#include <cstdarg>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <string>
+#include <type_traits>
+#include <vector>
+
+#include "Vtb_supd_top.h"
+#ifdef TB_TRACE
+#include <verilated_vcd_c.h>
+#endif
+
+#ifndef TB_ROWS
+#define TB_ROWS 64
+#endif
+#ifndef TB_LANES
+#define TB_LANES 16
+#endif
+#ifndef TB_CARRIERS
+#define TB_CARRIERS 2
+#endif
+#ifndef TB_SUITE
+#define TB_SUITE 0
+#endif
+
+namespace {
+
+constexpr int ROWS = TB_ROWS;
+constexpr int LANES = TB_LANES;
+constexpr int CARRIERS = TB_CARRIERS;
+constexpr int SLOTS = 6;
+constexpr int POS_W = 10;
+constexpr int ROW_W = 9;
+constexpr int SLOT_W = 3;
+constexpr int GEN_W = 4;
+constexpr int EPOCH_W = 4;
+constexpr int SYN_W = 32;
+constexpr int FT_BANKS = 24;
+constexpr int RD_LAT = 2;
+constexpr int RET_LAT = 2;
+constexpr int SYN_LAT = 3;
+constexpr int ENGINE_LAT = 10;  // issue to result at kb_supd, as kb_sched and kb_bch
+constexpr int QUIET = 48;
+constexpr int GUARD = 16;
+constexpr uint64_t WATCHDOG = 400000;
+
+constexpr int clog2(int v) {
+  int bits = 0;
+  while ((1 << bits) < v) bits++;
+  return bits;
+}
+
+constexpr int Q_W = clog2((ROWS + LANES - 1) / LANES);
+constexpr int RPL = 1 << Q_W;
+constexpr int ADDR_W = SLOT_W + Q_W;
+constexpr int LANE_W = clog2(LANES);
+constexpr int CARRIER_W = CARRIERS > 1 ? clog2(CARRIERS) : 1;
+constexpr int SIDE_W = CARRIER_W + EPOCH_W + SLOT_W + GEN_W + Q_W;
+constexpr int COUNT_W = clog2(LANES + 1);
+
+// port access for scalar and wide Verilator signals
+template <typename T>
+void put(T& port, int lsb, int width, uint64_t value) {
+  if constexpr (std::is_integral<T>::value) {
+    uint64_t mask = width >= 64 ? ~0ull : ((1ull << width) - 1);
+    uint64_t word = static_cast<uint64_t>(port);
+    word = (word & ~(mask << lsb)) | ((value & mask) << lsb);
+    port = static_cast<T>(word);
+  } else {
+    for (int i = 0; i < width; i++) {
+      int bit = lsb + i;
+      if ((value >> i) & 1)
+        port[bit >> 5] |= (1u << (bit & 31));
+      else
+        port[bit >> 5] &= ~(1u << (bit & 31));
+    }
+  }
+}
+
+template <typename T>
+uint64_t get(const T& port, int lsb, int width) {
+  if constexpr (std::is_integral<T>::value) {
+    uint64_t mask = width >= 64 ? ~0ull : ((1ull << width) - 1);
+    return (static_cast<uint64_t>(port) >> lsb) & mask;
+  } else {
+    uint64_t value = 0;
+    for (int i = 0; i < width; i++) {
+      int bit = lsb + i;
+      value |= static_cast<uint64_t>((port[bit >> 5] >> (bit & 31)) & 1) << i;
+    }
+    return value;
+  }
+}
+
+template <typename T>
+void clear_port(T& port) {
+  if constexpr (std::is_integral<T>::value) {
+    port = 0;
+  } else {
+    for (size_t i = 0; i < sizeof(port) / sizeof(port[0]); i++) port[i] = 0;
+  }
+}
+
+// GF(2^10) with x^10 + x^3 + 1, built here and not taken from the RTL tables
+struct Field {
+  int alog[2046];
+  int log[1024];
+  Field() {
+    int value = 1;
+    for (int e = 0; e < 1023; e++) {
+      alog[e] = value;
+      alog[e + 1023] = value;
+      log[value] = e;
+      value <<= 1;
+      if (value & 1024) value ^= 0x409;
+    }
+    log[0] = -1;
+  }
+  int mul(int a, int b) const { return (a && b) ? alog[log[a] + log[b]] : 0; }
+  int inv(int a) const { return alog[(1023 - log[a]) % 1023]; }
+  int pow_alpha(long e) const { return alog[((e % 1023) + 1023) % 1023]; }
+};
+
+const Field gf;
+
+uint32_t column(int j) {
+  uint32_t s1 = gf.pow_alpha(j);
+  uint32_t s3 = gf.pow_alpha(3L * j);
+  uint32_t s5 = gf.pow_alpha(5L * j);
+  uint32_t even = (j % 2 == 0) ? 1 : 0;
+  return s1 | (s3 << 10) | (s5 << 20) | (even << 30) | ((1 - even) << 31);
+}
+
+std::vector<uint32_t> columns;
+
+struct Outcome {
+  int status = 0;  // 0 clean, 1 corrected, 2 rejected
+  int count = 0;
+  int pos[3] = {0, 0, 0};
+};
+
+// Berlekamp-Massey on S1..S6, a search over every position, then a check of the
+// whole 32-bit syndrome including Pe and Po
+Outcome decode(uint32_t syndrome, int limit) {
+  Outcome out;
+  if (syndrome == 0) return out;
+  out.status = 2;
+  int s[7];
+  s[1] = syndrome & 0x3ff;
+  s[3] = (syndrome >> 10) & 0x3ff;
+  s[5] = (syndrome >> 20) & 0x3ff;
+  s[2] = gf.mul(s[1], s[1]);
+  s[4] = gf.mul(s[2], s[2]);
+  s[6] = gf.mul(s[3], s[3]);
+  std::vector<int> c = {1}, b = {1};
+  int length = 0, shift = 1, last = 1;
+  for (int n = 0; n < 6; n++) {
+    int d = s[n + 1];
+    for (int i = 1; i <= length && i < static_cast<int>(c.size()); i++) d ^= gf.mul(c[i], s[n + 1 - i]);
+    if (d == 0) {
+      shift++;
+      continue;
+    }
+    std::vector<int> t = c;
+    int coef = gf.mul(d, gf.inv(last));
+    if (c.size() < b.size() + shift) c.resize(b.size() + shift, 0);
+    for (size_t i = 0; i < b.size(); i++) c[i + shift] ^= gf.mul(coef, b[i]);
+    if (2 * length <= n) {
+      length = n + 1 - length;
+      b = t;
+      last = d;
+      shift = 1;
+    } else {
+      shift++;
+    }
+  }
+  while (c.size() > 1 && c.back() == 0) c.pop_back();
+  int degree = static_cast<int>(c.size()) - 1;
+  if (degree < 1 || degree > 3) return out;
+  std::vector<int> roots;
+  for (int j = 0; j < 2 * ROWS; j++) {
+    int x = gf.pow_alpha(-j);
+    int value = 0, power = 1;
+    for (int i = 0; i <= degree; i++) {
+      value ^= gf.mul(c[i], power);
+      power = gf.mul(power, x);
+    }
+    if (value == 0) roots.push_back(j);
+  }
+  if (static_cast<int>(roots.size()) != degree) return out;
+  uint32_t check = 0;
+  for (int j : roots) check ^= columns[j];
+  if (check != syndrome) return out;
+  for (int j : roots)
+    if (j >= limit) return out;
+  out.status = 1;
+  out.count = degree;
+  for (int i = 0; i < degree; i++) out.pos[i] = roots[i];
+  return out;
+}
+
+// one test failure report, counted per case
+int case_errors = 0;
+std::string case_name;
+
+void fail(const char* fmt, ...) __attribute__((format(printf, 1, 2)));
+void fail(const char* fmt, ...) {
+  if (case_errors < 20) {
+    va_list args;
+    va_start(args, fmt);
+    std::printf("  FAIL [%s] ", case_name.c_str());
+    std::vprintf(fmt, args);
+    std::printf("\n");
+    va_end(args);
+  }
+  case_errors++;
+}
+
+struct Block {
+  int number = -1;
+  std::vector<uint8_t> tx;
+  std::vector<uint8_t> rx;
+};
+
+enum class Mode { automatic, manual };
+
+struct Issue {
+  int carrier;
+  int slot;
+  int row;
+};
+
+struct Result {
+  uint64_t due;
+  int lane;
+  int carrier;
+  Outcome outcome;
+  uint64_t side;
+};
+
+struct ReadBack {
+  uint64_t due;
+  int carrier;
+  int lane;
+  int slot;
+  int row;
+  int epoch;
+  int gen;
+  int limit;
+  bool probe;
+};
+
+struct RetireBack {
+  uint64_t due;
+  int slot;
+  int row;
+  int block;
+  std::vector<uint8_t> flips;
+};
+
+struct SynDelta {
+  uint64_t due;
+  int row;
+  int slot;
+  int gen;
+  uint32_t delta;
+  bool last;
+};
+
+class Bench;
+
+struct Carrier {
+  int id = 0;
+  // window state seen from kb_wmem in this cycle
+  int epoch = 0;
+  int gen[SLOTS] = {};
+  int active = 0;
+  int forming = 0;
+  int oldest = 0;
+  int retire_slot = 0;
+  int retire_ng = 0;
+  bool leave = false;
+  bool clearing = true;
+  uint64_t flushed_at = 0;
+  bool skip_off_busy = false;
+
+  // blocks held in each block slot, and the flip plane as toggled by kb_supd
+  std::map<int, Block> blocks;
+  int slot_block[SLOTS];
+  int previous_block[SLOTS];
+  int arrived_rows[SLOTS];
+  std::vector<uint8_t> flips[SLOTS];
+
+  // arrival
+  std::deque<int> plan;  // block numbers still to send
+  int arriving = -1;
+  int next_row = 0;
+  int lock_base = 0;  // first block number of the current lock
+  int gap_percent = 0;
+
+  // kb_syn
+  std::vector<uint32_t> column_previous;
+  std::vector<uint32_t> column_current;
+  std::deque<SynDelta> syn_queue;
+  int forming_rows = 0;  // rows of the forming block whose kb_syn delta was sent
+
+  // retirement
+  int retiring = -1;
+  int retire_row = 0;
+  uint64_t retire_next = 0;
+  int retire_pace = 2;
+  std::deque<RetireBack> retire_queue;
+
+  // scheduler
+  Mode mode = Mode::automatic;
+  bool skip_off = false;
+  int issue_percent = 100;
+  std::vector<uint8_t> dirty;
+  std::vector<uint8_t> in_flight;
+  int pointer[LANES] = {};
+
+  // expected toggles: sent corrections not yet seen on ft
+  std::map<uint64_t, int> expected_toggles;
+  std::map<uint64_t, int> toggle_count;
+
+  // bits that are known to stay wrong
+  std::set<uint64_t> stall_bits;
+  bool check_residual = true;
+  uint64_t residual = 0;
+  uint64_t corrected_bits = 0;
+  uint64_t last_activity = 0;
+  int rejected_seen = 0;
+  int rejected_sent = 0;
+  bool credit_low_seen = false;
+
+  Carrier() {
+    for (int s = 0; s < SLOTS; s++) {
+      slot_block[s] = -1;
+      previous_block[s] = -1;
+      arrived_rows[s] = ROWS;
+      flips[s].assign(ROWS * ROWS, 0);
+    }
+    column_previous.assign(ROWS, 0);
+    column_current.assign(ROWS, 0);
+    dirty.assign(SLOTS * ROWS, 0);
+    in_flight.assign(SLOTS * ROWS, 0);
+  }
+
+  // a slot holds the rows of the arriving block below arrived_rows and the older block above
+  int block_for(int slot, int row) const {
+    return row < arrived_rows[slot] ? slot_block[slot] : previous_block[slot];
+  }
+
+  static uint64_t bit_key(int block, int row, int col) {
+    return (static_cast<uint64_t>(block) << 20) | (static_cast<uint64_t>(row) << 10) | col;
+  }
+
+  bool set_active(int slot) const { return (active >> slot) & 1; }
+
+  Block& block_at(int slot) { return blocks.at(slot_block[slot]); }
+
+  uint8_t current(int slot, int row, int col) {
+    return block_at(slot).rx[row * ROWS + col] ^ flips[slot][row * ROWS + col];
+  }
+
+  // syndrome of row r of the set in syndrome slot s, from the bits
+  uint32_t set_syndrome(int slot, int row, bool forming) {
+    int left = (slot + SLOTS - 1) % SLOTS;
+    uint32_t value = 0;
+    if (forming) {
+      // before its block arrives a forming set holds only crossings from the left
+      for (int r = 0; r < ROWS; r++)
+        if (flips[left][r * ROWS + row]) value ^= columns[2 * ROWS - 1 - r];
+      return value;
+    }
+    for (int r = 0; r < ROWS; r++)
+      if (current(left, r, row)) value ^= columns[2 * ROWS - 1 - r];
+    for (int c = 0; c < ROWS; c++)
+      if (current(slot, row, c)) value ^= columns[ROWS - 1 - c];
+    return value;
+  }
+};
+
+class Bench {
+ public:
+  std::unique_ptr<VerilatedContext> context;
+  std::unique_ptr<Vtb_supd_top> top;
+  uint64_t cycle = 0;
+  std::mt19937_64 random;
+  Carrier carriers[CARRIERS];
+  std::deque<ReadBack> reads;
+  std::vector<ReadBack> decided;
+  std::deque<Result> results;
+  std::vector<Issue> forced;
+  std::vector<std::pair<int, int>> probes;  // (carrier, slot*ROWS+row) waiting for a read slot
+  std::map<uint64_t, uint32_t> probe_data;
+  int probe_pending = 0;
+  int lane_rotate = 0;
+  bool flush_now[CARRIERS] = {};
+  uint64_t toggles_seen = 0;
+  uint64_t issues_seen = 0;
+  uint64_t corrected_sent = 0;
+  uint64_t deltas_seen = 0;
+  uint64_t applied_seen = 0;
+  uint64_t discarded_seen = 0;
+  int max_flips_cycle = 0;
+  std::function<void(Bench&)> on_cycle;
+
+#ifdef TB_TRACE
+  std::unique_ptr<VerilatedVcdC> trace;
+#endif
+
+  explicit Bench(uint64_t seed) : random(seed) {
+    context = std::make_unique<VerilatedContext>();
+    context->randReset(2);
+    top = std::make_unique<Vtb_supd_top>(context.get());
+#ifdef TB_TRACE
+    context->traceEverOn(true);
+    trace = std::make_unique<VerilatedVcdC>();
+    top->trace(trace.get(), 99);
+    trace->open("tb_supd.vcd");
+#endif
+    for (int c = 0; c < CARRIERS; c++) carriers[c].id = c;
+    clear_inputs();
+    top->clk = 0;
+    top->rst_n = 0;
+    for (int i = 0; i < 4; i++) tick_raw();
+    top->rst_n = 1;
+  }
+
+  ~Bench() {
+    top->final();
+#ifdef TB_TRACE
+    trace->close();
+#endif
+  }
+
+  void dump() {
+#ifdef TB_TRACE
+    trace->dump(context->time());
+#endif
+  }
+
+  int rnd(int n) { return static_cast<int>(random() % static_cast<uint64_t>(n)); }
+
+  void clear_inputs() {
+    clear_port(top->res_valid);
+    clear_port(top->res_status);
+    clear_port(top->res_count);
+    clear_port(top->res_pos0);
+    clear_port(top->res_pos1);
+    clear_port(top->res_pos2);
+    clear_port(top->res_side);
+    clear_port(top->iss_valid);
+    clear_port(top->iss_carrier);
+    clear_port(top->iss_addr);
+    clear_port(top->flush);
+    clear_port(top->row_valid);
+    clear_port(top->row_data);
+    clear_port(top->row_index);
+    clear_port(top->row_block0);
+    clear_port(top->ret_valid);
+    clear_port(top->ret_slot);
+    clear_port(top->ret_row);
+    clear_port(top->syn_valid);
+    clear_port(top->syn_row);
+    clear_port(top->syn_slot);
+    clear_port(top->syn_gen);
+    clear_port(top->syn_delta);
+    clear_port(top->syn_last);
+    clear_port(top->rd_valid);
+    clear_port(top->rd_addr);
+  }
+
+  void tick_raw() {
+    top->clk = 0;
+    top->eval();
+    dump();
+    context->timeInc(1);
+    top->clk = 1;
+    top->eval();
+    dump();
+    context->timeInc(1);
+  }
+
+  static int addr_of(int slot, int row) { return slot * RPL + row / LANES; }
+
+  // an all-zero transmitted block; errors are placed in the received copy
+  Block make_block(int number) {
+    Block block;
+    block.number = number;
+    block.tx.assign(ROWS * ROWS, 0);
+    block.rx.assign(ROWS * ROWS, 0);
+    return block;
+  }
+
+  void observe() {
+    for (int c = 0; c < CARRIERS; c++) {
+      Carrier& k = carriers[c];
+      k.epoch = static_cast<int>(get(top->win_epoch, c * EPOCH_W, EPOCH_W));
+      for (int s = 0; s < SLOTS; s++)
+        k.gen[s] = static_cast<int>(get(top->win_gen, (c * SLOTS + s) * GEN_W, GEN_W));
+      k.active = static_cast<int>(get(top->win_active, c * SLOTS, SLOTS));
+      k.forming = static_cast<int>(get(top->win_forming, c * SLOT_W, SLOT_W));
+      k.oldest = static_cast<int>(get(top->win_oldest, c * SLOT_W, SLOT_W));
+      k.retire_slot = static_cast<int>(get(top->win_retire_slot, c * SLOT_W, SLOT_W));
+      k.retire_ng = static_cast<int>(get(top->win_retire_ng, c * (ROW_W + 1), ROW_W + 1));
+      k.leave = get(top->win_leave, c, 1);
+      k.clearing = get(top->win_clearing, c, 1);
+    }
+  }
+
+  // toggles and deltas accepted by kb_wmem in this cycle
+  void watch_writes() {
+    int flips_now = 0;
+    for (int c = 0; c < CARRIERS; c++) {
+      Carrier& k = carriers[c];
+      bool settling = k.flushed_at && cycle - k.flushed_at <= 2;
+      for (int bank = 0; bank < FT_BANKS; bank++) {
+        if (!get(top->ft_valid, c * FT_BANKS + bank, 1) || settling) continue;
+        int row = static_cast<int>(get(top->ft_row, (c * FT_BANKS + bank) * ROW_W, ROW_W));
+        int col = static_cast<int>(get(top->ft_col, (c * FT_BANKS + bank) * ROW_W, ROW_W));
+        int slot = bank / 4;
+        flips_now++;
+        toggles_seen++;
+        k.last_activity = cycle;
+        if (row % 4 != bank % 4 || row >= ROWS || col >= ROWS) {
+          fail("carrier %d toggle in bank %d to row %d col %d", c, bank, row, col);
+          continue;
+        }
+        int block = k.block_for(slot, row);
+        if (block < 0) {
+          fail("carrier %d toggle into empty block slot %d", c, slot);
+          continue;
+        }
+        uint64_t key = Carrier::bit_key(block, row, col);
+        auto it = k.expected_toggles.find(key);
+        if (it == k.expected_toggles.end() || it->second == 0) {
+          fail("carrier %d toggle of block %d row %d col %d that no sent correction holds", c,
+               block, row, col);
+        } else {
+          it->second--;
+        }
+        k.toggle_count[key]++;
+        k.flips[slot][row * ROWS + col] ^= 1;
+      }
+      for (int lane = 0; lane < LANES; lane++) {
+        if (get(top->sd_valid, c * LANES + lane, 1)) {
+          deltas_seen++;
+          k.last_activity = cycle;
+        }
+      }
+    }
+    max_flips_cycle = std::max(max_flips_cycle, flips_now);
+  }
+
+  // kb_sched: write reports, releases and set leaves; sets win over clears
+  void watch_scheduler() {
+    std::vector<std::pair<int, int>> sets, clears;
+    for (int c = 0; c < CARRIERS; c++) {
+      Carrier& k = carriers[c];
+      for (int lane = 0; lane < LANES; lane++) {
+        if (!get(top->wr_valid, c * LANES + lane, 1)) continue;
+        int addr = static_cast<int>(get(top->wr_addr, (c * LANES + lane) * ADDR_W, ADDR_W));
+        int slot = addr / RPL, row = (addr % RPL) * LANES + lane;
+        if (row >= ROWS) {
+          fail("carrier %d write report for row %d", c, row);
+          continue;
+        }
+        k.last_activity = cycle;
+        if (get(top->wr_nonzero, c * LANES + lane, 1))
+          sets.push_back({c, slot * ROWS + row});
+        else
+          clears.push_back({c, slot * ROWS + row});
+      }
+    }
+    for (int port = 0; port < 2; port++) {
+      for (int lane = 0; lane < LANES; lane++) {
+        int index = port * LANES + lane;
+        if (!get(top->rel_valid, index, 1)) continue;
+        int c = static_cast<int>(get(top->rel_carrier, index * CARRIER_W, CARRIER_W));
+        int addr = static_cast<int>(get(top->rel_addr, index * ADDR_W, ADDR_W));
+        int slot = addr / RPL, row = (addr % RPL) * LANES + lane;
+        if (c >= CARRIERS || row >= ROWS) {
+          fail("release to carrier %d row %d", c, row);
+          continue;
+        }
+        Carrier& k = carriers[c];
+        if (!k.in_flight[slot * ROWS + row] && cycle - k.flushed_at > 4)
+          fail("carrier %d release of slot %d row %d that is not in flight", c, slot, row);
+        k.in_flight[slot * ROWS + row] = 0;
+        if (get(top->rel_dirty, index, 1)) sets.push_back({c, slot * ROWS + row});
+        if (port == 1) {
+          if (get(top->rel_dirty, index, 1))
+            discarded_seen++;
+          else
+            applied_seen++;
+        }
+      }
+    }
+    for (auto& item : clears) carriers[item.first].dirty[item.second] = 0;
+    for (auto& item : sets) carriers[item.first].dirty[item.second] = 1;
+    for (int c = 0; c < CARRIERS; c++) {
+      Carrier& k = carriers[c];
+      k.rejected_seen += static_cast<int>(get(top->rejected, c * COUNT_W, COUNT_W));
+      if (!get(top->credit_ok, c, 1)) k.credit_low_seen = true;
+      if (k.leave) {
+        k.forming_rows = 0;
+        int leaving = (k.forming + 1) % SLOTS;
+        if (k.set_active(leaving))
+          for (int r = 0; r < ROWS; r++) k.dirty[leaving * ROWS + r] = 0;
+      }
+    }
+  }
+
+  bool ready(Carrier& k, int slot, int row) {
+    if (!k.set_active(slot) || k.in_flight[slot * ROWS + row]) return false;
+    bool skip_off = k.skip_off || (k.skip_off_busy && (k.arriving >= 0 || k.retiring >= 0));
+    return skip_off || k.dirty[slot * ROWS + row];
+  }
+
+  // a decision in cycle t marks the codeword in flight, and its read and issue event
+  // follow in cycle t + 1, as kb_sched drives them
+  void issue(int c, int slot, int row, int lane) {
+    Carrier& k = carriers[c];
+    k.in_flight[slot * ROWS + row] = 1;
+    k.dirty[slot * ROWS + row] = 0;
+    issues_seen++;
+    // position limit from the retiring block, as kb_sched sends it
+    int limit = 2 * ROWS;
+    if ((slot + SLOTS - 1) % SLOTS == k.retire_slot) limit = 2 * ROWS - k.retire_ng;
+    if (slot == k.retire_slot) limit = (row < k.retire_ng) ? 0 : ROWS;
+    decided.push_back({0, c, lane, slot, row, k.epoch, k.gen[slot], limit, false});
+    k.last_activity = cycle;
+  }
+
+  void drive_issues() {
+    for (auto& read : decided) {
+      int addr = addr_of(read.slot, read.row);
+      put(top->rd_valid, read.carrier * LANES + read.lane, 1, 1);
+      put(top->rd_addr, (read.carrier * LANES + read.lane) * ADDR_W, ADDR_W, addr);
+      put(top->iss_valid, read.lane, 1, 1);
+      put(top->iss_carrier, read.lane * CARRIER_W, CARRIER_W, read.carrier);
+      put(top->iss_addr, read.lane * ADDR_W, ADDR_W, addr);
+      read.due = cycle + RD_LAT;
+      reads.push_back(read);
+    }
+    decided.clear();
+  }
+
+  void schedule() {
+    bool lane_used[LANES] = {};
+    for (auto& item : forced) {
+      int lane = item.row % LANES;
+      if (lane_used[lane]) {
+        fail("two forced issues in lane %d", lane);
+        continue;
+      }
+      Carrier& k = carriers[item.carrier];
+      if (k.in_flight[item.slot * ROWS + item.row]) {
+        fail("forced issue of carrier %d slot %d row %d in flight", item.carrier, item.slot,
+             item.row);
+        continue;
+      }
+      lane_used[lane] = true;
+      issue(item.carrier, item.slot, item.row, lane);
+    }
+    forced.clear();
+    for (int lane = 0; lane < LANES; lane++) {
+      if (lane_used[lane]) continue;
+      for (int step = 0; step < CARRIERS && !lane_used[lane]; step++) {
+        int c = (lane_rotate + step + lane) % CARRIERS;
+        Carrier& k = carriers[c];
+        if (k.mode != Mode::automatic || !get(top->credit_ok, c, 1)) continue;
+        if (rnd(100) >= k.issue_percent) continue;
+        for (int i = 0; i < SLOTS * RPL; i++) {
+          int p = (k.pointer[lane] + i) % (SLOTS * RPL);
+          int slot = p / RPL, row = (p % RPL) * LANES + lane;
+          if (row >= ROWS) continue;
+          if (ready(k, slot, row)) {
+            issue(c, slot, row, lane);
+            k.pointer[lane] = (p + 1) % (SLOTS * RPL);
+            lane_used[lane] = true;
+            break;
+          }
+        }
+      }
+    }
+    lane_rotate = (lane_rotate + 1) % CARRIERS;
+  }
+
+  // probe reads of the syndrome store without an issue
+  void run_probes() {
+    bool lane_used[LANES] = {};
+    for (int c = 0; c < CARRIERS; c++)
+      for (int lane = 0; lane < LANES; lane++)
+        if (get(top->rd_valid, c * LANES + lane, 1)) lane_used[lane] = true;
+    std::vector<std::pair<int, int>> later;
+    for (auto& item : probes) {
+      int slot = item.second / ROWS, row = item.second % ROWS, lane = row % LANES;
+      int c = item.first;
+      if (lane_used[lane]) {
+        later.push_back(item);
+        continue;
+      }
+      lane_used[lane] = true;
+      put(top->rd_valid, c * LANES + lane, 1, 1);
+      put(top->rd_addr, (c * LANES + lane) * ADDR_W, ADDR_W, addr_of(slot, row));
+      reads.push_back({cycle + RD_LAT, c, lane, slot, row, 0, 0, 0, true});
+    }
+    probes = later;
+  }
+
+  void collect_reads() {
+    while (!reads.empty() && reads.front().due == cycle) {
+      ReadBack read = reads.front();
+      reads.pop_front();
+      uint32_t value = static_cast<uint32_t>(
+          get(top->rd_data, (read.carrier * LANES + read.lane) * SYN_W, SYN_W));
+      if (read.probe) {
+        probe_data[(static_cast<uint64_t>(read.carrier) << 20) | (read.slot * ROWS + read.row)] =
+            value;
+        probe_pending--;
+        continue;
+      }
+      Result result;
+      result.due = cycle - RD_LAT + ENGINE_LAT;
+      result.lane = read.lane;
+      result.carrier = read.carrier;
+      result.outcome = decode(value, read.limit);
+      uint64_t side = (static_cast<uint64_t>(read.row / LANES)) |
+                      (static_cast<uint64_t>(read.gen) << Q_W) |
+                      (static_cast<uint64_t>(read.slot) << (Q_W + GEN_W)) |
+                      (static_cast<uint64_t>(read.epoch) << (Q_W + GEN_W + SLOT_W)) |
+                      (static_cast<uint64_t>(read.carrier) << (Q_W + GEN_W + SLOT_W + EPOCH_W));
+      result.side = side;
+      Carrier& k = carriers[read.carrier];
+      if (result.outcome.status == 1) corrected_sent++;
+      if (result.outcome.status == 2) carriers[read.carrier].rejected_sent++;
+      if (result.outcome.status == 1 && read.epoch == k.epoch) {
+        // the bits this correction would toggle
+        int left = (read.slot + SLOTS - 1) % SLOTS;
+        for (int i = 0; i < result.outcome.count; i++) {
+          int j = result.outcome.pos[i];
+          uint64_t key;
+          if (j < ROWS) {
+            key = Carrier::bit_key(k.block_for(read.slot, read.row), read.row, ROWS - 1 - j);
+          } else {
+            key = Carrier::bit_key(k.block_for(left, 2 * ROWS - 1 - j), 2 * ROWS - 1 - j,
+                                   read.row);
+          }
+          k.expected_toggles[key]++;
+        }
+      }
+      results.push_back(result);
+    }
+  }
+
+  void drive_results() {
+    while (!results.empty() && results.front().due == cycle) {
+      Result& result = results.front();
+      int lane = result.lane;
+      if (get(top->res_valid, lane, 1)) fail("two results in lane %d", lane);
+      put(top->res_valid, lane, 1, 1);
+      put(top->res_status, lane * 2, 2, result.outcome.status);
+      put(top->res_count, lane * 2, 2, result.outcome.count);
+      put(top->res_pos0, lane * POS_W, POS_W, result.outcome.pos[0]);
+      put(top->res_pos1, lane * POS_W, POS_W, result.outcome.pos[1]);
+      put(top->res_pos2, lane * POS_W, POS_W, result.outcome.pos[2]);
+      put(top->res_side, lane * SIDE_W, SIDE_W, result.side);
+      results.pop_front();
+    }
+  }
+
+  // kb_rxsync and kb_syn
+  void offer_row(int c) {
+    Carrier& k = carriers[c];
+    if (k.arriving < 0) return;
+    if (k.gap_percent && rnd(100) < k.gap_percent) return;
+    Block& block = k.blocks.at(k.arriving);
+    put(top->row_valid, c, 1, 1);
+    put(top->row_index, c * ROW_W, ROW_W, k.next_row);
+    put(top->row_block0, c, 1, k.arriving == k.lock_base ? 1 : 0);
+    for (int col = 0; col < ROWS; col++)
+      put(top->row_data, c * ROWS + col, 1, block.rx[k.next_row * ROWS + col]);
+  }
+
+  void row_moved(int c) {
+    Carrier& k = carriers[c];
+    Block& block = k.blocks.at(k.arriving);
+    int row = k.next_row;
+    int slot = (k.arriving - k.lock_base) % SLOTS;
+    if (row == 0) {
+      k.previous_block[slot] = k.slot_block[slot];
+      k.slot_block[slot] = k.arriving;
+      k.arrived_rows[slot] = 0;
+      if (k.arriving == k.lock_base) {
+        std::fill(k.column_previous.begin(), k.column_previous.end(), 0);
+      } else {
+        k.column_previous = k.column_current;
+      }
+      std::fill(k.column_current.begin(), k.column_current.end(), 0);
+      k.forming_rows = 0;
+    }
+    std::fill(k.flips[slot].begin() + row * ROWS, k.flips[slot].begin() + (row + 1) * ROWS, 0);
+    k.arrived_rows[slot] = row + 1;
+    uint32_t row_syndrome = 0;
+    for (int col = 0; col < ROWS; col++) {
+      if (!block.rx[row * ROWS + col]) continue;
+      row_syndrome ^= columns[ROWS - 1 - col];
+      k.column_current[col] ^= columns[2 * ROWS - 1 - row];
+    }
+    if (k.arriving != k.lock_base) {
+      k.syn_queue.push_back({cycle + SYN_LAT, row, k.forming, k.gen[k.forming],
+                             k.column_previous[row] ^ row_syndrome, row == ROWS - 1});
+    }
+    k.last_activity = cycle;
+    k.next_row++;
+    if (k.next_row == ROWS) {
+      k.arriving = -1;
+      k.next_row = 0;
+    }
+  }
+
+  void drive_syn(int c) {
+    Carrier& k = carriers[c];
+    if (k.syn_queue.empty() || k.syn_queue.front().due > cycle) return;
+    SynDelta delta = k.syn_queue.front();
+    k.syn_queue.pop_front();
+    put(top->syn_valid, c, 1, 1);
+    put(top->syn_row, c * ROW_W, ROW_W, delta.row);
+    put(top->syn_slot, c * SLOT_W, SLOT_W, delta.slot);
+    put(top->syn_gen, c * GEN_W, GEN_W, delta.gen);
+    put(top->syn_delta, c * SYN_W, SYN_W, delta.delta);
+    put(top->syn_last, c, 1, delta.last ? 1 : 0);
+    k.forming_rows++;
+  }
+
+  // kb_out: read the retiring block row by row and check its flips and bits
+  void drive_retire(int c) {
+    Carrier& k = carriers[c];
+    if (k.retiring < 0 || cycle < k.retire_next) return;
+    int slot = (k.retiring - k.lock_base) % SLOTS;
+    put(top->ret_valid, c, 1, 1);
+    put(top->ret_slot, c * SLOT_W, SLOT_W, slot);
+    put(top->ret_row, c * ROW_W, ROW_W, k.retire_row);
+    std::vector<uint8_t> row_flips(k.flips[slot].begin() + k.retire_row * ROWS,
+                                   k.flips[slot].begin() + (k.retire_row + 1) * ROWS);
+    k.retire_queue.push_back({cycle + RET_LAT, slot, k.retire_row, k.retiring, row_flips});
+    k.retire_next = cycle + k.retire_pace;
+    k.retire_row++;
+    if (k.retire_row == ROWS) {
+      k.retiring = -1;
+      k.retire_row = 0;
+    }
+  }
+
+  void check_retire(int c) {
+    Carrier& k = carriers[c];
+    while (!k.retire_queue.empty() && k.retire_queue.front().due == cycle) {
+      RetireBack back = k.retire_queue.front();
+      k.retire_queue.pop_front();
+      Block& block = k.blocks.at(back.block);
+      for (int col = 0; col < ROWS; col++) {
+        uint8_t data = static_cast<uint8_t>(get(top->ret_data, c * ROWS + col, 1));
+        uint8_t flip = static_cast<uint8_t>(get(top->ret_flip, c * ROWS + col, 1));
+        if (data != block.rx[back.row * ROWS + col])
+          fail("carrier %d block %d row %d col %d data plane", c, back.block, back.row, col);
+        if (flip != back.flips[col])
+          fail("carrier %d block %d row %d col %d flip plane %d, toggles seen %d", c, back.block,
+               back.row, col, flip, back.flips[col]);
+        uint8_t bit = data ^ back.flips[col];
+        if (bit != block.tx[back.row * ROWS + col]) {
+          k.residual++;
+          bool expected = k.stall_bits.count(Carrier::bit_key(back.block, back.row, col));
+          if (k.check_residual && !expected)
+            fail("carrier %d block %d row %d col %d retired wrong", c, back.block, back.row, col);
+        } else if (block.rx[back.row * ROWS + col] != block.tx[back.row * ROWS + col]) {
+          k.corrected_bits++;
+        }
+      }
+    }
+  }
+
+  void step() {
+    if (cycle > WATCHDOG) {
+      fail("watchdog at cycle %llu", static_cast<unsigned long long>(cycle));
+      throw std::runtime_error("watchdog");
+    }
+    clear_inputs();
+    observe();
+    watch_writes();
+    watch_scheduler();
+    collect_reads();
+    for (int c = 0; c < CARRIERS; c++) check_retire(c);
+    if (on_cycle) on_cycle(*this);
+    for (int c = 0; c < CARRIERS; c++) {
+      if (flush_now[c]) put(top->flush, c, 1, 1);
+    }
+    drive_issues();
+    // credit_ok counts the issue events on the inputs of this cycle
+    top->eval();
+    schedule();
+    run_probes();
+    drive_results();
+    for (int c = 0; c < CARRIERS; c++) {
+      drive_syn(c);
+      drive_retire(c);
+      offer_row(c);
+    }
+    top->clk = 0;
+    top->eval();
+    dump();
+    context->timeInc(1);
+    bool moved[CARRIERS];
+    for (int c = 0; c < CARRIERS; c++)
+      moved[c] = get(top->row_valid, c, 1) && get(top->row_ready, c, 1);
+    top->clk = 1;
+    top->eval();
+    dump();
+    context->timeInc(1);
+    for (int c = 0; c < CARRIERS; c++) {
+      if (moved[c]) row_moved(c);
+      if (flush_now[c]) restart(c);
+      flush_now[c] = false;
+    }
+    cycle++;
+  }
+
+  void restart(int c) {
+    Carrier& k = carriers[c];
+    k.syn_queue.clear();
+    k.retire_queue.clear();
+    k.arriving = -1;
+    k.next_row = 0;
+    k.retiring = -1;
+    k.retire_row = 0;
+    std::fill(k.dirty.begin(), k.dirty.end(), 0);
+    std::fill(k.in_flight.begin(), k.in_flight.end(), 0);
+    for (int s = 0; s < SLOTS; s++) {
+      k.slot_block[s] = -1;
+      k.previous_block[s] = -1;
+      k.arrived_rows[s] = ROWS;
+    }
+    for (int lane = 0; lane < LANES; lane++) k.pointer[lane] = 0;
+    k.expected_toggles.clear();
+    k.plan.clear();
+    k.flushed_at = cycle;
+    std::vector<ReadBack> keep;
+    for (auto& read : decided)
+      if (read.carrier != c) keep.push_back(read);
+    decided = keep;
+  }
+
+  bool carrier_quiet(int c) {
+    Carrier& k = carriers[c];
+    for (auto& item : forced)
+      if (item.carrier == c) return false;
+    for (auto& item : decided)
+      if (item.carrier == c) return false;
+    if (k.arriving >= 0 || k.retiring >= 0 || !k.syn_queue.empty() || !k.retire_queue.empty())
+      return false;
+    for (size_t i = 0; i < k.in_flight.size(); i++)
+      if (k.in_flight[i]) return false;
+    if (k.mode == Mode::automatic && !k.skip_off)
+      for (int s = 0; s < SLOTS; s++)
+        for (int r = 0; r < ROWS; r++)
+          if (ready(k, s, r)) return false;
+    for (auto& result : results)
+      if (result.carrier == c) return false;
+    for (auto& read : reads)
+      if (read.carrier == c) return false;
+    return cycle - k.last_activity > QUIET;
+  }
+
+  void run_until(const std::function<bool()>& done, uint64_t limit) {
+    uint64_t start = cycle;
+    while (!done()) {
+      step();
+      if (cycle - start > limit) {
+        fail("no progress within %llu cycles", static_cast<unsigned long long>(limit));
+        throw std::runtime_error("stuck");
+      }
+    }
+  }
+
+  // compare every syndrome of the window with H times the bits
+  void check_syndromes(int c) {
+    Carrier& k = carriers[c];
+    probe_data.clear();
+    int forming = k.forming;
+    std::vector<int> slots;
+    for (int s = 0; s < SLOTS; s++)
+      if (k.set_active(s) || s == forming) slots.push_back(s);
+    for (int s : slots)
+      for (int r = 0; r < ROWS; r++) {
+        probes.push_back({c, s * ROWS + r});
+        probe_pending++;
+      }
+    run_until([&] { return probe_pending == 0 && probes.empty(); }, 20000);
+    int errors = 0;
+    for (int s : slots) {
+      bool is_forming = (s == forming);
+      if (is_forming && k.forming_rows != 0) continue;
+      for (int r = 0; r < ROWS; r++) {
+        uint32_t expect = k.set_syndrome(s, r, is_forming);
+        uint32_t seen = probe_data[(static_cast<uint64_t>(c) << 20) | (s * ROWS + r)];
+        if (expect != seen) {
+          if (errors < 8)
+            fail("carrier %d slot %d row %d syndrome %08x, bits give %08x%s", c, s, r, seen,
+                 expect, is_forming ? " (forming)" : "");
+          errors++;
+        }
+      }
+    }
+    if (errors > 8) fail("carrier %d: %d syndromes differ", c, errors);
+  }
+};
+
+// place errors so that every codeword keeps at most three
+void add_errors(Bench& bench, Carrier& k, Block& block, int count, bool correctable,
+                std::map<std::pair<int, int>, int>& weight) {
+  int placed = 0, tries = 0;
+  while (placed < count && tries < count * 50) {
+    tries++;
+    int r = bench.rnd(ROWS), col = bench.rnd(ROWS);
+    if (block.rx[r * ROWS + col] != block.tx[r * ROWS + col]) continue;
+    // block 0 is the retiring block from the start, so its guard rows count as retired
+    if (correctable && block.number == k.lock_base && r < GUARD) continue;
+    auto row_cw = std::make_pair(block.number, r);
+    auto col_cw = std::make_pair(block.number + 1, col);
+    if (correctable && (weight[row_cw] >= 3 || weight[col_cw] >= 3)) continue;
+    if (block.number == k.lock_base && correctable && weight[col_cw] >= 3) continue;
+    weight[row_cw]++;
+    weight[col_cw]++;
+    block.rx[r * ROWS + col] ^= 1;
+    placed++;
+  }
+}
+
+// send blocks lock_base .. lock_base + count - 1, with quiescent checks
+struct Runner {
+  Bench& bench;
+  std::map<std::pair<int, int>, int> weight[CARRIERS];
+
+  explicit Runner(Bench& b) : bench(b) {}
+
+  void prepare(int c, int count, int errors, bool correctable) {
+    Carrier& k = bench.carriers[c];
+    int start = k.blocks.empty() ? k.lock_base : k.blocks.rbegin()->first + 1;
+    for (int n = start; n < start + count; n++) {
+      Block block = bench.make_block(n);
+      add_errors(bench, k, block, errors, correctable, weight[c]);
+      k.blocks[n] = block;
+      k.plan.push_back(n);
+    }
+  }
+
+  bool start_next(int c) {
+    Carrier& k = bench.carriers[c];
+    if (k.plan.empty()) return false;
+    int n = k.plan.front();
+    k.plan.pop_front();
+    k.arriving = n;
+    k.next_row = 0;
+    int reuse = n - 6;
+    if (reuse >= k.lock_base && k.blocks.count(reuse)) {
+      k.retiring = reuse;
+      k.retire_row = 0;
+      k.retire_next = bench.cycle + 2;
+    }
+    return true;
+  }
+
+  bool block_done(int c) {
+    Carrier& k = bench.carriers[c];
+    return k.arriving < 0 && k.syn_queue.empty();
+  }
+
+  // one block of one carrier, with its retirement read, up to its activation
+  void run_block(int c) {
+    Carrier& k = bench.carriers[c];
+    int active = k.active;
+    if (k.plan.empty()) return;
+    bool first = (k.plan.front() == k.lock_base);
+    start_next(c);
+    bench.run_until([&] { return block_done(c) && k.retiring < 0; }, 20000);
+    // activation follows the write of the last kb_syn delta
+    if (!first) bench.run_until([&] { return k.active != active; }, 200);
+  }
+
+  void settle(int c) {
+    bench.run_until([&] { return bench.carrier_quiet(c); }, 50000);
+  }
+
+  void wait_clear() {
+    bench.run_until(
+        [&] {
+          for (int c = 0; c < CARRIERS; c++)
+            if (bench.carriers[c].clearing) return false;
+          return true;
+        },
+        5000);
+  }
+
+  // all carriers step through their plans; check at every pause
+  void run(bool pause, int checks_from = 1) {
+    bool busy = true;
+    int done_blocks[CARRIERS] = {};
+    for (int c = 0; c < CARRIERS; c++) start_next(c);
+    while (busy) {
+      bench.step();
+      busy = false;
+      for (int c = 0; c < CARRIERS; c++) {
+        Carrier& k = bench.carriers[c];
+        if (k.arriving >= 0 || !k.plan.empty() || k.retiring >= 0) busy = true;
+        if (!block_done(c) || k.retiring >= 0) continue;
+        if (k.plan.empty()) continue;
+        if (pause) {
+          if (!bench.carrier_quiet(c)) continue;
+          if (done_blocks[c] >= checks_from) bench.check_syndromes(c);
+        }
+        done_blocks[c]++;
+        start_next(c);
+      }
+    }
+    bench.run_until(
+        [&] {
+          for (int c = 0; c < CARRIERS; c++)
+            if (!bench.carrier_quiet(c)) return false;
+          return true;
+        },
+        50000);
+    for (int c = 0; c < CARRIERS; c++) bench.check_syndromes(c);
+  }
+};
+
+// residual errors of blocks that were not retired, from the model
+void check_final_bits(Bench& bench, int c) {
+  Carrier& k = bench.carriers[c];
+  if (!k.check_residual) return;
+  for (int s = 0; s < SLOTS; s++) {
+    if (k.slot_block[s] < 0) continue;
+    Block& block = k.blocks.at(k.slot_block[s]);
+    for (int r = 0; r < ROWS; r++)
+      for (int col = 0; col < ROWS; col++) {
+        uint8_t bit = block.rx[r * ROWS + col] ^ k.flips[s][r * ROWS + col];
+        if (bit != block.tx[r * ROWS + col] &&
+            !k.stall_bits.count(Carrier::bit_key(block.number, r, col))) {
+          fail("carrier %d block %d row %d col %d left wrong", c, block.number, r, col);
+        }
+      }
+  }
+}
+
+void check_toggles(Bench& bench, int c) {
+  Carrier& k = bench.carriers[c];
+  for (auto& item : k.toggle_count) {
+    uint64_t key = item.first;
+    int block = static_cast<int>(key >> 20);
+    int row = static_cast<int>((key >> 10) & 1023), col = static_cast<int>(key & 1023);
+    if (!k.blocks.count(block)) continue;
+    Block& b = k.blocks.at(block);
+    int flips = item.second;
+    bool wrong = b.rx[row * ROWS + col] != b.tx[row * ROWS + col];
+    if (k.check_residual && flips != (wrong ? 1 : 0) &&
+        !k.stall_bits.count(key))
+      fail("carrier %d block %d row %d col %d toggled %d times", c, block, row, col, flips);
+  }
+}
+
+struct CaseResult {
+  std::string name;
+  int errors;
+};
+
+std::vector<CaseResult> outcomes;
+std::string only;
+
+void run_case(const std::string& name, const std::function<void()>& body) {
+  if (!only.empty() && name.find(only) == std::string::npos) return;
+  case_name = name;
+  case_errors = 0;
+  try {
+    body();
+  } catch (const std::exception& e) {
+    std::printf("  [%s] stopped: %s\n", name.c_str(), e.what());
+    if (case_errors == 0) case_errors = 1;
+  }
+  std::printf("%s %s\n", case_errors ? "FAIL" : "pass", name.c_str());
+  std::fflush(stdout);
+  outcomes.push_back({name, case_errors});
+}
+
+void report(Bench& bench) {
+  for (int c = 0; c < CARRIERS; c++) {
+    Carrier& k = bench.carriers[c];
+    // every rejected result of the carrier is counted once, a few cycles after it arrives
+    if (k.rejected_seen != k.rejected_sent)
+      fail("carrier %d counted %d rejected decodes, %d were sent", c, k.rejected_seen,
+           k.rejected_sent);
+  }
+  std::printf(
+      "  cycles %llu, issues %llu, corrections %llu, toggles %llu, deltas %llu, applied %llu, "
+      "discarded %llu, most toggles in one cycle %d\n",
+      static_cast<unsigned long long>(bench.cycle),
+      static_cast<unsigned long long>(bench.issues_seen),
+      static_cast<unsigned long long>(bench.corrected_sent),
+      static_cast<unsigned long long>(bench.toggles_seen),
+      static_cast<unsigned long long>(bench.deltas_seen),
+      static_cast<unsigned long long>(bench.applied_seen),
+      static_cast<unsigned long long>(bench.discarded_seen), bench.max_flips_cycle);
+}
+
+// random traffic, every codeword correctable, quiescent check after every block
+void case_random(uint64_t seed, int blocks, int errors, int gap, int issue, int pace) {
+  Bench bench(seed);
+  Runner runner(bench);
+  runner.wait_clear();
+  for (int c = 0; c < CARRIERS; c++) {
+    bench.carriers[c].gap_percent = gap;
+    bench.carriers[c].issue_percent = issue;
+    bench.carriers[c].retire_pace = pace;
+    runner.prepare(c, blocks, errors, true);
+  }
+  runner.run(true);
+  for (int c = 0; c < CARRIERS; c++) {
+    check_final_bits(bench, c);
+    check_toggles(bench, c);
+  }
+  report(bench);
+}
+
+// heavy errors with miscorrections and skipping off, checked on the invariants only
+void case_stress(uint64_t seed, int blocks, int errors) {
+  Bench bench(seed);
+  Runner runner(bench);
+  runner.wait_clear();
+  for (int c = 0; c < CARRIERS; c++) {
+    Carrier& k = bench.carriers[c];
+    k.check_residual = false;
+    k.skip_off_busy = (c == 0);
+    k.retire_pace = 3;
+    runner.prepare(c, blocks, errors, false);
+  }
+  runner.run(true);
+  report(bench);
+}
+
+
+// directed cases on carrier 0: blocks without random errors, errors placed by hand
+struct Directed {
+  Bench bench;
+  Runner runner;
+  int c = 0;
+
+  explicit Directed(uint64_t seed, int blocks) : bench(seed), runner(bench) {
+    runner.wait_clear();
+    bench.carriers[c].mode = Mode::manual;
+    runner.prepare(c, blocks, 0, true);
+  }
+
+  Carrier& k() { return bench.carriers[c]; }
+  int slot(int n) { return (n - k().lock_base) % SLOTS; }
+
+  void error(int n, int row, int col) {
+    k().blocks.at(n).rx[row * ROWS + col] ^= 1;
+  }
+
+  void blocks(int count) {
+    for (int i = 0; i < count; i++) runner.run_block(c);
+    runner.settle(c);
+  }
+
+  void force(int n, int row) { bench.forced.push_back({c, slot(n), row}); }
+
+  void steps(int count) {
+    for (int i = 0; i < count; i++) bench.step();
+  }
+
+  int toggles(int n, int row, int col) {
+    auto it = k().toggle_count.find(Carrier::bit_key(n, row, col));
+    return it == k().toggle_count.end() ? 0 : it->second;
+  }
+
+  // let the carrier decode on its own, then check everything
+  void finish() {
+    runner.settle(c);
+    bench.check_syndromes(c);
+    k().mode = Mode::automatic;
+    runner.settle(c);
+    bench.check_syndromes(c);
+    check_final_bits(bench, c);
+    check_toggles(bench, c);
+  }
+};
+
+int lane_of(int row) { return row % LANES; }
+
+// rows r and column col with different lanes, r below col's lane when low is set
+void pick_pair(bool low, int& row, int& col) {
+  row = ROWS - 3;
+  col = ROWS / 2 + 1;
+  while (lane_of(row) == lane_of(col) || ((lane_of(row) < lane_of(col)) != low)) col = (col + 1) % ROWS;
+}
+
+// both codewords through one bit decode it and reach validation together
+void case_same_bit(bool row_first, int offset) {
+  Directed d(31 + offset, 4);
+  int r, col;
+  pick_pair(row_first, r, col);
+  d.error(2, r, col);
+  d.blocks(4);
+  // X is row r of set 2, Y is row col of set 3; both hold only this bit
+  d.force(2, r);
+  if (offset == 0) {
+    d.force(3, col);
+  } else {
+    d.steps(offset);
+    d.force(3, col);
+  }
+  d.runner.settle(d.c);
+  if (d.toggles(2, r, col) != 1) fail("bit toggled %d times", d.toggles(2, r, col));
+  if (d.bench.discarded_seen + d.bench.corrected_sent < 2)
+    fail("expected two corrections, %llu sent",
+         static_cast<unsigned long long>(d.bench.corrected_sent));
+  d.finish();
+  report(d.bench);
+}
+
+// two rows of set s correct bits in one column and both cross into one row of set s + 1
+void case_double_crossing(bool forming) {
+  Directed d(41 + forming, 4);
+  int col = ROWS / 2;
+  int r1 = 1, r2 = 2 + (ROWS > 8 ? 4 : 0);
+  d.error(2, r1, col);
+  d.error(2, r2, col);
+  d.blocks(forming ? 3 : 4);
+  d.force(2, r1);
+  d.force(2, r2);
+  d.runner.settle(d.c);
+  // the crossing row of set 3 must be back to zero without a decode of its own
+  d.bench.check_syndromes(d.c);
+  if (d.toggles(2, r1, col) != 1 || d.toggles(2, r2, col) != 1)
+    fail("bits toggled %d and %d times", d.toggles(2, r1, col), d.toggles(2, r2, col));
+  if (forming) d.blocks(1);
+  d.finish();
+  report(d.bench);
+}
+
+// a result overtaken by a crossing into its codeword is discarded and decoded again
+void case_stale_discard(int offset) {
+  Directed d(51 + offset, 5);
+  int r, col;
+  pick_pair(true, r, col);
+  int col2 = (col + 3) % ROWS, col3 = (r + 5) % ROWS;
+  d.error(2, r, col);
+  d.error(2, r, col2);
+  d.error(3, col, col3);
+  d.blocks(4);
+  d.force(2, r);
+  d.steps(offset);
+  d.force(3, col);
+  d.runner.settle(d.c);
+  if (d.bench.discarded_seen < 1) fail("no result was discarded");
+  d.finish();
+  if (d.toggles(2, r, col) != 1) fail("shared bit toggled %d times", d.toggles(2, r, col));
+  report(d.bench);
+}
+
+// the model's counterexample, with the crossing codeword issued between the validation
+// of the first result and the arrival of its crossing delta in kb_wmem
+void case_crossing_race(int offset) {
+  Directed d(61 + offset, 4);
+  int r, col;
+  pick_pair(offset % 2 == 0, r, col);
+  d.error(2, r, col);
+  d.blocks(4);
+  d.force(2, r);
+  d.steps(offset);
+  d.force(3, col);
+  d.runner.settle(d.c);
+  if (d.toggles(2, r, col) != 1) fail("bit toggled %d times", d.toggles(2, r, col));
+  d.finish();
+}
+
+// the model's counterexample with skipping off, where a codeword issued again as soon as
+// it is released reads its syndrome before its own delta has been written
+void case_reissue(int delay) {
+  Directed d(71 + delay, 4);
+  int r = ROWS / 2 + 1, col = 3;
+  d.error(2, r, col);
+  d.error(2, r, (col + 7) % ROWS);
+  d.blocks(4);
+  Carrier& k = d.k();
+  int index = d.slot(2) * ROWS + r;
+  int reissues = 6;
+  uint64_t released = 0;
+  bool was_in_flight = false;
+  d.bench.on_cycle = [&](Bench& bench) {
+    bool now = k.in_flight[index];
+    if (was_in_flight && !now) released = bench.cycle;
+    was_in_flight = now;
+    if (!now && released && reissues > 0 && bench.cycle >= released + delay) {
+      bench.forced.push_back({d.c, d.slot(2), r});
+      reissues--;
+      released = 0;
+    }
+  };
+  d.force(2, r);
+  d.steps(200);
+  d.bench.on_cycle = nullptr;
+  if (d.toggles(2, r, col) != 1) fail("bit toggled %d times", d.toggles(2, r, col));
+  d.finish();
+}
+
+// a crossing into the oldest set validated in the last cycles before that set leaves
+void case_late_crossing(int offset) {
+  Directed d(81 + offset, 10);
+  Carrier& k = d.k();
+  // bit of block 4 in row 20 (past the guard), column r: set 4 row 20 and set 5 row r
+  int row = GUARD + 4, r = 5;
+  d.error(4, row, r);
+  d.blocks(9);
+  // blocks 0 to 8 are in: sets 4 to 8 are active and set 4 leaves when block 9 is in
+  int issued = 0;
+  uint64_t last_row = 0;
+  d.runner.start_next(d.c);
+  d.bench.on_cycle = [&](Bench& bench) {
+    if (issued) return;
+    bool fire = false;
+    if (offset < 0) {
+      fire = k.arriving >= 0 && ROWS - k.next_row <= -offset;
+    } else {
+      if (k.arriving < 0 && !last_row) last_row = bench.cycle;
+      fire = last_row && bench.cycle >= last_row + offset;
+    }
+    if (fire) {
+      bench.forced.push_back({d.c, d.slot(5), r});
+      issued = 1;
+    }
+  };
+  d.bench.run_until([&] { return d.runner.block_done(d.c) && k.retiring < 0 && issued; }, 20000);
+  d.bench.on_cycle = nullptr;
+  d.runner.settle(d.c);
+  d.bench.check_syndromes(d.c);
+  if (d.toggles(4, row, r) > 1) fail("bit toggled %d times", d.toggles(4, row, r));
+  d.blocks(1);
+  d.bench.check_syndromes(d.c);
+  d.k().check_residual = false;
+  d.finish();
+}
+
+// a set that cannot be decoded leaves with nonzero syndromes and its slot forms again
+void case_stall(uint64_t seed) {
+  Bench bench(seed);
+  Runner runner(bench);
+  runner.wait_clear();
+  Carrier& k = bench.carriers[0];
+  runner.prepare(0, 12, ROWS / 4, true);
+  runner.prepare(1, 12, ROWS / 4, true);
+  // a 4 x 4 square of errors in block 3: every codeword through it holds four
+  int rows[4] = {ROWS / 2 - 2, ROWS / 2 - 1, ROWS / 2 + 1, ROWS - 1};
+  int cols[4] = {1, 2, ROWS / 2, ROWS - 2};
+  Block& block = k.blocks.at(3);
+  for (int i = 0; i < 4; i++)
+    for (int j = 0; j < 4; j++) {
+      int r = rows[i], col = cols[j];
+      // clear random errors on the codewords of the square
+      for (int x = 0; x < ROWS; x++) {
+        block.rx[r * ROWS + x] = block.tx[r * ROWS + x];
+        block.rx[x * ROWS + col] = block.tx[x * ROWS + col];
+        k.blocks.at(2).rx[x * ROWS + r] = k.blocks.at(2).tx[x * ROWS + r];
+        k.blocks.at(4).rx[col * ROWS + x] = k.blocks.at(4).tx[col * ROWS + x];
+      }
+    }
+  for (int i = 0; i < 4; i++)
+    for (int j = 0; j < 4; j++) {
+      block.rx[rows[i] * ROWS + cols[j]] ^= 1;
+      k.stall_bits.insert(Carrier::bit_key(3, rows[i], cols[j]));
+    }
+  runner.run(true);
+  for (int c = 0; c < CARRIERS; c++) {
+    check_final_bits(bench, c);
+    check_toggles(bench, c);
+  }
+  if (k.residual != 16) fail("carrier 0 retired %llu wrong bits, the square has 16",
+                            static_cast<unsigned long long>(k.residual));
+  report(bench);
+}
+
+// flush one carrier in the middle of its traffic, unseen by the others
+void case_flush(uint64_t seed) {
+  Bench bench(seed);
+  Runner runner(bench);
+  runner.wait_clear();
+  for (int c = 0; c < CARRIERS; c++) {
+    bench.carriers[c].issue_percent = 80;
+    runner.prepare(c, 14, ROWS / 2, true);
+  }
+  Carrier& victim = bench.carriers[CARRIERS - 1];
+  bool flushed = false;
+  bench.on_cycle = [&](Bench& b) {
+    if (!flushed && victim.arriving == victim.lock_base + 5 && victim.next_row == ROWS / 2) {
+      b.flush_now[CARRIERS - 1] = true;
+      flushed = true;
+    }
+  };
+  // run until the flush, then lock the victim again on new blocks
+  bool busy = true;
+  for (int c = 0; c < CARRIERS; c++) runner.start_next(c);
+  bool relocked = false;
+  int blocks_after = 0;
+  while (busy) {
+    bench.step();
+    busy = false;
+    for (int c = 0; c < CARRIERS; c++) {
+      Carrier& k = bench.carriers[c];
+      if (c == CARRIERS - 1 && flushed && !relocked) {
+        busy = true;
+        if (k.clearing || !bench.carrier_quiet(c)) continue;
+        k.lock_base = k.blocks.rbegin()->first + 1;
+        runner.prepare(c, 8, ROWS / 2, true);
+        relocked = true;
+        runner.start_next(c);
+        continue;
+      }
+      if (k.arriving >= 0 || !k.plan.empty() || k.retiring >= 0) busy = true;
+      if (!runner.block_done(c) || k.retiring >= 0 || k.plan.empty()) continue;
+      if (!bench.carrier_quiet(c)) continue;
+      bench.check_syndromes(c);
+      if (c == CARRIERS - 1 && relocked) blocks_after++;
+      runner.start_next(c);
+    }
+  }
+  bench.on_cycle = nullptr;
+  bench.run_until([&] {
+    for (int c = 0; c < CARRIERS; c++)
+      if (!bench.carrier_quiet(c)) return false;
+    return true;
+  }, 50000);
+  for (int c = 0; c < CARRIERS; c++) {
+    bench.check_syndromes(c);
+    check_final_bits(bench, c);
+  }
+  check_toggles(bench, 0);
+  if (!flushed || blocks_after < 4) fail("flush or relock did not happen (%d blocks after)", blocks_after);
+  report(bench);
+}
+
+// every carrier issues on every lane with skipping off until kb_supd withholds credit_ok
+void case_credit(uint64_t seed) {
+  Bench bench(seed);
+  Runner runner(bench);
+  runner.wait_clear();
+  for (int c = 0; c < CARRIERS; c++) {
+    Carrier& k = bench.carriers[c];
+    k.check_residual = false;
+    k.skip_off_busy = true;
+    runner.prepare(c, 10, ROWS * 2, false);
+  }
+  runner.run(true);
+  bool low = false;
+  for (int c = 0; c < CARRIERS; c++) low = low || bench.carriers[c].credit_low_seen;
+  if (!low) fail("credit_ok never fell");
+  report(bench);
+}
+
+// continuous traffic without pauses, so retirement races decoding
+void case_continuous(uint64_t seed, int errors) {
+  Bench bench(seed);
+  Runner runner(bench);
+  runner.wait_clear();
+  for (int c = 0; c < CARRIERS; c++) {
+    Carrier& k = bench.carriers[c];
+    k.check_residual = false;
+    k.skip_off_busy = (c == 0);
+    k.retire_pace = 1 + c;
+    k.gap_percent = 10;
+    runner.prepare(c, 14, errors, c == 1);
+  }
+  runner.run(false);
+  for (int c = 0; c < CARRIERS; c++)
+    std::printf("  carrier %d: %llu bits corrected, %llu retired wrong\n", c,
+                static_cast<unsigned long long>(bench.carriers[c].corrected_bits),
+                static_cast<unsigned long long>(bench.carriers[c].residual));
+  report(bench);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  for (int i = 1; i < argc; i++)
+    if (std::string(argv[i]).rfind("+case=", 0) == 0) only = std::string(argv[i]).substr(6);
+  columns.resize(1024);
+  for (int j = 0; j < 1024; j++) columns[j] = column(j);
+
+  if (TB_SUITE == 0) {
+    run_case("random correctable, gaps", [] { case_random(11, 12, ROWS / 2, 20, 70, 2); });
+    run_case("random correctable, full rate", [] { case_random(12, 12, ROWS, 0, 100, 2); });
+    run_case("random heavy errors", [] { case_stress(13, 12, ROWS * 3); });
+    run_case("continuous traffic, skipping off", [] { case_continuous(14, ROWS * 2); });
+    for (int offset = 0; offset < 4; offset++)
+      for (int low = 0; low < 2; low++)
+        run_case("same bit from both codewords, offset " + std::to_string(offset) +
+                     (low ? ", row lane first" : ", column lane first"),
+                 [=] { case_same_bit(low, offset); });
+    run_case("double crossing into an active set", [] { case_double_crossing(false); });
+    run_case("double crossing into the forming set", [] { case_double_crossing(true); });
+    for (int offset = 0; offset < 6; offset++)
+      run_case("stale discard sets dirty, offset " + std::to_string(offset),
+               [=] { case_stale_discard(offset); });
+    for (int offset = 6; offset < 24; offset++)
+      run_case("crossing codeword issued during the apply, offset " + std::to_string(offset),
+               [=] { case_crossing_race(offset); });
+    for (int delay = 0; delay < 4; delay++)
+      run_case("codeword issued again after its release, delay " + std::to_string(delay),
+               [=] { case_reissue(delay); });
+    if (ROWS > 2 * GUARD)
+      for (int offset = -12; offset <= 4; offset += 2)
+        run_case("late crossing before the set boundary, offset " + std::to_string(offset),
+                 [=] { case_late_crossing(offset); });
+    run_case("stalled set leaves and its slot forms again", [] { case_stall(15); });
+    run_case("flush of one carrier in traffic", [] { case_flush(16); });
+  } else if (TB_SUITE == 2) {
+    run_case("random correctable, full rate", [] { case_random(17, 12, ROWS, 0, 100, 2); });
+    run_case("continuous traffic, skipping off", [] { case_continuous(18, ROWS * 2); });
+    run_case("result credits run out", [] { case_credit(19); });
+    run_case("flush of one carrier in traffic", [] { case_flush(20); });
+  } else {
+    run_case("full size smoke", [] { case_random(21, 4, ROWS / 4, 10, 100, 2); });
+    run_case("full size same bit", [] { case_same_bit(true, 0); });
+  }
+
+  int passed = 0, failed = 0;
+  for (auto& outcome : outcomes) (outcome.errors ? failed : passed)++;
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
