@@ -67,7 +67,7 @@ syn-syn:
 	sh syn/syn/run.sh $(BUILD)/syn/syn
 
 # mutants of the units whose tests pass, each run on a copy of the tree
-MUTANT_UNITS ?= kb_bch,kb_syn,kb_wmem,kb_sched,kb_rxsync,kb_out,kb_regs,kb_stat
+MUTANT_UNITS ?= kb_bch,kb_syn,kb_wmem,kb_sched,kb_supd,kb_txfrm,kb_enc,kb_rxsync,kb_out,kb_regs,kb_stat
 MUTANT_JOBS ?= 4
 mutants:
 	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --jobs $(MUTANT_JOBS)

@@ -16,84 +16,84 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A set leaves and its syndrome slot becomes the forming slot while it still holds nonzero syndromes, or a crossing delta validated just before the boundary lands after it. New deltas are XORed onto stale values and clean data is miscorrected.
      - high
      - Each entry stores the epoch and generation it was written under. An entry of an older generation reads as zero and a delta of a stale generation is dropped.
-     - not yet written
+     - make test-wmem (stale, clear from random RAM contents), make test-supd (late crossing before a set boundary, stalled set leaving and its slot forming again), make model (crossing delta accepted in the last cycle before a leave). The top-level syndrome invariant at every retirement is not yet running.
    * - 2
      - A crossing delta still in a bank queue marks codeword X dirty, X is issued and reads the old syndrome, its result is discarded as stale, and X stays nonzero without being dirty.
      - high
      - A discarded result sets dirty again, and a set beats a clear of the same dirty bit in one cycle.
-     - not yet written
+     - make model (discarded result setting dirty, set and clear in one cycle), make test-sched (sets and clears aimed at the cycle of an issue), make test-supd (stale discard setting dirty again)
    * - 3
      - A forming entry written as zero early is made nonzero later by a miscorrection's crossing delta and never becomes ready.
      - high
      - Every syndrome write in kb_wmem sets or clears dirty by its result.
-     - not yet written
+     - make test-wmem (every write reports its result), make test-supd (same-cycle double crossing into the forming set)
    * - 4
      - Two results in one cycle both cross into row c of the next set, or a kb_syn and a kb_supd delta meet one cycle apart, and a read-modify-write loses one delta.
      - high
      - Syndrome changes are XOR deltas through one read-modify-write pipeline per bank with forwarding and merging.
-     - not yet written
+     - make test-wmem (back_to_back, syn_merge, read_race), make test-supd (same-cycle double crossing), make model and make model-plan (forwarding removed loses a delta)
    * - 5
      - One serial validation order for all carriers lets a carrier on a bad fiber stall the others through full bank queues.
      - high
      - Validation order per carrier, and a result enters validation only with credits for all its writes, so nothing after validation waits.
-     - not yet written
+     - make test-supd (credit exhaustion, flip sharing of at least 2 per waiting carrier, kb_supd_chk credit and write-slot assertions). The isolation target with an aggressor carrier at the top is not yet written.
    * - 6
      - A flip validated just ahead of retirement lands after the arriving row has been written and inverts a bit of the new block. Old flips were also never cleared.
      - high
      - The arriving row write clears its flip row, the guard G covers the fixed apply latency, and a toggle into a retired row is an assertion failure.
-     - not yet written
+     - make test-wmem (arrival_race, toggle_run, kb_wmem_chk assertion that no toggle reaches a read or rewritten row), make test-model (guard holds rows 0 to 15 of the next block to retire)
    * - 7
      - A disabled or unlocked carrier has no block boundaries, so shadowed settings never apply and the carrier cannot be brought up.
      - high
      - While a direction is disabled or unlocked, its settings apply at the next scheduling interval, with a pending bit.
-     - not yet written
+     - make test-regs (pending_apply: settings written while disabled or unlocked apply at the next interval)
    * - 8
      - The first block after lock has no predecessor and keeps uncorrectable columns, yet was to be delivered.
      - high
      - Priming blocks are not delivered and are counted (see also 16).
-     - not yet written
+     - make ber (priming blocks, first delivered block), make test-rx (priming blocks retired, counted and not delivered). The relock case at the top is not yet written.
    * - 9
      - With skipping off, readiness still needed a nonzero syndrome, so the isolation target could not be measured.
      - medium
      - With skipping off, every active codeword not in flight is ready.
-     - not yet written
+     - make test-sched (saturation with skipping off), make test-model (skip-off issues on every lane and cycle)
    * - 10
      - The floor proof at two carriers and four engines cannot hold at full size and would need a depth of 975 cycles.
      - high
      - Block dimension, lanes, interval and floor are parameters, and the proof runs at two carriers, four lanes, 8 rows, a 24-cycle interval and a floor of 40.
-     - not yet written
+     - kb_sched, kb_supd, kb_wmem, kb_syn and kb_bch build and pass their tests at the proof size. The proof itself (make formal) is not yet written.
    * - 11
      - kb_syn, kb_enc and kb_sched are each over 100,000 cells at full size, and unit layout would need more than 30 GB.
      - high
      - Layout runs at a reduced block dimension and the full size goes through synthesis only.
-     - not yet written
+     - make syn-syn (kb_syn at full size through placement). make pnr at a reduced size is not yet written.
    * - 12
      - A block is 812.8125 line words, so retirement paced by arrival gives two latencies one word apart.
      - high
      - A retirement timer per carrier armed at each marker, a fixed delay of 5,850 cycles plus a constant, an ingress row buffer and a rate alarm.
-     - not yet written
+     - make test-rx (every retirement read on schedule, marker word to first client word constant at 5,860 cycles). The latency target on four carriers at the top is not yet written.
    * - 13
      - A model that retires whole blocks after a full pass gives an optimistic error rate.
      - medium
      - The reference model retires row by row on the same schedule and guard and spends its floor budget in the same scan order.
-     - not yet written
+     - make ber and make test-model (row-by-row retirement, guard and floor budget in scan order)
    * - 14
      - A locked line that stops sending valid leaves old rows in the arriving slot, the timer delivers them as data, and a disable waits for a block boundary that never comes.
      - high
      - A line stop (no row for 64 cycles in lock) raises an alarm and flushes the carrier, after which pending settings apply at the next interval.
-     - not yet written
+     - make test-rx (a line that stops in LOCK is flushed 64 cycles after its last row, with LINE_STOP), make test-regs (pending settings apply at the next interval once unlocked)
    * - 15
      - Reset restores epoch and generation counters but not the syndrome RAM, so old or random entries can match them and corrupt the first sets after relock.
      - high
      - The syndrome store of a carrier is cleared after reset and after each flush before the carrier takes rows.
-     - not yet written
+     - make test-wmem (clear after reset and after each flush, from random RAM contents, reads return zero)
    * - 16
      - With only one priming block, about a fifth of the rows of the first set keep four or more errors from the priming block, and the first delivered block often has residual errors.
      - high
      - The first two blocks after lock are priming blocks and neither is delivered.
-     - not yet written
+     - make ber (first delivered block with errors in 24 of 24 seeds with one priming block, none with two), make test-rx (blocks 0 and 1 not delivered)
    * - 17
      - 952 words in 975 cycles carry 99.984 Gb/s, less than a 100 Gb/s client supplies.
      - high
      - Transmit blocks start every 975, 975, 975, 975 and 974 cycles (100.005 Gb/s), and a justification bit lets a block carry one word less.
-     - not yet written
+     - make test-tx (constant 100 Gb/s client with no underrun, slow client with justification), make test-tx-long (240 blocks at exactly 100 Gb/s)

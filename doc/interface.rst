@@ -230,7 +230,7 @@ An issued codeword's syndrome is read from the store together with its version t
 * 0 when the right half is the retiring block and the codeword's row is below NG, and ROWS for the other rows of that set (its left half has been read completely);
 * 2 ROWS otherwise. A result with a corrected outcome is validated before it is applied.
 
-Results of one carrier are validated one at a time in a fixed order. Results that reach validation in the same cycle are ordered by lane. A result is applied when all of the following hold, judged against the state left by every earlier result of the carrier:
+Results of one carrier are validated one at a time in a fixed order: the order in which they return from the engines, and lane order among results that return in the same cycle. A carrier validates up to two results per cycle. A result is validated only when its carrier holds the credits of every write it can cause and no other write of the carrier is reserved for the same bank in the cycle it needs, so it may wait, but nothing that follows validation ever waits. A result is applied when all of the following hold, judged against the state left by every earlier result of the carrier:
 
 * the carrier's epoch is unchanged since issue;
 * the codeword's set is still in the window with the same generation;
@@ -241,7 +241,7 @@ Otherwise the result is discarded and the codeword is dirty again. An applied re
 
 When two results of a carrier would flip the same bit in the same cycle (the two codewords through one bit), the earlier in the validation order is applied and the later one is discarded, because the earlier one wrote its syndrome. The later codeword is decoded again from its new syndrome. Two syndrome deltas to one codeword, from kb_syn and kb_supd in any order or in the same cycle, both take effect, because syndrome writes are XOR deltas and the order of deltas is free.
 
-The pool applies up to 8 flips per cycle among the carriers. A carrier that has results waiting receives at least 2 of them per cycle.
+The pool applies up to 8 flips per cycle among the carriers. A carrier that has results waiting receives at least 2 of them per cycle. A toggle reaches the flip plane at most 15 cycles after its result is validated, and G = 16 rows covers that time at the retirement rate.
 
 Correction target
 -----------------

@@ -38,6 +38,7 @@ All units are written and integrated in kb_top (rtl/top). The units whose own te
 | correction target of the floor-budget model | input BER 4.0e-3, 64 delivered blocks clean for 5 seeds | make ber |
 | first delivered block with errors, 1 against 2 priming blocks, 24 seeds at 4.0e-3 | 24 against 0 | make ber |
 | kb_bch engine, ASAP7 slow corner, 2.5 ns, no wire parasitics | 11,300 cells, worst slack +1,187 ps, latency 7 cycles | make syn-bch |
+| kb_syn at full size, ASAP7 slow corner, 2.5 ns, after global placement and buffering, ideal clock | 261,622 cells, worst slack +543 ps | make syn-syn |
 | marker word to first client word | 5,860 cycles (K_OUT = 10) at the kb_out ports | make test-rx |
 | spare slots against weights over 64 intervals, full size | within 0.5% | make test-sched |
 | Murphi models of the update protocol | 2,177,029 and 83,096 states, no error | make model |
@@ -45,9 +46,9 @@ All units are written and integrated in kb_top (rtl/top). The units whose own te
 ## Test
 
 ```
-make lint test elab
+make lint elab mutants test
 ```
 
-This is the command CI runs. It needs Verilator 5, slang, Yosys with read_slang, g++ and Python 3 with the packages in dv/model/requirements.txt. The test target ends with a line of the form `N passed, N failed`. Tests listed in dv/known_failures.txt run and are reported but do not fail the run.
+This is the command CI runs. The mutants target applies each of the 30 deliberate one-line faults of dv/mutants/mutants.tsv to a copy of the tree and runs the unit test that must catch it. It needs Verilator 5, slang, Yosys with read_slang, g++ and Python 3 with the packages in dv/model/requirements.txt. The test target ends with a line of the form `N passed, N failed`. Tests listed in dv/known_failures.txt run and are reported but do not fail the run.
 
-Other targets, outside CI: `make model` (Murphi, needs the rumur package), `make ber`, `make mutants`, `make syn-bch` and `make syn-syn` (need the OpenROAD flow scripts in `$FLOW_HOME`).
+Other targets, outside CI: `make model` (Murphi, needs the rumur package), `make ber`, `make syn-bch` and `make syn-syn` (need the OpenROAD flow scripts in `$FLOW_HOME`).
