@@ -4,6 +4,10 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
+# compile jobs of each verilated model; several tests build at once
+VERILATOR_JOBS ?= 2
+export VERILATOR_JOBS
+
 INCDIRS := +incdir+rtl/include
 export BUILD PYTHON
 

@@ -1,4 +1,5 @@
 BUILD ?= build
+VERILATOR_JOBS ?= 2
 
 REGS_TB := dv/tb/regs
 REGS_BUILD := $(BUILD)/regs
@@ -28,7 +29,7 @@ regs_defines = -CFLAGS "-DTB_CARRIERS=$(call regs_size,$(1),1) -DTB_LANES=$(call
 	-DTB_ROWS=$(call regs_size,$(1),3) -DTB_INTERVAL=$(call regs_size,$(1),4) \
 	-DTB_COUNTER_W=$(call regs_size,$(1),5) -DTB_SLOTS_W=$(call regs_size,$(1),6)"
 
-REGS_VERILATE := verilator --cc --exe --build -j 0 -Wall --assert --x-assign unique --x-initial unique \
+REGS_VERILATE := verilator --cc --exe --build -j $(VERILATOR_JOBS) -Wall --assert --x-assign unique --x-initial unique \
 	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2" -CFLAGS -O2 +incdir+rtl/include \
 	-CFLAGS -I$(abspath $(REGS_TB)) -CFLAGS -I$(abspath sw) --top-module kb_regs_tb
 

@@ -1,8 +1,9 @@
 BUILD ?= build
+VERILATOR_JOBS ?= 2
 
 RX_TB := dv/tb/rx
 RX_BUILD := $(BUILD)/rx
-RX_FLAGS := --cc --exe --build -j 0 -Wall --assert --x-assign unique --x-initial unique \
+RX_FLAGS := --cc --exe --build -j $(VERILATOR_JOBS) -Wall --assert --x-assign unique --x-initial unique \
 	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2" -CFLAGS "-O2 -std=c++17" \
 	+incdir+rtl/include
 

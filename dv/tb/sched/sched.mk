@@ -1,4 +1,5 @@
 BUILD ?= build
+VERILATOR_JOBS ?= 2
 VERILATOR ?= verilator
 
 SCHED_BUILD := $(BUILD)/sched
@@ -17,7 +18,7 @@ sched_params = -GCARRIERS=$(call sched_size,$(1),1) -GLANES=$(call sched_size,$(
 sched_defines = -CFLAGS "-DTB_CARRIERS=$(call sched_size,$(1),1) -DTB_LANES=$(call sched_size,$(1),2) \
 	-DTB_ROWS=$(call sched_size,$(1),3) -DTB_INTERVAL=$(call sched_size,$(1),4) -DTB_FLOOR=$(call sched_size,$(1),5)"
 
-SCHED_VERILATE := $(VERILATOR) --cc --exe --build -j 0 -O2 -Wall --assert --x-assign unique --x-initial unique \
+SCHED_VERILATE := $(VERILATOR) --cc --exe --build -j $(VERILATOR_JOBS) -O2 -Wall --assert --x-assign unique --x-initial unique \
 	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2" -CFLAGS -O2 \
 	-f rtl/core/kb_sched.f rtl/core/kb_sched_chk.sv --top-module kb_sched
 

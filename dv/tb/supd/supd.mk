@@ -3,10 +3,11 @@ SUPD_DIR := $(BUILD)/supd
 SUPD_RTL := $(shell cat rtl/core/kb_supd.f rtl/core/kb_wmem.f | grep -v '^+incdir' | sort -u)
 SUPD_CHK := rtl/core/kb_supd_chk.sv rtl/core/kb_wmem_chk.sv
 SUPD_TB := dv/tb/supd/supd.vlt dv/tb/supd/tb_supd_top.v dv/tb/supd/tb_supd.cpp
-SUPD_VFLAGS := --cc --exe --build -j 0 -O2 --assert -Wall --x-initial unique \
+SUPD_VFLAGS := --cc --exe --build -j $(VERILATOR_JOBS) -O2 --assert -Wall --x-initial unique \
 	-CFLAGS "-O2 -std=c++17" +incdir+rtl/include --top-module tb_supd_top
 
 BUILD ?= build
+VERILATOR_JOBS ?= 2
 
 # name, ROWS, LANES, CARRIERS, suite, result entries per carrier
 define SUPD_BUILD

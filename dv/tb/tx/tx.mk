@@ -1,4 +1,5 @@
 BUILD ?= build
+VERILATOR_JOBS ?= 2
 VERILATOR ?= verilator
 
 TX_BUILD := $(BUILD)/tx
@@ -7,7 +8,7 @@ TX_ENC_RTL := $(shell sed -n 's/^rtl/rtl/p' rtl/tx/kb_enc.f)
 TX_CHECKERS := rtl/common/kb_fifo_chk.sv rtl/tx/kb_txfrm_chk.sv rtl/tx/kb_enc_chk.sv
 TX_MODEL := dv/model/kb_model.cpp dv/model/kb_model.h rtl/include/kb_defs.vh
 TX_ENC_ROWS := 64
-TX_VERILATE := $(VERILATOR) --cc --exe --build -j 0 -Wall --assert --x-assign unique --x-initial unique \
+TX_VERILATE := $(VERILATOR) --cc --exe --build -j $(VERILATOR_JOBS) -Wall --assert --x-assign unique --x-initial unique \
 	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2" -CFLAGS "-O2 -std=c++17" \
 	-CFLAGS -I$(abspath dv/model) +incdir+rtl/include
 

@@ -1,11 +1,12 @@
 BUILD ?= build
+VERILATOR_JOBS ?= 2
 
 WMEM_TB := dv/tb/wmem
 WMEM_BUILD := $(BUILD)/wmem
 WMEM_SOURCES := $(wildcard rtl/core/kb_wmem*.v) rtl/core/kb_wmem_chk.sv rtl/core/kb_wmem.f \
 	rtl/ram/kb_ram_1r1w.v rtl/include/kb_defs.vh $(WMEM_TB)/tb_wmem.cpp
 WMEM_VERILATOR := verilator --cc --exe --build --assert -Wall -O2 -CFLAGS -O2 \
-	--x-assign unique --x-initial unique --top-module kb_wmem -j 0
+	--x-assign unique --x-initial unique --top-module kb_wmem -j $(VERILATOR_JOBS)
 # RAM contents start random, so the store clear is exercised from garbage
 WMEM_RUN := +verilator+rand+reset+2 +verilator+seed+7
 
