@@ -100,7 +100,8 @@ module kb_rxsync #(
     end
   end
 
-  wire window_valid = word_valid_reg && have_prev_reg;
+  // the first word after reset is searched too, without the offsets that start before it
+  wire window_valid = word_valid_reg;
 
   // state
   reg [1:0] state_reg;
@@ -137,6 +138,7 @@ module kb_rxsync #(
       .word_data       (word_reg),
       .prev_tail       (prev_tail_reg),
       .window_valid    (window_valid),
+      .tail_valid      (have_prev_reg),
       .word_index      (word_index_reg),
       .compare_start   (compare_start),
       .compare_position(pending_position_reg),

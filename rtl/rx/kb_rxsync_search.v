@@ -10,6 +10,7 @@ module kb_rxsync_search #(
     input wire [  `KB_LINE_W-1:0] word_data,
     input wire [`KB_MARKER_W-2:0] prev_tail,
     input wire                    window_valid,
+    input wire                    tail_valid,
     input wire [     INDEX_W-1:0] word_index,
 
     input wire       compare_start,
@@ -89,14 +90,16 @@ module kb_rxsync_search #(
   end
 
   reg [OFFSETS*GROUPS-1:0] group_match_reg;
+  reg                      tail_valid1_reg;
   reg                      hunt_valid1_reg;
   reg [       INDEX_W-1:0] hunt_word1_reg;
 
-  // hunt stage 2: full matches
+  // hunt stage 2: full matches; offsets that start in the previous word need one
   reg [       OFFSETS-1:0] match_next;
   always @* begin
     for (offset = 0; offset < OFFSETS; offset = offset + 1) begin
-      match_next[offset] = &group_match_reg[offset*GROUPS+:GROUPS];
+      match_next[offset] = &group_match_reg[offset*GROUPS+:GROUPS] &&
+          (tail_valid1_reg || (offset >= TAIL_W));
     end
   end
 
@@ -140,6 +143,7 @@ module kb_rxsync_search #(
 
   always @(posedge clk) begin
     group_match_reg   <= group_match;
+    tail_valid1_reg   <= tail_valid;
     hunt_word1_reg    <= word_index;
     match_reg         <= match_next;
     hunt_word2_reg    <= hunt_word1_reg;
