@@ -1461,6 +1461,180 @@ void case_late_crossing(int offset) {
   d.finish();
 }
 
+// a corrected result of carrier c leaves on the second release port for this codeword
+bool released(Bench& bench, int c, int slot, int row) {
+  int index = LANES + lane_of(row);
+  return get(bench.top->rel_valid, index, 1) &&
+         static_cast<int>(get(bench.top->rel_carrier, index * CARRIER_W, CARRIER_W)) == c &&
+         static_cast<int>(get(bench.top->rel_addr, index * ADDR_W, ADDR_W)) ==
+             Bench::addr_of(slot, row);
+}
+
+// results validated in every cycle from win_leave - SPAN to win_leave + SPAN, for every
+// forming slot, from a left-half flip and a right-half flip of chosen set ages (age 0 is the
+// set that leaves), and every error must end corrected
+void case_window_edge(int rounds) {
+  constexpr int SPAN = 4;
+  constexpr int TARGETS = 2 * SPAN + 1;
+  const int first = 7, last = first + 6 * rounds - 1;
+  Directed d(91, last + 1);
+  Carrier& k = d.k();
+
+  struct Planted {
+    int window;
+    int offset;
+    bool left;
+    int block, row, col;
+    int set, issued_row;  // codeword that is issued
+    std::vector<uint64_t> releases;
+  };
+  std::vector<Planted> planted;
+
+  // codewords (set, row) holding an error, at most one each
+  std::set<std::pair<int, int>> used;
+
+  // The two results of a cycle use four lanes that differ from the own lanes of the cycle
+  // before, and their rows turn through the flip banks, so no write waits for a bank or a
+  // credit. Other lanes are taken only when those codewords are used up.
+  auto place = [&](int window, int offset, bool left, int block, int own_lane, int cross_lane,
+                   int avoid_lane) {
+    int low = GUARD + 4;
+    int row_lane = left ? cross_lane : own_lane, col_lane = left ? own_lane : cross_lane;
+    for (int strict = 1; strict >= 0; strict--) {
+      // bits sit past the guard, and columns below it are taken first to leave those rows free
+      for (int row = low; row < ROWS; row++) {
+        if (used.count({block, row}) || (strict && lane_of(row) != row_lane)) continue;
+        if (!left && lane_of(row) == avoid_lane) continue;
+        for (int col = 0; col < ROWS; col++) {
+          if (used.count({block + 1, col}) || (strict && lane_of(col) != col_lane)) continue;
+          if (left && lane_of(col) == avoid_lane) continue;
+          used.insert({block, row});
+          used.insert({block + 1, col});
+          d.error(block, row, col);
+          Planted p{window, offset, left, block, row, col, left ? block + 1 : block,
+                    left ? col : row, {}};
+          planted.push_back(p);
+          return static_cast<int>(planted.size()) - 1;
+        }
+      }
+    }
+    fail("no free codewords for window %d", window);
+    throw std::runtime_error("placement");
+  };
+
+  int calibration = place(0, 0, false, 3, 0, 1, -1);
+  for (int n = first; n <= last; n++) {
+    int round = (n - first) / 6;
+    int left_age = 1 + round % 4, right_age = round % 5;
+    for (int i = 0; i < TARGETS; i++) {
+      int base = 5 * i;
+      int l = place(n, i - SPAN, true, n - 6 + left_age, base % LANES, (base + 1) % LANES, -1);
+      place(n, i - SPAN, false, n - 5 + right_age, (base + 2) % LANES, (base + 3) % LANES,
+            lane_of(planted[l].issued_row));
+    }
+  }
+
+  // lag from an issue to the release of its corrected result
+  d.blocks(6);
+  Planted& cal = planted[calibration];
+  uint64_t forced_at = d.bench.cycle;
+  int lag = -1;
+  d.bench.on_cycle = [&](Bench& bench) {
+    if (lag < 0 && released(bench, d.c, d.slot(cal.set), cal.issued_row))
+      lag = static_cast<int>(bench.cycle - forced_at);
+  };
+  d.force(cal.set, cal.issued_row);
+  d.runner.settle(d.c);
+  if (lag < 0) {
+    fail("calibration result never released");
+    return;
+  }
+
+  // cycles from the start of a block to its win_leave, the same for every block from 6 on
+  uint64_t start = d.bench.cycle, leave_at = 0;
+  d.bench.on_cycle = [&](Bench& bench) {
+    if (k.leave && !leave_at) leave_at = bench.cycle;
+  };
+  d.runner.run_block(d.c);
+  d.runner.settle(d.c);
+  uint64_t leave_delay = leave_at - start;
+
+  for (int n = first; n <= last; n++) {
+    std::vector<Planted*> list;
+    for (auto& p : planted)
+      if (p.window == n) list.push_back(&p);
+    int forming = d.slot(n);
+    start = d.bench.cycle;
+    leave_at = 0;
+    uint64_t predicted = start + leave_delay;
+    d.bench.on_cycle = [&](Bench& bench) {
+      if (k.leave && !leave_at) leave_at = bench.cycle;
+      for (Planted* p : list) {
+        // a corrected result is released two cycles after its validation
+        if (bench.cycle + lag == predicted + p->offset + 2)
+          bench.forced.push_back({d.c, d.slot(p->set), p->issued_row});
+        if (released(bench, d.c, d.slot(p->set), p->issued_row))
+          p->releases.push_back(bench.cycle);
+      }
+    };
+    d.runner.run_block(d.c);
+    d.runner.settle(d.c);
+    if (leave_at != predicted)
+      fail("window %d: win_leave in cycle %llu, expected %llu", n,
+           static_cast<unsigned long long>(leave_at), static_cast<unsigned long long>(predicted));
+    d.bench.check_syndromes(d.c);
+
+    // the other codewords through each bit decode on their own while their set is active
+    uint64_t begin = d.bench.cycle;
+    while (true) {
+      bool busy = false;
+      bool lane_used[LANES] = {};
+      for (Planted* p : list) {
+        int sets[2] = {p->block, p->block + 1};
+        int rows[2] = {p->row, p->col};
+        for (int j = 0; j < 2; j++) {
+          if (sets[j] < n - 4 || sets[j] > n) continue;
+          int slot = d.slot(sets[j]);
+          if (k.in_flight[slot * ROWS + rows[j]]) busy = true;
+          if (lane_used[lane_of(rows[j])] || !d.bench.ready(k, slot, rows[j])) continue;
+          lane_used[lane_of(rows[j])] = true;
+          d.bench.forced.push_back({d.c, slot, rows[j]});
+          busy = true;
+        }
+      }
+      if (!busy && d.bench.carrier_quiet(d.c)) break;
+      d.bench.step();
+      if (d.bench.cycle - begin > 5000) {
+        fail("window %d: codewords still decoding after 5000 cycles", n);
+        throw std::runtime_error("stuck");
+      }
+    }
+    d.bench.check_syndromes(d.c);
+
+    int covered[2][TARGETS] = {};
+    for (Planted* p : list) {
+      if (d.toggles(p->block, p->row, p->col) != 1)
+        fail("window %d, forming slot %d: %s-half bit of set %d (block %d row %d col %d) "
+             "toggled %d times",
+             n, forming, p->left ? "left" : "right", p->set, p->block, p->row, p->col,
+             d.toggles(p->block, p->row, p->col));
+      for (uint64_t cycle : p->releases) {
+        int index = static_cast<int>(cycle - predicted) - 2 + SPAN;
+        if (index >= 0 && index < TARGETS) covered[p->left][index] = 1;
+      }
+    }
+    // the stimulus must reach validation in win_leave and the cycles next to it
+    for (int kind = 0; kind < 2; kind++)
+      for (int index = SPAN - 2; index <= SPAN + 2; index++)
+        if (!covered[kind][index])
+          fail("window %d: no %s-half result released %d cycles after win_leave", n,
+               kind ? "left" : "right", index - SPAN + 2);
+  }
+  d.bench.on_cycle = nullptr;
+  d.finish();
+  report(d.bench);
+}
+
 // a set that cannot be decoded leaves with nonzero syndromes and its slot forms again
 void case_stall(uint64_t seed) {
   Bench bench(seed);
@@ -1631,6 +1805,9 @@ int main(int argc, char** argv) {
       for (int offset = -12; offset <= 4; offset += 2)
         run_case("late crossing before the set boundary, offset " + std::to_string(offset),
                  [=] { case_late_crossing(offset); });
+    if (ROWS > 2 * GUARD)
+      run_case("results of every set around win_leave, every forming slot",
+               [] { case_window_edge(5); });
     run_case("stalled set leaves and its slot forms again", [] { case_stall(15); });
     run_case("flush of one carrier in traffic", [] { case_flush(16); });
   } else if (TB_SUITE == 2) {
