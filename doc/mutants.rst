@@ -100,6 +100,23 @@ Rules
 
 The table is committed before any run. A row leaves it only when the mutant does not build or its line is gone, and later draws only add rows. A survivor gets a new test that kills it, or is proved equivalent with eqy or mcy. At most two mutants are waived, each in ``dv/mutants/waivers.tsv`` with its id and reason. A unit's rows join CI through ``run --units`` from the change in which the unit's own tests first pass.
 
+Equivalent mutants
+------------------
+
+Two mutants survive their unit tests because they cannot change any output, and both are proved equivalent with eqy. ``dv/mutants/eqy/prove.sh <id>`` copies ``rtl`` twice into ``$BUILD/mutants-eqy/<id>``, checks the old text of the row and writes the new text into the gate copy, and runs ``dv/mutants/eqy/<id>.eqy`` there with the shipped copy as gold. It exits non-zero unless eqy ends with PASS, so a proof that fails, stops or stays undecided never counts.
+
+=====  ===========  ============================================================================  ==========
+id     module       proof                                                                         wall time
+=====  ===========  ============================================================================  ==========
+m06    kb_supd_arb  combinational, default partitions, sat strategy (depth 5)                     40 s
+m32    kb_rxsync    sequential, one partition holding the receive state, sby strategy with        4 to 6 min
+                    ``abc pdr``
+=====  ===========  ============================================================================  ==========
+
+In m06 the spare count is zero either way when the free count equals the base total. The module is checked at its default parameters, which are the ones kb_supd passes on, and with two carriers as in the reduced, proof and full testbench builds. Both instances sit in one wrapper, and all 485 partitions pass.
+
+In m32 the good count is cleared on the entry into CONFIRM and read only in CONFIRM, so its reset value is never observed. The proof is at ROWS 510. The good count, the receive state and their next-state nets are left unmatched, and the matched nets that depend on them (``rx_state``, ``speculating_reg``, ``gear_start_reg``, ``leave``, ``lock_now``, ``mark_count_reg``, ``mark_now``, ``bad_next`` and ``abort``) are grouped into one partition. A combinational proof of that partition fails, because the good counts differ right after reset. Every synchronous-reset register of kb_rxsync is given its own reset value as initial value, so the sequential proof starts from the reset state of each design. PDR then proves the partition for unbounded depth, with no induction depth to choose. The other partitions pass with the sat strategy.
+
 Results
 -------
 
@@ -112,10 +129,10 @@ kb_bch      1        3     m01 m16 m17 m18       not yet run
 kb_syn      0        2     m19 m20               not yet run
 kb_wmem     2        2     m02 m03 m21 m22       not yet run
 kb_sched    1        1     m04 m23               not yet run
-kb_supd     5        0     m05 to m09            not yet run
+kb_supd     5        0     m05 to m09            not yet run, m06 proved equivalent
 kb_txfrm    0        1     m24                   not yet run
 kb_enc      0        3     m25 m26 m27           not yet run
-kb_rxsync   2        0     m10 m11               not yet run
+kb_rxsync   2        0     m10 m11               not yet run, m32 proved equivalent
 kb_out      4        2     m12 to m15, m28, m29  not yet run
 kb_regs     0        1     m30                   not yet run
 kb_stat     0        0     none                  not yet run

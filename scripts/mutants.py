@@ -16,6 +16,7 @@ from concurrent.futures import ThreadPoolExecutor
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = "dv/mutants/mutants.tsv"
 WAIVERS = "dv/mutants/waivers.tsv"
+EQUIVALENCE = "dv/mutants/eqy"
 SEED = "scripts/mutants.seed"
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "target"]
 COPY = ["Makefile", "rtl", "dv", "scripts", "sw"]
@@ -520,7 +521,26 @@ def run_one(row, build, timeout):
             process.wait()
             return "timeout", time.time() - start
         log.seek(0)
-        return outcome(log.read(), code), time.time() - start
+        result = outcome(log.read(), code)
+    if result == "survived" and os.path.exists(os.path.join(ROOT, EQUIVALENCE, row["id"] + ".eqy")):
+        result = prove(row, folder, timeout)
+    return result, time.time() - start
+
+
+def prove(row, folder, timeout):
+    # a survivor with an equivalence proof counts only when eqy proves it again
+    command = ["bash", os.path.join(EQUIVALENCE, "prove.sh"), row["id"]]
+    environment = dict(os.environ, BUILD=os.path.join(folder, "eqy"))
+    with open(os.path.join(folder, "eqy.log"), "w") as log:
+        process = subprocess.Popen(command, cwd=ROOT, env=environment, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "survived (equivalence proof timed out)"
+    return "equivalent" if code == 0 else "survived (equivalence proof failed)"
 
 
 def run(arguments):
@@ -554,7 +574,8 @@ def run(arguments):
     for row, (result, seconds) in zip(rows, results):
         status, _, note = result.partition(" (")
         waived = status in ("survived", "timeout") and row["id"] in waivers
-        failing += status in ("survived", "timeout") and not waived
+        # a row whose line is gone or that does not build must leave the table, so it fails the run too
+        failing += status in ("survived", "timeout", "line gone", "no-build") and not waived
         tally[status] = tally.get(status, 0) + 1
         note = "waived: " + waivers[row["id"]] if waived else note.rstrip(")")
         print("%-4s %-9s %-9s %s:%s (%ds) %s" % (row["id"], row["unit"], status, row["file"], row["line"], seconds, note))

@@ -1,0 +1,69 @@
+#!/bin/bash
+# usage: dv/mutants/eqy/prove.sh m06 m32
+set -u
+
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+table="$root/dv/mutants/mutants.tsv"
+build=${BUILD:-build}
+case "$build" in
+  /*) ;;
+  *) build="$root/$build" ;;
+esac
+
+if [ $# -eq 0 ]; then
+  echo "usage: $0 <id>..." >&2
+  exit 2
+fi
+
+status=0
+for id in "$@"; do
+  config="$root/dv/mutants/eqy/$id.eqy"
+  row=$(awk -F '\t' -v id="$id" '$1 == id' "$table")
+  if [ ! -f "$config" ] || [ -z "$row" ]; then
+    echo "$id: no table row or no $id.eqy" >&2
+    status=1
+    continue
+  fi
+  file=$(printf '%s\n' "$row" | cut -f3)
+  line=$(printf '%s\n' "$row" | cut -f4)
+  old=$(printf '%s\n' "$row" | cut -f6)
+  new=$(printf '%s\n' "$row" | cut -f7)
+
+  dir="$build/mutants-eqy/$id"
+  rm -rf "$dir"
+  mkdir -p "$dir/gold" "$dir/gate"
+  cp -r "$root/rtl" "$dir/gold/rtl"
+  cp -r "$root/rtl" "$dir/gate/rtl"
+
+  # compare with whitespace removed, then keep the indentation of the line
+  target="$dir/gate/$file"
+  current=$(sed -n "${line}p" "$target")
+  if [ "$(printf '%s' "$current" | tr -d ' \t')" != "$(printf '%s' "$old" | tr -d ' \t')" ]; then
+    echo "$id: line gone, $file:$line holds: $current" >&2
+    status=1
+    continue
+  fi
+  indent=${current%%[![:space:]]*}
+  NEW_LINE="$indent$new" awk -v n="$line" 'NR == n { print ENVIRON["NEW_LINE"]; next } { print }' \
+    "$dir/gold/$file" > "$target"
+  if cmp -s "$dir/gold/$file" "$target"; then
+    echo "$id: the new text leaves $file unchanged" >&2
+    status=1
+    continue
+  fi
+
+  cp "$config" "$dir/$id.eqy"
+  start=$(date +%s)
+  (cd "$dir" && eqy -f -j "$(nproc)" -d work "$id.eqy") > "$dir/eqy.log" 2>&1
+  rc=$?
+  seconds=$(( $(date +%s) - start ))
+  result=$(grep -E 'DONE \(' "$dir/eqy.log" | tail -1)
+  if [ $rc -eq 0 ] && [ -f "$dir/work/PASS" ] && grep -q 'Successfully proved designs equivalent' "$dir/eqy.log"; then
+    echo "$id: equivalent, ${seconds} s: $result"
+  else
+    echo "$id: not proved (rc $rc), ${seconds} s: ${result:-no result}" >&2
+    grep -E 'Failed to prove|ERROR' "$dir/eqy.log" | head -20 >&2
+    status=1
+  fi
+done
+exit $status
