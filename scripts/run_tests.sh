@@ -23,9 +23,30 @@ for target in $targets; do
   rm -f "$logs/$target.status"
 done
 
+# the top-level cases share one build, so they run one after another in a single job
+run_group() {
+  for target in "$@"; do
+    run_one "$target"
+  done
+}
+
+top_targets=""
+for target in $targets; do
+  case $target in
+    test-top-*) top_targets="$top_targets $target" ;;
+  esac
+done
+
 # run in parallel, at most $jobs at a time
 running=0
+if [ -n "$top_targets" ]; then
+  run_group $top_targets &
+  running=1
+fi
 for target in $targets; do
+  case $target in
+    test-top-*) continue ;;
+  esac
   run_one "$target" &
   running=$((running + 1))
   if [ $running -ge "$jobs" ]; then
