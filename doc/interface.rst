@@ -250,19 +250,19 @@ The correction target is an input bit error rate of 4.0e-3 on a binary symmetric
 
 The figure was fixed with the reference model before any RTL result existed, by ``make ber``. The model ran one carrier with the floor budget only (at most 2,550 decodes per scheduling interval), a decode latency of 24 cycles, and retirement and guard as specified. Each run locks, passes the two priming blocks, and delivers 64 blocks, for five fixed channel seeds at each point of a grid from 3.0e-3 to 5.5e-3 in steps of 0.25e-3. The recorded rate is the largest grid value at which every seed delivers all 64 blocks without a residual error, with every smaller grid value doing the same.
 
-=========  ==============================================  =====================
+=========  ================================================  =====================
 input BER  delivered blocks with residual errors, seeds 1-5  residual bits, total
-=========  ==============================================  =====================
-3.00e-3    0 0 0 0 0                                       0
-3.25e-3    0 0 0 0 0                                       0
-3.50e-3    0 0 0 0 0                                       0
-3.75e-3    0 0 0 0 0                                       0
-4.00e-3    0 0 0 0 0                                       0
-4.25e-3    1 0 0 0 1                                       8
-4.50e-3    2 2 2 1 2                                       1,371
-4.75e-3    13 28 9 3 9                                     24,935
-5.00e-3    64 64 64 64 64                                  235,825
-=========  ==============================================  =====================
+=========  ================================================  =====================
+3.00e-3    0 0 0 0 0                                         0
+3.25e-3    0 0 0 0 0                                         0
+3.50e-3    0 0 0 0 0                                         0
+3.75e-3    0 0 0 0 0                                         0
+4.00e-3    0 0 0 0 0                                         0
+4.25e-3    1 0 0 0 1                                         8
+4.50e-3    2 2 2 1 2                                         1,371
+4.75e-3    13 28 9 3 9                                       24,935
+5.00e-3    64 64 64 64 64                                    235,825
+=========  ================================================  =====================
 
 Every grid point above 5.0e-3 also fails all 64 blocks. Between 4.25e-3 and 4.5e-3 only the first two delivered blocks fail, and the later blocks stay clean up to 4.5e-3. With a single priming block the first delivered block had residual errors for each of 24 seeds at 4.0e-3, and with two priming blocks for none of them.
 
@@ -307,18 +307,18 @@ irq is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. An alarm event an
 
 Sets 1 and 2 after lock hold a priming block, whose errors partly stay uncorrected by design. Their codewords are not counted in NONZERO and do not raise UNCORR.
 
-============  =====  =========================================================
-alarm (a)     name   event
-============  =====  =========================================================
-0             LOL           loss of lock
-1             RATE          ingress buffer overflow
-2             LINE_STOP     no row for 64 cycles in LOCK
-3             BACKPRESSURE  client not ready for more than BP_LIMIT cycles
-4             DROP          client word dropped
-5             UNDERRUN      transmit fill word inserted
-6             UNCORR        a codeword left the window with a nonzero syndrome
-7             LOCK          lock acquired
-============  =====  =========================================================
+=========  ============  =========================================================
+alarm (a)  name          event
+=========  ============  =========================================================
+0          LOL           loss of lock
+1          RATE          ingress buffer overflow
+2          LINE_STOP     no row for 64 cycles in LOCK
+3          BACKPRESSURE  client not ready for more than BP_LIMIT cycles
+4          DROP          client word dropped
+5          UNDERRUN      transmit fill word inserted
+6          UNCORR        a codeword left the window with a nonzero syndrome
+7          LOCK          lock acquired
+=========  ============  =========================================================
 
 Carrier registers
 ~~~~~~~~~~~~~~~~~

@@ -3,17 +3,26 @@ Known issues
 
 This list holds every failing test, missed target and feature not yet built, one line and reason each. A release has none of them that corrupts data or hangs.
 
+Failing and blocked tests
+-------------------------
+
+* ``test-top-tx-match``: TX_JUSTIFY counts the justified block whose start coincides with a disable, although its header never leaves the line. The specification does not yet say whether such a block counts.
+* ``test-top-syndrome-invariant``: blocked. kb_wmem documents no testbench view of its syndrome store and planes, so the harness cannot recompute the syndromes at each retirement.
+* ``test-top-correct`` and ``test-top-reset``: a marker in the first line word after reset was not found, so lock came one block late. kb_rxsync now searches that word, and ``test-rx`` passes with the change, but the top-level cases have not yet been run with it. Apart from the block count, the correction case delivered 64 blocks at 4.0e-3 with no residual error.
+
 Features not yet built
 ----------------------
 
-* Top-level tests: the end-to-end tests of kb_top (transmit match, correction at the recorded BER, stall, syndrome invariant, reset, latency) are being written and do not yet run in CI, so no target is claimed at the top.
-* Four-carrier targets (isolation, sharing by weight at the top, latency on all carriers) are not yet tested at the top level.
-* Coverage and formal targets do not exist yet.
+* Four-carrier targets at the top (isolation, sharing by weight, latency on all carriers, relock while others run, weights changed in service) and the other planned cases of doc/test_plan.rst.
+* Coverage and formal targets.
 * The RAM wrappers hold only a behavioural model. The mapping of arrays over 4,096 bits to the ASAP7 macros is not written, so ``make synth`` and ``make pnr`` do not exist yet.
-* kb_rxsync and kb_out do not build at the proof size (8 rows). The gearbox completes at most one row per line word, so it needs at least 320 bits per row, and kb_out needs a frame in which whole client words fit. The proof size is only needed for kb_sched and kb_supd.
+* kb_rxsync, kb_out and kb_txfrm do not build at the proof size (8 rows), and kb_txfrm not at 64 rows either. The gearbox completes at most one row per line word, a frame must hold whole client words, and a row needs 32 parity bits. The proof size is needed only for kb_sched and kb_supd.
+* kb_supd, kb_sched and kb_top have not been synthesized, so their timing at 400 MHz is unmeasured.
 
 Verification notes
 ------------------
 
 * Verilator 5.052 evaluates ``$past``, ``$stable`` and ``|=>`` inside a generate loop with the wrong loop iteration. The checkers of kb_regs and kb_stat use registered copies and ``|-> ##1`` instead. The other bound checkers have not yet been read for this pattern, so a property of that form in a generate loop may check the wrong iteration without failing.
+* The eqy configuration that proves mutant m32 equivalent has not yet been shown to reject a real fault of the same partition, and the waiver of m11 rests on reasoning rather than a proof.
+* The supd window-edge case runs only at 64 rows with one carrier.
 * The sharing test of kb_sched at the middle size (64 rows, interval 96) passes at +4.55% against a 5% limit, because carrier 0 reaches its floor first in every interval of that size. At full size the error is 0.3%.

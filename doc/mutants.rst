@@ -120,20 +120,24 @@ In m32 the good count is cleared on the entry into CONFIRM and read only in CONF
 Results
 -------
 
-No mutant has been run yet.
+Five rows of the first draw (m05, m07, m08, m09 and m27) left the table because their lines were gone: they were drawn while kb_supd and kb_enc were still being written. Five rows were added by ``draw --add 5`` (m31 to m35), so the table holds 14 control and 16 data mutants. Rows whose lines moved keep their text and follow the new line number.
 
-==========  =======  ====  ====================  ===========
-unit        control  data  rows                  outcome
-==========  =======  ====  ====================  ===========
-kb_bch      1        3     m01 m16 m17 m18       not yet run
-kb_syn      0        2     m19 m20               not yet run
-kb_wmem     2        2     m02 m03 m21 m22       not yet run
-kb_sched    1        1     m04 m23               not yet run
-kb_supd     5        0     m05 to m09            not yet run, m06 proved equivalent
-kb_txfrm    0        1     m24                   not yet run
-kb_enc      0        3     m25 m26 m27           not yet run
-kb_rxsync   2        0     m10 m11               not yet run, m32 proved equivalent
-kb_out      4        2     m12 to m15, m28, m29  not yet run
-kb_regs     0        1     m30                   not yet run
-kb_stat     0        0     none                  not yet run
-==========  =======  ====  ====================  ===========
+Each row was run once with ``python3 scripts/mutants.py run``, and ``make mutants`` runs them all in CI.
+
+==========  =====================================  ===================================================
+unit        rows                                   outcome
+==========  =====================================  ===================================================
+kb_bch      m01 m16 m17 m18 m34                    all killed
+kb_syn      m19 m20 m35                            all killed
+kb_wmem     m02 m03 m21 m22                        all killed
+kb_sched    m04 m23                                all killed
+kb_supd     m06 m31                                m31 killed by the window-edge case of test-supd, m06 proved equivalent
+kb_txfrm    m24                                    killed
+kb_enc      m25 m26                                all killed
+kb_rxsync   m10 m11 m32                            m10 killed, m11 waived, m32 proved equivalent
+kb_out      m12 m13 m14 m15 m28 m29 m33            all killed
+kb_regs     m30                                    killed
+kb_stat     none
+==========  =====================================  ===================================================
+
+In all, 27 mutants are killed, 2 are proved equivalent and 1 is waived (``dv/mutants/waivers.tsv``). The waiver of m11 rests on reasoning and not on a proof: the marker countdown restarts from all ones instead of zero after a loss of lock, reaches its due value 30 cycles later, and a mark needs the LOCK state, which takes at least two block intervals to regain. The eqy configuration of m32 has not yet been shown to reject a real fault of the same partition.

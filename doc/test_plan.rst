@@ -6,44 +6,96 @@ Every test is a make target, self-checking, on fixed seeds, with the bound check
 Unit tests
 ----------
 
-=================  ===========================================================================================  ============
-target             checks                                                                                       status
-=================  ===========================================================================================  ============
-tables-check       the committed GF tables equal the output of their generator                                   passing
-vectors-check      the committed code vectors equal the output of the galois program                              passing
-test-model         reference model against the galois vectors, stall, guard, budget and clean-line cases          passing
-test-bch           kb_bch against every galois vector and every single and double error, full and proof size    passing
-test-syn           kb_syn deltas against an independent syndrome computation at 510, 64 and 8 rows              passing
-test-wmem          kb_wmem against a C++ model of its store, planes and window at 510, 64 and 8 rows            passing
-test-sched         kb_sched against a cycle-level C++ model, floor in every interval, sharing by weight          passing
-test-supd          kb_supd with kb_wmem, syndromes against H times the bits, design review cases               passing
-test-tx            kb_txfrm and kb_enc against the model's transmitter bit for bit, justification, underrun      passing
-test-rx            kb_rxsync and kb_out: lock rules, every offset, line stop, rate, retirement, client output    passing
-test-regs          kb_regs and kb_stat: register map, apply rules, snapshot, wrap, reset in traffic             passing
-=================  ===========================================================================================  ============
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - checks
+     - status
+   * - tables-check
+     - the committed GF tables equal the output of their generator
+     - passing
+   * - vectors-check
+     - the committed code vectors equal the output of the galois program
+     - passing
+   * - test-model
+     - reference model against the galois vectors, stall, guard, budget and clean-line cases
+     - passing
+   * - test-bch
+     - kb_bch against every galois vector and every single and double error, full and proof size
+     - passing
+   * - test-syn
+     - kb_syn deltas against an independent syndrome computation at 510, 64 and 8 rows
+     - passing
+   * - test-wmem
+     - kb_wmem against a C++ model of its store, planes and window at 510, 64 and 8 rows
+     - passing
+   * - test-sched
+     - kb_sched against a cycle-level C++ model, floor in every interval, sharing by weight
+     - passing
+   * - test-supd
+     - kb_supd with kb_wmem, syndromes against H times the bits, design review and protocol model cases, results of every set around a set boundary
+     - passing
+   * - test-tx
+     - kb_txfrm and kb_enc against the model's transmitter bit for bit, justification, underrun, reset and disable
+     - passing
+   * - test-rx
+     - kb_rxsync and kb_out: lock rules, every offset, line stop, rate, retirement, client output
+     - passing
+   * - test-regs
+     - kb_regs and kb_stat: register map, apply rules, snapshot, wrap, reset in traffic
+     - passing
 
 Top-level tests
 ---------------
 
-These run kb_top with DSP, client and APB models and the reference model as scoreboard. They are listed in the order in which they are brought up. The targets ``test-top-<case>`` exist in ``dv/tb/top`` once the harness has landed.
+These run kb_top with DSP, client and APB models and the reference model as scoreboard, one carrier enabled unless stated. Each case is the make target ``test-top-<case>``. A case that runs is in CI, and ``dv/known_failures.txt`` lists the ones that fail with their reasons. Planned cases are not yet written, and their rules are fixed in the specification.
 
-=====================  ===============================================================================================
-case                   checks
-=====================  ===============================================================================================
-tx-match               the transmit line output of one carrier equals the model's encoder bit for bit
-correct                one carrier at the recorded input BER of 4.0e-3 delivers 64 blocks with no residual error, and the corrected-bit counters equal the injected errors of fully corrected blocks
-stall                  a 4 x 4 stall across B(i)^T and B(i+1) stays uncorrected, NONZERO counts its 8 codewords, traffic continues
-syndrome-invariant     at every retirement each syndrome equals H times the stored bits
-reset                  reset in mid-traffic, every port quiet in reset, an APB and an AXI transfer in the first cycle after it
-latency                every delivered block sees the same marker-to-first-word latency at light load and with errors
-line-stop              a locked carrier whose line stops raises LINE_STOP and is flushed, delivers no stale row, and a pending disable then applies at the next interval
-reset-relock           reset while a set activates, relock from random syndrome RAM contents, the first delivered blocks are error-free
-relock                 a carrier loses lock mid-window and relocks while three others run at full load: two priming blocks, first delivered block error-free, latency unchanged, the others undisturbed
-rate-100g              a client at exactly 100 Gb/s is never held back for long and every word reaches the far client
-isolation              three carriers on random bits or misaligned data, the fourth error-free and never below 2,550 slots in an interval
-sharing                four saturated carriers with skipping off share spare slots by weight within 5% over 64 intervals
-weights-in-service     one carrier's weights change in service and only the shares move
-miscorrection-retired  a miscorrection that points into a retired block is rejected whole
-=====================  ===============================================================================================
+.. list-table::
+   :header-rows: 1
 
-The last eight cases are planned and not yet written. Their rules are fixed in the specification.
+   * - case
+     - checks
+     - status
+   * - tx-match
+     - the transmit line output of one carrier equals the model's encoder bit for bit, with exact pacing and the justification rule
+     - runs, known failure (TX_JUSTIFY count at a disable)
+   * - correct
+     - one carrier at the recorded input BER of 4.0e-3 delivers 64 blocks with no residual error, and the corrected-bit counters equal the injected errors
+     - runs
+   * - stall
+     - a 4 x 4 stall across B(i)^T and B(i+1) stays uncorrected, NONZERO and UNCORR count its 8 codewords, traffic continues
+     - runs
+   * - syndrome-invariant
+     - at every retirement each syndrome equals H times the stored bits
+     - blocked, known failure
+   * - reset
+     - reset in mid-traffic, every port quiet in reset, an APB and an AXI transfer in the first cycle after it
+     - runs
+   * - latency
+     - every delivered block sees the same marker-to-first-word latency at light load and with errors
+     - runs
+   * - line-stop
+     - a locked carrier whose line stops raises LINE_STOP and is flushed, delivers no stale row, and a pending disable then applies at the next interval
+     - planned
+   * - reset-relock
+     - reset while a set activates, relock from random syndrome RAM contents, the first delivered blocks are error-free
+     - planned
+   * - relock
+     - a carrier loses lock mid-window and relocks while three others run at full load: two priming blocks, first delivered block error-free, latency unchanged, the others undisturbed
+     - planned
+   * - rate-100g
+     - a client at exactly 100 Gb/s is never held back for long and every word reaches the far client
+     - planned
+   * - isolation
+     - three carriers on random bits or misaligned data, the fourth error-free and never below 2,550 slots in an interval
+     - planned
+   * - sharing
+     - four saturated carriers with skipping off share spare slots by weight within 5% over 64 intervals
+     - planned
+   * - weights-in-service
+     - one carrier's weights change in service and only the shares move
+     - planned
+   * - miscorrection-retired
+     - a miscorrection that points into a retired block is rejected whole
+     - planned

@@ -6,82 +6,82 @@ kb_wmem holds the window of one carrier: the data plane and flip plane of its si
 Parameters and constants
 ------------------------
 
-==============  ==================  ===========================================================
-name            default             meaning
-==============  ==================  ===========================================================
-ROWS            KB_ROWS (510)       block dimension
-LANES           KB_LANES (16)       lane banks of the syndrome store, a power of two
-GUARD           KB_GUARD (16)       rows ahead of the next retirement read that count as retired
-SD_CREDITS      4                   queue entries per lane bank for kb_supd deltas
-FT_CREDITS      4                   queue entries per flip bank for kb_supd toggles
-ADDR_W          derived             SLOT_W + Q_W, must not be overridden
-==============  ==================  ===========================================================
+===============  ==================  ===========================================================
+name             default             meaning
+===============  ==================  ===========================================================
+ROWS             KB_ROWS (510)       block dimension
+LANES            KB_LANES (16)       lane banks of the syndrome store, a power of two
+GUARD            KB_GUARD (16)       rows ahead of the next retirement read that count as retired
+SD_CREDITS       4                   queue entries per lane bank for kb_supd deltas
+FT_CREDITS       4                   queue entries per flip bank for kb_supd toggles
+ADDR_W           derived             SLOT_W + Q_W, must not be overridden
+===============  ==================  ===========================================================
 
-The derived widths are Q_W = ceil(log2(ceil(ROWS / LANES))), RPL = 2^Q_W rows per lane and ADDR_W = SLOT_W + Q_W. A syndrome bank address is a = RPL s + q = {s, q} for slot s and row within lane q, so row r = LANES q + lane. At full size RPL is 32 and ADDR_W is 8, which is the address 32 s + q of the specification. Addresses whose row is ROWS or more are never used.
+The derived wid ths are Q_W = ceil(log2(ceil(ROWS / LANES))), RPL = 2^Q_W rows per lane and ADDR_W = SLOT_W + Q_W. A syndrome bank address is a = RPL s + q = {s, q} for slot s and row within lane q, so row r = LANES q + lane. At full size RPL is 32 and ADDR_W is 8, which is the address 32 s + q of the specification. Addresses whose row is ROWS or more are never used.
 
-==========  =====  ==================================================================================
-constant    value  meaning
-==========  =====  ==================================================================================
-RET_LAT     2      cycles from ret_valid to ret_data and ret_flip
-RD_LAT      2      cycles from rd_valid to rd_data
-L_FT        9      most cycles from ft_valid to the cycle in which the toggle is written
-CLEAR       6 RPL  cycles of the syndrome store clear (192 at full size)
-==========  =====  ==================================================================================
+==========  === ==  ==================================================================================
+constant    val ue  meaning
+==========  === ==  ==================================================================================
+RET_LAT     2       cycles from ret_valid to ret_data and ret_flip
+RD_LAT      2       cycles from rd_valid to rd_data
+L_FT        9       most cycles from ft_valid to the cycle in which the toggle is written
+CLEAR       6 R PL  cycles of the syndrome store clear (192 at full size)
+==========  === ==  ==================================================================================
 
-L_FT is 2 FT_CREDITS + 1 for an even FT_CREDITS and 2 FT_CREDITS + 2 for an odd one.
+L_FT is 2 FT_CR EDITS + 1 for an even FT_CREDITS and 2 FT_CREDITS + 2 for an odd one.
 
 Ports
 -----
 
-Vectors per lane bank hold bank b in slice b. Vectors per flip bank hold bank k = 4 s + (r mod 4) for block slot s and row r in slice k. Widths use the names of ``kb_defs.vh`` (SYN_W 32, GEN_W 4, EPOCH_W 4, SLOT_W 3, ROW_W 9).
+Vectors per lan e bank hold bank b in slice b. Vectors per flip bank hold bank k = 4 s + (r mod 4) for block slot s and row r in slice k. Widths use the names of ``kb_defs.vh`` (SYN_W 32, GEN_W 4, EPOCH_W 4, SLOT_W 3, ROW_W 9).
 
-==============  =====  ===================  ======================================================================
-port            dir    width                description
-==============  =====  ===================  ======================================================================
-clk             in     1                    clock
-rst_n           in     1                    synchronous reset, active low
-flush           in     1                    flush of the carrier's receive side
-row_valid       in     1                    kb_rxsync offers a row
-row_ready       out    1                    kb_wmem takes the row
-row_data        in     ROWS                 row bits, column C in bit C
-row_index       in     ROW_W                row number within its block
-row_block0      in     1                    the row belongs to block 0 after lock
-ret_valid       in     1                    kb_out reads a row of the retiring block
-ret_slot        in     SLOT_W               block slot of the read
-ret_row         in     ROW_W                row of the read
-ret_data        out    ROWS                 data plane row, RET_LAT cycles after ret_valid
-ret_flip        out    ROWS                 flip plane row, RET_LAT cycles after ret_valid
-syn_valid       in     1                    kb_syn delta
-syn_row         in     ROW_W                row of the delta
-syn_slot        in     SLOT_W               syndrome slot (win_forming when the row moved)
-syn_gen         in     GEN_W                generation of syn_slot when the row moved
-syn_delta       in     SYN_W                syndrome delta
-syn_last        in     1                    delta of row ROWS - 1
-sd_valid        in     LANES                kb_supd delta per lane bank
-sd_addr         in     LANES x ADDR_W       bank address {s, q}
-sd_gen          in     LANES x GEN_W        generation of slot s when the delta was made
-sd_delta        in     LANES x SYN_W        syndrome delta
-sd_credit       out    LANES                one delta left the bank queue
-ft_valid        in     24                   kb_supd flip toggle per flip bank
-ft_row          in     24 x ROW_W           row of the toggle (row mod 4 equals k mod 4)
-ft_col          in     24 x ROW_W           column of the toggle
-ft_credit       out    24                   one toggle left the flip bank queue
-rd_valid        in     LANES                kb_sched issue read per lane bank
-rd_addr         in     LANES x ADDR_W       bank address {s, q}
-rd_data         out    LANES x SYN_W        syndrome, RD_LAT cycles after rd_valid
-wr_valid        out    LANES                a syndrome entry was written
-wr_addr         out    LANES x ADDR_W       address of the written entry
-wr_nonzero      out    LANES                the new syndrome is nonzero
-win_epoch       out    EPOCH_W              carrier epoch
-win_gen         out    6 x GEN_W            generation of each syndrome slot
-win_active      out    6                    syndrome slots holding active sets
-win_forming     out    SLOT_W               slot of the forming set
-win_oldest      out    SLOT_W               slot of the oldest active set
-win_retire_slot out    SLOT_W               block slot of the retiring block
-win_retire_ng   out    ROW_W + 1            min(ROWS, N + GUARD) for the retiring block
-win_leave       out    1                    win_forming becomes active and, when five sets are active, win_oldest leaves
-win_clearing    out    1                    the syndrome store clear is running
-==============  =====  ===================  ======================================================================
+===============  =====  ===================  ======================================================================
+port             dir    width                description
+===============  =====  ===================  ======================================================================
+clk              in     1                    clock
+rst_n            in     1                    synchronous reset, active low
+flush            in     1                    flush of the carrier's receive side
+row_valid        in     1                    kb_rxsync offers a row
+row_ready        out    1                    kb_wmem takes the row
+row_data         in     ROWS                 row bits, column C in bit C
+row_index        in     ROW_W                row number within its block
+row_block0       in     1                    the row belongs to block 0 after lock
+ret_valid        in     1                    kb_out reads a row of the retiring block
+ret_slot         in     SLOT_W               block slot of the read
+ret_row          in     ROW_W                row of the read
+ret_data         out    ROWS                 data plane row, RET_LAT cycles after ret_valid
+ret_flip         out    ROWS                 flip plane row, RET_LAT cycles after ret_valid
+syn_valid        in     1                    kb_syn delta
+syn_row          in     ROW_W                row of the delta
+syn_slot         in     SLOT_W               syndrome slot (win_forming when the row moved)
+syn_gen          in     GEN_W                generation of syn_slot when the row moved
+syn_delta        in     SYN_W                syndrome delta
+syn_last         in     1                    delta of row ROWS - 1
+sd_valid         in     LANES                kb_supd delta per lane bank
+sd_addr          in     LANES x ADDR_W       bank address {s, q}
+sd_gen           in     LANES x GEN_W        generation of slot s when the delta was made
+sd_delta         in     LANES x SYN_W        syndrome delta
+sd_credit        out    LANES                one delta left the bank queue
+ft_valid         in     24                   kb_supd flip toggle per flip bank
+ft_row           in     24 x ROW_W           row of the toggle (row mod 4 equals k mod 4)
+ft_col           in     24 x ROW_W           column of the toggle
+ft_credit        out    24                   one toggle left the flip bank queue
+rd_valid         in     LANES                kb_sched issue read per lane bank
+rd_addr          in     LANES x ADDR_W       bank address {s, q}
+rd_data          out    LANES x SYN_W        syndrome, RD_LAT cycles after rd_valid
+wr_valid         out    LANES                a syndrome entry was written
+wr_addr          out    LANES x ADDR_W       address of the written entry
+wr_nonzero       out    LANES                the new syndrome is nonzero
+win_epoch        out    EPOCH_W              carrier epoch
+win_gen          out    6 x GEN_W            generation of each syndrome slot
+win_active       out    6                    syndrome slots holding active sets
+win_forming      out    SLOT_W               slot of the forming set
+win_oldest       out    SLOT_W               slot of the oldest active set
+win_retire_slot  out    SLOT_W               block slot of the retiring block
+win_retire_ng    out    ROW_W + 1            min(ROWS, N + GUARD) for the retiring block
+win_leave        out    1                    win_forming becomes active and, when five sets are active, win_oldest leaves
+win_clearing     out    1                    the syndrome store clear is running
+===============  =====  ===================  ======================================================================
 
 All outputs except row_ready and win_leave come from registers. row_ready depends on row_index and row_block0 in the same cycle. win_leave is high in the cycle in which the delta of the last row of the forming block is written, while win_forming, win_oldest and win_gen still show the old window. The new window shows from the next cycle. A flush in the same cycle cancels it.
 

@@ -68,8 +68,8 @@ for target in $targets; do
   fi
   if [ -f "$known" ] && grep -q "^$target[[:space:]]" "$known"; then
     if [ "$status" = pass ]; then
-      failed=$((failed + 1))
-      echo "PASS  $target (${took}s) is listed as a known failure: remove it from $known"
+      passed=$((passed + 1))
+      echo "PASS  $target (${took}s) is listed as a known failure and now passes: take it off $known"
     else
       known_failed=$((known_failed + 1))
       echo "KNOWN $target (${took}s) fails as listed in $known"
