@@ -62,7 +62,7 @@ These run kb_top with DSP, client and APB models and the reference model as scor
      - runs, known failure (TX_JUSTIFY count at a disable)
    * - correct
      - one carrier at the recorded input BER of 4.0e-3 delivers 64 blocks with no residual error, and the corrected-bit counters equal the injected errors
-     - runs
+     - runs, known failure (2 residual bits in the first delivered block)
    * - stall
      - a 4 x 4 stall across B(i)^T and B(i+1) stays uncorrected, NONZERO and UNCORR count its 8 codewords, traffic continues
      - runs

@@ -19,7 +19,7 @@ The specification is doc/interface.rst. The window memory, the scheduler, the pr
 
 ## Status
 
-All units are written and wired into kb_top (rtl/top) with its final ports for four carriers. Every unit passes its own testbench, listed below. The top-level testbench (dv/tb/top) runs one carrier end to end through the whole pool. Its stall and latency cases pass. The correction case delivered 64 blocks at the recorded input error rate with no residual error, but the case as a whole did not yet pass (see doc/known_issues.rst). Nothing is claimed yet for four carriers at the top: isolation, sharing and latency on all carriers are not yet tested there.
+All units are written and wired into kb_top (rtl/top) with its final ports for four carriers. Every unit passes its own testbench, listed below. The top-level testbench (dv/tb/top) runs one carrier end to end through the whole pool. Its stall, latency and reset cases pass. The correction case at the recorded input error rate does not yet pass: the first delivered block keeps two residual bits (see doc/known_issues.rst). Nothing is claimed yet for four carriers at the top: isolation, sharing and latency on all carriers are not yet tested there.
 
 | unit | own test | what the test covers |
 | --- | --- | --- |
@@ -42,7 +42,6 @@ All units are written and wired into kb_top (rtl/top) with its final ports for f
 | marker word to first client word | 5,860 cycles (K_OUT = 10) at the kb_out ports | make test-rx |
 | spare slots against weights over 64 intervals, full size | within 0.5% | make test-sched |
 | Murphi models of the update protocol | 2,177,029 and 83,096 states, no error | make model |
-| one carrier end to end at input BER 4.0e-3, 64 delivered blocks | 0 residual bits, CORR_ONES + CORR_ZEROS = 66,546 = injected errors | make test-top-correct |
 | 4 x 4 stall at the top | stays uncorrected, NONZERO = UNCORR = 8, no hang | make test-top-stall |
 | marker word to first client word at the top, clean and at 4.0e-3 | 5,860 cycles for every block | make test-top-latency |
 | mutants | 27 killed, 2 proved equivalent with eqy, 1 waived, of 30 | make mutants |
