@@ -140,4 +140,4 @@ kb_regs     m30                                    killed
 kb_stat     none
 ==========  =====================================  ===================================================
 
-In all, 27 mutants are killed, 2 are proved equivalent and 1 is waived (``dv/mutants/waivers.tsv``). The waiver of m11 rests on reasoning and not on a proof: the marker countdown restarts from all ones instead of zero after a loss of lock, reaches its due value 30 cycles later, and a mark needs the LOCK state, which takes at least two block intervals to regain. The eqy configuration of m32 has not yet been shown to reject a real fault of the same partition.
+A row that has a proof in ``dv/mutants/eqy`` runs only that proof in ``make mutants``, since no test can kill an equivalent mutant, and it counts as survived unless eqy proves it again. In all, 27 mutants are killed, 2 are proved equivalent and 1 is waived (``dv/mutants/waivers.tsv``). The waiver of m11 rests on reasoning and not on a proof: the marker countdown restarts from all ones instead of zero after a loss of lock, reaches its due value 30 cycles later, and a mark needs the LOCK state, which takes at least two block intervals to regain. The eqy configuration of m32 has not yet been shown to reject a real fault of the same partition.

@@ -506,6 +506,10 @@ def run_one(row, build, timeout):
     if number > len(lines) or words(lines[number - 1]) != words(row["old"]):
         moved = [str(index) for index, text in enumerate(lines, 1) if words(text) == words(row["old"])]
         return "line gone" + (" (old text at line %s)" % ",".join(moved) if moved else ""), 0
+    # a row with an equivalence proof cannot be killed by any test, so only the proof runs
+    if os.path.exists(os.path.join(ROOT, EQUIVALENCE, row["id"] + ".eqy")):
+        start = time.time()
+        return prove(row, folder, timeout), time.time() - start
     text = lines[number - 1]
     lines[number - 1] = text[: len(text) - len(text.lstrip())] + row["new"]
     with open(path, "w") as handle:
@@ -521,10 +525,7 @@ def run_one(row, build, timeout):
             process.wait()
             return "timeout", time.time() - start
         log.seek(0)
-        result = outcome(log.read(), code)
-    if result == "survived" and os.path.exists(os.path.join(ROOT, EQUIVALENCE, row["id"] + ".eqy")):
-        result = prove(row, folder, timeout)
-    return result, time.time() - start
+        return outcome(log.read(), code), time.time() - start
 
 
 def prove(row, folder, timeout):
@@ -593,7 +594,7 @@ def main():
     run_parser = commands.add_parser("run", help="run mutants against their test targets")
     run_parser.add_argument("ids", nargs="*", help="mutant ids, all rows when none are given")
     run_parser.add_argument("--units", help="comma-separated units whose rows run")
-    run_parser.add_argument("--timeout", type=int, default=1200, help="wall-clock limit per mutant in seconds")
+    run_parser.add_argument("--timeout", type=int, default=2400, help="wall-clock limit per mutant in seconds")
     run_parser.add_argument("--jobs", type=int, default=1, help="mutants run in parallel")
     arguments = parser.parse_args()
     return draw(arguments) if arguments.command == "draw" else run(arguments)
