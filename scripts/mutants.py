@@ -489,11 +489,39 @@ def words(text):
     return " ".join(text.split())
 
 
+def run_logged(command, cwd, log_path, timeout, environment=None):
+    """Runs a command with its output in a log; returns its exit code and log text, or None on a time-out."""
+    with open(log_path, "w+") as log:
+        process = subprocess.Popen(command, cwd=cwd, env=environment, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None, ""
+        log.seek(0)
+        return code, log.read()
+
+
 def run_one(row, build, timeout):
     folder = os.path.join(build, "mutants", row["id"])
     if os.path.exists(folder):
         shutil.rmtree(folder)
     os.makedirs(folder)
+    source_path = os.path.join(ROOT, row["file"])
+    lines = open(source_path).read().split("\n") if os.path.exists(source_path) else []
+    number = int(row["line"])
+    if number > len(lines) or words(lines[number - 1]) != words(row["old"]):
+        moved = [str(index) for index, text in enumerate(lines, 1) if words(text) == words(row["old"])]
+        return "line gone" + (" (old text at line %s)" % ",".join(moved) if moved else ""), 0
+
+    # a row with an equivalence proof cannot be killed by any test, so only the proof runs;
+    # prove.sh makes copies of its own
+    if os.path.exists(os.path.join(ROOT, EQUIVALENCE, row["id"] + ".eqy")):
+        start = time.time()
+        return prove(row, folder, timeout), time.time() - start
+
     for name in COPY:
         source = os.path.join(ROOT, name)
         if os.path.isdir(source):
@@ -501,46 +529,26 @@ def run_one(row, build, timeout):
         elif os.path.exists(source):
             shutil.copy2(source, folder)
     path = os.path.join(folder, row["file"])
-    lines = open(path).read().split("\n") if os.path.exists(path) else []
-    number = int(row["line"])
-    if number > len(lines) or words(lines[number - 1]) != words(row["old"]):
-        moved = [str(index) for index, text in enumerate(lines, 1) if words(text) == words(row["old"])]
-        return "line gone" + (" (old text at line %s)" % ",".join(moved) if moved else ""), 0
-    # a row with an equivalence proof cannot be killed by any test, so only the proof runs
-    if os.path.exists(os.path.join(ROOT, EQUIVALENCE, row["id"] + ".eqy")):
-        start = time.time()
-        return prove(row, folder, timeout), time.time() - start
     text = lines[number - 1]
     lines[number - 1] = text[: len(text) - len(text.lstrip())] + row["new"]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
+
     start = time.time()
     command = ["make", "-s", row["target"], "BUILD=" + os.path.join(folder, "build")]
-    with open(os.path.join(folder, "run.log"), "w+") as log:
-        process = subprocess.Popen(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
-        try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return "timeout", time.time() - start
-        log.seek(0)
-        return outcome(log.read(), code), time.time() - start
+    code, log = run_logged(command, folder, os.path.join(folder, "run.log"), timeout)
+    if code is None:
+        return "timeout", time.time() - start
+    return outcome(log, code), time.time() - start
 
 
 def prove(row, folder, timeout):
     # a survivor with an equivalence proof counts only when eqy proves it again
     command = ["bash", os.path.join(EQUIVALENCE, "prove.sh"), row["id"]]
     environment = dict(os.environ, BUILD=os.path.join(folder, "eqy"))
-    with open(os.path.join(folder, "eqy.log"), "w") as log:
-        process = subprocess.Popen(command, cwd=ROOT, env=environment, stdout=log, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
-        try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return "survived (equivalence proof timed out)"
+    code, _ = run_logged(command, ROOT, os.path.join(folder, "eqy.log"), timeout, environment)
+    if code is None:
+        return "survived (equivalence proof timed out)"
     return "equivalent" if code == 0 else "survived (equivalence proof failed)"
 
 
