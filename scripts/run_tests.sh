@@ -19,9 +19,7 @@ run_one() {
 }
 
 targets=$(make -s list-tests)
-for target in $targets; do
-  rm -f "$logs/$target.status"
-done
+rm -f "$logs"/*.status
 
 # the top-level cases share one build, so they run one after another in a single job
 run_group() {
@@ -31,9 +29,11 @@ run_group() {
 }
 
 top_targets=""
+unit_targets=""
 for target in $targets; do
   case $target in
     test-top-*) top_targets="$top_targets $target" ;;
+    *) unit_targets="$unit_targets $target" ;;
   esac
 done
 
@@ -43,10 +43,7 @@ if [ -n "$top_targets" ]; then
   run_group $top_targets &
   running=1
 fi
-for target in $targets; do
-  case $target in
-    test-top-*) continue ;;
-  esac
+for target in $unit_targets; do
   run_one "$target" &
   running=$((running + 1))
   if [ $running -ge "$jobs" ]; then
