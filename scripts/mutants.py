@@ -470,7 +470,7 @@ def draw(arguments):
 
 # what a testbench prints once it runs: summaries, checks, assertions, the cycle watchdog
 TEST_OUTPUT = re.compile(r"\d+ passed, \d+ failed|\b(PASS|FAIL)\b|Assertion failed|[Ww]atchdog|\$stop|\$fatal")
-MAKE_FAILURE = re.compile(r"^make: \*\*\* \[(?:[^\]]*?: )?([^\]:]+)\] (.*)$", re.M)
+MAKE_FAILURE = re.compile(r"^make(?:\[\d+\])?: \*\*\* \[(?:[^\]]*?: )?([^\]:]+)\] (.*)$", re.M)
 
 
 def outcome(log, code):
@@ -535,8 +535,10 @@ def run_one(row, build, timeout):
         handle.write("\n".join(lines))
 
     start = time.time()
+    # a fresh make, so a caller's jobserver and level do not leak into the copy
     command = ["make", "-s", row["target"], "BUILD=" + os.path.join(folder, "build")]
-    code, log = run_logged(command, folder, os.path.join(folder, "run.log"), timeout)
+    environment = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    code, log = run_logged(command, folder, os.path.join(folder, "run.log"), timeout, environment)
     if code is None:
         return "timeout", time.time() - start
     return outcome(log, code), time.time() - start
