@@ -11,6 +11,16 @@ export VERILATOR_JOBS
 INCDIRS := +incdir+rtl/include
 export BUILD PYTHON
 
+# verilated C++ goes through ccache when it is installed, so mutant copies and
+# the unit tests reuse the objects that a one-line change leaves alone
+ifneq ($(shell command -v ccache),)
+OBJCACHE ?= ccache
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+CCACHE_BASEDIR ?= $(CURDIR)
+CCACHE_NOHASHDIR ?= 1
+export OBJCACHE CCACHE_DIR CCACHE_BASEDIR CCACHE_NOHASHDIR
+endif
+
 # shipped builds: one file list per unit, named after its top module
 FILELISTS := $(sort $(wildcard rtl/*/*.f))
 UNITS := $(basename $(notdir $(FILELISTS)))

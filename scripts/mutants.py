@@ -468,6 +468,11 @@ def draw(arguments):
     return 0
 
 
+# relative cost of the test targets that build several sizes; the rest count as 1
+SLOW_TARGETS = {"test-supd": 8, "test-sched": 4, "test-wmem": 2}
+# builds of one test target that may run at once
+TARGET_JOBS = 4
+
 # what a testbench prints once it runs: summaries, checks, assertions, the cycle watchdog
 TEST_OUTPUT = re.compile(r"\d+ passed, \d+ failed|\b(PASS|FAIL)\b|Assertion failed|[Ww]atchdog|\$stop|\$fatal")
 MAKE_FAILURE = re.compile(r"^make(?:\[\d+\])?: \*\*\* \[(?:[^\]]*?: )?([^\]:]+)\] (.*)$", re.M)
@@ -536,7 +541,7 @@ def run_one(row, build, timeout):
 
     start = time.time()
     # a fresh make, so a caller's jobserver and level do not leak into the copy
-    command = ["make", "-s", row["target"], "BUILD=" + os.path.join(folder, "build")]
+    command = ["make", "-s", "-j%d" % TARGET_JOBS, row["target"], "BUILD=" + os.path.join(folder, "build")]
     environment = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
     code, log = run_logged(command, folder, os.path.join(folder, "run.log"), timeout, environment)
     if code is None:
@@ -579,8 +584,11 @@ def run(arguments):
     if not rows:
         sys.exit("run: no mutants selected")
     build = os.path.abspath(os.path.join(ROOT, os.environ.get("BUILD", "build")))
+    # the slowest tests start first, so the pool does not end on one long build
+    order = sorted(rows, key=lambda row: -SLOW_TARGETS.get(row["target"], 1))
     with ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
-        results = list(pool.map(lambda row: run_one(row, build, arguments.timeout), rows))
+        done = dict(zip([row["id"] for row in order], pool.map(lambda row: run_one(row, build, arguments.timeout), order)))
+    results = [done[row["id"]] for row in rows]
     tally, failing = {}, 0
     for row, (result, seconds) in zip(rows, results):
         status, _, note = result.partition(" (")

@@ -9,6 +9,8 @@ TOP_CHECKERS = $(wildcard $(patsubst %.v,%_chk.sv,$(TOP_RTL)))
 TOP_CPP := dv/tb/top/tb_top.cpp dv/tb/top/top_bench.cpp dv/model/kb_model.cpp dv/model/kb_link.cpp
 TOP_HDR := dv/tb/top/top_bench.h dv/model/kb_model.h dv/model/kb_link.h sw/kb_regs.h
 VERILATOR_JOBS ?= 2
+# the top build is the longest single step of the test run, so it gets more jobs
+TOP_JOBS ?= 4
 TOP_SEED := 1
 TOP_RUN := +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
 TOP_ARGS ?=
@@ -16,7 +18,7 @@ TOP_CASES := tx-match correct stall syndrome-invariant reset latency
 
 # the design is verilated into a library of its own, so harness changes only relink
 TOP_LIB := $(TOP_BUILD)/design
-TOP_VERILATE := $(VERILATOR) --cc --build -j $(VERILATOR_JOBS) -Wall --assert \
+TOP_VERILATE := $(VERILATOR) --cc --build -j $(TOP_JOBS) -Wall --assert \
 	--x-assign unique --x-initial unique -O2 \
 	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2" -CFLAGS -O2 +incdir+rtl/include
 TOP_ROOT = $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
