@@ -634,6 +634,7 @@ void Window::activate(uint64_t t) {
     if (leave.set >= 3) stats_.nonzero += leave.nonzero;
     stats_.leaves.push_back(leave);
   }
+  if (trace_) trace_(TraceEvent{TraceEvent::kActivate, t, n, 0, 0, Decode()});
   next.active = false;
   next.forming = true;
   next.set = n + 1;
@@ -659,17 +660,20 @@ void Window::validate(uint64_t t) {
     SetSlot& ss = sets_[res.slot];
     if (!(ss.active && ss.gen == res.gen && ss.set == res.set)) {
       ++stats_.left;
+      emit(TraceEvent::kLeft, t, res);
       continue;
     }
     int p = res.slot * rows_per_lane_ + res.row / config_.lanes;
     set_bit(&inflight_[res.lane], p, false);
     if (res.decode.status != Decode::kCorrected) {
       if (config_.skip_off) set_bit(&dirty_[res.lane], p, true);
+      emit(TraceEvent::kNotCorrected, t, res);
       continue;
     }
     if (ss.changed[res.row]) {
       ++stats_.stale;
       set_bit(&dirty_[res.lane], p, true);
+      emit(TraceEvent::kStale, t, res);
       continue;
     }
     bool retired = false;
@@ -684,6 +688,7 @@ void Window::validate(uint64_t t) {
     if (retired) {
       ++stats_.retired;
       set_bit(&dirty_[res.lane], p, true);
+      emit(TraceEvent::kRetired, t, res);
       continue;
     }
 
@@ -708,6 +713,7 @@ void Window::validate(uint64_t t) {
     if (ss.syndrome[res.row] != 0) ++stats_.invariant_errors;
     ++stats_.applied;
     stats_.flips += res.decode.count;
+    emit(TraceEvent::kApplied, t, res);
   }
 }
 
@@ -815,7 +821,8 @@ void Window::issue(uint64_t t) {
     res.set = ss.set;
     res.gen = ss.gen;
     res.row = r;
-    res.decode = code_.decode(ss.syndrome[r], limit_for(ss.set));
+    res.limit = limit_for(ss.set);
+    res.decode = code_.decode(ss.syndrome[r], res.limit);
     results_.push_back(res);
 
     ++stats_.issues;

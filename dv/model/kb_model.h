@@ -5,6 +5,7 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <random>
 #include <string>
 #include <vector>
@@ -257,6 +258,17 @@ struct WindowStats {
   std::vector<SetLeave> leaves;
 };
 
+// a validated result or a set activation, for traces; behaviour does not depend on it
+struct TraceEvent {
+  enum Kind { kApplied, kNotCorrected, kStale, kRetired, kLeft, kActivate };
+  Kind kind = kApplied;
+  uint64_t cycle = 0;
+  uint64_t set = 0;  // set number after lock
+  int row = 0;
+  int limit = 0;
+  Decode decode;
+};
+
 // receive window of one carrier, from the first block after lock
 class Window {
  public:
@@ -275,6 +287,7 @@ class Window {
   const WindowStats& stats() const { return stats_; }
   const WindowConfig& config() const { return config_; }
   bool check_syndromes();
+  void set_trace(std::function<void(const TraceEvent&)> trace) { trace_ = std::move(trace); }
 
  private:
   struct Event {
@@ -289,6 +302,7 @@ class Window {
     uint64_t set;
     uint32_t gen;
     int row;
+    int limit;
     Decode decode;
   };
   struct Stored {
@@ -363,6 +377,10 @@ class Window {
 
   std::vector<DeliveredBlock> delivered_;
   WindowStats stats_;
+  std::function<void(const TraceEvent&)> trace_;
+  void emit(TraceEvent::Kind kind, uint64_t t, const Result& res) {
+    if (trace_) trace_(TraceEvent{kind, t, res.set, res.row, res.limit, res.decode});
+  }
 };
 
 }  // namespace kb

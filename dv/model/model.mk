@@ -9,7 +9,7 @@ REFMODEL_JOBS ?= 4
 REFMODEL_LIB_SRC := $(REFMODEL_DIR)/kb_model.cpp $(REFMODEL_DIR)/kb_link.cpp
 REFMODEL_HDR := $(REFMODEL_DIR)/kb_model.h $(REFMODEL_DIR)/kb_link.h
 
-.PHONY: test-model ber
+.PHONY: test-model test-model-replay ber
 
 $(REFMODEL_BUILD)/kb_model_test: $(REFMODEL_LIB_SRC) $(REFMODEL_DIR)/kb_model_test.cpp $(REFMODEL_HDR)
 	@mkdir -p $(REFMODEL_BUILD)
@@ -19,6 +19,16 @@ $(REFMODEL_BUILD)/ber_sweep: $(REFMODEL_LIB_SRC) $(REFMODEL_DIR)/ber_sweep.cpp $
 	@mkdir -p $(REFMODEL_BUILD)
 	$(REFMODEL_CXX) $(REFMODEL_CXXFLAGS) -pthread -I$(REFMODEL_DIR) $(REFMODEL_LIB_SRC) $(REFMODEL_DIR)/ber_sweep.cpp -o $@
 
+$(REFMODEL_BUILD)/kb_replay: $(REFMODEL_LIB_SRC) $(REFMODEL_DIR)/kb_replay.cpp $(REFMODEL_HDR)
+	@mkdir -p $(REFMODEL_BUILD)
+	$(REFMODEL_CXX) $(REFMODEL_CXXFLAGS) -I$(REFMODEL_DIR) $(REFMODEL_DIR)/kb_model.cpp $(REFMODEL_DIR)/kb_replay.cpp -o $@
+
+# the channel of test-top-correct (seed 201) on the model, both budgets: the specified decoder
+# delivers it clean
+test-model-replay: $(REFMODEL_BUILD)/kb_replay
+	$(REFMODEL_BUILD)/kb_replay --seed 201 --expect-clean
+	$(REFMODEL_BUILD)/kb_replay --seed 201 --unlimited --expect-clean
+
 test-model: $(REFMODEL_BUILD)/kb_model_test
 	$(REFMODEL_BUILD)/kb_model_test $(REFMODEL_CASES)
 
@@ -26,4 +36,4 @@ test-model: $(REFMODEL_BUILD)/kb_model_test
 ber: $(REFMODEL_BUILD)/ber_sweep
 	$(REFMODEL_BUILD)/ber_sweep --jobs $(REFMODEL_JOBS) | tee $(REFMODEL_BUILD)/ber_sweep.txt
 
-TESTS += test-model
+TESTS += test-model test-model-replay
