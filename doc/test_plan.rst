@@ -21,6 +21,9 @@ Unit tests
    * - test-model
      - reference model against the galois vectors, stall, guard, budget and clean-line cases
      - passing
+   * - test-model-replay
+     - the channel of test-top-correct (seed 201, lock at block 2) replayed on the model, floor budget and unlimited, delivers every block clean
+     - passing
    * - test-bch
      - kb_bch against every galois vector and every single and double error, full and proof size
      - passing
