@@ -138,6 +138,61 @@ After reset and after each flush the clear writes every entry of every lane bank
 
 A flush increments the epoch and the generation of slot 1, clears the active mask, sets the forming and oldest slots to 1, restarts the block count and clears the read counts. Queued kb_supd deltas and toggles are marked dead and leave their queues one per cycle, each returning its credit, without reaching a RAM. Deltas and toggles that arrive during the clear are dropped the same way, and a kb_syn delta during the clear is dropped at once. kb_supd must send no delta or toggle of the old epoch after win_clearing falls. A delta that does arrive later carries a generation that no longer matches (slot 1) or names a slot outside the window, and it is dropped.
 
+Testbench view
+--------------
+
+The top-level testbench reads the window of carrier c through VPI. ``dv/tb/top/top.vlt`` marks the signals below ``public_flat_rd``, so the view needs no change to the RTL. Names are relative to ``kb_top.g_carrier[c].u_wmem``, except the reservation lists, which sit in ``kb_top.u_supd.g_carrier[c].u_carrier.u_bank``. In the table, s is a block or set slot, r a row, l a lane bank (r mod LANES), q = floor(r / LANES) and k = 4 s + (r mod 4) a flip bank.
+
+===================================================  ===================  =================================================================================================
+name                                                 width                content
+===================================================  ===================  =================================================================================================
+``g_data[s].u_ram.mem[r]``                           ROWS                 data plane row r of block slot s, column C in bit C
+``g_flip[k].u_bank.u_ram.mem[floor(r / 4)]``         ROWS                 flip plane row r of block slot s
+``g_lane[l].u_bank.u_update_ram.mem[RPL s + q]``     40                   syndrome entry of row r of set slot s: syndrome in bits 31:0, generation in 35:32, epoch in 39:36
+``g_lane[l].u_bank.u_issue_ram.mem[RPL s + q]``      40                   second copy of the entry, equal to the first
+``u_ctrl.epoch_reg``                                 EPOCH_W              win_epoch
+``u_ctrl.gen_reg``                                   6 x GEN_W            win_gen
+``u_ctrl.active_reg``                                6                    win_active
+``u_ctrl.forming_reg``                               SLOT_W               win_forming
+``u_ctrl.clearing_reg``                              1                    win_clearing
+``u_ctrl.blocks_reg``                                SLOT_W               blocks started since the flush, saturating at 6
+``u_ctrl.arrive_slot_reg``                           SLOT_W               block slot of the arriving block, or of the last one to arrive
+``u_ctrl.clear_row_slot_reg``                        SLOT_W               block slot of the last row moved
+``u_ctrl.clear_row_addr_reg``                        7                    floor(r / 4) of the last row moved
+``u_ctrl.clear_row_phase_reg``                       2                    r mod 4 of the last row moved
+``u_ctrl.clear_row_valid_reg``                       1                    the last row moved in the previous cycle
+``win_leave``                                        1                    window boundary: the new window shows from the next cycle
+``g_lane[l].u_bank.queue_valid_reg``                 SD_CREDITS           occupied entries of the kb_supd delta queue
+``g_lane[l].u_bank.queue_live_reg``                  SD_CREDITS           live entries, not marked dead by a flush
+``g_lane[l].u_bank.queue_addr_reg``                  SD_CREDITS x ADDR_W  bank address of each entry
+``g_lane[l].u_bank.queue_gen_reg``                   SD_CREDITS x GEN_W   generation of each entry
+``g_lane[l].u_bank.queue_delta_reg``                 SD_CREDITS x SYN_W   delta of each entry
+``g_lane[l].u_bank.modify_valid_reg``                1                    a delta is in the modify step and is written at the end of the cycle
+``g_lane[l].u_bank.modify_addr_reg``                 ADDR_W               its bank address
+``g_lane[l].u_bank.modify_gen_reg``                  GEN_W                its generation
+``g_lane[l].u_bank.modify_delta_reg``                SYN_W                the delta
+``g_flip[k].u_bank.queue_valid_reg``                 FT_CREDITS           occupied entries of the toggle queue
+``g_flip[k].u_bank.queue_live_reg``                  FT_CREDITS           live entries
+``g_flip[k].u_bank.queue_addr_reg``                  FT_CREDITS x 7       floor(r / 4) of each entry
+``g_flip[k].u_bank.queue_col_reg``                   FT_CREDITS x ROW_W   column of each entry
+``g_flip[k].u_bank.modify_valid_reg``                1                    a toggle is in the write stage and is written at the end of the cycle
+``g_flip[k].u_bank.modify_addr_reg``                 7                    its floor(r / 4)
+``g_flip[k].u_bank.modify_col_reg``                  ROW_W                its column
+``g_flip[k].u_bank.zero_valid_reg``                  1                    the arrival clear of the bank is written at the end of the cycle
+``sd_valid``, ``sd_addr``, ``sd_gen``, ``sd_delta``  ports                kb_supd deltas of this cycle
+``ft_valid``, ``ft_row``, ``ft_col``                 ports                kb_supd toggles of this cycle
+``g_lane[l].pending_reg`` in kb_supd                 7                    bit j: a kb_supd delta reaches lane bank l j cycles on, bit 0 in this cycle
+``g_flip[k].pending_reg`` in kb_supd                 7                    bit j: a kb_supd toggle reaches flip bank k j cycles on
+===================================================  ===================  =================================================================================================
+
+An entry reads as its syndrome when its epoch equals epoch_reg and its generation equals the field of its slot in gen_reg, and as zero otherwise. A delta in a queue, in the modify step or on the ports counts for the entry it names when it is valid, live in the queue, and carries the current generation of a slot that is active or forming, while the clear is not running. A toggle counts when it is valid and live. The view of an entry is the tag-checked RAM word with the queued deltas and the delta in the modify step that count for it added, and the view of a flip row is the RAM word with its queued toggles and the toggle in the write stage added. Writes on the ports are added by the testbench as described below.
+
+Block slot s is complete when both planes hold every row of one block. This is the case when blocks_reg is 6 or greater than s and s is not arrive_slot_reg. The arriving slot is complete once the last row moved is row ROWS - 1 of that slot and its flip clear is done (clear_row_valid_reg and the zero_valid_reg of its bank low).
+
+The syndromes equal H times the stored bits (data XOR flip) only over whole corrections. kb_supd writes the toggles and the two deltas of one corrected result in up to four different cycles, so at an arbitrary cycle a result can be partly applied. The testbench therefore takes the view in the cycle after win_leave and adds the kb_supd writes reserved at that instant (the set bits of pending_reg) as they appear on the ports in that cycle and the six after it. Writes reserved later belong to results validated after the instant and are left out. No row of the next block has moved in that cycle, because row_ready stays low until the activation, so the blocks of all active sets are complete and no kb_syn delta is outstanding for an active set. Every row of every active set s is then compared, with its left half in block slot s - 1 and its right half in block slot s, and the two copies of every entry must be equal.
+
+The forming set is not compared, because its kb_syn deltas arrive row by row. A set is compared for the last time at the boundary before the one at which it leaves, since the arriving block overwrites its left half from then on.
+
 Verification
 ------------
 

@@ -8,6 +8,8 @@ TOP_RTL = $(shell test -f $(TOP_FILELIST) && sed -n '/^[^+-].*\.s\?v$$/p' $(TOP_
 TOP_CHECKERS = $(wildcard $(patsubst %.v,%_chk.sv,$(TOP_RTL)))
 TOP_CPP := dv/tb/top/tb_top.cpp dv/tb/top/top_bench.cpp dv/model/kb_model.cpp dv/model/kb_link.cpp
 TOP_HDR := dv/tb/top/top_bench.h dv/model/kb_model.h dv/model/kb_link.h sw/kb_regs.h
+# signals of the testbench view, read through VPI
+TOP_VLT := dv/tb/top/top.vlt
 VERILATOR_JOBS ?= 2
 TOP_SEED := 1
 TOP_RUN := +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
@@ -16,7 +18,7 @@ TOP_CASES := tx-match correct stall syndrome-invariant reset latency
 
 # the design is verilated into a library of its own, so harness changes only relink
 TOP_LIB := $(TOP_BUILD)/design
-TOP_VERILATE := $(VERILATOR) --cc --build -j $(VERILATOR_JOBS) -Wall --assert \
+TOP_VERILATE := $(VERILATOR) --cc --build -j $(VERILATOR_JOBS) -Wall --assert --vpi \
 	--x-assign unique --x-initial unique -O2 \
 	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2" -CFLAGS -O2 +incdir+rtl/include
 TOP_ROOT = $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
@@ -25,10 +27,10 @@ TOP_CXXFLAGS = -O2 -std=c++17 -faligned-new -DVM_COVERAGE=0 -DVM_SC=0 -DVM_TRACE
 	-Idv/tb/top -Idv/model -Isw
 TOP_OBJ := $(patsubst %.cpp,$(TOP_BUILD)/obj/%.o,$(notdir $(TOP_CPP)))
 
-$(TOP_LIB)/libVkb_top.a: $(TOP_FILELIST) $(TOP_RTL) $(TOP_CHECKERS) rtl/include/kb_defs.vh
+$(TOP_LIB)/libVkb_top.a: $(TOP_FILELIST) $(TOP_RTL) $(TOP_CHECKERS) $(TOP_VLT) rtl/include/kb_defs.vh
 	@mkdir -p $(TOP_LIB)
 	$(TOP_VERILATE) --Mdir $(TOP_LIB) --top-module kb_top \
-		-f $(TOP_FILELIST) $(TOP_CHECKERS) > $(TOP_BUILD)/verilate.log 2>&1 \
+		$(TOP_VLT) -f $(TOP_FILELIST) $(TOP_CHECKERS) > $(TOP_BUILD)/verilate.log 2>&1 \
 		|| { tail -40 $(TOP_BUILD)/verilate.log; exit 1; }
 
 $(TOP_BUILD)/obj/%.o: dv/tb/top/%.cpp $(TOP_HDR) $(TOP_LIB)/libVkb_top.a
@@ -40,7 +42,7 @@ $(TOP_BUILD)/obj/%.o: dv/model/%.cpp $(TOP_HDR)
 	$(CXX) $(TOP_CXXFLAGS) -c $< -o $@
 
 $(TOP_BUILD)/Vkb_top: $(TOP_OBJ) $(TOP_LIB)/libVkb_top.a
-	$(CXX) $(TOP_OBJ) $(TOP_LIB)/libVkb_top.a $(TOP_LIB)/libverilated.a -pthread -latomic -o $@
+	$(CXX) $(TOP_OBJ) $(TOP_LIB)/libVkb_top.a $(TOP_LIB)/libverilated.a -pthread -latomic -ldl -o $@
 
 define top_case
 .PHONY: test-top-$(1)

@@ -1,0 +1,28 @@
+`verilator_config
+// testbench view of kb_wmem, read through VPI by tb_top.cpp
+
+// data plane, flip plane and both syndrome store copies
+public_flat_rd -module "kb_ram_1r1w" -var "mem"
+
+// window state and the arrival position
+public_flat_rd -module "kb_wmem_ctrl" -var "epoch_reg"
+public_flat_rd -module "kb_wmem_ctrl" -var "gen_reg"
+public_flat_rd -module "kb_wmem_ctrl" -var "active_reg"
+public_flat_rd -module "kb_wmem_ctrl" -var "forming_reg"
+public_flat_rd -module "kb_wmem_ctrl" -var "clearing_reg"
+public_flat_rd -module "kb_wmem_ctrl" -var "blocks_reg"
+public_flat_rd -module "kb_wmem_ctrl" -var "arrive_slot_reg"
+public_flat_rd -module "kb_wmem_ctrl" -var "clear_row_*_reg"
+public_flat_rd -module "kb_wmem" -var "win_leave"
+
+// deltas and toggles accepted but not yet in a RAM
+public_flat_rd -module "kb_wmem_synbank" -var "queue_*_reg"
+public_flat_rd -module "kb_wmem_synbank" -var "modify_*_reg"
+public_flat_rd -module "kb_wmem_flipbank" -var "queue_*_reg"
+public_flat_rd -module "kb_wmem_flipbank" -var "modify_*_reg"
+public_flat_rd -module "kb_wmem_flipbank" -var "zero_valid_reg"
+
+// kb_supd writes on their way in
+public_flat_rd -module "kb_wmem" -var "sd_*"
+public_flat_rd -module "kb_wmem" -var "ft_*"
+public_flat_rd -module "kb_supd_bank" -var "pending_reg"
