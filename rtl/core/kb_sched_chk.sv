@@ -149,10 +149,16 @@ module kb_sched_chk #(
         assert property (@(posedge clk) disable iff (!rst_n)
             grant[INDEX] |-> credit_ok[c] && rx_enable[c] && rx_lock[c] && !flush[c]);
 
+        // compare with a registered copy, because Verilator can sample $past inside a
+        // generate loop from the wrong iteration
+        reg grant_reg;
+
+        always @(posedge clk) begin
+          grant_reg <= grant[INDEX];
+        end
+
         a_read_after_grant :
-        assert property (@(posedge clk) disable iff (!rst_n) rd_valid[INDEX] == $past(
-            grant[INDEX]
-        ));
+        assert property (@(posedge clk) disable iff (!rst_n) rd_valid[INDEX] == grant_reg);
 
         a_granted_has_work :
         assert property (@(posedge clk) disable iff (!rst_n) grant[INDEX] |-> ready_any[INDEX]);

@@ -282,12 +282,20 @@ module kb_supd_bank_chk #(
 
       // a reservation keeps its address and moves one slot per cycle until it is written
       for (genvar e = 1; e < LIST; e++) begin : g_slot
+        // compare with registered copies, because Verilator can sample $past and |=> inside
+        // a generate loop from the wrong iteration, and copy rst_n with the condition to keep
+        // a check that starts in reset disabled
+        logic moving_reg;
+        logic [ADDR_W-1:0] moving_addr_reg;
+
+        always @(posedge clk) begin
+          moving_reg <= rst_n && sd_pending[lane*LIST+e] && !flush;
+          moving_addr_reg <= sd_pending_addr[(lane*LIST+e)*ADDR_W+:ADDR_W];
+        end
+
         assert property (@(posedge clk) disable iff (!rst_n)
-            sd_pending[lane*LIST+e] && !flush |=> sd_pending[lane*LIST+e-1] &&
-            sd_pending_addr[(lane*LIST+e-1)*ADDR_W+:ADDR_W] ==
-            $past(
-            sd_pending_addr[(lane*LIST+e)*ADDR_W+:ADDR_W]
-        ))
+            moving_reg |-> sd_pending[lane*LIST+e-1] &&
+            sd_pending_addr[(lane*LIST+e-1)*ADDR_W+:ADDR_W] == moving_addr_reg)
         else $error("kb_supd: carrier %0d lane %0d reservation moved or lost", CARRIER, lane);
       end
     end
