@@ -7,7 +7,6 @@ Failing and blocked tests
 -------------------------
 
 * ``test-top-tx-match``: TX_JUSTIFY counts the justified block whose start coincides with a disable, although its header never leaves the line. The specification does not yet say whether such a block counts.
-* ``test-top-syndrome-invariant``: blocked. kb_wmem documents no testbench view of its syndrome store and planes, so the harness cannot recompute the syndromes at each retirement.
 * ``test-top-correct``: at 4.0e-3 with channel seed 201 the first delivered block keeps 2 residual bits, CORR_ONES is one short of the errors received as 1, and NONZERO reads 2, so the design reports the two codewords it left uncorrected. The other 63 blocks are clean. Whether the reference model corrects this seed and lock position fully has not yet been checked, so it is not known whether this is a design fault or a limit of the code at the first delivered block. Before kb_rxsync searched the first line word after reset, lock came one block later, and all 64 delivered blocks of that run were clean.
 
 Features not yet built
@@ -22,7 +21,8 @@ Features not yet built
 Verification notes
 ------------------
 
-* Verilator 5.052 evaluates ``$past``, ``$stable`` and ``|=>`` inside a generate loop with the wrong loop iteration. The checkers of kb_regs and kb_stat use registered copies and ``|-> ##1`` instead. The other bound checkers have not yet been read for this pattern, so a property of that form in a generate loop may check the wrong iteration without failing.
+* Verilator 5.052 can evaluate ``$past``, ``$stable``, ``$rose``, ``$fell``, ``$changed`` and the antecedent of ``|=>`` with the first iteration's value when the operand is a wire or register declared inside a generate loop, and such a property can then miss a fault on any other iteration. Port bits indexed by the genvar and ``##N`` delays are evaluated correctly. Every bound checker was read for this pattern, none applies these operators to a signal declared inside a generate loop, and loop properties compare registered copies of each iteration under ``|->``.
+* ``test-top-syndrome-invariant`` compares each set for the last time at the window boundary before the one at which it leaves, because the arriving block overwrites the set's left half from then on. Changes made to a set in its last window interval are therefore not compared at the top. Comparing the leaving set would need the retired rows to be kept by the testbench as they are read.
 * The eqy configuration that proves mutant m32 equivalent has not yet been shown to reject a real fault of the same partition, and the waiver of m11 rests on reasoning rather than a proof.
 * The supd window-edge case runs only at 64 rows with one carrier.
 * The sharing test of kb_sched at the middle size (64 rows, interval 96) passes at +4.55% against a 5% limit, because carrier 0 reaches its floor first in every interval of that size. At full size the error is 0.3%.
