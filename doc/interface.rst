@@ -136,6 +136,8 @@ When a payload word must be built into a row and the FIFO is empty, a fill word 
 
 While the transmitter is disabled, m_line_valid stays low and s_axis_tready is low. A disable takes effect in its first cycle: the block in progress is cut short, the FIFO contents are dropped, and a later enable starts a new transmission with SEQUENCE 0 and an all-zero B(-1). The FIFO level that decides justification is the level at the start of the block, when every word of the previous block has been taken. One justified word per block lets the framer follow a client down to 99.90 Gb/s.
 
+A justified block is counted in TX_JUSTIFY when the line word that carries the last bit of its header (column 67 of row 0) is sent. By the pacing rule above, that word leaves 12 cycles after the block start, or 13 when the header ends past the line word that holds bit 0 of the block. A block that a disable cuts short before that word is not counted. A disable written to TX_CFG takes effect in the cycle after a block start, so that block is never counted. A fill word is counted in TX_UNDERRUN in the cycle after it is taken, whether or not its row is later sent, so TX_UNDERRUN includes the fill words of a block cut short by a disable. The justification word of a justified block is not counted in TX_UNDERRUN.
+
 Receive path
 ------------
 
@@ -345,8 +347,8 @@ offset   name            access  fields
 0x3C     BLOCKS          RO      snapshot: blocks delivered
 0x40     PRIMING         RO      snapshot: priming blocks
 0x44     CLIENT_DROP     RO      snapshot: client words dropped
-0x48     TX_UNDERRUN     RO      snapshot: transmit fill words
-0x4C     TX_JUSTIFY      RO      snapshot: justified transmit blocks
+0x48     TX_UNDERRUN     RO      snapshot: fill words taken for an empty transmit FIFO
+0x4C     TX_JUSTIFY      RO      snapshot: justified transmit blocks whose header was sent
 0x50     LOCK_LOSS       RO      snapshot: flushes of the receive side
 =======  ==============  ======  ===================================================================
 
@@ -413,4 +415,4 @@ kb_supd receives each engine result. Clean and rejected results release the in-f
 Statistics and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every counted event reaches kb_stat as an increment per carrier and cycle: corrected ones and zeros from kb_out (per row), rejected decodes from kb_supd, nonzero codewords of a leaving set from kb_sched, slots from kb_sched, delivered and priming blocks and client drops from kb_out, fill words and justified blocks from kb_txfrm, and flushes from kb_rxsync. kb_regs drives the applied settings of each carrier (rx_enable, skip_off, bp_limit, tx_enable, weight) and takes the boundary strobes that apply them: ``mark_valid`` for receive, ``tx_block_start`` for transmit and ``interval_start`` from kb_sched.
+Every counted event reaches kb_stat as an increment per carrier and cycle: corrected ones and zeros from kb_out (per row), rejected decodes from kb_supd, nonzero codewords of a leaving set from kb_sched, slots from kb_sched, delivered and priming blocks and client drops from kb_out, fill words and justified blocks from kb_txfrm, and flushes from kb_rxsync. kb_txfrm delays the justified-block increment to the cycle after the line word that ends the header, and computes the line lag of kb_enc from the same parameters to find that word. kb_regs drives the applied settings of each carrier (rx_enable, skip_off, bp_limit, tx_enable, weight) and takes the boundary strobes that apply them: ``mark_valid`` for receive, ``tx_block_start`` for transmit and ``interval_start`` from kb_sched.

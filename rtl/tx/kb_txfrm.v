@@ -45,6 +45,14 @@ module kb_txfrm #(
   localparam SEQUENCE_W = 16;
   localparam SCR_W = `KB_SCR_W;
   localparam SCR_TAP = `KB_SCR_TAP;
+  localparam LINE_W = `KB_LINE_W;
+  localparam BLOCK_BITS = ROWS * ROWS;
+  localparam SKEW_W = $clog2(LINE_W);
+
+  // Cycles from a block start to the line word that carries bit 0 of the
+  // block. It must equal LINE_LAG of kb_enc, which is computed the same way.
+  localparam WORD_SPAN = (LINE_W * PACE_LONG + BLOCK_BITS - 1) / BLOCK_BITS;
+  localparam HEADER_LAG = 10 + WORD_SPAN;
 
   localparam integer LAST_STEP_VALUE = BLOCK_WORDS - 1;
   localparam integer ROW_FULL_VALUE = INFO_W - CLIENT_W;
@@ -53,6 +61,9 @@ module kb_txfrm #(
   localparam integer PACE_SHORT_VALUE = PACE_SHORT - 1;
   localparam integer PHASE_LAST_VALUE = PACE_PERIOD - 1;
   localparam integer CREDITS_VALUE = CREDITS;
+  localparam integer SKEW_STEP_VALUE = BLOCK_BITS % LINE_W;
+  localparam integer SKEW_LATE_VALUE = LINE_W - OVERHEAD_W;
+  localparam integer SKEW_BACK_VALUE = LINE_W - SKEW_STEP_VALUE;
 
   localparam [STEP_W-1:0] LAST_STEP = LAST_STEP_VALUE[STEP_W-1:0];
   localparam [FILL_W-1:0] ROW_FULL = ROW_FULL_VALUE[FILL_W-1:0];
@@ -65,6 +76,9 @@ module kb_txfrm #(
   localparam [PHASE_W-1:0] PHASE_LAST = PHASE_LAST_VALUE[PHASE_W-1:0];
   localparam [CREDIT_W-1:0] CREDIT_FULL = CREDITS_VALUE[CREDIT_W-1:0];
   localparam [MARKER_W-1:0] MARKER = `KB_MARKER;
+  localparam [SKEW_W-1:0] SKEW_STEP = SKEW_STEP_VALUE[SKEW_W-1:0];
+  localparam [SKEW_W-1:0] SKEW_BACK = SKEW_BACK_VALUE[SKEW_W-1:0];
+  localparam [SKEW_W-1:0] SKEW_LATE = SKEW_LATE_VALUE[SKEW_W-1:0];
 
   // header fields
   localparam HEADER_JUSTIFY = 16;
@@ -290,6 +304,39 @@ module kb_txfrm #(
   assign info_data  = info_data_reg;
   assign info_row   = info_row_reg;
 
+  // skew_reg is the bit of the line word at which the next block begins. A
+  // header that ends past that word is sent one cycle later, in the next word.
+  reg [SKEW_W-1:0] skew_reg;
+
+  wire [SKEW_W-1:0] skew_next = (skew_reg >= SKEW_BACK) ? skew_reg - SKEW_BACK :
+      skew_reg + SKEW_STEP;
+  wire header_late = (skew_reg > SKEW_LATE);
+
+  always @(posedge clk) begin
+    if (!rst_n || !tx_enable) begin
+      skew_reg <= {SKEW_W{1'b0}};
+    end else if (block_start) begin
+      skew_reg <= skew_next;
+    end
+  end
+
+  // A justified block is reported in the cycle after the line word that ends
+  // its header. A disable before that word clears the delay line, and the
+  // block is not counted.
+  reg [HEADER_LAG:0] header_delay_reg;
+
+  wire justify_start = block_start && justify_now;
+
+  always @(posedge clk) begin
+    if (!rst_n || !tx_enable) begin
+      header_delay_reg <= {(HEADER_LAG + 1) {1'b0}};
+    end else begin
+      header_delay_reg[0] <= justify_start && header_late;
+      header_delay_reg[1] <= header_delay_reg[0] || (justify_start && !header_late);
+      header_delay_reg[HEADER_LAG:2] <= header_delay_reg[HEADER_LAG-1:1];
+    end
+  end
+
   // events
   reg underrun_reg;
   reg justify_event_reg;
@@ -300,7 +347,7 @@ module kb_txfrm #(
       justify_event_reg <= 1'b0;
     end else begin
       underrun_reg      <= step_underrun;
-      justify_event_reg <= block_start && justify_now;
+      justify_event_reg <= header_delay_reg[HEADER_LAG];
     end
   end
 

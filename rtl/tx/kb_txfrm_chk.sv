@@ -6,7 +6,8 @@ module kb_txfrm_chk #(
     parameter CREDITS     = 8,
     parameter CLIENT_W    = 256,
     parameter CREDIT_W    = 4,
-    parameter ROW_W       = 9
+    parameter ROW_W       = 9,
+    parameter HEADER_LAG  = 12
 ) (
     input wire                clk,
     input wire                rst_n,
@@ -15,6 +16,7 @@ module kb_txfrm_chk #(
     input wire                s_axis_tvalid,
     input wire                s_axis_tready,
     input wire                block_start,
+    input wire                justify_start,
     input wire                busy,
     input wire                step_go,
     input wire                step_completes,
@@ -89,6 +91,25 @@ module kb_txfrm_chk #(
   events_only_when_enabled :
   assert property (disable iff (!rst_n) !tx_enable && !enabled |-> !tx_underrun && !tx_justify);
 
+  // A justified block is reported in the cycle after the line word with the
+  // end of its header, which leaves HEADER_LAG or HEADER_LAG + 1 cycles after
+  // the block start.
+  integer since_justify;
+  always @(posedge clk) begin
+    if (!rst_n || !tx_enable) begin
+      since_justify <= 0;
+    end else if (justify_start) begin
+      since_justify <= 1;
+    end else if (since_justify != 0 && since_justify <= HEADER_LAG + 2) begin
+      since_justify <= since_justify + 1;
+    end
+  end
+
+  justify_after_header :
+  assert property (disable iff (!rst_n) tx_justify |->
+                   since_justify == HEADER_LAG + 1 || since_justify == HEADER_LAG + 2)
+  else $error("kb_txfrm: justified block reported %0d cycles after its start", since_justify);
+
   // block pacing and row order
   integer gap;
   integer phase;
@@ -141,7 +162,8 @@ bind kb_txfrm kb_txfrm_chk #(
     .CREDITS    (CREDITS),
     .CLIENT_W   (CLIENT_W),
     .CREDIT_W   (CREDIT_W),
-    .ROW_W      (ROW_W)
+    .ROW_W      (ROW_W),
+    .HEADER_LAG (HEADER_LAG)
 ) u_kb_txfrm_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -150,6 +172,7 @@ bind kb_txfrm kb_txfrm_chk #(
     .s_axis_tvalid (s_axis_tvalid),
     .s_axis_tready (s_axis_tready),
     .block_start   (block_start),
+    .justify_start (justify_start),
     .busy          (busy_reg),
     .step_go       (step_go),
     .step_completes(step_completes),

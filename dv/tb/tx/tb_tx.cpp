@@ -159,10 +159,20 @@ struct Session {
   std::vector<LineWord> line;
 };
 
+// a header that left on the line, by the start of its block
+struct HeaderSent {
+  uint64_t start;
+  int64_t lag;
+  bool justify;
+};
+
 struct Totals {
   uint64_t blocks = 0;
   uint64_t justified = 0;
+  std::vector<uint64_t> session_pulses;
+  std::vector<HeaderSent> headers;
   uint64_t fills = 0;
+  uint64_t cut_fills = 0;
   uint64_t words = 0;
   uint64_t max_pop_to_line = 0;
   int64_t line_delay = -1;
@@ -178,8 +188,10 @@ struct TestConfig {
   uint64_t disable_at = 0;
   uint64_t disable_cycles = 0;
   bool expect_fills = false;
+  bool expect_cut_fills = false;
   uint64_t min_justified = 0;
   bool first_transfer = false;
+  bool quiet = false;
 };
 
 uint64_t count_before(const std::vector<uint64_t>& cycles, uint64_t t) {
@@ -199,7 +211,11 @@ uint64_t word_position(uint64_t k, int n) {
 }
 
 void check_session(Session& s, Log& log, Totals& totals) {
-  if (s.starts.empty()) return;
+  totals.session_pulses.push_back(s.justify_pulses.size());
+  if (s.starts.empty()) {
+    if (!s.justify_pulses.empty()) log.fail("justification pulse without a block start");
+    return;
+  }
 
   // pacing
   if (s.starts[0] != s.enable_cycle + kPreload) {
@@ -239,16 +255,11 @@ void check_session(Session& s, Log& log, Totals& totals) {
   std::vector<PopPlace> places;
   size_t step = 0;
   size_t popped = 0;
+  size_t framed = 0;
   std::vector<bool> justified(s.starts.size(), false);
   for (size_t k = 0; k < s.starts.size(); ++k) {
     uint64_t start = s.starts[k];
     justified[k] = level(start) < int64_t(kJustifyLevel);
-  }
-  for (uint64_t t : s.justify_pulses) {
-    auto it = std::find(s.starts.begin(), s.starts.end(), t - 1);
-    if (it == s.starts.end() || !justified[it - s.starts.begin()]) {
-      log.fail("justification pulse in cycle %" PRIu64 " without a justified block", t);
-    }
   }
 
   for (size_t k = 0; k < s.starts.size(); ++k) {
@@ -256,10 +267,6 @@ void check_session(Session& s, Log& log, Totals& totals) {
     uint64_t end = (k + 1 < s.starts.size()) ? s.starts[k + 1] : UINT64_MAX;
     int need = justified[k] ? kWords - 1 : kWords;
     if (steps.size() - step < size_t(need)) break;
-    if (justified[k] &&
-        std::find(s.justify_pulses.begin(), s.justify_pulses.end(), start + 1) == s.justify_pulses.end()) {
-      log.fail("block %zu justified without a pulse", k);
-    }
 
     std::vector<kb::Word256> words(kWords);
     for (int n = 0; n < need; ++n, ++step) {
@@ -284,10 +291,28 @@ void check_session(Session& s, Log& log, Totals& totals) {
     }
     reference.send(words, justified[k]);
     if (justified[k]) ++totals.justified;
+    ++framed;
+  }
+
+  // a fill word of a block cut short is counted as it is taken
+  for (; step < steps.size(); ++step) {
+    const Step& e = steps[step];
+    if (framed >= s.starts.size() || e.cycle <= s.starts[framed]) {
+      log.fail("word taken in cycle %" PRIu64 " outside a block", e.cycle);
+    } else if (e.fill) {
+      if (level(e.cycle) != 0) {
+        log.fail("fill word of the cut block %zu with %" PRId64 " words waiting", framed, level(e.cycle));
+      }
+      ++totals.fills;
+      ++totals.cut_fills;
+    }
   }
 
   // line timing
-  if (s.line.empty()) return;
+  if (s.line.empty()) {
+    if (!s.justify_pulses.empty()) log.fail("justification pulse with no line word sent");
+    return;
+  }
   int64_t delay = int64_t(s.line[0].cycle) - int64_t(s.starts[0]);
   totals.line_delay = delay;
   if (delay != kLineDelay) {
@@ -304,6 +329,30 @@ void check_session(Session& s, Log& log, Totals& totals) {
   // markers straight from the line
   auto line_bit = [&](uint64_t i) { return s.line[i / kLineWidth].data.bit(int(i % kLineWidth)); };
   uint64_t line_bits = s.line.size() * uint64_t(kLineWidth);
+
+  // A justified block is reported in the cycle after the line word with the
+  // last bit of its header, also when a disable cuts the block short later.
+  std::vector<uint64_t> expected_pulses;
+  for (uint64_t k = 0; k < s.starts.size() && (k * kBlockBits + kb::kOverhead) <= line_bits; ++k) {
+    uint32_t header = 0;
+    for (int b = 0; b < kb::kHeaderWidth; ++b) {
+      if (line_bit(k * kBlockBits + kb::kMarkerWidth + b)) header |= 1u << b;
+    }
+    bool justify = (header >> kb::kJustifyBit) & 1;
+    if ((header & 0xFFFF) != (k & 0xFFFF) || justify != justified[k]) {
+      log.fail("block %" PRIu64 " header %05x, JUSTIFY %d expected", k, header, int(justified[k]));
+    }
+    uint64_t word = (k * kBlockBits + kb::kOverhead - 1) / kLineWidth;
+    totals.headers.push_back({s.starts[k], int64_t(s.line[word].cycle) - int64_t(s.starts[k]), justify});
+    if (justify) expected_pulses.push_back(s.line[word].cycle + 1);
+  }
+  if (s.justify_pulses != expected_pulses) {
+    std::string got, want;
+    for (uint64_t t : s.justify_pulses) got += " " + std::to_string(t);
+    for (uint64_t t : expected_pulses) want += " " + std::to_string(t);
+    log.fail("justification pulses in cycles%s, expected in%s", got.empty() ? " (none)" : got.c_str(),
+             want.empty() ? " (none)" : want.c_str());
+  }
   for (uint64_t k = 0; (k * kBlockBits + kb::kMarkerWidth) <= line_bits; ++k) {
     uint64_t marker = 0;
     for (int b = 0; b < kb::kMarkerWidth; ++b) {
@@ -365,7 +414,7 @@ struct Dut {
   }
 };
 
-bool run_traffic(const TestConfig& config) {
+bool run_traffic(const TestConfig& config, Totals* result = nullptr) {
   Log log{config.name};
   Dut dut(config.seed);
   Vkb_tx_tb& top = *dut.top;
@@ -453,6 +502,7 @@ bool run_traffic(const TestConfig& config) {
     log.fail("%" PRIu64 " blocks checked, %d expected", totals.blocks, config.blocks);
   }
   if (config.expect_fills && totals.fills == 0) log.fail("no fill word with a stalled client");
+  if (config.expect_cut_fills && totals.cut_fills == 0) log.fail("no fill word in a block cut short");
   if (!config.expect_fills && totals.fills) log.fail("%" PRIu64 " fill words", totals.fills);
   if (totals.justified < config.min_justified) {
     log.fail("%" PRIu64 " justified blocks, at least %" PRIu64 " expected", totals.justified,
@@ -460,10 +510,90 @@ bool run_traffic(const TestConfig& config) {
   }
   if (dut.context->errorCount()) log.fail("%d assertion failures", dut.context->errorCount());
 
+  if (config.quiet && !log.errors) {
+    if (result) *result = totals;
+    return true;
+  }
   printf("%-10s %s: %" PRIu64 " blocks, %" PRIu64 " words compared, %" PRIu64 " justified, %" PRIu64
          " fills, line delay %" PRId64 ", pop to line at most %" PRIu64 ", lowest level at a pop %" PRId64 "\n",
          config.name.c_str(), log.errors ? "FAIL" : "pass", totals.blocks, totals.words, totals.justified,
          totals.fills, totals.line_delay, totals.max_pop_to_line, totals.min_level);
+  if (result) *result = totals;
+  return log.errors == 0;
+}
+
+// Disables around the start of a justified block. A disable in cycle start + d
+// cuts the block short, and the block is counted only when its header word,
+// sent in cycle start + lag, left before the disable (d > lag). The offsets
+// are taken once for a block whose header ends in the word that holds the
+// block start and once for one whose header ends in the next word.
+bool run_justify_disable() {
+  Log log{"justify-disable"};
+  TestConfig pilot;
+  pilot.name = "justify-disable";
+  pilot.seed = 17;
+  pilot.client.kind = ClientConfig::kRate;
+  pilot.client.num = 9515;
+  pilot.client.den = 9748;
+  pilot.client.start = kPreload - 10;
+  pilot.blocks = 16;
+  pilot.quiet = true;
+  Totals reference;
+  if (!run_traffic(pilot, &reference)) {
+    printf("%-10s FAIL: run without a disable\n", log.test.c_str());
+    return false;
+  }
+
+  // first justified block past block 0 of each header lag
+  std::vector<HeaderSent> chosen;
+  std::vector<uint64_t> before;
+  for (int64_t lag : {kLineDelay, kLineDelay + 1}) {
+    uint64_t justified = 0;
+    for (size_t k = 0; k < reference.headers.size(); ++k) {
+      const HeaderSent& h = reference.headers[k];
+      if (k > 0 && h.justify && h.lag == lag) {
+        chosen.push_back(h);
+        before.push_back(justified);
+        break;
+      }
+      justified += h.justify;
+    }
+  }
+  if (chosen.size() != 2) log.fail("no justified block with each header lag in %d blocks", pilot.blocks);
+
+  int runs = 0;
+  for (size_t i = 0; i < chosen.size(); ++i) {
+    const HeaderSent& h = chosen[i];
+    std::vector<int64_t> offsets = {-2, -1, 0, 1, 2, 3};
+    for (int64_t d = h.lag - 3; d <= h.lag + 3; ++d) offsets.push_back(d);
+    for (int64_t d : offsets) {
+      for (uint64_t cycles : {uint64_t(1), uint64_t(40)}) {
+        TestConfig config = pilot;
+        config.disable_at = uint64_t(int64_t(h.start) + d);
+        config.disable_cycles = cycles;
+        config.blocks = 1;
+        config.min_justified = 0;
+        Totals totals;
+        bool ok = run_traffic(config, &totals);
+        ++runs;
+        uint64_t expected = before[i] + (d > h.lag ? 1 : 0);
+        uint64_t counted = totals.session_pulses.empty() ? 0 : totals.session_pulses[0];
+        if (!ok) {
+          log.fail("disable for %" PRIu64 " cycles at start %+" PRId64 " (header word at %+" PRId64 ") failed",
+                   cycles, d, h.lag);
+        } else if (counted != expected) {
+          log.fail("disable for %" PRIu64 " cycles at start %+" PRId64 " (header word at %+" PRId64
+                   "): %" PRIu64 " justified blocks counted before the disable, %" PRIu64 " expected",
+                   cycles, d, h.lag, counted, expected);
+        }
+      }
+    }
+  }
+
+  printf("%-10s %s: %d disables around justified blocks with header lags", log.test.c_str(),
+         log.errors ? "FAIL" : "pass", runs);
+  for (const HeaderSent& h : chosen) printf(" %" PRId64, h.lag);
+  printf("\n");
   return log.errors == 0;
 }
 
@@ -657,6 +787,20 @@ std::vector<TestConfig> short_tests() {
   stall.expect_fills = true;
   tests.push_back(stall);
 
+  // disable while the framer takes fill words for a stalled client
+  TestConfig stall_disable;
+  stall_disable.name = "stall-disable";
+  stall_disable.seed = 18;
+  stall_disable.client.kind = ClientConfig::kRate;
+  stall_disable.client.stall_from = 1500;
+  stall_disable.client.stall_to = 3500;
+  stall_disable.disable_at = 2300;
+  stall_disable.disable_cycles = 40;
+  stall_disable.blocks = 6;
+  stall_disable.expect_fills = true;
+  stall_disable.expect_cut_fills = true;
+  tests.push_back(stall_disable);
+
   TestConfig reset;
   reset.name = "reset";
   reset.seed = 15;
@@ -722,6 +866,7 @@ int main(int argc, char** argv) {
 
   if (!long_run) tally(run_vectors());
   for (const TestConfig& test : long_run ? long_tests() : short_tests()) tally(run_traffic(test));
+  if (!long_run) tally(run_justify_disable());
 
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
