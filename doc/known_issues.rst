@@ -6,7 +6,6 @@ This list holds every failing test, missed target and feature not yet built, one
 Failing and blocked tests
 -------------------------
 
-* ``test-top-tx-match``: TX_JUSTIFY counts the justified block whose start coincides with a disable, although its header never leaves the line. The specification does not yet say whether such a block counts.
 * ``test-top-correct``: at 4.0e-3 with channel seed 201 the first delivered block keeps 2 residual bits, CORR_ONES is one short of the errors received as 1, and NONZERO reads 2, so the design reports the two codewords it left uncorrected. The other 63 blocks are clean. Whether the reference model corrects this seed and lock position fully has not yet been checked, so it is not known whether this is a design fault or a limit of the code at the first delivered block. Before kb_rxsync searched the first line word after reset, lock came one block later, and all 64 delivered blocks of that run were clean.
 
 Features not yet built

@@ -40,7 +40,7 @@ Unit tests
      - kb_supd with kb_wmem, syndromes against H times the bits, design review and protocol model cases, results of every set around a set boundary
      - passing
    * - test-tx
-     - kb_txfrm and kb_enc against the model's transmitter bit for bit, justification, underrun, reset and disable
+     - kb_txfrm and kb_enc against the model's transmitter bit for bit, justification, underrun, reset and disable, TX_JUSTIFY at disables from two cycles before to three after a justified block start and around the line word that ends its header, fill words of a block cut short
      - passing
    * - test-rx
      - kb_rxsync and kb_out: lock rules, every offset, line stop, rate, retirement, client output
@@ -62,7 +62,7 @@ These run kb_top with DSP, client and APB models and the reference model as scor
      - status
    * - tx-match
      - the transmit line output of one carrier equals the model's encoder bit for bit, with exact pacing and the justification rule
-     - runs, known failure (TX_JUSTIFY count at a disable)
+     - runs
    * - correct
      - one carrier at the recorded input BER of 4.0e-3 delivers 64 blocks with no residual error, and the corrected-bit counters equal the injected errors
      - runs, known failure (2 residual bits in the first delivered block)
