@@ -90,8 +90,8 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - 16
      - With only one priming block, about a fifth of the rows of the first set keep four or more errors from the priming block, and the first delivered block often has residual errors.
      - high
-     - The first two blocks after lock are priming blocks and neither is delivered.
-     - make ber (first delivered block with errors in 24 of 24 seeds with one priming block, none with two), make test-rx (blocks 0 and 1 not delivered)
+     - The first blocks after lock are priming blocks and are not delivered. Two were not enough (the first delivered block kept errors for 13 of 600 seeds), so there are three.
+     - make ber (first delivered block with errors for 600, 13 and 0 of 600 seeds with one, two and three priming blocks), make test-rx (the priming blocks are counted and not delivered)
    * - 17
      - 952 words in 975 cycles carry 99.984 Gb/s, less than a 100 Gb/s client supplies.
      - high

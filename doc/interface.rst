@@ -154,7 +154,7 @@ CONFIRM     the marker is expected 260,100 bits after the previous one. A compar
 LOCK        the marker is expected every 260,100 bits. At most 6 differing bits is good and clears the bad count. A bad compare counts, and the block boundary is kept where it was expected. Four bad compares in a row are a loss of lock.
 ==========  ===================================================================================================
 
-The block whose marker moved the receiver into LOCK is the first block after lock. It and the block after it are priming blocks (see Window). The receiver leaves LOCK and flushes the carrier on a loss of lock, on a rate alarm, on a line stop, or when the receive direction is disabled.
+The block whose marker moved the receiver into LOCK is the first block after lock. It and the two blocks after it are priming blocks (see Window). The receiver leaves LOCK and flushes the carrier on a loss of lock, on a rate alarm, on a line stop, or when the receive direction is disabled.
 
 Line stop and rate alarm
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -170,7 +170,7 @@ A receiving carrier keeps six block slots. Block n after lock (n = 0 for the fir
 
 Set n is forming while block n arrives, and it becomes active when the last row of block n has been written. At the same moment set n - 5 leaves the window. Up to five sets are active (2,550 codewords). The syndrome slot of the set that leaves becomes the forming slot of the next set.
 
-Blocks 0 and 1 after lock are priming blocks. They are decoded and retired like any block but not delivered to the client, and each is counted in PRIMING. Block 0 is the left half of set 1 and lies in no other codeword, so about a fifth of the rows of set 1 keep four or more errors at the target input error rate and block 1 is left underprotected. Block 2 is the first block delivered.
+Blocks 0, 1 and 2 after lock are priming blocks. They are decoded and retired like any block but not delivered to the client, and each is counted in PRIMING. Block 0 is the left half of set 1 and lies in no other codeword, so about a fifth of the rows of set 1 keep four or more errors at the target input error rate, and the residue of block 0 leaves blocks 1 and 2 less protected than later blocks. Block 3 is the first block delivered.
 
 Retirement
 ~~~~~~~~~~
@@ -248,7 +248,7 @@ The pool applies up to 8 flips per cycle among the carriers. A carrier that has 
 Correction target
 -----------------
 
-The correction target is an input bit error rate of 4.0e-3 on a binary symmetric channel. At that rate each carrier must deliver 64 consecutive blocks after its two priming blocks with no residual error, with all four carriers loaded.
+The correction target is an input bit error rate of 4.0e-3 on a binary symmetric channel. At that rate each carrier must deliver 64 consecutive blocks after its priming blocks with no residual error, with all four carriers loaded.
 
 The figure was fixed with the reference model before any RTL result existed, by ``make ber``. The model ran one carrier with the floor budget only (at most 2,550 decodes per scheduling interval), a decode latency of 24 cycles, and retirement and guard as specified. Each run locks, passes the two priming blocks, and delivers 64 blocks, for five fixed channel seeds at each point of a grid from 3.0e-3 to 5.5e-3 in steps of 0.25e-3. The recorded rate is the largest grid value at which every seed delivers all 64 blocks without a residual error, with every smaller grid value doing the same.
 
@@ -266,7 +266,15 @@ input BER  delivered blocks with residual errors, seeds 1-5  residual bits, tota
 5.00e-3    64 64 64 64 64                                    235,825
 =========  ================================================  =====================
 
-Every grid point above 5.0e-3 also fails all 64 blocks. Between 4.25e-3 and 4.5e-3 only the first two delivered blocks fail, and the later blocks stay clean up to 4.5e-3. With a single priming block the first delivered block had residual errors for each of 24 seeds at 4.0e-3, and with two priming blocks for none of them.
+Every grid point above 5.0e-3 also fails all 64 blocks. Between 4.25e-3 and 4.5e-3 only the first two delivered blocks fail, and the later blocks stay clean up to 4.5e-3. The grid was run with two priming blocks, and ``make ber`` still runs it that way to reproduce the table. The first delivered block is the weakest, and a study of it alone at 4.0e-3 over 600 channel seeds (``make ber``) gives the counts below, so the design uses three priming blocks.
+
+===============  ======================================================
+priming blocks   seeds whose first delivered block keeps residual errors
+===============  ======================================================
+1                600 of 600
+2                13 of 600
+3                0 of 600
+===============  ======================================================
 
 Errors, flush and reconfiguration
 ---------------------------------
@@ -307,7 +315,7 @@ offset   name          access  fields
 
 irq is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. An alarm event and a write of 1 to its IRQ_STATUS bit in the same cycle leave the bit set.
 
-Sets 1 and 2 after lock hold a priming block, whose errors partly stay uncorrected by design. Their codewords are not counted in NONZERO and do not raise UNCORR.
+Sets 1, 2 and 3 after lock hold a priming block, whose errors partly stay uncorrected by design. Their codewords are not counted in NONZERO and do not raise UNCORR.
 
 =========  ============  =========================================================
 alarm (a)  name          event
@@ -340,7 +348,7 @@ offset   name            access  fields
 0x20     CORR_ONES       RO      snapshot: delivered bits received as 1 and corrected to 0
 0x24     CORR_ZEROS      RO      snapshot: delivered bits received as 0 and corrected to 1
 0x28     UNCORR          RO      snapshot: decodes with a rejected outcome
-0x2C     NONZERO         RO      snapshot: codewords of sets 3 and up that left the window with a nonzero syndrome
+0x2C     NONZERO         RO      snapshot: codewords of sets 4 and up that left the window with a nonzero syndrome
 0x30     SLOTS_LO        RO      snapshot: decode slots used, bits 31:0
 0x34     SLOTS_HI        RO      snapshot: decode slots used, bits 47:32
 0x38     SLOTS_MIN       RO      snapshot: fewest slots used in one completed interval while active

@@ -80,7 +80,7 @@ t + 1 + RD_LAT             rd_data is taken, and the position limit is judged ag
 t + 2 + RD_LAT             eng_valid, eng_syndrome, eng_limit and eng_side (t + 4 at RD_LAT 2)
 =========================  ==========================================================================
 
-A leaving strobe in cycle t gives the nonzero count of the leaving set on leave_nonzero in cycle t + 3, and leave_nonzero is zero in every other cycle. The count is taken from the nonzero bits at the start of cycle t. The first two sets that leave after reset or a flush are sets 1 and 2, which hold a priming block, and their count is not given.
+A leaving strobe in cycle t gives the nonzero count of the leaving set on leave_nonzero in cycle t + 3, and leave_nonzero is zero in every other cycle. The count is taken from the nonzero bits at the start of cycle t. The first three sets that leave after reset or a flush are sets 1, 2 and 3, which hold a priming block, and their count is not given.
 
 Write reports, releases and leaving strobes of cycle t change the bitmaps at the end of t and never change the decisions of t. credit_ok of cycle t gates the decisions of t, whose issue events reach kb_supd in t + 1, so kb_supd must count as in flight every issue that can be decided before its credit_ok reflects it (up to LANES per cycle of that lag).
 

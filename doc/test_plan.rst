@@ -85,7 +85,7 @@ These run kb_top with DSP, client and APB models and the reference model as scor
      - reset while a set activates, relock from random syndrome RAM contents, the first delivered blocks are error-free
      - planned
    * - relock
-     - a carrier loses lock mid-window and relocks while three others run at full load: two priming blocks, first delivered block error-free, latency unchanged, the others undisturbed
+     - a carrier loses lock mid-window and relocks while three others run at full load: three priming blocks, first delivered block error-free, latency unchanged, the others undisturbed
      - planned
    * - rate-100g
      - a client at exactly 100 Gb/s is never held back for long and every word reaches the far client

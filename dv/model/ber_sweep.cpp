@@ -25,7 +25,7 @@ struct Options {
   int priming = 2;
   int latency = 24;
   bool unlimited = false;
-  int study_seeds = 24;
+  int study_seeds = 600;
   double study_ber = 0.0;
   bool study = true;
 };

@@ -630,8 +630,8 @@ void Window::activate(uint64_t t) {
     leave.set = n - 5;
     leave.cycle = t;
     for (int r = 0; r < config_.rows; ++r) leave.nonzero += next.syndrome[r] != 0;
-    // sets 1 and 2 hold a priming block and are not counted
-    if (leave.set >= 3) stats_.nonzero += leave.nonzero;
+    // sets 1 to priming hold a priming block and are not counted
+    if (leave.set > uint64_t(config_.priming)) stats_.nonzero += leave.nonzero;
     stats_.leaves.push_back(leave);
   }
   if (trace_) trace_(TraceEvent{TraceEvent::kActivate, t, n, 0, 0, Decode()});

@@ -213,7 +213,7 @@ struct WindowConfig {
   int retire_den = 10;
   int k_read = 0;
   int decode_latency = 24;
-  int priming = 2;
+  int priming = 3;
   int ingress_rows = 8;
   bool floor_only = true;
   bool skip_off = false;

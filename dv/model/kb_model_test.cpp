@@ -368,7 +368,7 @@ void test_clean(const Code& code) {
   LinkResult r = run_link(code, c);
   bool ok = r.clean() && r.stats.issues == 0 && r.stats.flips == 0 &&
             r.stats.nonzero == 0 && r.stats.corr_ones + r.stats.corr_zeros == 0 &&
-            r.stats.priming == 2 && r.stats.delivered >= 6 &&
+            r.stats.priming == uint64_t(c.window.priming) && r.stats.delivered >= 6 &&
             r.stats.invariant_errors == 0 && r.stats.rate_alarms == 0 &&
             r.stats.late_rows == 0;
   for (const auto& b : r.blocks) ok &= b.words_match;
@@ -380,7 +380,7 @@ void test_clean(const Code& code) {
 void test_stall(const Code& code) {
   // rows a..d of set i+1, columns e, f of B(i) and g, h of B(i+1)
   const uint64_t lock = 1;
-  const uint64_t i = 3;
+  const uint64_t i = 4;
   const int rows[4] = {100, 117, 300, 455};
   const int left[2] = {40, 201};
   const int right[2] = {250, 389};
@@ -500,7 +500,7 @@ void test_random_unlimited(const Code& code) {
   for (const auto& b : r.blocks) {
     counts &= b.corr_ones == b.ones_in_error && b.corr_zeros == b.zeros_in_error;
   }
-  // sets 1 and 2 hold priming bits that are never fully corrected
+  // the sets that hold a priming block are never fully corrected
   for (const auto& leave : r.stats.leaves) {
     if (leave.set > uint64_t(c.window.priming)) counts &= leave.nonzero == 0;
   }

@@ -80,6 +80,8 @@ module kb_sched #(
   localparam RPL = 1 << Q_W;
   localparam COLUMN_W = LANES * RPL;
   localparam LANE_SUM_W = Q_W + 1;
+  localparam PRIMING_W = 2;
+  localparam [PRIMING_W-1:0] PRIMING = `KB_PRIMING_BLOCKS;
 
   // engine sideband {carrier, epoch, slot, generation, q}
   localparam SIDE_Q_LSB = 0;
@@ -362,14 +364,14 @@ module kb_sched #(
         end
       end
 
-      // sets 1 and 2 after lock hold a priming block and are not counted
-      reg [1:0] left_sets_reg;
-      wire counted = leaving[c] & left_sets_reg[1];
+      // sets 1 to PRIMING after lock hold a priming block and are not counted
+      reg [PRIMING_W-1:0] left_sets_reg;
+      wire counted = leaving[c] & (left_sets_reg == PRIMING);
 
       always @(posedge clk) begin
         if (!rst_n || flush[c]) begin
-          left_sets_reg <= 2'd0;
-        end else if (leaving[c] && !left_sets_reg[1]) begin
+          left_sets_reg <= {PRIMING_W{1'b0}};
+        end else if (leaving[c] && left_sets_reg != PRIMING) begin
           left_sets_reg <= left_sets_reg + 1'b1;
         end
       end

@@ -19,7 +19,7 @@
 `define KB_DELAY 5850
 `define KB_GUARD 16
 `define KB_ROW_TIMEOUT 64
-`define KB_PRIMING_BLOCKS 2
+`define KB_PRIMING_BLOCKS 3
 `define KB_RETIRE_NUM 19
 `define KB_RETIRE_DEN 10
 

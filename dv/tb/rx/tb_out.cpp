@@ -32,7 +32,7 @@ constexpr uint64_t kDelay = 5850;
 constexpr int kRetireNum = 19;
 constexpr int kRetireDen = 10;
 constexpr int kBufferWords = 64;
-constexpr int kPriming = 2;
+constexpr int kPriming = 3;
 constexpr int kSlots = 6;
 
 // design constants: marks trail the marker word, rows return from the window
@@ -500,13 +500,14 @@ void test_stall(uint64_t seed) {
   bench.apply_reset(4);
   bench.lock();
   uint64_t t = bench.cycle + 8;
-  const int blocks = 5;
+  const int blocks = kPriming + 3;
   for (int k = 0; k < blocks; ++k) {
     bench.add_block(t, false, 500, 0);
     t += pace(k);
   }
-  // stall in the middle of block 3
-  uint64_t stall_from = bench.blocks[3].marker_cycle + kDelay + 300;
+  // stall in the middle of the second delivered block
+  const int first = kPriming;
+  uint64_t stall_from = bench.blocks[first + 1].marker_cycle + kDelay + 300;
   uint64_t stall_to = stall_from + 400;
   bench.ready = [&](uint64_t c) { return c < stall_from || c >= stall_to; };
   bench.run_until(t + kDelay + 1200);
@@ -514,16 +515,16 @@ void test_stall(uint64_t seed) {
   std::vector<Delivery> got = split_blocks(bench.client);
   bench.log.check(got.size() == 3, "%zu blocks delivered", got.size());
   if (got.size() == 3) {
-    // block 2 complete and on time
-    const Stored& b2 = bench.blocks[2];
+    // first delivered block complete and on time
+    const Stored& b2 = bench.blocks[first];
     bool same = got[0].words.size() == b2.expected.size();
     for (size_t k = 0; same && k < got[0].words.size(); ++k) {
       same = got[0].words[k].data == b2.expected[k];
     }
-    bench.log.check(same, "block 2 before the stall");
+    bench.log.check(same, "first delivered block before the stall");
 
-    // block 3: an ordered subset, with exactly 64 words held through the stall
-    const Stored& b3 = bench.blocks[3];
+    // second block: an ordered subset, with exactly 64 words held through the stall
+    const Stored& b3 = bench.blocks[first + 1];
     std::vector<int> index;
     for (const ClientWord& w : got[1].words) {
       auto it = std::find(b3.expected.begin(), b3.expected.end(), w.data);
@@ -531,7 +532,7 @@ void test_stall(uint64_t seed) {
     }
     bool ordered = !index.empty() && index.back() == int(b3.expected.size()) - 1;
     for (size_t k = 1; ordered && k < index.size(); ++k) ordered = index[k] > index[k - 1];
-    bench.log.check(ordered, "block 3 words out of order or unknown");
+    bench.log.check(ordered, "second block words out of order or unknown");
     size_t first_after = 0;
     while (first_after < got[1].words.size() && got[1].words[first_after].cycle < stall_to) {
       ++first_after;
@@ -546,13 +547,13 @@ void test_stall(uint64_t seed) {
     bench.log.check(bench.drops == lost && lost > 0,
                     "%" PRIu64 " drops counted, %" PRIu64 " words missing", bench.drops, lost);
 
-    // block 4 complete again
-    const Stored& b4 = bench.blocks[4];
+    // third block complete again
+    const Stored& b4 = bench.blocks[first + 2];
     same = got[2].words.size() == b4.expected.size();
     for (size_t k = 0; same && k < got[2].words.size(); ++k) {
       same = got[2].words[k].data == b4.expected[k];
     }
-    bench.log.check(same, "block 4 after the stall");
+    bench.log.check(same, "third block after the stall");
   }
 
   // alarm from the cycle after the (BP_LIMIT + 1)th stalled cycle to the end of the stall
@@ -575,14 +576,15 @@ void test_flush(uint64_t seed) {
   OutBench bench("flush", seed);
   bench.apply_reset(4);
 
-  // lock 1: flush in the middle of delivered block 3
+  // lock 1: flush in the middle of the second delivered block
+  const int p = kPriming;
   bench.lock();
   uint64_t t = bench.cycle + 10;
-  for (int k = 0; k < 6; ++k) {
-    bench.add_block(t, k == 3, 300, 0);
+  for (int k = 0; k < p + 4; ++k) {
+    bench.add_block(t, k == p + 1, 300, 0);
     t += pace(k);
   }
-  uint64_t flush1 = bench.blocks[3].marker_cycle + kDelay + 500;
+  uint64_t flush1 = bench.blocks[p + 1].marker_cycle + kDelay + 500;
   bench.flush_at(flush1);
   bench.run_until(flush1 + 50);
   size_t after1 = bench.client.size();
@@ -590,36 +592,39 @@ void test_flush(uint64_t seed) {
   bench.log.check(bench.client.size() == after1, "words after the close of a flushed block");
 
   // lock 2: flush during a priming block
+  const int lock2 = p + 4;
   bench.lock();
   t = bench.cycle + 10;
   for (int k = 0; k < 3; ++k) {
     bench.add_block(t, false, 300, 0);
     t += pace(k);
   }
-  uint64_t flush2 = bench.blocks[6].marker_cycle + kDelay + 400;
+  uint64_t flush2 = bench.blocks[lock2].marker_cycle + kDelay + 400;
   bench.flush_at(flush2);
   bench.run_until(flush2 + 100);
 
   // lock 3: flush between delivered blocks
+  const int lock3 = lock2 + 3;
   bench.lock();
   t = bench.cycle + 10;
-  for (int k = 0; k < 5; ++k) {
+  for (int k = 0; k < p + 3; ++k) {
     bench.add_block(t, false, 300, 0);
     t += pace(k);
   }
-  // block 13 has started its reads but offered no word yet
-  uint64_t flush3 = bench.blocks[9 + 4].marker_cycle + kDelay + 5;
+  // the third block after the priming blocks has started its reads but offered no word yet
+  uint64_t flush3 = bench.blocks[lock3 + p + 2].marker_cycle + kDelay + 5;
   bench.flush_at(flush3);
   bench.run_until(flush3 + 100);
 
   // lock 4: flush with the buffer full, closing word waits for space
+  const int lock4 = lock3 + p + 3;
   bench.lock();
   t = bench.cycle + 10;
-  for (int k = 0; k < 4; ++k) {
+  for (int k = 0; k < p + 2; ++k) {
     bench.add_block(t, false, 300, 0);
     t += pace(k);
   }
-  uint64_t stall_from = bench.blocks[14 + 2].marker_cycle + kDelay + 100;
+  uint64_t stall_from = bench.blocks[lock4 + p].marker_cycle + kDelay + 100;
   uint64_t flush4 = stall_from + 200;
   uint64_t stall_to = flush4 + 300;
   bench.ready = [&](uint64_t c) { return c < stall_from || c >= stall_to; };
@@ -627,16 +632,18 @@ void test_flush(uint64_t seed) {
   bench.run_until(stall_to + 200);
 
   // lock 5: normal delivery resumes with the same latency
+  const int lock5 = lock4 + p + 2;
   bench.ready = [](uint64_t) { return true; };
   bench.lock();
   t = bench.cycle + 10;
-  for (int k = 0; k < 4; ++k) {
+  for (int k = 0; k < p + 2; ++k) {
     bench.add_block(t, false, 300, 0);
     t += pace(k);
   }
   bench.run_until(t + kDelay + 1100);
 
-  // expected client blocks: 2, 3 (cut), 11, 12, 16 (cut while full), 20, 21
+  // expected client blocks: the first two of lock 1 (the second cut), two of lock 3, the first
+  // of lock 4 (cut while full) and two of lock 5
   std::vector<Delivery> got = split_blocks(bench.client);
   bench.log.check(got.size() == 7, "%zu client blocks", got.size());
   auto complete = [&](size_t i, uint64_t n, bool timing) {
@@ -665,20 +672,20 @@ void test_flush(uint64_t seed) {
     bench.log.check(ok, "block %" PRIu64 " cut %s: %zu words then the closing word", n, what,
                     w.size() - 1);
   };
-  complete(0, 2, true);
-  cut(1, 3, "in delivery", true);
-  complete(2, 11, true);
-  complete(3, 12, true);
-  cut(4, 16, "with the buffer full", true);
+  complete(0, p, true);
+  cut(1, p + 1, "in delivery", true);
+  complete(2, lock3 + p, true);
+  complete(3, lock3 + p + 1, true);
+  cut(4, lock4 + p, "with the buffer full", true);
   if (got.size() > 4) {
     size_t held = 0;
     for (const ClientWord& w : got[4].words) held += w.cycle >= stall_to;
     bench.log.check(held == kBufferWords + 1, "%zu words after the stall, expected the %d held "
                     "and the closing word", held, kBufferWords);
   }
-  complete(5, 20, true);
-  complete(6, 21, true);
-  bench.log.check(bench.priming == 2 + 0 + 2 + 2 + 2,
+  complete(5, lock5 + p, true);
+  complete(6, lock5 + p + 1, true);
+  bench.log.check(bench.priming == uint64_t(p + 0 + p + p + p),
                   "%" PRIu64 " priming blocks counted", bench.priming);
   bench.log.check(bench.delivered == 1 + 2 + 2, "%" PRIu64 " blocks delivered", bench.delivered);
   finish(bench);
@@ -690,16 +697,17 @@ void test_reset(uint64_t seed) {
   bench.apply_reset(4);
   bench.lock();
   uint64_t t = bench.cycle + 10;
-  for (int k = 0; k < 4; ++k) {
+  const int blocks = kPriming + 2;
+  for (int k = 0; k < blocks; ++k) {
     bench.add_block(t, false, 300, 0);
     t += pace(k);
   }
-  bench.run_until(bench.blocks[2].marker_cycle + kDelay + 400);
+  bench.run_until(bench.blocks[kPriming].marker_cycle + kDelay + 400);
   size_t before = bench.client.size();
   bench.apply_reset(3);
   bench.lock();
   t = bench.cycle + 1;
-  for (int k = 0; k < 4; ++k) {
+  for (int k = 0; k < blocks; ++k) {
     bench.add_block(t, false, 300, 0);
     t += pace(k);
   }
@@ -708,10 +716,10 @@ void test_reset(uint64_t seed) {
   std::vector<Delivery> got = split_blocks(tail);
   bench.log.check(got.size() == 2, "%zu blocks after reset", got.size());
   for (size_t i = 0; i < got.size() && i < 2; ++i) {
-    const Stored& s = bench.blocks[4 + 2 + i];
+    const Stored& s = bench.blocks[blocks + kPriming + i];
     bool same = got[i].words.size() == s.expected.size();
     for (size_t k = 0; same && k < s.expected.size(); ++k) same = got[i].words[k].data == s.expected[k];
-    bench.log.check(same, "block %zu after reset", 2 + i);
+    bench.log.check(same, "block %zu after reset", kPriming + i);
     bench.log.check(!got[i].words.empty() &&
                         got[i].words[0].cycle == s.marker_cycle + kDelay + kOutLat,
                     "latency after reset");

@@ -4,6 +4,9 @@
 #include <cstdint>
 #include <vector>
 
+// KB_PRIMING_BLOCKS
+constexpr int kPriming = 3;
+
 struct SchedConfig {
   int carriers;
   int lanes;
@@ -237,13 +240,13 @@ class SchedModel {
       int active_mask = masks[c];
       bool leave = leaving(in, c);
       int drop_slot = in.win_oldest[c];
-      // sets 1 and 2 after lock hold a priming block and are not counted
-      if (leave && left_sets_[c] >= 2) {
+      // sets 1 to kPriming after lock hold a priming block and are not counted
+      if (leave && left_sets_[c] >= kPriming) {
         for (int l = 0; l < L; ++l)
           for (int q = 0; q < k_.rpl; ++q)
             d.leave_nonzero[c] += nonzero_[c][l][drop_slot * k_.rpl + q];
       }
-      if (leave) left_sets_[c] = std::min(left_sets_[c] + 1, 2);
+      if (leave) left_sets_[c] = std::min(left_sets_[c] + 1, kPriming);
       for (int l = 0; l < L; ++l) {
         std::vector<uint8_t> set(P, 0), clear(P, 0), release(P, 0);
         if (in.wr_valid[c][l] && in.wr_addr[c][l] < P) {

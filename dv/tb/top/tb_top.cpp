@@ -18,7 +18,7 @@ namespace {
 constexpr int kResetCycles = 4;
 constexpr uint64_t kApplyBudget = 3 * kb::kPaceLong;
 constexpr uint64_t kDelay = 5850;
-constexpr uint64_t kPriming = 2;
+constexpr uint64_t kPriming = 3;
 constexpr double kTargetBer = 4.0e-3;
 constexpr int kDeliveredTarget = 64;
 constexpr int kLanes = 16;
@@ -378,7 +378,7 @@ void test_correct(VerilatedContext* context, Results& r) {
           n.corr_ones, (unsigned long long)ones);
   r.check(n.nonzero == 0, "NONZERO 0 (%u)", n.nonzero);
   r.check(n.blocks == delivered, "BLOCKS %u (expect %zu)", n.blocks, delivered);
-  r.check(n.priming == kPriming, "PRIMING %u (expect 2)", n.priming);
+  r.check(n.priming == kPriming, "PRIMING %u (expect %llu)", n.priming, (unsigned long long)kPriming);
   r.check(n.client_drop == 0 && n.lock_loss == 0 && n.tx_underrun == 0,
           "CLIENT_DROP %u, LOCK_LOSS %u, TX_UNDERRUN %u all 0", n.client_drop, n.lock_loss,
           n.tx_underrun);

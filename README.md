@@ -36,7 +36,7 @@ All units are written and wired into kb_top (rtl/top) with its final ports for f
 | figure | value | measured by |
 | --- | --- | --- |
 | correction target of the floor-budget model | input BER 4.0e-3, 64 delivered blocks clean for 5 seeds | make ber |
-| first delivered block with errors, 1 against 2 priming blocks, 24 seeds at 4.0e-3 | 24 against 0 | make ber |
+| seeds whose first delivered block keeps errors at 4.0e-3, with 1, 2 and 3 priming blocks, of 600 | 600, 13 and 0 | make ber |
 | kb_bch engine, ASAP7 slow corner, 2.5 ns, no wire parasitics | 11,300 cells, worst slack +1,187 ps, latency 7 cycles | make syn-bch |
 | kb_syn at full size, ASAP7 slow corner, 2.5 ns, after global placement and buffering, ideal clock | 261,622 cells, worst slack +543 ps | make syn-syn |
 | marker word to first client word | 5,860 cycles (K_OUT = 10) at the kb_out ports | make test-rx |
