@@ -179,6 +179,8 @@ name                                                 width                conten
 ``g_flip[k].u_bank.modify_addr_reg``                 7                    its floor(r / 4)
 ``g_flip[k].u_bank.modify_col_reg``                  ROW_W                its column
 ``g_flip[k].u_bank.zero_valid_reg``                  1                    the arrival clear of the bank is written at the end of the cycle
+``ret_valid``, ``ret_slot``, ``ret_row``             ports                retirement read of this cycle
+``ret_data``, ``ret_flip``                           ports                rows of the retirement read made RET_LAT cycles earlier
 ``sd_valid``, ``sd_addr``, ``sd_gen``, ``sd_delta``  ports                kb_supd deltas of this cycle
 ``ft_valid``, ``ft_row``, ``ft_col``                 ports                kb_supd toggles of this cycle
 ``g_lane[l].pending_reg`` in kb_supd                 7                    bit j: a kb_supd delta reaches lane bank l j cycles on, bit 0 in this cycle
@@ -191,7 +193,11 @@ Block slot s is complete when both planes hold every row of one block. This is t
 
 The syndromes equal H times the stored bits (data XOR flip) only over whole corrections. kb_supd writes the toggles and the two deltas of one corrected result in up to four different cycles, so at an arbitrary cycle a result can be partly applied. The testbench therefore takes the view in the cycle after win_leave and adds the kb_supd writes reserved at that instant (the set bits of pending_reg) as they appear on the ports in that cycle and the six after it. Writes reserved later belong to results validated after the instant and are left out. No row of the next block has moved in that cycle, because row_ready stays low until the activation, so the blocks of all active sets are complete and no kb_syn delta is outstanding for an active set. Every row of every active set s is then compared, with its left half in block slot s - 1 and its right half in block slot s, and the two copies of every entry must be equal.
 
-The forming set is not compared, because its kb_syn deltas arrive row by row. A set is compared for the last time at the boundary before the one at which it leaves, since the arriving block overwrites its left half from then on.
+The set that leaves at a boundary is taken one cycle earlier, in the cycle of win_leave, with the kb_supd writes reserved at that instant. A result validated in the cycle of win_leave can already toggle bits of the leaving set's right half without sending it a delta, so a later instant would count such a result in part. In the cycle of win_leave the leaving slot still has its old generation and is still active, so the view of its entries holds every delta accepted for it. kb_wmem drops the deltas for the leaving slot from that cycle on, in the modify step and then by their old generation. The testbench adds the reserved ones as they appear on the ports, although they never reach the store. Every result validated before the instant is then in the comparison whole, and every later result is left out.
+
+The left block of the leaving set has been replaced by the block that has just arrived, because every arriving row waits for the retirement read of its row. The testbench therefore keeps each row that retirement returns (ret_data XOR ret_flip, RET_LAT cycles after ret_valid) and takes the left half from the rows kept for block slot s - 1. The last of them returns before win_leave, because the kb_syn delta of the last arriving row is written at least three cycles after that row moved. These rows are final, because no toggle may reach a row after its retirement read. The right half is still whole in block slot s, because the next block moves no row before the cycle after win_leave. The set is compared only when all ROWS rows of its left half have been kept.
+
+Every set is therefore compared in the cycle after each boundary from the one that activates it to the one before it leaves, and a last time in the cycle of the boundary at which it leaves. The forming set is not compared, because its kb_syn deltas arrive row by row.
 
 Verification
 ------------

@@ -494,6 +494,8 @@ struct DeltaWrite {
   uint32_t delta = 0;
   // the generation is the current one of a slot in the window, so kb_wmem will apply it
   bool current = false;
+  // the delta is for the set that left the forming slot at the last boundary, so kb_wmem drops it
+  bool left = false;
 };
 
 struct ToggleWrite {
@@ -504,11 +506,18 @@ struct ToggleWrite {
 
 struct WindowView {
   std::function<bool()> leave;
+  // slot of the set that leaves in this cycle, or -1
+  std::function<int()> leaving;
   std::function<uint32_t()> active;
   std::function<bool(int block_slot)> complete;
   std::function<uint32_t(int slot, int row)> syndrome;
   std::function<void(int block_slot, int row, uint64_t* bits)> data;
   std::function<void(int block_slot, int row, uint64_t* bits)> flip;
+
+  // retirement read made in this cycle, and the row (data XOR flip) it returns RET_LAT cycles
+  // later
+  std::function<bool(int* block_slot, int* row)> retire_read;
+  std::function<void(uint64_t* bits)> retired_row;
 
   // kb_supd writes: bit j of a reservation is the write j cycles on, bit 0 the one on the
   // kb_wmem ports in this cycle
@@ -606,6 +615,11 @@ class WmemProbe {
     last_phase_ = at(ctrl + "clear_row_phase_reg");
     last_addr_ = at(ctrl + "clear_row_addr_reg");
     leave_ = at(wmem + ".win_leave");
+    ret_valid_ = at(wmem + ".ret_valid");
+    ret_slot_ = at(wmem + ".ret_slot");
+    ret_row_ = at(wmem + ".ret_row");
+    ret_data_ = at(wmem + ".ret_data");
+    ret_flip_ = at(wmem + ".ret_flip");
     sd_valid_ = at(wmem + ".sd_valid");
     sd_addr_ = at(wmem + ".sd_addr");
     sd_gen_ = at(wmem + ".sd_gen");
@@ -652,6 +666,11 @@ class WmemProbe {
   uint32_t active() const { return uint32_t(active_.value()); }
   int ahead() const { return lane_[0].reserved.width(); }
 
+  int leaving() const {
+    int slot = (int(forming_.value()) + 1) % kBlockSlots;
+    return leave() && ((active() >> slot) & 1) ? slot : -1;
+  }
+
   // every row of one block is in the data plane and the flip plane of the slot
   bool complete(int block_slot) const {
     int blocks = int(blocks_.value());
@@ -674,7 +693,7 @@ class WmemProbe {
       value = uint32_t(Signal::field(entry, 0, kSynWidth));
     }
     if (b.modify_valid.value() && int(b.modify_addr.value()) == addr &&
-        current(slot, b.modify_gen.value()) && !leaving(slot)) {
+        current(slot, b.modify_gen.value())) {
       value ^= uint32_t(b.modify_delta.value());
     }
     std::vector<uint64_t> queue_addr = b.queue_addr.read();
@@ -717,6 +736,18 @@ class WmemProbe {
     std::copy(word.begin(), word.end(), bits);
   }
 
+  bool retire_read(int* block_slot, int* row) const {
+    *block_slot = int(ret_slot_.value());
+    *row = int(ret_row_.value());
+    return ret_valid_.value();
+  }
+
+  void retired_row(uint64_t* bits) const {
+    std::vector<uint64_t> data = ret_data_.read();
+    std::vector<uint64_t> flip = ret_flip_.read();
+    for (size_t w = 0; w < data.size(); ++w) bits[w] = data[w] ^ flip[w];
+  }
+
   uint32_t delta_reserved(int lane) const { return uint32_t(lane_[lane].reserved.value()); }
   uint32_t toggle_reserved(int bank) const { return uint32_t(flip_[bank].reserved.value()); }
 
@@ -728,6 +759,8 @@ class WmemProbe {
     write->delta = uint32_t(Signal::field(sd_delta_.read(), lane * kSynWidth, kSynWidth));
     uint64_t gen = Signal::field(sd_gen_.read(), lane * kGenWidth, kGenWidth);
     write->current = write->slot < kBlockSlots && current(write->slot, gen);
+    write->left = write->slot == int(forming_.value()) &&
+                  ((gen + 1) & ((1u << kGenWidth) - 1)) == generation(write->slot);
     return true;
   }
 
@@ -769,12 +802,9 @@ class WmemProbe {
     return gen == generation(slot) && ((window >> slot) & 1) && !clearing_.value();
   }
 
-  bool leaving(int slot) const {
-    return leave() && slot == (int(forming_.value()) + 1) % kBlockSlots;
-  }
-
   Signal epoch_, gen_, active_, forming_, clearing_, blocks_, arrive_slot_;
   Signal last_valid_, last_slot_, last_phase_, last_addr_, leave_;
+  Signal ret_valid_, ret_slot_, ret_row_, ret_data_, ret_flip_;
   Signal sd_valid_, sd_addr_, sd_gen_, sd_delta_, ft_valid_, ft_row_, ft_col_;
   std::array<Signal, kBlockSlots> data_;
   std::array<FlipBank, kFlipBanks> flip_;
@@ -787,11 +817,14 @@ std::unique_ptr<WindowView> bind_window_view(Vkb_top* top, int carrier, std::str
   if (!missing->empty()) return nullptr;
   std::unique_ptr<WindowView> view(new WindowView);
   view->leave = [probe] { return probe->leave(); };
+  view->leaving = [probe] { return probe->leaving(); };
   view->active = [probe] { return probe->active(); };
   view->complete = [probe](int s) { return probe->complete(s); };
   view->syndrome = [probe](int s, int row) { return probe->syndrome(s, row); };
   view->data = [probe](int s, int row, uint64_t* bits) { probe->data(s, row, bits); };
   view->flip = [probe](int s, int row, uint64_t* bits) { probe->flip(s, row, bits); };
+  view->retire_read = [probe](int* s, int* row) { return probe->retire_read(s, row); };
+  view->retired_row = [probe](uint64_t* bits) { probe->retired_row(bits); };
   view->ahead = probe->ahead();
   view->delta_reserved = [probe](int lane) { return probe->delta_reserved(lane); };
   view->toggle_reserved = [probe](int bank) { return probe->toggle_reserved(bank); };
@@ -801,8 +834,34 @@ std::unique_ptr<WindowView> bind_window_view(Vkb_top* top, int carrier, std::str
   return view;
 }
 
-// set s is held in syndrome slot s, its right half in block slot s and its left half in the slot
-// before. A set whose left block is already being overwritten by the next arrival is skipped.
+// rows of set s that differ from H times its bits, with its right half in block slot s and its
+// left half given as rows of data XOR flip
+uint64_t set_errors(const WindowView& view, int s, const std::vector<uint64_t>& left) {
+  const int rows = kb::kRows;
+  const int words = (rows + 63) / 64;
+  uint64_t errors = 0;
+  std::vector<uint64_t> data(words), flip(words);
+  for (int row = 0; row < rows; ++row) {
+    uint32_t expect = 0;
+    for (int big = 0; big < rows; ++big) {
+      if ((left[size_t(big) * words + (row >> 6)] >> (row & 63)) & 1) {
+        expect ^= code().h(2 * rows - 1 - big);
+      }
+    }
+    view.data(s, row, data.data());
+    view.flip(s, row, flip.data());
+    for (int col = 0; col < rows; ++col) {
+      if (((data[col >> 6] ^ flip[col >> 6]) >> (col & 63)) & 1) {
+        expect ^= code().h(rows - 1 - col);
+      }
+    }
+    errors += view.syndrome(s, row) != expect;
+  }
+  return errors;
+}
+
+// set s is held in syndrome slot s and its left half in the block slot before s. A set whose
+// left block is already being overwritten by the next arrival is skipped.
 uint64_t window_errors(const WindowView& view, uint64_t* sets) {
   const int rows = kb::kRows;
   const int words = (rows + 63) / 64;
@@ -820,22 +879,7 @@ uint64_t window_errors(const WindowView& view, uint64_t* sets) {
       view.flip(left_slot, row, flip.data());
       for (int w = 0; w < words; ++w) left[size_t(row) * words + w] = data[w] ^ flip[w];
     }
-    for (int row = 0; row < rows; ++row) {
-      uint32_t expect = 0;
-      for (int big = 0; big < rows; ++big) {
-        if ((left[size_t(big) * words + (row >> 6)] >> (row & 63)) & 1) {
-          expect ^= code().h(2 * rows - 1 - big);
-        }
-      }
-      view.data(s, row, data.data());
-      view.flip(s, row, flip.data());
-      for (int col = 0; col < rows; ++col) {
-        if (((data[col >> 6] ^ flip[col >> 6]) >> (col & 63)) & 1) {
-          expect ^= code().h(rows - 1 - col);
-        }
-      }
-      errors += view.syndrome(s, row) != expect;
-    }
+    errors += set_errors(view, s, left);
   }
   return errors;
 }
@@ -845,8 +889,11 @@ uint64_t window_errors(const WindowView& view, uint64_t* sets) {
 // instant and are left out, so every correction is in the image whole or not at all.
 class WindowImage {
  public:
-  explicit WindowImage(const WindowView& live)
+  // leaving: slot of the set that leaves at the instant, or -1
+  WindowImage(const WindowView& live, int leaving)
       : active_(live.active()),
+        leaving_(leaving),
+        ahead_(live.ahead),
         syndromes_(size_t(kSlots) * kb::kRows),
         data_(size_t(kSlots) * kb::kRows * kWords),
         flip_(size_t(kSlots) * kb::kRows * kWords) {
@@ -862,25 +909,28 @@ class WindowImage {
     for (int bank = 0; bank < kBanks; ++bank) toggle_reserved_[bank] = live.toggle_reserved(bank);
   }
 
-  // age: cycles since the instant
-  void fold(const WindowView& live, int age) {
+  // called once a cycle from the instant on, true once every reserved write is folded in. The
+  // deltas for the leaving set are folded in although kb_wmem drops them, so that a correction
+  // validated before the instant counts whole.
+  bool fold(const WindowView& live) {
     for (int lane = 0; lane < kLanes; ++lane) {
       DeltaWrite write;
-      if (((delta_reserved_[lane] >> age) & 1) && live.delta_write(lane, &write) &&
-          write.current && write.row < kb::kRows) {
+      if (((delta_reserved_[lane] >> age_) & 1) && live.delta_write(lane, &write) &&
+          (write.current || (write.left && write.slot == leaving_)) && write.row < kb::kRows) {
         syndromes_[index(write.slot, write.row)] ^= write.delta;
         ++folded_;
       }
     }
     for (int bank = 0; bank < kBanks; ++bank) {
       ToggleWrite write;
-      if (((toggle_reserved_[bank] >> age) & 1) && live.toggle_write(bank, &write) &&
+      if (((toggle_reserved_[bank] >> age_) & 1) && live.toggle_write(bank, &write) &&
           write.row < kb::kRows && write.col < kb::kRows) {
         flip_[index(write.block_slot, write.row) * kWords + (write.col >> 6)] ^=
             uint64_t(1) << (write.col & 63);
         ++folded_;
       }
     }
+    return ++age_ == ahead_;
   }
 
   uint64_t folded() const { return folded_; }
@@ -908,6 +958,9 @@ class WindowImage {
   static size_t index(int slot, int row) { return size_t(slot) * kb::kRows + row; }
 
   uint32_t active_;
+  int leaving_;
+  int ahead_;
+  int age_ = 0;
   std::array<bool, kSlots> complete_{};
   std::vector<uint32_t> syndromes_;
   std::vector<uint64_t> data_;
@@ -929,7 +982,8 @@ void test_syndrome_invariant(VerilatedContext* context, Results& r) {
 
   // loopback at the target rate. The window is taken in the cycle after every window boundary,
   // when every block of the window is complete, and compared once the writes reserved by
-  // kb_supd at that instant have reached kb_wmem.
+  // kb_supd at that instant have reached kb_wmem. The set that leaves is taken one cycle
+  // earlier, in the cycle of the boundary, with its left half as retirement read it.
   ImpairConfig impair;
   impair.ber = kTargetBer;
   impair.seed = seed;
@@ -947,25 +1001,62 @@ void test_syndrome_invariant(VerilatedContext* context, Results& r) {
   uint64_t errors = 0;
   uint64_t copies = 0;
   uint64_t folded = 0;
+  uint64_t leaves = 0;
+  uint64_t leaving_sets = 0;
+  uint64_t leaving_errors = 0;
   bool after_leave = false;
   std::unique_ptr<WindowImage> image;
-  int age = 0;
+  std::unique_ptr<WindowImage> leaving;
+  int leaving_slot = 0;
+
+  // retired rows of every block slot, kept until the set whose left half they are has left
+  const int rows = kb::kRows;
+  const int words = (rows + 63) / 64;
+  std::vector<uint64_t> retired(size_t(6) * rows * words);
+  std::vector<bool> retired_seen(size_t(6) * rows);
+  std::array<int, 3> reads{-1, -1, -1};
+
   b.run_until(
       [&] {
+        int slot = 0, row = 0;
+        bool read = view->retire_read(&slot, &row) && slot < 6 && row < rows;
+        reads = {read ? slot * rows + row : -1, reads[0], reads[1]};
+        if (reads[2] >= 0) {
+          view->retired_row(&retired[size_t(reads[2]) * words]);
+          retired_seen[reads[2]] = true;
+        }
+
         if (after_leave) {
-          image.reset(new WindowImage(*view));
+          image.reset(new WindowImage(*view, -1));
           copies += view->copies_differ();
-          age = 0;
         }
-        if (image) {
-          image->fold(*view, age);
-          if (++age == view->ahead) {
-            errors += window_errors(image->view(), &sets);
-            folded += image->folded();
-            image.reset();
-            ++seen;
+        if (image && image->fold(*view)) {
+          errors += window_errors(image->view(), &sets);
+          folded += image->folded();
+          image.reset();
+          ++seen;
+        }
+
+        if (view->leaving() >= 0) {
+          leaving_slot = view->leaving();
+          leaving.reset(new WindowImage(*view, leaving_slot));
+          ++leaves;
+        }
+        if (leaving && leaving->fold(*view)) {
+          int first = ((leaving_slot + 5) % 6) * rows;
+          auto begin = retired_seen.begin() + first;
+          if (std::count(begin, begin + rows, true) == rows &&
+              leaving->view().complete(leaving_slot)) {
+            ++leaving_sets;
+            std::vector<uint64_t> half(retired.begin() + size_t(first) * words,
+                                       retired.begin() + size_t(first + rows) * words);
+            leaving_errors += set_errors(leaving->view(), leaving_slot, half);
           }
+          std::fill(begin, begin + rows, false);
+          folded += leaving->folded();
+          leaving.reset();
         }
+
         after_leave = view->leave();
         return seen >= boundaries;
       },
@@ -974,6 +1065,11 @@ void test_syndrome_invariant(VerilatedContext* context, Results& r) {
           "syndromes equal H times the stored bits at %llu boundaries (%llu sets, %llu rows "
           "differ)",
           (unsigned long long)seen, (unsigned long long)sets, (unsigned long long)errors);
+  r.check(leaves > 0 && leaving_sets == leaves && leaving_errors == 0,
+          "syndromes of every leaving set equal H times its bits (%llu of %llu leaving sets, "
+          "%llu rows differ)",
+          (unsigned long long)leaving_sets, (unsigned long long)leaves,
+          (unsigned long long)leaving_errors);
   r.check(copies == 0, "both syndrome store copies agree at every boundary (%llu entries differ)",
           (unsigned long long)copies);
   r.note("kb_supd writes reserved at the boundaries and folded in: %llu",

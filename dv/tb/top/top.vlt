@@ -15,6 +15,13 @@ public_flat_rd -module "kb_wmem_ctrl" -var "arrive_slot_reg"
 public_flat_rd -module "kb_wmem_ctrl" -var "clear_row_*_reg"
 public_flat_rd -module "kb_wmem" -var "win_leave"
 
+// retirement reads, request and returned rows
+public_flat_rd -module "kb_wmem" -var "ret_valid"
+public_flat_rd -module "kb_wmem" -var "ret_slot"
+public_flat_rd -module "kb_wmem" -var "ret_row"
+public_flat_rd -module "kb_wmem" -var "ret_data"
+public_flat_rd -module "kb_wmem" -var "ret_flip"
+
 // deltas and toggles accepted but not yet in a RAM
 public_flat_rd -module "kb_wmem_synbank" -var "queue_*_reg"
 public_flat_rd -module "kb_wmem_synbank" -var "modify_*_reg"
