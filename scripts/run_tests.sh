@@ -6,11 +6,16 @@ jobs=${TEST_JOBS:-4}
 logs=$build/logs
 mkdir -p "$logs"
 known=dv/known_failures.txt
+# builds of one target that may run at once
+target_jobs=${TARGET_JOBS:-3}
+
+# every test make is a fresh one, so a caller's jobserver does not limit it
+unset MAKEFLAGS MFLAGS MAKELEVEL
 
 run_one() {
   target=$1
   start=$(date +%s)
-  if make -s "$target" > "$logs/$target.log" 2>&1; then
+  if make -s -j"$target_jobs" "$target" > "$logs/$target.log" 2>&1; then
     status=pass
   else
     status=fail
@@ -28,14 +33,18 @@ run_group() {
   done
 }
 
+# the targets that build several sizes start first
 top_targets=""
+slow_targets=""
 unit_targets=""
 for target in $targets; do
   case $target in
     test-top-*) top_targets="$top_targets $target" ;;
+    test-supd | test-sched | test-wmem) slow_targets="$slow_targets $target" ;;
     *) unit_targets="$unit_targets $target" ;;
   esac
 done
+unit_targets="$slow_targets $unit_targets"
 
 # run in parallel, at most $jobs at a time
 running=0
