@@ -16,7 +16,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A set leaves and its syndrome slot becomes the forming slot while it still holds nonzero syndromes, or a crossing delta validated just before the boundary lands after it. New deltas are XORed onto stale values and clean data is miscorrected.
      - high
      - Each entry stores the epoch and generation it was written under. An entry of an older generation reads as zero and a delta of a stale generation is dropped.
-     - make test-wmem (stale, clear from random RAM contents), make test-supd (late crossing before a set boundary, stalled set leaving and its slot forming again), make model (crossing delta accepted in the last cycle before a leave). make test-top-syndrome-invariant (every syndrome of every active set against H times the stored bits at 12 window boundaries).
+     - make test-wmem (stale, clear from random RAM contents), make test-supd (late crossing before a set boundary, stalled set leaving and its slot forming again), make model (crossing delta accepted in the last cycle before a leave). make test-top-syndrome-invariant (every syndrome of every active set against H times the stored bits at 12 window boundaries, and of every leaving set in the cycle it leaves).
    * - 2
      - A crossing delta still in a bank queue marks codeword X dirty, X is issued and reads the old syndrome, its result is discarded as stale, and X stays nonzero without being dirty.
      - high

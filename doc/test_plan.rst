@@ -63,9 +63,9 @@ These run kb_top with DSP, client and APB models and the reference model as scor
    * - tx-match
      - the transmit line output of one carrier equals the model's encoder bit for bit, with exact pacing and the justification rule
      - runs
-   * - correct
-     - one carrier at the recorded input BER of 4.0e-3 delivers 64 blocks with no residual error, and the corrected-bit counters equal the injected errors
-     - runs, known failure (2 residual bits in the first delivered block)
+   * - correct, correct-202, correct-203
+     - one carrier at the recorded input BER of 4.0e-3, channel seeds 201, 202 and 203, delivers 65 blocks with no residual error, and the corrected-bit counters equal the injected errors
+     - runs
    * - stall
      - a 4 x 4 stall across B(i)^T and B(i+1) stays uncorrected, NONZERO and UNCORR count its 8 codewords, traffic continues
      - runs

@@ -304,8 +304,7 @@ void test_tx_match(VerilatedContext* context, Results& r) {
   check_protocol(b, r);
 }
 
-void test_correct(VerilatedContext* context, Results& r) {
-  const uint64_t seed = 201;
+void run_correct(VerilatedContext* context, Results& r, uint64_t seed) {
   ImpairConfig impair;
   impair.ber = kTargetBer;
   impair.seed = seed;
@@ -1237,7 +1236,9 @@ struct Test {
 
 const Test kTests[] = {
     {"tx-match", test_tx_match},
-    {"correct", test_correct},
+    {"correct", [](VerilatedContext* c, Results& r) { run_correct(c, r, 201); }},
+    {"correct-202", [](VerilatedContext* c, Results& r) { run_correct(c, r, 202); }},
+    {"correct-203", [](VerilatedContext* c, Results& r) { run_correct(c, r, 203); }},
     {"stall", test_stall},
     {"syndrome-invariant", test_syndrome_invariant},
     {"reset", test_reset},
