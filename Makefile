@@ -63,12 +63,18 @@ test:
 	@bash scripts/run_tests.sh
 
 # unit synthesis at full size on ASAP7, outside CI
-.PHONY: syn-bch syn-syn mutants
+.PHONY: syn-bch syn-syn syn-sched syn-supd mutants
 syn-bch:
 	sh syn/bch/run.sh $(BUILD)/syn/bch
 
 syn-syn:
 	sh syn/syn/run.sh $(BUILD)/syn/syn
+
+syn-sched:
+	sh syn/sched/run.sh $(BUILD)/syn/sched
+
+syn-supd:
+	sh syn/supd/run.sh $(BUILD)/syn/supd
 
 # mutants of the units whose tests pass, each run on a copy of the tree
 MUTANT_UNITS ?= kb_bch,kb_syn,kb_wmem,kb_sched,kb_supd,kb_txfrm,kb_enc,kb_rxsync,kb_out,kb_regs,kb_stat
