@@ -6,7 +6,7 @@ This list holds every failing test, missed target and feature not yet built, one
 Failing and blocked tests
 -------------------------
 
-* ``test-top-correct``: at 4.0e-3 with channel seed 201 the first delivered block keeps 2 residual bits, CORR_ONES is one short of the errors received as 1, and NONZERO reads 2, so the design reports the two codewords it left uncorrected. The other 63 blocks are clean. Whether the reference model corrects this seed and lock position fully has not yet been checked, so it is not known whether this is a design fault or a limit of the code at the first delivered block. Before kb_rxsync searched the first line word after reset, lock came one block later, and all 64 delivered blocks of that run were clean.
+None. ``dv/known_failures.txt`` is empty.
 
 Features not yet built
 ----------------------
@@ -15,13 +15,20 @@ Features not yet built
 * Coverage and formal targets.
 * The RAM wrappers hold only a behavioural model. The mapping of arrays over 4,096 bits to the ASAP7 macros is not written, so ``make synth`` and ``make pnr`` do not exist yet.
 * kb_rxsync, kb_out and kb_txfrm do not build at the proof size (8 rows), and kb_txfrm not at 64 rows either. The gearbox completes at most one row per line word, a frame must hold whole client words, and a row needs 32 parity bits. The proof size is needed only for kb_sched and kb_supd.
-* kb_supd, kb_sched and kb_top have not been synthesized, so their timing at 400 MHz is unmeasured.
+* kb_top has not been synthesized as a whole.
+
+Missed targets and weaknesses
+-----------------------------
+
+* kb_sched misses 400 MHz at full size by a wide margin: worst setup slack -8,985 ps at 2.5 ns on the ASAP7 slow corner, 386,414 cells, after global placement and buffering with an ideal clock (``make syn-sched``). The failing paths run in one cycle from the skip_off input through the per-lane ready scan, the carrier ranking and the grant into the issue, pointer, dirty and in-flight registers. The scan and the ranking must be split into pipeline stages, with the in-flight marking of a grant forwarded to the next scan, before the unit can be laid out.
+* kb_supd misses 400 MHz at full size: worst setup slack -1,315 ps under the same conditions, 515,524 cells (``make syn-supd``). The failing paths start at the window inputs (win_oldest, win_retire_ng) and the result queue read pointer and end in the apply registers of a carrier (position, crossing address and generation, toggle column, stale flag) and in the bank reservation registers.
+* kb_supd applies corrected results more slowly than the reference model that fixed the correction target. In the loaded blocks after lock, validation runs at about 0.7 results per cycle for one carrier, because the in-order head waits on flip bank and lane bank reservations about half the time, and the full result queue then holds back issue to 800 to 1,300 decodes per interval for that carrier. The model applies every result at a fixed latency within the floor budget of 2,550. With two priming blocks this difference alone left 2 residual bits in the first delivered block of ``test-top-correct`` (channel seed 201), which the model corrected, after a pair of miscorrections that both also make. With three priming blocks the three correction cases pass, but the design has less margin at the target than the model shows. The model does not yet include in-order validation, the bank reservations or the flip pool, and the isolation target, which counts slots per interval, is not yet measured at the top. These figures come from instrumented runs of ``test-top-correct`` and are not measured by a committed target.
+* The first delivered block is the weakest block after lock. The model itself leaves residual errors in it at 4.0e-3 for 13 of 600 seeds with two priming blocks, and for seed 210 at some line offsets, through a miscorrection that ping-pongs with the crossing codewords until the row retires. With three priming blocks it leaves none of 600 seeds (``make ber``).
 
 Verification notes
 ------------------
 
 * Verilator 5.052 can evaluate ``$past``, ``$stable``, ``$rose``, ``$fell``, ``$changed`` and the antecedent of ``|=>`` with the first iteration's value when the operand is a wire or register declared inside a generate loop, and such a property can then miss a fault on any other iteration. Port bits indexed by the genvar and ``##N`` delays are evaluated correctly. Every bound checker was read for this pattern, none applies these operators to a signal declared inside a generate loop, and loop properties compare registered copies of each iteration under ``|->``.
-* ``test-top-syndrome-invariant`` compares each set for the last time at the window boundary before the one at which it leaves, because the arriving block overwrites the set's left half from then on. Changes made to a set in its last window interval are therefore not compared at the top. Comparing the leaving set would need the retired rows to be kept by the testbench as they are read.
 * The eqy configuration that proves mutant m32 equivalent has not yet been shown to reject a real fault of the same partition, and the waiver of m11 rests on reasoning rather than a proof.
 * The supd window-edge case runs only at 64 rows with one carrier.
 * The sharing test of kb_sched at the middle size (64 rows, interval 96) passes at +4.55% against a 5% limit, because carrier 0 reaches its floor first in every interval of that size. At full size the error is 0.3%.

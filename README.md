@@ -19,7 +19,7 @@ The specification is doc/interface.rst. The window memory, the scheduler, the pr
 
 ## Status
 
-All units are written and wired into kb_top (rtl/top) with its final ports for four carriers. Every unit passes its own testbench, listed below. The top-level testbench (dv/tb/top) runs one carrier end to end through the whole pool. Its stall, latency and reset cases pass. The correction case at the recorded input error rate does not yet pass: the first delivered block keeps two residual bits (see doc/known_issues.rst). Nothing is claimed yet for four carriers at the top: isolation, sharing and latency on all carriers are not yet tested there.
+All units are written and wired into kb_top (rtl/top) with its final ports for four carriers. Every unit passes its own testbench, listed below. The top-level testbench (dv/tb/top) runs one carrier end to end through the whole pool, and all its cases pass: the transmit line matches the model's encoder bit for bit, three channel seeds at the recorded input error rate are delivered clean with exact corrected-bit counts, the 4 x 4 stall is counted without a hang, every syndrome equals H times the stored bits at each window boundary, reset in mid-traffic is followed by an access in the first cycle, and every block sees the same latency. Nothing is claimed yet for four carriers at the top: isolation, sharing and latency on all carriers are not yet tested there. kb_sched and kb_supd do not yet meet 400 MHz at full size (see doc/known_issues.rst).
 
 | unit | own test | what the test covers |
 | --- | --- | --- |
@@ -39,11 +39,15 @@ All units are written and wired into kb_top (rtl/top) with its final ports for f
 | seeds whose first delivered block keeps errors at 4.0e-3, with 1, 2 and 3 priming blocks, of 600 | 600, 13 and 0 | make ber |
 | kb_bch engine, ASAP7 slow corner, 2.5 ns, no wire parasitics | 11,300 cells, worst slack +1,187 ps, latency 7 cycles | make syn-bch |
 | kb_syn at full size, ASAP7 slow corner, 2.5 ns, after global placement and buffering, ideal clock | 261,622 cells, worst slack +543 ps | make syn-syn |
+| kb_sched at full size, same conditions | 386,414 cells, worst slack -8,985 ps (misses 400 MHz) | make syn-sched |
+| kb_supd at full size, same conditions | 515,524 cells, worst slack -1,315 ps (misses 400 MHz) | make syn-supd |
 | marker word to first client word | 5,860 cycles (K_OUT = 10) at the kb_out ports | make test-rx |
 | spare slots against weights over 64 intervals, full size | within 0.5% | make test-sched |
 | Murphi models of the update protocol | 2,177,029 and 83,096 states, no error | make model |
 | 4 x 4 stall at the top | stays uncorrected, NONZERO = UNCORR = 8, no hang | make test-top-stall |
 | marker word to first client word at the top, clean and at 4.0e-3 | 5,860 cycles for every block | make test-top-latency |
+| one carrier at 4.0e-3, channel seeds 201, 202 and 203 | 65 delivered blocks clean each, CORR_ONES and CORR_ZEROS equal the errors received as 1 and as 0 | make test-top-correct, test-top-correct-202, test-top-correct-203 |
+| syndromes against H times the stored bits, 12 window boundaries | 50 active sets and 7 leaving sets, no row differs | make test-top-syndrome-invariant |
 | mutants | 27 killed, 2 proved equivalent with eqy, 1 waived, of 30 | make mutants |
 
 ## Test
@@ -54,4 +58,4 @@ make lint elab && make -j2 mutants test
 
 This is the command CI runs, with mutants and tests side by side. The mutants target applies each of the 30 deliberate one-line faults of dv/mutants/mutants.tsv to a copy of the tree and runs the unit test that must catch it. It needs Verilator 5, slang, Yosys with read_slang, g++ and Python 3 with the packages in dv/model/requirements.txt. Verilated C++ goes through ccache when it is installed. The test target ends with a line of the form `N passed, N failed`. Tests listed in dv/known_failures.txt run and are reported but do not fail the run.
 
-Other targets, outside CI: `make model` (Murphi, needs the rumur package), `make ber`, `make syn-bch` and `make syn-syn` (need the OpenROAD flow scripts in `$FLOW_HOME`).
+Other targets, outside CI: `make model` (Murphi, needs the rumur package), `make ber`, `make syn-bch`, `make syn-syn`, `make syn-sched` and `make syn-supd` (need the OpenROAD flow scripts in `$FLOW_HOME`).
