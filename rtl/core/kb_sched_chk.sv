@@ -149,8 +149,8 @@ module kb_sched_chk #(
         assert property (@(posedge clk) disable iff (!rst_n)
             grant[INDEX] |-> credit_ok[c] && rx_enable[c] && rx_lock[c] && !flush[c]);
 
-        // compare with a registered copy, because Verilator can sample $past inside a
-        // generate loop from the wrong iteration
+        // registered copy, so that no sampled-value function sits inside the
+        // generate loop
         reg grant_reg;
 
         always @(posedge clk) begin

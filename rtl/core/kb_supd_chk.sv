@@ -282,9 +282,9 @@ module kb_supd_bank_chk #(
 
       // a reservation keeps its address and moves one slot per cycle until it is written
       for (genvar e = 1; e < LIST; e++) begin : g_slot
-        // compare with registered copies, because Verilator can sample $past and |=> inside
-        // a generate loop from the wrong iteration, and copy rst_n with the condition to keep
-        // a check that starts in reset disabled
+        // registered copies, so that no sampled-value function sits inside the generate
+        // loop, with rst_n copied alongside so that a check starting in reset stays
+        // disabled
         logic moving_reg;
         logic [ADDR_W-1:0] moving_addr_reg;
 

@@ -49,8 +49,8 @@ module kb_txfrm #(
   localparam BLOCK_BITS = ROWS * ROWS;
   localparam SKEW_W = $clog2(LINE_W);
 
-  // Cycles from a block start to the line word that carries bit 0 of the
-  // block. It must equal LINE_LAG of kb_enc, which is computed the same way.
+  // cycles from a block start to the line word holding bit 0 of the block,
+  // which must equal LINE_LAG of kb_enc
   localparam WORD_SPAN = (LINE_W * PACE_LONG + BLOCK_BITS - 1) / BLOCK_BITS;
   localparam HEADER_LAG = 10 + WORD_SPAN;
 
@@ -304,8 +304,8 @@ module kb_txfrm #(
   assign info_data  = info_data_reg;
   assign info_row   = info_row_reg;
 
-  // skew_reg is the bit of the line word at which the next block begins. A
-  // header that ends past that word is sent one cycle later, in the next word.
+  // skew_reg holds the bit of the line word where the next block begins. A
+  // header that ends past that word leaves one cycle later, in the next word.
   reg [SKEW_W-1:0] skew_reg;
 
   wire [SKEW_W-1:0] skew_next = (skew_reg >= SKEW_BACK) ? skew_reg - SKEW_BACK :
@@ -320,9 +320,9 @@ module kb_txfrm #(
     end
   end
 
-  // A justified block is reported in the cycle after the line word that ends
-  // its header. A disable before that word clears the delay line, and the
-  // block is not counted.
+  // a justified block is reported in the cycle after the line word that ends
+  // its header, and a disable before that word clears the delay line, so the
+  // block is not counted
   reg [HEADER_LAG:0] header_delay_reg;
 
   wire justify_start = block_start && justify_now;

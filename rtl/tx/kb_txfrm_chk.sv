@@ -91,9 +91,9 @@ module kb_txfrm_chk #(
   events_only_when_enabled :
   assert property (disable iff (!rst_n) !tx_enable && !enabled |-> !tx_underrun && !tx_justify);
 
-  // A justified block is reported in the cycle after the line word with the
+  // a justified block is reported in the cycle after the line word with the
   // end of its header, which leaves HEADER_LAG or HEADER_LAG + 1 cycles after
-  // the block start.
+  // the block start
   integer since_justify;
   always @(posedge clk) begin
     if (!rst_n || !tx_enable) begin
