@@ -1,6 +1,6 @@
 // Replays the channel of the top-level case test-top-correct on the reference model.
 // The stream is the harness's: Impairment masks drawn block after block from one Channel
-// seeded with the seed (errors up to block lock + 66), the rate client seeded with seed + 1
+// seeded with the seed (errors up to block lock + priming + 64), the rate client seeded with seed + 1
 // (no block justified), lock from the marker errors, and line word w of the loopback taken
 // at offset + Pacing::word_cycle(w) after the start of a scheduling interval (16 + 12 + 1).
 #include <cstdio>
@@ -61,7 +61,8 @@ Outcome run(const Code& code, const Options& o, bool report) {
   if (o.lock >= 0) lock = uint64_t(o.lock);
   if (lock == UINT64_MAX) throw std::runtime_error("no lock");
   out.lock = lock;
-  const uint64_t first = lock + 2, total = first + o.delivered + 8;
+  const uint64_t priming = uint64_t(WindowConfig().priming);
+  const uint64_t first = lock + priming, total = first + o.delivered + 8;
 
   Channel channel(o.ber, o.seed);
   std::mt19937_64 data(o.seed + 1);
@@ -72,7 +73,7 @@ Outcome run(const Code& code, const Options& o, bool report) {
     for (auto& w : words) for (auto& v : w.w) v = data();
     const Block& sent = tx.send(words, false);
     Block m(kRows);
-    if (k <= lock + 66) channel.apply(&m);
+    if (k <= first + 64) channel.apply(&m);
     rx.push_back(sent);
     for (int r = 0; r < kRows; ++r) {
       for (int w = 0; w < m.words(); ++w) {
@@ -163,7 +164,7 @@ Outcome run(const Code& code, const Options& o, bool report) {
     if (k == first) out.first_bits = bits;
   }
   for (const auto& l : window.stats().leaves)
-    if (l.set >= 3 && l.set < 2 + uint64_t(o.delivered)) out.nonzero += l.nonzero;
+    if (l.set > priming && l.set < priming + uint64_t(o.delivered)) out.nonzero += l.nonzero;
   if (!report) return out;
 
   std::printf("seed %llu, %.2e, %s budget, offset %llu: lock at block %llu, first delivered %llu\n"
