@@ -26,12 +26,15 @@ FILELISTS := $(sort $(wildcard rtl/*/*.f))
 UNITS := $(basename $(notdir $(FILELISTS)))
 
 TESTS :=
+# proofs: each dv/formal/<unit>/formal.mk adds its targets
+FORMAL_TARGETS :=
 
 -include dv/model/model.mk
 -include model/model.mk
 -include $(sort $(wildcard dv/tb/*/*.mk))
+-include $(sort $(wildcard dv/formal/*/formal.mk))
 
-.PHONY: all lint test elab tables-check vectors-check list-tests model ber help
+.PHONY: all lint test elab formal tables-check vectors-check list-tests model ber help
 
 all: lint test elab
 
@@ -71,6 +74,11 @@ elab:
 
 test:
 	@bash scripts/run_tests.sh
+
+# every proof must pass; a target with no proofs is a failure, not a pass
+formal:
+	@test -n "$(FORMAL_TARGETS)" || { echo "formal: no proofs found"; exit 1; }
+	@$(MAKE) --no-print-directory $(FORMAL_TARGETS)
 
 # unit synthesis at full size on ASAP7, outside CI
 .PHONY: syn-bch syn-syn syn-sched syn-supd mutants

@@ -7,7 +7,7 @@ TOP_RTL = $(shell test -f $(TOP_FILELIST) && sed -n '/^[^+-].*\.s\?v$$/p' $(TOP_
 # every unit in the build brings its bound checker
 TOP_CHECKERS = $(wildcard $(patsubst %.v,%_chk.sv,$(TOP_RTL)))
 TOP_CPP := dv/tb/top/tb_top.cpp dv/tb/top/top_bench.cpp dv/model/kb_model.cpp dv/model/kb_link.cpp
-TOP_HDR := dv/tb/top/top_bench.h dv/model/kb_model.h dv/model/kb_link.h sw/kb_regs.h
+TOP_HDR := dv/tb/top/top_bench.h dv/tb/top/window_view.h dv/model/kb_model.h dv/model/kb_link.h sw/kb_regs.h
 # signals of the testbench view, read through VPI
 TOP_VLT := dv/tb/top/top.vlt
 VERILATOR_JOBS ?= 2

@@ -1,0 +1,513 @@
+#ifndef KB_WINDOW_VIEW_H
+#define KB_WINDOW_VIEW_H
+
+#include <algorithm>
+#include <array>
+#include <cstdint>
+#include <functional>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vkb_top.h"
+#include "kb_model.h"
+#include "verilated_vpi.h"
+
+namespace top {
+
+// window view constants shared with the cases
+constexpr int kViewLanes = 16;
+
+inline const kb::Code& view_code() {
+  static const kb::Code instance;
+  return instance;
+}
+
+// testbench view of one carrier's window store, sampled after a clock edge. syndrome and flip
+// include the deltas and toggles that kb_wmem has accepted and not yet written to its RAMs.
+struct DeltaWrite {
+  int slot = 0;
+  int row = 0;
+  uint32_t delta = 0;
+  // the generation is the current one of a slot in the window, so kb_wmem will apply it
+  bool current = false;
+  // the delta is for the set that left the forming slot at the last boundary, so kb_wmem drops it
+  bool left = false;
+};
+
+struct ToggleWrite {
+  int block_slot = 0;
+  int row = 0;
+  int col = 0;
+};
+
+struct WindowView {
+  std::function<bool()> leave;
+  // slot of the set that leaves in this cycle, or -1
+  std::function<int()> leaving;
+  std::function<uint32_t()> active;
+  std::function<bool(int block_slot)> complete;
+  std::function<uint32_t(int slot, int row)> syndrome;
+  std::function<void(int block_slot, int row, uint64_t* bits)> data;
+  std::function<void(int block_slot, int row, uint64_t* bits)> flip;
+
+  // retirement read made in this cycle, and the row (data XOR flip) it returns RET_LAT cycles
+  // later
+  std::function<bool(int* block_slot, int* row)> retire_read;
+  std::function<void(uint64_t* bits)> retired_row;
+
+  // kb_supd writes: bit j of a reservation is the write j cycles on, bit 0 the one on the
+  // kb_wmem ports in this cycle
+  int ahead = 0;
+  std::function<uint32_t(int lane)> delta_reserved;
+  std::function<uint32_t(int bank)> toggle_reserved;
+  std::function<bool(int lane, DeltaWrite*)> delta_write;
+  std::function<bool(int bank, ToggleWrite*)> toggle_write;
+
+  // entries whose two syndrome store copies differ
+  std::function<uint64_t()> copies_differ;
+};
+
+// one public signal or memory of the design, read through VPI
+class Signal {
+ public:
+  Signal() = default;
+  Signal(const std::string& name, std::string* missing) {
+    handle_ = vpi_handle_by_name(const_cast<PLI_BYTE8*>(name.c_str()), nullptr);
+    if (!handle_) {
+      if (missing->empty()) *missing = name;
+      return;
+    }
+    int type = vpi_get(vpiType, handle_);
+    memory_ = type == vpiMemory || type == vpiRegArray;
+    if (memory_) {
+      vpiHandle first = vpi_handle_by_index(handle_, 0);
+      width_ = first ? vpi_get(vpiSize, first) : 0;
+      if (first) vpi_release_handle(first);
+    } else {
+      width_ = vpi_get(vpiSize, handle_);
+    }
+  }
+
+  int width() const { return width_; }
+
+  // the whole vector, or word index of a memory, LSB first in 64-bit words
+  std::vector<uint64_t> read(int index = -1) const {
+    std::vector<uint64_t> out((width_ + 63) / 64);
+    vpiHandle handle = memory_ ? vpi_handle_by_index(handle_, index) : handle_;
+    s_vpi_value value;
+    value.format = vpiVectorVal;
+    vpi_get_value(handle, &value);
+    for (int i = 0; i < (width_ + 31) / 32; ++i) {
+      out[i / 2] |= uint64_t(uint32_t(value.value.vector[i].aval)) << (32 * (i & 1));
+    }
+    if (memory_) vpi_release_handle(handle);
+    return out;
+  }
+
+  uint64_t value() const { return field(read(), 0, width_ < 64 ? width_ : 64); }
+
+  static uint64_t field(const std::vector<uint64_t>& bits, int lsb, int width) {
+    uint64_t out = 0;
+    for (int b = 0; b < width; ++b) {
+      out |= ((bits[(lsb + b) >> 6] >> ((lsb + b) & 63)) & 1) << b;
+    }
+    return out;
+  }
+
+ private:
+  vpiHandle handle_ = nullptr;
+  bool memory_ = false;
+  int width_ = 0;
+};
+
+// kb_wmem of one carrier at full size, with the names and layout given in doc/wmem.rst
+class WmemProbe {
+ public:
+  static constexpr int kBlockSlots = 6;
+  static constexpr int kFlipBanks = 4 * kBlockSlots;
+  static constexpr int kRowWidth = 9;
+  static constexpr int kSynWidth = 32;
+  static constexpr int kGenWidth = 4;
+  static constexpr int kEpochWidth = 4;
+  static constexpr int kFlipAddrWidth = 7;
+  static constexpr int kRowsPerLane = 32;
+  static constexpr int kAddrWidth = 8;
+
+  WmemProbe(const std::string& top, int carrier, std::string* missing) {
+    std::string wmem = top + ".kb_top.g_carrier[" + std::to_string(carrier) + "].u_wmem";
+    std::string supd =
+        top + ".kb_top.u_supd.g_carrier[" + std::to_string(carrier) + "].u_carrier.u_bank";
+    auto at = [&](const std::string& name) { return Signal(name, missing); };
+    std::string ctrl = wmem + ".u_ctrl.";
+    epoch_ = at(ctrl + "epoch_reg");
+    gen_ = at(ctrl + "gen_reg");
+    active_ = at(ctrl + "active_reg");
+    forming_ = at(ctrl + "forming_reg");
+    clearing_ = at(ctrl + "clearing_reg");
+    blocks_ = at(ctrl + "blocks_reg");
+    arrive_slot_ = at(ctrl + "arrive_slot_reg");
+    last_valid_ = at(ctrl + "clear_row_valid_reg");
+    last_slot_ = at(ctrl + "clear_row_slot_reg");
+    last_phase_ = at(ctrl + "clear_row_phase_reg");
+    last_addr_ = at(ctrl + "clear_row_addr_reg");
+    leave_ = at(wmem + ".win_leave");
+    ret_valid_ = at(wmem + ".ret_valid");
+    ret_slot_ = at(wmem + ".ret_slot");
+    ret_row_ = at(wmem + ".ret_row");
+    ret_data_ = at(wmem + ".ret_data");
+    ret_flip_ = at(wmem + ".ret_flip");
+    sd_valid_ = at(wmem + ".sd_valid");
+    sd_addr_ = at(wmem + ".sd_addr");
+    sd_gen_ = at(wmem + ".sd_gen");
+    sd_delta_ = at(wmem + ".sd_delta");
+    ft_valid_ = at(wmem + ".ft_valid");
+    ft_row_ = at(wmem + ".ft_row");
+    ft_col_ = at(wmem + ".ft_col");
+    for (int s = 0; s < kBlockSlots; ++s) {
+      data_[s] = at(wmem + ".g_data[" + std::to_string(s) + "].u_ram.mem");
+    }
+    for (int k = 0; k < kFlipBanks; ++k) {
+      std::string bank = wmem + ".g_flip[" + std::to_string(k) + "].u_bank.";
+      FlipBank& f = flip_[k];
+      f.ram = at(bank + "u_ram.mem");
+      f.queue_valid = at(bank + "queue_valid_reg");
+      f.queue_live = at(bank + "queue_live_reg");
+      f.queue_addr = at(bank + "queue_addr_reg");
+      f.queue_col = at(bank + "queue_col_reg");
+      f.modify_valid = at(bank + "modify_valid_reg");
+      f.modify_addr = at(bank + "modify_addr_reg");
+      f.modify_col = at(bank + "modify_col_reg");
+      f.zero_valid = at(bank + "zero_valid_reg");
+      f.reserved = at(supd + ".g_flip[" + std::to_string(k) + "].pending_reg");
+    }
+    for (int l = 0; l < kViewLanes; ++l) {
+      std::string bank = wmem + ".g_lane[" + std::to_string(l) + "].u_bank.";
+      LaneBank& b = lane_[l];
+      b.update = at(bank + "u_update_ram.mem");
+      b.issue = at(bank + "u_issue_ram.mem");
+      b.queue_valid = at(bank + "queue_valid_reg");
+      b.queue_live = at(bank + "queue_live_reg");
+      b.queue_addr = at(bank + "queue_addr_reg");
+      b.queue_gen = at(bank + "queue_gen_reg");
+      b.queue_delta = at(bank + "queue_delta_reg");
+      b.modify_valid = at(bank + "modify_valid_reg");
+      b.modify_addr = at(bank + "modify_addr_reg");
+      b.modify_gen = at(bank + "modify_gen_reg");
+      b.modify_delta = at(bank + "modify_delta_reg");
+      b.reserved = at(supd + ".g_lane[" + std::to_string(l) + "].pending_reg");
+    }
+  }
+
+  bool leave() const { return leave_.value(); }
+  uint32_t active() const { return uint32_t(active_.value()); }
+  int ahead() const { return lane_[0].reserved.width(); }
+
+  int leaving() const {
+    int slot = (int(forming_.value()) + 1) % kBlockSlots;
+    return leave() && ((active() >> slot) & 1) ? slot : -1;
+  }
+
+  // every row of one block is in the data plane and the flip plane of the slot
+  bool complete(int block_slot) const {
+    int blocks = int(blocks_.value());
+    if (blocks == 0 || (blocks < kBlockSlots && block_slot >= blocks)) return false;
+    if (block_slot != int(arrive_slot_.value())) return true;
+    int phase = int(last_phase_.value());
+    int last = 4 * int(last_addr_.value()) + phase;
+    return int(last_slot_.value()) == block_slot && last == kb::kRows - 1 &&
+           !last_valid_.value() && !flip_[4 * block_slot + phase].zero_valid.value();
+  }
+
+  // the entry with its tag checked, and the deltas accepted for it that are not written yet
+  uint32_t syndrome(int slot, int row) const {
+    const LaneBank& b = lane_[row % kViewLanes];
+    int addr = slot * kRowsPerLane + row / kViewLanes;
+    std::vector<uint64_t> entry = b.update.read(addr);
+    uint32_t value = 0;
+    if (Signal::field(entry, kSynWidth, kGenWidth) == generation(slot) &&
+        Signal::field(entry, kSynWidth + kGenWidth, kEpochWidth) == epoch_.value()) {
+      value = uint32_t(Signal::field(entry, 0, kSynWidth));
+    }
+    if (b.modify_valid.value() && int(b.modify_addr.value()) == addr &&
+        current(slot, b.modify_gen.value())) {
+      value ^= uint32_t(b.modify_delta.value());
+    }
+    std::vector<uint64_t> queue_addr = b.queue_addr.read();
+    std::vector<uint64_t> queue_gen = b.queue_gen.read();
+    std::vector<uint64_t> queue_delta = b.queue_delta.read();
+    uint64_t queued = b.queue_valid.value() & b.queue_live.value();
+    for (int e = 0; e < b.queue_valid.width(); ++e) {
+      if (((queued >> e) & 1) &&
+          int(Signal::field(queue_addr, e * kAddrWidth, kAddrWidth)) == addr &&
+          current(slot, Signal::field(queue_gen, e * kGenWidth, kGenWidth))) {
+        value ^= uint32_t(Signal::field(queue_delta, e * kSynWidth, kSynWidth));
+      }
+    }
+    return value;
+  }
+
+  void data(int block_slot, int row, uint64_t* bits) const {
+    std::vector<uint64_t> word = data_[block_slot].read(row);
+    std::copy(word.begin(), word.end(), bits);
+  }
+
+  // the flip row with the toggles queued or in the write stage of its bank
+  void flip(int block_slot, int row, uint64_t* bits) const {
+    const FlipBank& f = flip_[4 * block_slot + row % 4];
+    int addr = row / 4;
+    std::vector<uint64_t> word = f.ram.read(addr);
+    auto toggle = [&](int col) { word[col >> 6] ^= uint64_t(1) << (col & 63); };
+    if (f.modify_valid.value() && int(f.modify_addr.value()) == addr) {
+      toggle(int(f.modify_col.value()));
+    }
+    std::vector<uint64_t> queue_addr = f.queue_addr.read();
+    std::vector<uint64_t> queue_col = f.queue_col.read();
+    uint64_t queued = f.queue_valid.value() & f.queue_live.value();
+    for (int e = 0; e < f.queue_valid.width(); ++e) {
+      if (((queued >> e) & 1) &&
+          int(Signal::field(queue_addr, e * kFlipAddrWidth, kFlipAddrWidth)) == addr) {
+        toggle(int(Signal::field(queue_col, e * kRowWidth, kRowWidth)));
+      }
+    }
+    std::copy(word.begin(), word.end(), bits);
+  }
+
+  bool retire_read(int* block_slot, int* row) const {
+    *block_slot = int(ret_slot_.value());
+    *row = int(ret_row_.value());
+    return ret_valid_.value();
+  }
+
+  void retired_row(uint64_t* bits) const {
+    std::vector<uint64_t> data = ret_data_.read();
+    std::vector<uint64_t> flip = ret_flip_.read();
+    for (size_t w = 0; w < data.size(); ++w) bits[w] = data[w] ^ flip[w];
+  }
+
+  uint32_t delta_reserved(int lane) const { return uint32_t(lane_[lane].reserved.value()); }
+  uint32_t toggle_reserved(int bank) const { return uint32_t(flip_[bank].reserved.value()); }
+
+  bool delta_write(int lane, DeltaWrite* write) const {
+    if (!((sd_valid_.value() >> lane) & 1)) return false;
+    int addr = int(Signal::field(sd_addr_.read(), lane * kAddrWidth, kAddrWidth));
+    write->slot = addr / kRowsPerLane;
+    write->row = (addr % kRowsPerLane) * kViewLanes + lane;
+    write->delta = uint32_t(Signal::field(sd_delta_.read(), lane * kSynWidth, kSynWidth));
+    uint64_t gen = Signal::field(sd_gen_.read(), lane * kGenWidth, kGenWidth);
+    write->current = write->slot < kBlockSlots && current(write->slot, gen);
+    write->left = write->slot == int(forming_.value()) &&
+                  ((gen + 1) & ((1u << kGenWidth) - 1)) == generation(write->slot);
+    return true;
+  }
+
+  bool toggle_write(int bank, ToggleWrite* write) const {
+    if (!((ft_valid_.value() >> bank) & 1)) return false;
+    write->block_slot = bank / 4;
+    write->row = int(Signal::field(ft_row_.read(), bank * kRowWidth, kRowWidth));
+    write->col = int(Signal::field(ft_col_.read(), bank * kRowWidth, kRowWidth));
+    return true;
+  }
+
+  uint64_t copies_differ() const {
+    uint64_t differ = 0;
+    for (const LaneBank& b : lane_) {
+      for (int addr = 0; addr < kBlockSlots * kRowsPerLane; ++addr) {
+        differ += b.update.read(addr) != b.issue.read(addr);
+      }
+    }
+    return differ;
+  }
+
+ private:
+  struct FlipBank {
+    Signal ram, queue_valid, queue_live, queue_addr, queue_col;
+    Signal modify_valid, modify_addr, modify_col, zero_valid, reserved;
+  };
+  struct LaneBank {
+    Signal update, issue, queue_valid, queue_live, queue_addr, queue_gen, queue_delta;
+    Signal modify_valid, modify_addr, modify_gen, modify_delta, reserved;
+  };
+
+  uint64_t generation(int slot) const {
+    return Signal::field(gen_.read(), slot * kGenWidth, kGenWidth);
+  }
+
+  // a delta of this generation is applied to the slot
+  bool current(int slot, uint64_t gen) const {
+    uint32_t window = active() | (1u << forming_.value());
+    return gen == generation(slot) && ((window >> slot) & 1) && !clearing_.value();
+  }
+
+  Signal epoch_, gen_, active_, forming_, clearing_, blocks_, arrive_slot_;
+  Signal last_valid_, last_slot_, last_phase_, last_addr_, leave_;
+  Signal ret_valid_, ret_slot_, ret_row_, ret_data_, ret_flip_;
+  Signal sd_valid_, sd_addr_, sd_gen_, sd_delta_, ft_valid_, ft_row_, ft_col_;
+  std::array<Signal, kBlockSlots> data_;
+  std::array<FlipBank, kFlipBanks> flip_;
+  std::array<LaneBank, kViewLanes> lane_;
+};
+
+// missing gets the first name of doc/wmem.rst that the model does not have
+inline std::unique_ptr<WindowView> bind_window_view(Vkb_top* top, int carrier, std::string* missing) {
+  auto probe = std::make_shared<WmemProbe>(top->name(), carrier, missing);
+  if (!missing->empty()) return nullptr;
+  std::unique_ptr<WindowView> view(new WindowView);
+  view->leave = [probe] { return probe->leave(); };
+  view->leaving = [probe] { return probe->leaving(); };
+  view->active = [probe] { return probe->active(); };
+  view->complete = [probe](int s) { return probe->complete(s); };
+  view->syndrome = [probe](int s, int row) { return probe->syndrome(s, row); };
+  view->data = [probe](int s, int row, uint64_t* bits) { probe->data(s, row, bits); };
+  view->flip = [probe](int s, int row, uint64_t* bits) { probe->flip(s, row, bits); };
+  view->retire_read = [probe](int* s, int* row) { return probe->retire_read(s, row); };
+  view->retired_row = [probe](uint64_t* bits) { probe->retired_row(bits); };
+  view->ahead = probe->ahead();
+  view->delta_reserved = [probe](int lane) { return probe->delta_reserved(lane); };
+  view->toggle_reserved = [probe](int bank) { return probe->toggle_reserved(bank); };
+  view->delta_write = [probe](int lane, DeltaWrite* w) { return probe->delta_write(lane, w); };
+  view->toggle_write = [probe](int bank, ToggleWrite* w) { return probe->toggle_write(bank, w); };
+  view->copies_differ = [probe] { return probe->copies_differ(); };
+  return view;
+}
+
+// rows of set s that differ from H times its bits, with its right half in block slot s and its
+// left half given as rows of data XOR flip
+inline uint64_t set_errors(const WindowView& view, int s, const std::vector<uint64_t>& left) {
+  const int rows = kb::kRows;
+  const int words = (rows + 63) / 64;
+  uint64_t errors = 0;
+  std::vector<uint64_t> data(words), flip(words);
+  for (int row = 0; row < rows; ++row) {
+    uint32_t expect = 0;
+    for (int big = 0; big < rows; ++big) {
+      if ((left[size_t(big) * words + (row >> 6)] >> (row & 63)) & 1) {
+        expect ^= view_code().h(2 * rows - 1 - big);
+      }
+    }
+    view.data(s, row, data.data());
+    view.flip(s, row, flip.data());
+    for (int col = 0; col < rows; ++col) {
+      if (((data[col >> 6] ^ flip[col >> 6]) >> (col & 63)) & 1) {
+        expect ^= view_code().h(rows - 1 - col);
+      }
+    }
+    errors += view.syndrome(s, row) != expect;
+  }
+  return errors;
+}
+
+// set s is held in syndrome slot s and its left half in the block slot before s. A set whose
+// left block is already being overwritten by the next arrival is skipped.
+inline uint64_t window_errors(const WindowView& view, uint64_t* sets) {
+  const int rows = kb::kRows;
+  const int words = (rows + 63) / 64;
+  const int slots = 6;
+  uint64_t errors = 0;
+  uint32_t active = view.active();
+  for (int s = 0; s < slots; ++s) {
+    int left_slot = (s + slots - 1) % slots;
+    if (!((active >> s) & 1) || !view.complete(s) || !view.complete(left_slot)) continue;
+    ++*sets;
+    std::vector<uint64_t> left(size_t(rows) * words);
+    std::vector<uint64_t> data(words), flip(words);
+    for (int row = 0; row < rows; ++row) {
+      view.data(left_slot, row, data.data());
+      view.flip(left_slot, row, flip.data());
+      for (int w = 0; w < words; ++w) left[size_t(row) * words + w] = data[w] ^ flip[w];
+    }
+    errors += set_errors(view, s, left);
+  }
+  return errors;
+}
+
+// the window at one instant, completed with the kb_supd writes reserved by then as they reach
+// kb_wmem in the following cycles. Writes reserved later belong to results validated after the
+// instant and are left out, so every correction is in the image whole or not at all.
+class WindowImage {
+ public:
+  // leaving: slot of the set that leaves at the instant, or -1
+  WindowImage(const WindowView& live, int leaving)
+      : active_(live.active()),
+        leaving_(leaving),
+        ahead_(live.ahead),
+        syndromes_(size_t(kSlots) * kb::kRows),
+        data_(size_t(kSlots) * kb::kRows * kWords),
+        flip_(size_t(kSlots) * kb::kRows * kWords) {
+    for (int s = 0; s < kSlots; ++s) {
+      complete_[s] = live.complete(s);
+      for (int row = 0; row < kb::kRows; ++row) {
+        syndromes_[index(s, row)] = live.syndrome(s, row);
+        live.data(s, row, &data_[index(s, row) * kWords]);
+        live.flip(s, row, &flip_[index(s, row) * kWords]);
+      }
+    }
+    for (int lane = 0; lane < kViewLanes; ++lane) delta_reserved_[lane] = live.delta_reserved(lane);
+    for (int bank = 0; bank < kBanks; ++bank) toggle_reserved_[bank] = live.toggle_reserved(bank);
+  }
+
+  // called once a cycle from the instant on, true once every reserved write is folded in. The
+  // deltas for the leaving set are folded in although kb_wmem drops them, so that a correction
+  // validated before the instant counts whole.
+  bool fold(const WindowView& live) {
+    for (int lane = 0; lane < kViewLanes; ++lane) {
+      DeltaWrite write;
+      if (((delta_reserved_[lane] >> age_) & 1) && live.delta_write(lane, &write) &&
+          (write.current || (write.left && write.slot == leaving_)) && write.row < kb::kRows) {
+        syndromes_[index(write.slot, write.row)] ^= write.delta;
+        ++folded_;
+      }
+    }
+    for (int bank = 0; bank < kBanks; ++bank) {
+      ToggleWrite write;
+      if (((toggle_reserved_[bank] >> age_) & 1) && live.toggle_write(bank, &write) &&
+          write.row < kb::kRows && write.col < kb::kRows) {
+        flip_[index(write.block_slot, write.row) * kWords + (write.col >> 6)] ^=
+            uint64_t(1) << (write.col & 63);
+        ++folded_;
+      }
+    }
+    return ++age_ == ahead_;
+  }
+
+  uint64_t folded() const { return folded_; }
+
+  WindowView view() const {
+    WindowView v;
+    v.leave = [] { return false; };
+    v.active = [this] { return active_; };
+    v.complete = [this](int s) { return complete_[s]; };
+    v.syndrome = [this](int s, int row) { return syndromes_[index(s, row)]; };
+    v.data = [this](int s, int row, uint64_t* bits) {
+      std::copy_n(&data_[index(s, row) * kWords], kWords, bits);
+    };
+    v.flip = [this](int s, int row, uint64_t* bits) {
+      std::copy_n(&flip_[index(s, row) * kWords], kWords, bits);
+    };
+    return v;
+  }
+
+ private:
+  static constexpr int kSlots = 6;
+  static constexpr int kBanks = 4 * kSlots;
+  static constexpr int kWords = (kb::kRows + 63) / 64;
+
+  static size_t index(int slot, int row) { return size_t(slot) * kb::kRows + row; }
+
+  uint32_t active_;
+  int leaving_;
+  int ahead_;
+  int age_ = 0;
+  std::array<bool, kSlots> complete_{};
+  std::vector<uint32_t> syndromes_;
+  std::vector<uint64_t> data_;
+  std::vector<uint64_t> flip_;
+  std::array<uint32_t, kViewLanes> delta_reserved_{};
+  std::array<uint32_t, kBanks> toggle_reserved_{};
+  uint64_t folded_ = 0;
+};
+
+
+}  // namespace top
+
+#endif
