@@ -7,7 +7,25 @@ rtl/rx/kb_rxsync_gear.v
 rtl/rx/kb_rxsync.v
 rtl/tables/kb_rom_h.v
 rtl/core/kb_syn.v
+rtl/ram/models/kb_macro_1p_model.v
+rtl/ram/models/kb_macro_1r1w_model.v
+rtl/ram/models/fakeram7_256x256.v
+rtl/ram/models/fakeram7_64x256.v
+rtl/ram/models/fakeram7_2048x39.v
+rtl/ram/models/fakeram7_256x32.v
+rtl/ram/models/fakeram7_256x34.v
+rtl/ram/models/fakeram7_128x64.v
+rtl/ram/models/fakeram7_64x21.v
+rtl/ram/models/fakeram7_64x25.v
+rtl/ram/models/fakeram7_64x28.v
+rtl/ram/models/fakeregfile_128x64.v
+rtl/ram/models/fakeregfile_64x64.v
+rtl/ram/models/fakeregfile_32x46.v
+rtl/ram/kb_ram_1p_tile.v
+rtl/ram/kb_ram_1r1w_tile.v
+rtl/ram/kb_ram_1p.v
 rtl/ram/kb_ram_1r1w.v
+rtl/common/kb_credit_queue.v
 rtl/core/kb_wmem_ctrl.v
 rtl/core/kb_wmem_synbank.v
 rtl/core/kb_wmem_flipbank.v

@@ -3,8 +3,9 @@ VERILATOR_JOBS ?= 2
 
 WMEM_TB := dv/tb/wmem
 WMEM_BUILD := $(BUILD)/wmem
-WMEM_SOURCES := $(wildcard rtl/core/kb_wmem*.v) rtl/core/kb_wmem_chk.sv rtl/core/kb_wmem.f \
-	rtl/ram/kb_ram_1r1w.v rtl/include/kb_defs.vh $(WMEM_TB)/tb_wmem.cpp
+WMEM_CHECKERS := rtl/core/kb_wmem_chk.sv rtl/common/kb_credit_queue_chk.sv
+WMEM_SOURCES := $(shell sed -n 's/^rtl/rtl/p' rtl/core/kb_wmem.f) $(WMEM_CHECKERS) rtl/core/kb_wmem.f \
+	rtl/include/kb_defs.vh $(WMEM_TB)/tb_wmem.cpp
 WMEM_VERILATOR := verilator --cc --exe --build --assert -Wall -O2 -CFLAGS -O2 \
 	--x-assign unique --x-initial unique --top-module kb_wmem -j $(VERILATOR_JOBS)
 # RAM contents start random, so the store clear is exercised from garbage
@@ -14,7 +15,7 @@ WMEM_RUN := +verilator+rand+reset+2 +verilator+seed+7
 define wmem_build
 $(WMEM_BUILD)/$(1)/Vkb_wmem: $(WMEM_SOURCES)
 	mkdir -p $(WMEM_BUILD)/$(1)
-	$(WMEM_VERILATOR) -f rtl/core/kb_wmem.f rtl/core/kb_wmem_chk.sv $(WMEM_TB)/tb_wmem.cpp \
+	$(WMEM_VERILATOR) -f rtl/core/kb_wmem.f $(WMEM_CHECKERS) $(WMEM_TB)/tb_wmem.cpp \
 		-GROWS=$(2) -GLANES=$(3) -CFLAGS "-DT_ROWS=$(2) -DT_LANES=$(3) -DT_SCALE=$(4)" \
 		--Mdir $(WMEM_BUILD)/$(1) -o Vkb_wmem
 endef
