@@ -149,21 +149,21 @@ module kb_wmem #(
   // data plane, one RAM per block slot
   wire [BLOCK_SLOTS*ROWS-1:0] data_rows;
 
-  genvar slot;
+  genvar block_slot;
   generate
-    for (slot = 0; slot < BLOCK_SLOTS; slot = slot + 1) begin : g_data
+    for (block_slot = 0; block_slot < BLOCK_SLOTS; block_slot = block_slot + 1) begin : g_data
       kb_ram_1r1w #(
           .WIDTH (ROWS),
           .DEPTH (ROWS),
           .ADDR_W(DATA_ADDR_W)
       ) u_ram (
           .clk  (clk),
-          .wen  (row_move && (row_slot == slot)),
+          .wen  (row_move && (row_slot == block_slot)),
           .waddr(row_index[DATA_ADDR_W-1:0]),
           .wdata(row_data),
-          .ren  (ret_valid && (ret_slot == slot)),
+          .ren  (ret_valid && (ret_slot == block_slot)),
           .raddr(ret_row[DATA_ADDR_W-1:0]),
-          .rdata(data_rows[slot*ROWS+:ROWS])
+          .rdata(data_rows[block_slot*ROWS+:ROWS])
       );
     end
   endgenerate

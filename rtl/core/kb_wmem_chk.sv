@@ -83,11 +83,11 @@ module kb_wmem_chk #(
   endclocking
   default disable iff (!rst_n);
 
-  function automatic logic addr_in_range(input logic [ADDR_W-1:0] addr, input int lane);
+  function automatic logic addr_in_range(input logic [ADDR_W-1:0] addr, input int bank_lane);
     int slot;
     int row;
     slot = int'(addr) >> Q_W;
-    row  = (int'(addr) & ((1 << Q_W) - 1)) * LANES + lane;
+    row  = (int'(addr) & ((1 << Q_W) - 1)) * LANES + bank_lane;
     return (slot < SLOTS) && (row < ROWS);
   endfunction
 
