@@ -3,6 +3,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <map>
 #include <memory>
 #include <string>
 
@@ -486,6 +487,104 @@ void test_stall(VerilatedContext* context, Results& r) {
   check_protocol(b, r);
 }
 
+// The window is taken in the cycle after every window boundary, when every block of the window is
+// complete, and compared once the writes reserved by kb_supd at that instant have reached
+// kb_wmem. The set that leaves is taken one cycle earlier, in the cycle of the boundary, with its
+// left half as retirement read it.
+class InvariantTracker {
+ public:
+  explicit InvariantTracker(std::unique_ptr<WindowView> view)
+      : view_(std::move(view)),
+        retired_(size_t(6) * kb::kRows * kWords),
+        retired_seen_(size_t(6) * kb::kRows) {}
+
+  // once per cycle, between clock edges
+  void step() {
+    const int rows = kb::kRows;
+    int slot = 0, row = 0;
+    bool read = view_->retire_read(&slot, &row) && slot < 6 && row < rows;
+    reads_ = {read ? slot * rows + row : -1, reads_[0], reads_[1]};
+    if (reads_[2] >= 0) {
+      view_->retired_row(&retired_[size_t(reads_[2]) * kWords]);
+      retired_seen_[reads_[2]] = true;
+    }
+
+    if (after_leave_) {
+      image_.reset(new WindowImage(*view_, -1));
+      copies += view_->copies_differ();
+    }
+    if (image_ && image_->fold(*view_)) {
+      errors += window_errors(image_->view(), &sets);
+      folded += image_->folded();
+      image_.reset();
+      ++seen;
+    }
+
+    if (view_->leaving() >= 0) {
+      leaving_slot_ = view_->leaving();
+      leaving_.reset(new WindowImage(*view_, leaving_slot_));
+      ++leaves;
+    }
+    if (leaving_ && leaving_->fold(*view_)) {
+      int first = ((leaving_slot_ + 5) % 6) * rows;
+      auto begin = retired_seen_.begin() + first;
+      if (std::count(begin, begin + rows, true) == rows &&
+          leaving_->view().complete(leaving_slot_)) {
+        ++leaving_sets;
+        std::vector<uint64_t> half(retired_.begin() + size_t(first) * kWords,
+                                   retired_.begin() + size_t(first + rows) * kWords);
+        leaving_errors += set_errors(leaving_->view(), leaving_slot_, half);
+      }
+      std::fill(begin, begin + rows, false);
+      folded += leaving_->folded();
+      leaving_.reset();
+    }
+
+    after_leave_ = view_->leave();
+  }
+
+  void report(Results& r, uint64_t boundaries, const char* what) const {
+    r.check(errors == 0 && sets >= boundaries,
+            "%s: syndromes equal H times the stored bits at %llu boundaries (%llu sets, %llu rows "
+            "differ)",
+            what, (unsigned long long)seen, (unsigned long long)sets,
+            (unsigned long long)errors);
+    r.check(leaves > 0 && leaving_sets == leaves && leaving_errors == 0,
+            "%s: syndromes of every leaving set equal H times its bits (%llu of %llu leaving sets, "
+            "%llu rows differ)",
+            what, (unsigned long long)leaving_sets, (unsigned long long)leaves,
+            (unsigned long long)leaving_errors);
+    r.check(copies == 0,
+            "%s: both syndrome store copies agree at every boundary (%llu entries differ)", what,
+            (unsigned long long)copies);
+    r.note("%s: kb_supd writes reserved at the boundaries and folded in: %llu", what,
+           (unsigned long long)folded);
+  }
+
+  uint64_t seen = 0;
+  uint64_t sets = 0;
+  uint64_t errors = 0;
+  uint64_t copies = 0;
+  uint64_t folded = 0;
+  uint64_t leaves = 0;
+  uint64_t leaving_sets = 0;
+  uint64_t leaving_errors = 0;
+
+ private:
+  static constexpr int kWords = (kb::kRows + 63) / 64;
+
+  std::unique_ptr<WindowView> view_;
+  bool after_leave_ = false;
+  std::unique_ptr<WindowImage> image_;
+  std::unique_ptr<WindowImage> leaving_;
+  int leaving_slot_ = 0;
+
+  // retired rows of every block slot, kept until the set whose left half they are has left
+  std::vector<uint64_t> retired_;
+  std::vector<bool> retired_seen_;
+  std::array<int, 3> reads_{-1, -1, -1};
+};
+
 void test_syndrome_invariant(VerilatedContext* context, Results& r) {
   const uint64_t seed = 401;
   Bench b(context, &r, seed, 40000);
@@ -495,11 +594,9 @@ void test_syndrome_invariant(VerilatedContext* context, Results& r) {
                missing.empty() ? "none" : missing.c_str())) {
     return;
   }
+  InvariantTracker tracker(std::move(view));
 
-  // loopback at the target rate. The window is taken in the cycle after every window boundary,
-  // when every block of the window is complete, and compared once the writes reserved by
-  // kb_supd at that instant have reached kb_wmem. The set that leaves is taken one cycle
-  // earlier, in the cycle of the boundary, with its left half as retirement read it.
+  // loopback at the target rate
   ImpairConfig impair;
   impair.ber = kTargetBer;
   impair.seed = seed;
@@ -512,84 +609,13 @@ void test_syndrome_invariant(VerilatedContext* context, Results& r) {
   reset_and_identify(b, r);
   if (!bring_up_rx(b, 0) || !bring_up_tx(b, 0)) return;
   const uint64_t boundaries = 12;
-  uint64_t seen = 0;
-  uint64_t sets = 0;
-  uint64_t errors = 0;
-  uint64_t copies = 0;
-  uint64_t folded = 0;
-  uint64_t leaves = 0;
-  uint64_t leaving_sets = 0;
-  uint64_t leaving_errors = 0;
-  bool after_leave = false;
-  std::unique_ptr<WindowImage> image;
-  std::unique_ptr<WindowImage> leaving;
-  int leaving_slot = 0;
-
-  // retired rows of every block slot, kept until the set whose left half they are has left
-  const int rows = kb::kRows;
-  const int words = (rows + 63) / 64;
-  std::vector<uint64_t> retired(size_t(6) * rows * words);
-  std::vector<bool> retired_seen(size_t(6) * rows);
-  std::array<int, 3> reads{-1, -1, -1};
-
   b.run_until(
       [&] {
-        int slot = 0, row = 0;
-        bool read = view->retire_read(&slot, &row) && slot < 6 && row < rows;
-        reads = {read ? slot * rows + row : -1, reads[0], reads[1]};
-        if (reads[2] >= 0) {
-          view->retired_row(&retired[size_t(reads[2]) * words]);
-          retired_seen[reads[2]] = true;
-        }
-
-        if (after_leave) {
-          image.reset(new WindowImage(*view, -1));
-          copies += view->copies_differ();
-        }
-        if (image && image->fold(*view)) {
-          errors += window_errors(image->view(), &sets);
-          folded += image->folded();
-          image.reset();
-          ++seen;
-        }
-
-        if (view->leaving() >= 0) {
-          leaving_slot = view->leaving();
-          leaving.reset(new WindowImage(*view, leaving_slot));
-          ++leaves;
-        }
-        if (leaving && leaving->fold(*view)) {
-          int first = ((leaving_slot + 5) % 6) * rows;
-          auto begin = retired_seen.begin() + first;
-          if (std::count(begin, begin + rows, true) == rows &&
-              leaving->view().complete(leaving_slot)) {
-            ++leaving_sets;
-            std::vector<uint64_t> half(retired.begin() + size_t(first) * words,
-                                       retired.begin() + size_t(first + rows) * words);
-            leaving_errors += set_errors(leaving->view(), leaving_slot, half);
-          }
-          std::fill(begin, begin + rows, false);
-          folded += leaving->folded();
-          leaving.reset();
-        }
-
-        after_leave = view->leave();
-        return seen >= boundaries;
+        tracker.step();
+        return tracker.seen >= boundaries;
       },
       (boundaries + 6) * kb::kPaceLong, "twelve window boundaries");
-  r.check(errors == 0 && sets >= boundaries,
-          "syndromes equal H times the stored bits at %llu boundaries (%llu sets, %llu rows "
-          "differ)",
-          (unsigned long long)seen, (unsigned long long)sets, (unsigned long long)errors);
-  r.check(leaves > 0 && leaving_sets == leaves && leaving_errors == 0,
-          "syndromes of every leaving set equal H times its bits (%llu of %llu leaving sets, "
-          "%llu rows differ)",
-          (unsigned long long)leaving_sets, (unsigned long long)leaves,
-          (unsigned long long)leaving_errors);
-  r.check(copies == 0, "both syndrome store copies agree at every boundary (%llu entries differ)",
-          (unsigned long long)copies);
-  r.note("kb_supd writes reserved at the boundaries and folded in: %llu",
-         (unsigned long long)folded);
+  tracker.report(r, boundaries, "carrier 0");
   check_protocol(b, r);
 }
 
@@ -746,6 +772,1082 @@ void test_latency(VerilatedContext* context, Results& r) {
   check_protocol(b, r);
 }
 
+// four carriers
+
+constexpr uint64_t kInterval = kb::kPaceLong;
+constexpr uint64_t kFloor = 2550;
+constexpr uint64_t kSpare = 5400;
+constexpr uint64_t kSharedIntervals = 64;
+constexpr int kFlipShare = 2;
+constexpr int kRowsPerLane = 32;
+
+// one scheduling interval as kb_sched reports it to kb_stat and kb_supd sees it
+struct IntervalRecord {
+  uint64_t start = 0;
+  uint64_t end = 0;
+  bool complete = false;
+  uint32_t active = 0;
+  std::array<uint64_t, kCarriers> slots{};
+  std::array<uint64_t, kCarriers> reported{};
+  std::array<uint64_t, kCarriers> validated{};
+  std::array<uint64_t, kCarriers> discarded{};
+  std::array<uint64_t, kCarriers> credit_low{};
+  std::array<uint64_t, kCarriers> flips{};
+};
+
+// kb_sched slot increments, kb_supd issue, releases and credit, and the kb_wmem toggles of every
+// carrier, read through VPI in every cycle
+class PoolProbe {
+ public:
+  PoolProbe(Vkb_top* top, std::string* missing) {
+    std::string base = std::string(top->name()) + ".kb_top.";
+    auto at = [&](const std::string& name) { return Signal(base + name, missing); };
+    slots_used_ = at("u_sched.slots_used");
+    interval_start_ = at("u_sched.interval_start");
+    interval_slots_ = at("u_sched.interval_slots");
+    interval_active_ = at("u_sched.interval_active");
+    iss_valid_ = at("u_supd.iss_valid");
+    iss_carrier_ = at("u_supd.iss_carrier");
+    iss_addr_ = at("u_supd.iss_addr");
+    rel_valid_ = at("u_supd.rel_valid");
+    rel_carrier_ = at("u_supd.rel_carrier");
+    rel_addr_ = at("u_supd.rel_addr");
+    rel_dirty_ = at("u_supd.rel_dirty");
+    credit_ok_ = at("u_supd.credit_ok");
+    for (int c = 0; c < kCarriers; ++c) {
+      std::string wmem = "g_carrier[" + std::to_string(c) + "].u_wmem.";
+      ft_valid_[c] = at(wmem + "ft_valid");
+      active_[c] = at(wmem + "u_ctrl.active_reg");
+    }
+    carrier_w_ = iss_carrier_.width() / kLanes;
+    addr_w_ = iss_addr_.width() / kLanes;
+    used_w_ = slots_used_.width() / kCarriers;
+    count_w_ = interval_slots_.width() / kCarriers;
+  }
+
+  void sample(uint64_t cycle) {
+    // slots decided in the last cycle of an interval arrive with its interval_start
+    std::vector<uint64_t> used = slots_used_.read();
+    for (int c = 0; c < kCarriers; ++c) {
+      current.slots[c] += Signal::field(used, c * used_w_, used_w_);
+    }
+
+    uint64_t released = rel_valid_.value();
+    if (released >> kLanes) {
+      std::vector<uint64_t> carriers = rel_carrier_.read();
+      std::vector<uint64_t> addrs = rel_addr_.read();
+      uint64_t dirty = rel_dirty_.value();
+      std::array<uint64_t, kCarriers> now{};
+      for (int l = 0; l < kLanes; ++l) {
+        int slice = kLanes + l;
+        if (!((released >> slice) & 1)) continue;
+        int c = int(Signal::field(carriers, slice * carrier_w_, carrier_w_));
+        ++now[c];
+        ++current.validated[c];
+        if ((dirty >> slice) & 1) {
+          ++current.discarded[c];
+          uint64_t key = (uint64_t(l) << addr_w_) | Signal::field(addrs, slice * addr_w_, addr_w_);
+          awaiting[c].emplace(key, cycle);
+        }
+      }
+      for (int c = 0; c < kCarriers; ++c) most_validated[c] = std::max(most_validated[c], now[c]);
+    }
+
+    uint64_t issued = iss_valid_.value();
+    if (issued) {
+      std::vector<uint64_t> carriers = iss_carrier_.read();
+      std::vector<uint64_t> addrs = iss_addr_.read();
+      for (int l = 0; l < kLanes; ++l) {
+        if (!((issued >> l) & 1)) continue;
+        int c = int(Signal::field(carriers, l * carrier_w_, carrier_w_));
+        if (awaiting[c].empty()) continue;
+        uint64_t key = (uint64_t(l) << addr_w_) | Signal::field(addrs, l * addr_w_, addr_w_);
+        auto found = awaiting[c].find(key);
+        if (found == awaiting[c].end()) continue;
+        ++redecoded[c];
+        redecode_wait[c] = std::max(redecode_wait[c], cycle - found->second);
+        awaiting[c].erase(found);
+      }
+    }
+
+    // a discarded codeword whose set has left is not decoded again
+    for (int c = 0; c < kCarriers; ++c) {
+      if (awaiting[c].empty()) continue;
+      uint64_t active = active_[c].value();
+      for (auto entry = awaiting[c].begin(); entry != awaiting[c].end();) {
+        int slot = int((entry->first & ((uint64_t(1) << addr_w_) - 1)) / kRowsPerLane);
+        if ((active >> slot) & 1) {
+          ++entry;
+        } else {
+          ++left_window[c];
+          entry = awaiting[c].erase(entry);
+        }
+      }
+    }
+
+    uint64_t credit = credit_ok_.value();
+    for (int c = 0; c < kCarriers; ++c) {
+      if (!((credit >> c) & 1)) ++current.credit_low[c];
+      uint64_t flips = __builtin_popcountll(ft_valid_[c].value());
+      current.flips[c] += flips;
+      most_flips[c] = std::max(most_flips[c], flips);
+    }
+
+    if (interval_start_.value()) {
+      std::vector<uint64_t> counts = interval_slots_.read();
+      for (int c = 0; c < kCarriers; ++c) {
+        current.reported[c] = Signal::field(counts, c * count_w_, count_w_);
+      }
+      current.active = uint32_t(interval_active_.value());
+      current.end = cycle;
+      intervals.push_back(current);
+      current = IntervalRecord();
+      current.start = cycle;
+      current.complete = true;
+      last_start = cycle;
+    }
+  }
+
+  // the next cycle with interval_start at or after the given one
+  uint64_t next_start(uint64_t cycle) const {
+    uint64_t start = last_start;
+    while (start < cycle) start += kInterval;
+    return start;
+  }
+
+  // discarded codewords not issued again within the given time
+  uint64_t not_redecoded(int c, uint64_t now, uint64_t within) const {
+    uint64_t count = 0;
+    for (const auto& entry : awaiting[c]) count += entry.second + within < now;
+    return count;
+  }
+
+  std::vector<IntervalRecord> intervals;
+  IntervalRecord current;
+  uint64_t last_start = 0;
+  std::array<uint64_t, kCarriers> most_flips{};
+  std::array<uint64_t, kCarriers> most_validated{};
+  std::array<uint64_t, kCarriers> redecoded{};
+  std::array<uint64_t, kCarriers> redecode_wait{};
+  std::array<uint64_t, kCarriers> left_window{};
+  std::array<std::multimap<uint64_t, uint64_t>, kCarriers> awaiting;
+
+ private:
+  Signal slots_used_;
+  Signal interval_start_;
+  Signal interval_slots_;
+  Signal interval_active_;
+  Signal iss_valid_;
+  Signal iss_carrier_;
+  Signal iss_addr_;
+  Signal rel_valid_;
+  Signal rel_carrier_;
+  Signal rel_addr_;
+  Signal rel_dirty_;
+  Signal credit_ok_;
+  std::array<Signal, kCarriers> ft_valid_;
+  std::array<Signal, kCarriers> active_;
+  int carrier_w_ = 1;
+  int addr_w_ = 1;
+  int used_w_ = 1;
+  int count_w_ = 1;
+};
+
+std::unique_ptr<PoolProbe> attach_pool(Bench& b, Results& r) {
+  std::string missing;
+  std::unique_ptr<PoolProbe> pool(new PoolProbe(b.top(), &missing));
+  if (!r.check(missing.empty(), "kb_sched and kb_supd ports bound through VPI (missing: %s)",
+               missing.empty() ? "none" : missing.c_str())) {
+    return nullptr;
+  }
+  PoolProbe* probe = pool.get();
+  b.probes.push_back([probe](uint64_t cycle) { probe->sample(cycle); });
+  return pool;
+}
+
+// the snapshot is taken in the cycle after the APB access phase, so the write starts two cycles
+// before the cycle that should be captured
+void snapshot_at(Bench& b, uint64_t cycle, uint32_t ctrl = KB_CTRL_SNAP) {
+  b.run_until([&] { return b.cycle() + 2 >= cycle; }, cycle + 4 - b.cycle(), "snapshot cycle");
+  b.write(KB_REG_CTRL, ctrl);
+}
+
+uint64_t read_slots(Bench& b, int c) {
+  uint64_t low = b.read(KB_CARRIER_REG(c, KB_REG_SLOTS_LO));
+  uint64_t high = b.read(KB_CARRIER_REG(c, KB_REG_SLOTS_HI));
+  return low | (high << 32);
+}
+
+// client backpressure that stays inside the 23 spare cycles of a block interval
+SinkConfig client_sink() {
+  SinkConfig sink;
+  sink.stall = 0.05;
+  sink.budget = kb::kPaceLong - kb::kClientWords;
+  return sink;
+}
+
+void loop_carrier(Bench& b, int c, const ImpairConfig& impair, uint64_t seed) {
+  b.line[c].reset(new LoopbackSource(impair));
+  b.loopback[c] = true;
+  SourceConfig rate;
+  rate.mode = SourceConfig::kRate;
+  b.source[c].configure(rate, seed + 1);
+  b.sink[c].configure(client_sink(), seed + 2);
+}
+
+// intact markers on random bits, so the carrier locks and every codeword stays dirty
+ImpairConfig random_payload(uint64_t seed) {
+  ImpairConfig config;
+  config.seed = seed;
+  auto rng = std::make_shared<std::mt19937_64>(seed);
+  config.inject = [rng](uint64_t, kb::Block* m) {
+    const uint64_t last_word = (uint64_t(1) << (kb::kRows % 64)) - 1;
+    const uint64_t marker = (uint64_t(1) << kb::kMarkerWidth) - 1;
+    for (int row = 0; row < kb::kRows; ++row) {
+      for (int w = 0; w < m->words(); ++w) {
+        uint64_t bits = (*rng)();
+        if (w == m->words() - 1) bits &= last_word;
+        if (row == 0 && w == 0) bits &= ~marker;
+        m->row(row)[w] = bits;
+      }
+    }
+  };
+  return config;
+}
+
+// every receive setting is written before any applies, so all carriers apply at one interval
+bool bring_up(Bench& b, const std::array<uint32_t, kCarriers>& rx_cfg, uint32_t tx_carriers) {
+  for (int c = 0; c < kCarriers; ++c) {
+    if (rx_cfg[c]) b.write(KB_CARRIER_REG(c, KB_REG_RX_CFG), rx_cfg[c]);
+  }
+  for (int c = 0; c < kCarriers; ++c) {
+    if (rx_cfg[c] && !b.wait_applied(c, KB_PENDING_RX_CFG, kApplyBudget)) return false;
+  }
+  for (int c = 0; c < kCarriers; ++c) {
+    if (rx_cfg[c] && !b.run_until([&] { return !(status(b, c) & KB_STATUS_CLEARING); },
+                                  kApplyBudget, "syndrome store clear done")) {
+      return false;
+    }
+  }
+  for (int c = 0; c < kCarriers; ++c) {
+    if ((tx_carriers >> c) & 1) b.write(KB_CARRIER_REG(c, KB_REG_TX_CFG), KB_TX_CFG_ENABLE);
+  }
+  for (int c = 0; c < kCarriers; ++c) {
+    if (((tx_carriers >> c) & 1) && !b.wait_applied(c, KB_PENDING_TX_CFG, kApplyBudget)) {
+      return false;
+    }
+  }
+  return true;
+}
+
+uint64_t predicted_lock(const ImpairConfig& impair) {
+  Impairment probe(impair);
+  return predict_lock([&](uint64_t k) { return probe.marker_errors(k); }, 0, 40);
+}
+
+// counters of one carrier from a snapshot in the middle of a block, so that no block is counted
+// on one side only while its words wait in the client buffer
+struct Taken {
+  Counters n;
+  size_t delivered = 0;
+};
+
+bool take_delivered(Bench& b, int c, size_t blocks, uint64_t budget, Taken* taken) {
+  if (!b.run_until(
+          [&] {
+            return b.rx[c].blocks().size() >= blocks &&
+                   b.rx[c].words_in_current() >= kb::kClientWords / 2;
+          },
+          budget, "delivered blocks")) {
+    return false;
+  }
+  b.write(KB_REG_CTRL, KB_CTRL_SNAP);
+  taken->delivered = b.rx[c].blocks().size();
+  taken->n = read_counters(b, c);
+  return true;
+}
+
+// delivered blocks of a looped-back carrier against the words its client sent, with the
+// corrected-bit counters against the errors the channel drew
+uint64_t check_looped(Bench& b, Results& r, int c, uint64_t lock, const Taken& taken,
+                      size_t at_least) {
+  std::string what = "carrier " + std::to_string(c);
+  auto sent = [&](uint64_t k) { return sent_words(b.tx[c], k); };
+  const Counters& n = taken.n;
+  size_t delivered = taken.delivered;
+  uint64_t first = first_delivered(r, b.rx[c], 0, lock + kPriming, sent);
+  Impairment* im = b.line[c]->impairment();
+  uint64_t injected = 0;
+  uint64_t ones = 0;
+  uint64_t noisy = 0;
+  for (uint64_t k = first; k < first + delivered; ++k) {
+    injected += im->injected(k);
+    ones += im->ones(k);
+    noisy += im->injected(k) != 0;
+  }
+  Delivery d = compare_delivered(b.rx[c], 0, delivered, [&](size_t j) { return sent(first + j); });
+  report_delivery(r, d, delivered, what.c_str());
+  r.check(delivered >= at_least, "%s: %zu blocks delivered (at least %zu)", what.c_str(),
+          delivered, at_least);
+  r.note("%s: lock at transmit block %llu, %llu delivered blocks carry %llu channel errors",
+         what.c_str(), (unsigned long long)lock, (unsigned long long)noisy,
+         (unsigned long long)injected);
+  r.check(n.corr_ones + n.corr_zeros == injected && n.corr_ones == ones,
+          "%s: CORR_ONES %u and CORR_ZEROS %u equal the errors received as 1 and as 0 (%llu, "
+          "%llu)",
+          what.c_str(), n.corr_ones, n.corr_zeros, (unsigned long long)ones,
+          (unsigned long long)(injected - ones));
+  r.check(n.nonzero == 0 && n.blocks == delivered && n.priming == kPriming,
+          "%s: NONZERO %u, BLOCKS %u (expect %zu), PRIMING %u", what.c_str(), n.nonzero,
+          n.blocks, delivered, n.priming);
+  r.check(n.client_drop == 0 && n.lock_loss == 0 && n.tx_underrun == 0,
+          "%s: CLIENT_DROP %u, LOCK_LOSS %u, TX_UNDERRUN %u all 0", what.c_str(), n.client_drop,
+          n.lock_loss, n.tx_underrun);
+  check_tx(b, r, c, first + delivered, what.c_str());
+  return first;
+}
+
+bool run_delivered(Bench& b, uint32_t carriers, const std::array<size_t, kCarriers>& blocks,
+                   uint64_t budget) {
+  return b.run_until(
+      [&] {
+        for (int c = 0; c < kCarriers; ++c) {
+          if (((carriers >> c) & 1) && b.rx[c].blocks().size() < blocks[c]) return false;
+        }
+        return true;
+      },
+      budget, "delivered blocks on every carrier");
+}
+
+void test_correct4(VerilatedContext* context, Results& r) {
+  const uint64_t seeds[kCarriers] = {201, 202, 203, 204};
+  std::array<ImpairConfig, kCarriers> impair;
+  std::array<uint64_t, kCarriers> lock{};
+  uint64_t latest = 0;
+  for (int c = 0; c < kCarriers; ++c) {
+    impair[c].ber = kTargetBer;
+    impair[c].seed = seeds[c];
+    lock[c] = predicted_lock(impair[c]);
+    if (!r.check(lock[c] != kNever, "carrier %d: lock predicted at block %llu", c,
+                 (unsigned long long)lock[c])) {
+      return;
+    }
+    impair[c].error_last = lock[c] + kPriming + kDeliveredTarget;
+    latest = std::max(latest, lock[c]);
+  }
+  const uint64_t span = latest + kPriming + kDeliveredTarget + 4;
+  Bench b(context, &r, 1201, span * kb::kPaceLong + kDelay + 12000);
+  for (int c = 0; c < kCarriers; ++c) loop_carrier(b, c, impair[c], seeds[c]);
+  reset_and_identify(b, r);
+  if (!bring_up(b, {KB_RX_CFG_ENABLE, KB_RX_CFG_ENABLE, KB_RX_CFG_ENABLE, KB_RX_CFG_ENABLE},
+                0xF)) {
+    return;
+  }
+
+  // 65 blocks with errors on every carrier, then a snapshot in the middle of a clean block
+  std::array<Taken, kCarriers> taken;
+  for (int c = 0; c < kCarriers; ++c) {
+    if (!take_delivered(b, c, kDeliveredTarget + 1, span * kb::kPaceLong + kDelay, &taken[c])) {
+      return;
+    }
+  }
+  for (int c = 0; c < kCarriers; ++c) {
+    uint32_t state = status(b, c);
+    check_looped(b, r, c, lock[c], taken[c], kDeliveredTarget + 1);
+    r.check((state & KB_STATUS_RX_STATE_MASK) == KB_RX_STATE_LOCK && (state & KB_STATUS_ACTIVE),
+            "carrier %d: STATUS shows LOCK and active (0x%x)", c, state);
+  }
+  check_protocol(b, r);
+}
+
+// carrier 0 at the target rate with skipping off, beside three aggressors
+void run_isolation(VerilatedContext* context, Results& r, bool all_random) {
+  const uint64_t seed = 801;
+  ImpairConfig impair;
+  impair.ber = kTargetBer;
+  impair.seed = seed;
+  const uint64_t lock = predicted_lock(impair);
+  if (!r.check(lock != kNever, "carrier 0: lock predicted at block %llu",
+               (unsigned long long)lock)) {
+    return;
+  }
+  impair.error_last = lock + kPriming + kDeliveredTarget;
+  const uint64_t span = lock + kPriming + kDeliveredTarget + 4;
+  Bench b(context, &r, seed, span * kb::kPaceLong + kDelay + 12000);
+  loop_carrier(b, 0, impair, seed);
+  // a client that takes every word, so the latency of every block can be checked
+  b.sink[0].configure(SinkConfig(), seed + 2);
+
+  StoppedSource* stopping = nullptr;
+  for (int c = 1; c < kCarriers; ++c) {
+    uint64_t s = seed + 10 * c;
+    if (all_random || c == 1) {
+      b.line[c].reset(new CodedSource(random_payload(s), s, 0, nullptr));
+    } else if (c == 2) {
+      // a slip of 7 bits every 8 blocks: lock, four bad markers, loss of lock, relock
+      ImpairConfig slipping;
+      slipping.seed = s;
+      slipping.offset = 211;
+      slipping.slip_every = 8;
+      slipping.slip_bits = 7;
+      b.line[c].reset(new CodedSource(slipping, s, 0, nullptr));
+    } else {
+      ImpairConfig clean;
+      clean.seed = s;
+      stopping = new StoppedSource(new CodedSource(clean, s, 0, nullptr), kNever);
+      b.line[c].reset(stopping);
+    }
+    b.sink[c].configure(client_sink(), s + 2);
+  }
+  std::unique_ptr<PoolProbe> pool = attach_pool(b, r);
+  if (!pool) return;
+  reset_and_identify(b, r);
+  if (!bring_up(b,
+                {KB_RX_CFG_ENABLE | KB_RX_CFG_SKIP_OFF, KB_RX_CFG_ENABLE, KB_RX_CFG_ENABLE,
+                 KB_RX_CFG_ENABLE},
+                0x1)) {
+    return;
+  }
+
+  // the floor is owed once the first set of carrier 0 is active, which is before the marker of
+  // the second block after lock has been followed by a whole block interval
+  Impairment* im = b.line[0]->impairment();
+  if (!b.run_until([&] { return im->marker_cycle(lock + 2) != kNever; },
+                   (lock + 4) * kb::kPaceLong + kApplyBudget, "second block after lock")) {
+    return;
+  }
+  const uint64_t owed = im->marker_cycle(lock + 2) + kInterval;
+  uint64_t cleared = pool->next_start(owed);
+  snapshot_at(b, cleared, KB_CTRL_SNAP | KB_CTRL_SNAP_CLEAR);
+  if (stopping) stopping->stop_at(b.cycle() + 20 * kb::kPaceLong);
+
+  Taken taken;
+  if (!take_delivered(b, 0, kDeliveredTarget + 1, span * kb::kPaceLong + kDelay, &taken)) return;
+  const Counters& n = taken.n;
+  uint32_t slots_min = b.read(KB_CARRIER_REG(0, KB_REG_SLOTS_MIN));
+  std::array<Counters, kCarriers> aggressor;
+  for (int c = 1; c < kCarriers; ++c) aggressor[c] = read_counters(b, c);
+  const uint64_t end = b.cycle();
+
+  // carrier 0 delivers every block clean, at one latency
+  auto sent = [&](uint64_t k) { return sent_words(b.tx[0], k); };
+  uint64_t first = first_delivered(r, b.rx[0], 0, lock + kPriming, sent);
+  size_t delivered = b.rx[0].blocks().size();
+  Delivery d = compare_delivered(b.rx[0], 0, delivered, [&](size_t j) { return sent(first + j); });
+  report_delivery(r, d, delivered, "carrier 0 beside the aggressors");
+  r.check(delivered >= kDeliveredTarget + 1 && n.lock_loss == 0 && n.nonzero == 0 &&
+              n.client_drop == 0,
+          "carrier 0: %zu blocks delivered, LOCK_LOSS %u, NONZERO %u, CLIENT_DROP %u", delivered,
+          n.lock_loss, n.nonzero, n.client_drop);
+  check_latencies(r, latencies(b.rx[0], im, 0, first), "carrier 0 beside the aggressors");
+
+  // floor in every completed interval from the slot increments
+  uint64_t checked = 0;
+  uint64_t short_intervals = 0;
+  uint64_t fewest = kNever;
+  uint64_t disagree = 0;
+  std::string first_short = "none";
+  for (const IntervalRecord& i : pool->intervals) {
+    if (!i.complete || i.start < owed || i.end > end) continue;
+    ++checked;
+    fewest = std::min(fewest, i.slots[0]);
+    disagree += i.slots[0] != i.reported[0];
+    if (i.slots[0] < kFloor) {
+      if (!short_intervals++) {
+        first_short = std::to_string(i.slots[0]) + " slots in the interval from cycle " +
+                      std::to_string(i.start) + ", " + std::to_string(i.credit_low[0]) +
+                      " cycles without credit";
+      }
+    }
+  }
+  r.check(checked >= kDeliveredTarget && short_intervals == 0,
+          "carrier 0: at least 2550 slots in each of %llu completed intervals from the slot "
+          "increments (%llu short, fewest %llu, first %s)",
+          (unsigned long long)checked, (unsigned long long)short_intervals,
+          (unsigned long long)fewest, first_short.c_str());
+  r.note("carrier 0: interval_slots differs from the summed increments in %llu intervals",
+         (unsigned long long)disagree);
+  r.check(slots_min >= kFloor, "carrier 0: SLOTS_MIN %u over the same intervals (at least 2550)",
+          slots_min);
+
+  // the aggressors did what they were set up to do
+  for (int c = 1; c < kCarriers; ++c) {
+    uint32_t state = status(b, c);
+    bool random = all_random || c == 1;
+    if (random) {
+      r.check(aggressor[c].uncorr > 0 && aggressor[c].lock_loss == 0,
+              "carrier %d on random payload: locked throughout, UNCORR %u, SLOTS_MIN %u", c,
+              aggressor[c].uncorr, b.read(KB_CARRIER_REG(c, KB_REG_SLOTS_MIN)));
+    } else if (c == 2) {
+      r.check(aggressor[c].lock_loss >= 2, "carrier 2 slipping: LOCK_LOSS %u (at least 2)",
+              aggressor[c].lock_loss);
+    } else {
+      r.check(aggressor[c].lock_loss == 1 &&
+                  (state & KB_STATUS_RX_STATE_MASK) == KB_RX_STATE_HUNT,
+              "carrier 3 line stopped: LOCK_LOSS %u, STATUS 0x%x", aggressor[c].lock_loss, state);
+    }
+  }
+  check_protocol(b, r);
+}
+
+// spare slots under saturation against the programmed weights
+void run_sharing(VerilatedContext* context, Results& r, const std::array<uint32_t, kCarriers>& w,
+                 uint64_t seed) {
+  Bench b(context, &r, seed, 120000);
+  for (int c = 0; c < kCarriers; ++c) {
+    ImpairConfig clean;
+    clean.seed = seed + c;
+    clean.offset = 97 * c;
+    b.line[c].reset(new CodedSource(clean, seed + c, 0, nullptr));
+    b.sink[c].configure(client_sink(), seed + 20 + c);
+  }
+  std::unique_ptr<PoolProbe> pool = attach_pool(b, r);
+  if (!pool) return;
+  reset_and_identify(b, r);
+  for (int c = 0; c < kCarriers; ++c) b.write(KB_CARRIER_REG(c, KB_REG_WEIGHT), w[c]);
+  const uint32_t saturated = KB_RX_CFG_ENABLE | KB_RX_CFG_SKIP_OFF;
+  if (!bring_up(b, {saturated, saturated, saturated, saturated}, 0)) return;
+
+  // five active sets on every carrier
+  for (int c = 0; c < kCarriers; ++c) {
+    if (!b.run_until([&] { return (status(b, c) & KB_STATUS_ACTIVE) != 0; },
+                     6 * kb::kPaceLong, "carrier active")) {
+      return;
+    }
+  }
+  b.run(7 * kb::kPaceLong);
+
+  uint64_t from = pool->next_start(b.cycle() + 8);
+  snapshot_at(b, from);
+  std::array<uint64_t, kCarriers> before;
+  for (int c = 0; c < kCarriers; ++c) before[c] = read_slots(b, c);
+  uint64_t to = from + kSharedIntervals * kInterval;
+  snapshot_at(b, to);
+  std::array<uint64_t, kCarriers> after;
+  for (int c = 0; c < kCarriers; ++c) after[c] = read_slots(b, c);
+
+  uint64_t weights = 0;
+  for (uint32_t v : w) weights += v;
+  std::array<uint64_t, kCarriers> summed{};
+  uint64_t counted = 0;
+  uint32_t active = 0xF;
+  std::array<uint64_t, kCarriers> fewest;
+  fewest.fill(kNever);
+  for (const IntervalRecord& i : pool->intervals) {
+    if (!i.complete || i.start < from || i.end > to) continue;
+    ++counted;
+    active &= i.active;
+    for (int c = 0; c < kCarriers; ++c) {
+      summed[c] += i.slots[c];
+      fewest[c] = std::min(fewest[c], i.slots[c]);
+    }
+  }
+  r.check(counted == kSharedIntervals && active == 0xF,
+          "%llu intervals between the snapshots, every carrier active in all (0x%x)",
+          (unsigned long long)counted, active);
+  uint64_t total = 0;
+  for (int c = 0; c < kCarriers; ++c) {
+    uint64_t slots = after[c] - before[c];
+    total += slots;
+    int64_t spare = int64_t(slots) - int64_t(kSharedIntervals * kFloor);
+    double expect = double(kSharedIntervals * kSpare) * w[c] / double(weights);
+    bool ok;
+    double error = 0.0;
+    if (w[c]) {
+      error = (spare - expect) / expect;
+      ok = std::abs(error) <= 0.05;
+    } else {
+      // a weight of 0 gets no spare slot, only the overshoot of the cycle that reaches the floor
+      ok = spare >= 0 && spare <= int64_t(kSharedIntervals * (kLanes - 1));
+    }
+    r.check(ok,
+            "carrier %d weight %u: %lld spare slots over 64 intervals, expected %.0f (%+.2f%%), "
+            "fewest slots in an interval %llu",
+            c, w[c], (long long)spare, expect, 100.0 * error, (unsigned long long)fewest[c]);
+    r.check(fewest[c] >= kFloor, "carrier %d: floor met in every interval", c);
+    if (summed[c] != slots) {
+      r.note("carrier %d: SLOTS moved by %llu, the increments of the same intervals sum to %llu", c,
+             (unsigned long long)slots, (unsigned long long)summed[c]);
+    }
+  }
+  r.note("slots used in 64 intervals: %llu of %llu", (unsigned long long)total,
+         (unsigned long long)(kSharedIntervals * kInterval * kLanes));
+  check_protocol(b, r);
+}
+
+void test_latency4(VerilatedContext* context, Results& r) {
+  const uint64_t seed = 1001;
+  const uint64_t lock = 2;
+  const uint64_t clean = 4;
+  const uint64_t noisy = 4;
+  const int offsets[kCarriers] = {2 * kb::kLineWidth + 137, 0, 1000, 5 * kb::kLineWidth + 3};
+  // the latency holds while the client takes every word, so the sinks never stall here
+  Bench b(context, &r, seed, 40000);
+  reset_and_identify(b, r);
+  if (!bring_up(b, {KB_RX_CFG_ENABLE, KB_RX_CFG_ENABLE, KB_RX_CFG_ENABLE, KB_RX_CFG_ENABLE}, 0)) {
+    return;
+  }
+
+  // clean blocks, then blocks at the target rate, with valid gaps and justified blocks
+  std::array<CodedSource*, kCarriers> source;
+  for (int c = 0; c < kCarriers; ++c) {
+    ImpairConfig impair;
+    impair.seed = seed + c;
+    impair.offset = offsets[c];
+    impair.ber = kTargetBer;
+    impair.error_first = lock + kPriming + clean;
+    impair.error_last = impair.error_first + noisy - 1;
+    int phase = c;
+    source[c] = new CodedSource(impair, seed + 10 + c, b.cycle() + 7 + 3 * c,
+                                [phase](uint64_t k) { return (k + phase) % 3 == 1; });
+    b.line[c].reset(source[c]);
+    Impairment* im = source[c]->impairment();
+    uint64_t predicted = predict_lock([&](uint64_t k) { return im->marker_errors(k); }, 0, 20);
+    r.check(predicted == lock, "carrier %d: lock predicted at block %llu", c,
+            (unsigned long long)predicted);
+  }
+
+  const size_t delivered = clean + noisy + 1;
+  std::array<size_t, kCarriers> blocks;
+  blocks.fill(delivered);
+  if (!run_delivered(b, 0xF, blocks, (lock + kPriming + delivered + 8) * kb::kPaceLong + kDelay)) {
+    return;
+  }
+  for (int c = 0; c < kCarriers; ++c) {
+    std::string what = "carrier " + std::to_string(c);
+    uint64_t first = first_delivered(r, b.rx[c], 0, lock + kPriming,
+                                     [&](uint64_t k) { return source[c]->words(k); });
+    Delivery d = compare_delivered(b.rx[c], 0, delivered,
+                                   [&](size_t j) { return source[c]->words(first + j); });
+    report_delivery(r, d, delivered, what.c_str());
+    std::vector<int64_t> all = latencies(b.rx[c], source[c]->impairment(), 0, first);
+    std::vector<int64_t> light(all.begin(), all.begin() + std::min<size_t>(clean, all.size()));
+    std::vector<int64_t> loaded(all.begin() + std::min<size_t>(clean, all.size()), all.end());
+    check_latencies(r, light, (what + ", clean blocks").c_str());
+    check_latencies(r, loaded, (what + ", blocks at 4.0e-3").c_str());
+    check_latencies(r, all, (what + ", all delivered blocks").c_str());
+  }
+  check_protocol(b, r);
+}
+
+void test_syndrome_invariant4(VerilatedContext* context, Results& r) {
+  const uint64_t seed = 1101;
+  Bench b(context, &r, seed, 40000);
+  std::vector<std::unique_ptr<InvariantTracker>> trackers;
+  for (int c = 0; c < kCarriers; ++c) {
+    std::string missing;
+    std::unique_ptr<WindowView> view = bind_window_view(b.top(), c, &missing);
+    if (!r.check(view != nullptr, "carrier %d: testbench view of kb_wmem bound (missing: %s)", c,
+                 missing.empty() ? "none" : missing.c_str())) {
+      return;
+    }
+    trackers.emplace_back(new InvariantTracker(std::move(view)));
+  }
+  for (int c = 0; c < kCarriers; ++c) {
+    ImpairConfig impair;
+    impair.ber = kTargetBer;
+    impair.seed = seed + c;
+    loop_carrier(b, c, impair, seed + 10 * c);
+  }
+  reset_and_identify(b, r);
+  if (!bring_up(b, {KB_RX_CFG_ENABLE, KB_RX_CFG_ENABLE, KB_RX_CFG_ENABLE, KB_RX_CFG_ENABLE},
+                0xF)) {
+    return;
+  }
+  const uint64_t boundaries = 12;
+  b.run_until(
+      [&] {
+        bool done = true;
+        for (auto& t : trackers) {
+          t->step();
+          done &= t->seen >= boundaries;
+        }
+        return done;
+      },
+      (boundaries + 7) * kb::kPaceLong, "twelve window boundaries on every carrier");
+  for (int c = 0; c < kCarriers; ++c) {
+    trackers[c]->report(r, boundaries, ("carrier " + std::to_string(c)).c_str());
+  }
+  check_protocol(b, r);
+}
+
+// carrier 2 stops in the middle of a delivered block while the others run at the target rate
+void test_line_stop(VerilatedContext* context, Results& r) {
+  const uint64_t seed = 1301;
+  const int stopped = 2;
+  std::array<uint64_t, kCarriers> lock{};
+  Bench b(context, &r, seed, 60000);
+  for (int c = 0; c < kCarriers; ++c) {
+    if (c == stopped) continue;
+    ImpairConfig impair;
+    impair.ber = kTargetBer;
+    impair.seed = seed + c;
+    lock[c] = predicted_lock(impair);
+    impair.error_last = lock[c] + kPriming + 6;
+    loop_carrier(b, c, impair, seed + 10 * c);
+  }
+  b.sink[stopped].configure(client_sink(), seed + 40);
+  std::unique_ptr<PoolProbe> pool = attach_pool(b, r);
+  if (!pool) return;
+  reset_and_identify(b, r);
+  b.write(KB_REG_IRQ_ENABLE, KB_ALARM_BIT(stopped, KB_ALARM_LINE_STOP));
+  if (!bring_up(b, {KB_RX_CFG_ENABLE, KB_RX_CFG_ENABLE, KB_RX_CFG_ENABLE, KB_RX_CFG_ENABLE},
+                0xF & ~(1u << stopped))) {
+    return;
+  }
+  ImpairConfig impair;
+  impair.ber = kTargetBer;
+  impair.seed = seed + stopped;
+  impair.offset = 1000;
+  auto* coded = new CodedSource(impair, seed + 50, b.cycle() + 16, nullptr);
+  auto* line = new StoppedSource(coded, kNever);
+  b.line[stopped].reset(line);
+  Impairment* im = coded->impairment();
+  lock[stopped] = predict_lock([&](uint64_t k) { return im->marker_errors(k); }, 0, 20);
+
+  // stop the line with 400 words of the fourth delivered block out
+  RxMonitor& rx = b.rx[stopped];
+  if (!b.run_until([&] { return rx.blocks().size() >= 3 && rx.words_in_current() >= 400; },
+                   (lock[stopped] + kPriming + 6) * kb::kPaceLong + kDelay,
+                   "carrier 2 in its fourth delivered block")) {
+    return;
+  }
+  line->stop_at(b.cycle());
+  const uint64_t stop = b.cycle();
+  size_t words_before = rx.words_in_current();
+  if (!b.run_until([&] { return rx.blocks().size() >= 4; }, 2 * kb::kPaceLong,
+                   "the cut block closed")) {
+    return;
+  }
+  const uint64_t closed = b.cycle();
+  b.run(16);
+  b.quiet |= 1u << stopped;
+
+  // the cut block is a clean prefix closed by one zero word with tlast and tuser
+  uint64_t first = first_delivered(r, rx, 0, lock[stopped] + kPriming,
+                                   [&](uint64_t k) { return coded->words(k); });
+  Delivery d = compare_delivered(rx, 0, 3, [&](size_t j) { return coded->words(first + j); });
+  report_delivery(r, d, 3, "carrier 2 before the stop");
+  const RxBlock& cut = rx.blocks()[3];
+  std::vector<Word256> expect = coded->words(first + 3);
+  size_t kept = cut.words.empty() ? 0 : cut.words.size() - 1;
+  std::vector<Word256> prefix(cut.words.begin(), cut.words.begin() + kept);
+  std::vector<Word256> want(expect.begin(), expect.begin() + std::min(kept, expect.size()));
+  bool zero = !cut.words.empty() && cut.words.back() == Word256();
+  r.check(cut.user && zero && kept >= words_before && kept < expect.size() &&
+              bit_errors(prefix, want) == 0,
+          "carrier 2: the cut block has %zu clean words (%zu before the stop) and a zero word with "
+          "tlast and tuser (tuser %d, zero %d), closed %llu cycles after the stop",
+          kept, words_before, cut.user, zero, (unsigned long long)(closed - stop));
+
+  uint32_t irq_status = b.read(KB_REG_IRQ_STATUS);
+  uint32_t state = status(b, stopped);
+  r.check((irq_status & KB_ALARM_BIT(stopped, KB_ALARM_LINE_STOP)) && b.top()->irq,
+          "LINE_STOP of carrier 2 raised irq (IRQ_STATUS 0x%08x)", irq_status);
+  r.check((state & KB_STATUS_RX_STATE_MASK) == KB_RX_STATE_HUNT && !(state & KB_STATUS_ACTIVE),
+          "carrier 2 back in HUNT and inactive (STATUS 0x%x)", state);
+
+  // a disable written while unlocked applies at the start of the next interval
+  uint64_t quiet_from = pool->next_start(b.cycle()) + 100;
+  b.run_until([&] { return b.cycle() >= quiet_from; }, 2 * kInterval, "interval start");
+  uint32_t interval = b.read(KB_REG_INTERVAL);
+  b.write(KB_CARRIER_REG(stopped, KB_REG_RX_CFG), 0);
+  const uint64_t boundary = pool->next_start(b.cycle());
+  bool pending = b.read(KB_CARRIER_REG(stopped, KB_REG_PENDING)) & KB_PENDING_RX_CFG;
+  bool early = false;
+  while (b.read(KB_CARRIER_REG(stopped, KB_REG_PENDING)) & KB_PENDING_RX_CFG) {
+    if (b.cycle() > boundary + 8) break;
+  }
+  uint64_t applied = b.cycle();
+  early = applied < boundary;
+  uint32_t later = b.read(KB_REG_INTERVAL);
+  r.check(pending && !early && applied <= boundary + 8 && later == interval + 1,
+          "carrier 2 disable pending until the next interval (pending %d, applied at cycle %llu, "
+          "interval starts %llu, INTERVAL %u then %u)",
+          pending, (unsigned long long)applied, (unsigned long long)boundary, interval, later);
+
+  // the other carriers deliver clean, on time and undisturbed
+  std::array<Taken, kCarriers> taken;
+  for (int c = 0; c < kCarriers; ++c) {
+    if (c != stopped && !take_delivered(b, c, 8, 8 * kb::kPaceLong, &taken[c])) return;
+  }
+  Counters stop_counts = read_counters(b, stopped);
+  r.check(stop_counts.lock_loss == 1 && stop_counts.blocks == 3,
+          "carrier 2: LOCK_LOSS %u (expect 1), BLOCKS %u (expect 3)", stop_counts.lock_loss,
+          stop_counts.blocks);
+  r.check(rx.blocks().size() == 4 && rx.words_in_current() == 0,
+          "carrier 2: nothing delivered after the cut block (%zu blocks, %llu words)",
+          rx.blocks().size(), (unsigned long long)rx.words_in_current());
+  for (int c = 0; c < kCarriers; ++c) {
+    if (c == stopped) continue;
+    check_looped(b, r, c, lock[c], taken[c], 8);
+  }
+  check_quiet(b, r);
+  check_protocol(b, r);
+}
+
+// one carrier at the target rate with skipping off: result rate, credit and floor
+void test_rate(VerilatedContext* context, Results& r) {
+  const uint64_t seed = 1401;
+  ImpairConfig impair;
+  impair.ber = kTargetBer;
+  impair.seed = seed;
+  const uint64_t lock = predicted_lock(impair);
+  if (!r.check(lock != kNever, "lock predicted at block %llu", (unsigned long long)lock)) return;
+  impair.error_last = lock + kPriming + kDeliveredTarget;
+  const uint64_t span = lock + kPriming + kDeliveredTarget + 4;
+  Bench b(context, &r, seed, span * kb::kPaceLong + kDelay + 12000);
+  idle_carriers(b, seed);
+  loop_carrier(b, 0, impair, seed);
+  std::unique_ptr<PoolProbe> pool = attach_pool(b, r);
+  if (!pool) return;
+  reset_and_identify(b, r);
+  if (!bring_up(b, {KB_RX_CFG_ENABLE | KB_RX_CFG_SKIP_OFF, 0, 0, 0}, 0x1)) return;
+
+  Impairment* im = b.line[0]->impairment();
+  if (!b.run_until([&] { return im->marker_cycle(lock + 2) != kNever; },
+                   (lock + 4) * kb::kPaceLong + kApplyBudget, "second block after lock")) {
+    return;
+  }
+  const uint64_t owed = im->marker_cycle(lock + 2) + kInterval;
+  Taken taken;
+  if (!take_delivered(b, 0, kDeliveredTarget + 1, span * kb::kPaceLong + kDelay, &taken)) return;
+  const Counters& n = taken.n;
+  const uint64_t end = b.cycle();
+
+  uint64_t intervals = 0;
+  uint64_t validated = 0;
+  uint64_t discarded = 0;
+  uint64_t credit_low = 0;
+  uint64_t flips = 0;
+  uint64_t fewest = kNever;
+  uint64_t lost = 0;
+  uint64_t busiest = 0;
+  std::string first_lost = "none";
+  for (const IntervalRecord& i : pool->intervals) {
+    if (!i.complete || i.start < owed || i.end > end) continue;
+    ++intervals;
+    validated += i.validated[0];
+    discarded += i.discarded[0];
+    credit_low += i.credit_low[0];
+    flips += i.flips[0];
+    busiest = std::max(busiest, i.flips[0]);
+    fewest = std::min(fewest, i.slots[0]);
+    bool within_share = i.flips[0] <= uint64_t(kFlipShare) * kInterval;
+    if (i.slots[0] < kFloor && within_share) {
+      if (!lost++) {
+        first_lost = std::to_string(i.slots[0]) + " slots, " + std::to_string(i.validated[0]) +
+                     " validated results, " + std::to_string(i.credit_low[0]) +
+                     " cycles without credit, " + std::to_string(i.flips[0]) +
+                     " flips in the interval from cycle " + std::to_string(i.start);
+      }
+    }
+  }
+  double cycles = double(intervals * kInterval);
+  r.note("%llu intervals: %.3f validated results per cycle (at most %llu in one cycle), %llu "
+         "discarded, %llu cycles without result credit, %.3f flips per cycle (at most %llu in one "
+         "cycle, %llu in one interval), fewest slots in an interval %llu",
+         (unsigned long long)intervals, validated / cycles,
+         (unsigned long long)pool->most_validated[0], (unsigned long long)discarded,
+         (unsigned long long)credit_low, flips / cycles, (unsigned long long)pool->most_flips[0],
+         (unsigned long long)busiest, (unsigned long long)fewest);
+  r.check(intervals >= kDeliveredTarget && lost == 0,
+          "no floor slot lost while the flips stay within 2 per cycle (%llu of %llu intervals "
+          "short, first %s)",
+          (unsigned long long)lost, (unsigned long long)intervals, first_lost.c_str());
+
+  auto sent = [&](uint64_t k) { return sent_words(b.tx[0], k); };
+  uint64_t first = first_delivered(r, b.rx[0], 0, lock + kPriming, sent);
+  size_t delivered = b.rx[0].blocks().size();
+  Delivery d = compare_delivered(b.rx[0], 0, delivered, [&](size_t j) { return sent(first + j); });
+  report_delivery(r, d, delivered, "skipping off at 4.0e-3");
+  r.check(n.lock_loss == 0 && n.nonzero == 0, "LOCK_LOSS %u, NONZERO %u", n.lock_loss,
+          n.nonzero);
+  check_quiet(b, r);
+  check_protocol(b, r);
+}
+
+// five errors in the right half of one row whose syndrome decodes to three positions, one of them
+// in rows 0 to 15 of the left half, so the decode is a miscorrection into retired rows
+std::vector<int> retired_miscorrection(uint64_t seed, kb::Decode* wrong) {
+  const int length = 2 * kb::kRows;
+  const int guard = 16;
+  std::mt19937_64 rng(seed);
+  for (int trial = 0; trial < 2000000; ++trial) {
+    std::vector<int> columns;
+    while (columns.size() < 5) {
+      int column = int(rng() % kb::kRows);
+      if (std::find(columns.begin(), columns.end(), column) == columns.end()) {
+        columns.push_back(column);
+      }
+    }
+    uint32_t syndrome = 0;
+    for (int column : columns) syndrome ^= code().h(kb::kRows - 1 - column);
+    kb::Decode d = code().decode(syndrome, length);
+    if (d.status != kb::Decode::kCorrected) continue;
+    bool retired = false;
+    for (int i = 0; i < d.count; ++i) retired |= d.pos[i] >= length - guard;
+    if (!retired || code().decode(syndrome, length - guard).status != kb::Decode::kRejected) {
+      continue;
+    }
+    *wrong = d;
+    return columns;
+  }
+  return {};
+}
+
+// carrier 0 with skipping off and injected patterns, the others at the target rate
+void test_contention(VerilatedContext* context, Results& r) {
+  const uint64_t seed = 1501;
+  const uint64_t lock = 2;
+
+  // block 1 after lock: a miscorrection into the guarded rows of block 0, which retires first
+  const int wrong_row = 77;
+  kb::Decode wrong;
+  std::vector<int> wrong_columns = retired_miscorrection(seed, &wrong);
+  if (!r.check(!wrong_columns.empty(), "five errors found whose decode points into rows 0 to 15 "
+                                       "of the left half (positions %d %d %d)",
+               wrong.pos[0], wrong.pos[1], wrong.pos[2])) {
+    return;
+  }
+
+  // blocks 4 and 5 after lock: the 4 x 4 stall of the stall case
+  const int stall_rows[4] = {100, 117, 300, 455};
+  const int stall_left[2] = {40, 201};
+  const int stall_right[2] = {250, 389};
+  auto stall = [=](uint64_t k, kb::Block* m) {
+    for (int row : stall_rows) {
+      if (k == lock + 4) {
+        for (int e : stall_left) m->flip(e, row);
+      }
+      if (k == lock + 5) {
+        for (int g : stall_right) m->flip(row, g);
+      }
+    }
+  };
+
+  // block 8 after lock: 40 rows of four errors each, every error alone in its column, so each
+  // row decodes only once set 9 has corrected its columns and both codewords meet on its bits
+  auto stars = [=](uint64_t k, kb::Block* m) {
+    if (k != lock + 8) return;
+    for (int i = 0; i < 40; ++i) {
+      for (int j = 0; j < 4; ++j) m->flip(5 + 12 * i, (37 * (4 * i + j) + 11) % kb::kRows);
+    }
+  };
+  auto inject = [=](uint64_t k, kb::Block* m) {
+    if (k == lock + 1) {
+      for (int column : wrong_columns) m->flip(wrong_row, column);
+    }
+    stall(k, m);
+    stars(k, m);
+  };
+
+  // the model decides what stays uncorrected
+  const size_t delivered = 10;
+  kb::LinkConfig link;
+  link.lock = lock;
+  link.delivered = int(delivered);
+  link.inject = inject;
+  kb::LinkResult model = kb::run_link(code(), link);
+  uint64_t model_residual = 0;
+  for (const kb::LinkBlock& block : model.blocks) model_residual += block.residual_info;
+  r.note("model: %llu codewords nonzero on leaving, %llu information bits left in error",
+         (unsigned long long)model.stats.nonzero, (unsigned long long)model_residual);
+
+  Bench b(context, &r, seed, 40000);
+  std::array<uint64_t, kCarriers> locks{};
+  for (int c = 1; c < kCarriers; ++c) {
+    ImpairConfig impair;
+    impair.ber = kTargetBer;
+    impair.seed = seed + c;
+    locks[c] = predicted_lock(impair);
+    impair.error_last = locks[c] + kPriming + delivered - 2;
+    loop_carrier(b, c, impair, seed + 10 * c);
+  }
+  b.sink[0].configure(client_sink(), seed + 2);
+  std::unique_ptr<PoolProbe> pool = attach_pool(b, r);
+  if (!pool) return;
+  reset_and_identify(b, r);
+  if (!bring_up(b,
+                {KB_RX_CFG_ENABLE | KB_RX_CFG_SKIP_OFF, KB_RX_CFG_ENABLE, KB_RX_CFG_ENABLE,
+                 KB_RX_CFG_ENABLE},
+                0xE)) {
+    return;
+  }
+  ImpairConfig impair;
+  impair.seed = seed;
+  impair.inject = inject;
+  impair.offset = 1000;
+  auto* source = new CodedSource(impair, seed + 1, b.cycle() + 16, nullptr);
+  b.line[0].reset(source);
+  Impairment* im = source->impairment();
+  uint64_t predicted = predict_lock([&](uint64_t k) { return im->marker_errors(k); }, 0, 20);
+  r.check(predicted == lock, "carrier 0: lock predicted at block %llu",
+          (unsigned long long)predicted);
+
+  const uint64_t budget = (lock + kPriming + delivered + 8) * kb::kPaceLong + kDelay;
+  std::array<Taken, kCarriers> taken;
+  for (int c = 0; c < kCarriers; ++c) {
+    if (!take_delivered(b, c, delivered, budget, &taken[c])) return;
+  }
+  const Counters& n = taken[0].n;
+  const uint64_t end = b.cycle();
+
+  // the stall stays as received, everything else is corrected, each bit once
+  uint64_t first = first_delivered(r, b.rx[0], 0, lock + kPriming,
+                                   [&](uint64_t k) { return source->words(k); });
+  size_t got = taken[0].delivered;
+  uint64_t injected = 0;
+  uint64_t ones = 0;
+  uint64_t stalled = 0;
+  uint64_t stalled_ones = 0;
+  Delivery d = compare_delivered(b.rx[0], 0, got, [&](size_t j) {
+    uint64_t k = first + j;
+    injected += im->injected(k);
+    ones += im->ones(k);
+    kb::Block received = source->block(k);
+    kb::Block m(kb::kRows);
+    stall(k, &m);
+    for (int row = 0; row < kb::kRows; ++row) {
+      for (int col = 0; col < kb::kRows; ++col) {
+        if (!m.get(row, col)) continue;
+        ++stalled;
+        stalled_ones += !received.get(row, col);
+        received.flip(row, col);
+      }
+    }
+    return kb::block_client_words(received);
+  });
+  report_delivery(r, d, got, "carrier 0: stall left as received, every other error corrected");
+  r.check(n.corr_ones + n.corr_zeros == injected - stalled && n.corr_ones == ones - stalled_ones,
+          "carrier 0: CORR_ONES %u and CORR_ZEROS %u equal the corrected errors (%llu and %llu)",
+          n.corr_ones, n.corr_zeros, (unsigned long long)(ones - stalled_ones),
+          (unsigned long long)(injected - stalled - ones + stalled_ones));
+  r.check(n.nonzero == model.stats.nonzero && n.nonzero == 8,
+          "carrier 0: NONZERO %u equals the model (%llu) and the 8 stalled codewords", n.nonzero,
+          (unsigned long long)model.stats.nonzero);
+  r.check(n.uncorr >= 8 && n.lock_loss == 0, "carrier 0: UNCORR %u (at least 8), LOCK_LOSS %u",
+          n.uncorr, n.lock_loss);
+
+  // stale results discarded and their codewords decoded again
+  for (int c = 0; c < kCarriers; ++c) {
+    uint64_t discarded = 0;
+    for (const IntervalRecord& i : pool->intervals) discarded += i.discarded[c];
+    discarded += pool->current.discarded[c];
+    uint64_t left = pool->not_redecoded(c, end, kInterval);
+    bool shown = c != 0 || discarded > 0;
+    r.check(shown && left == 0,
+            "carrier %d: %llu corrected results discarded, %llu of them decoded again (at most "
+            "%llu cycles later), %llu with their set gone first, %llu not decoded again within an "
+            "interval",
+            c, (unsigned long long)discarded, (unsigned long long)pool->redecoded[c],
+            (unsigned long long)pool->redecode_wait[c], (unsigned long long)pool->left_window[c],
+            (unsigned long long)left);
+  }
+  for (int c = 1; c < kCarriers; ++c) check_looped(b, r, c, locks[c], taken[c], delivered);
+  check_protocol(b, r);
+}
+
 struct Test {
   const char* name;
   void (*run)(VerilatedContext*, Results&);
@@ -760,6 +1862,17 @@ const Test kTests[] = {
     {"syndrome-invariant", test_syndrome_invariant},
     {"reset", test_reset},
     {"latency", test_latency},
+    {"correct4", test_correct4},
+    {"isolation", [](VerilatedContext* c, Results& r) { run_isolation(c, r, false); }},
+    {"isolation-random", [](VerilatedContext* c, Results& r) { run_isolation(c, r, true); }},
+    {"sharing", [](VerilatedContext* c, Results& r) { run_sharing(c, r, {1, 2, 5, 8}, 901); }},
+    {"sharing-extreme",
+     [](VerilatedContext* c, Results& r) { run_sharing(c, r, {0, 255, 8, 32}, 951); }},
+    {"contention", test_contention},
+    {"syndrome-invariant4", test_syndrome_invariant4},
+    {"latency4", test_latency4},
+    {"line-stop", test_line_stop},
+    {"rate", test_rate},
 };
 
 }  // namespace

@@ -33,3 +33,13 @@ public_flat_rd -module "kb_wmem_flipbank" -var "zero_valid_reg"
 public_flat_rd -module "kb_wmem" -var "sd_*"
 public_flat_rd -module "kb_wmem" -var "ft_*"
 public_flat_rd -module "kb_supd_bank" -var "pending_reg"
+
+// slot accounting of kb_sched, as kb_stat receives it
+public_flat_rd -module "kb_sched" -var "slots_used"
+public_flat_rd -module "kb_sched" -var "interval_*"
+
+// issue, releases and result credit at kb_supd
+public_flat_rd -module "kb_supd" -var "iss_*"
+public_flat_rd -module "kb_supd" -var "rel_*"
+public_flat_rd -module "kb_supd" -var "credit_ok"
+public_flat_rd -module "kb_supd" -var "rejected"

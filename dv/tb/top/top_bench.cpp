@@ -545,6 +545,7 @@ void Bench::tick() {
   top_->clk = 0;
   top_->eval();
   sample();
+  for (auto& probe : probes) probe(cycle_);
   top_->clk = 1;
   top_->eval();
   ++cycle_;

@@ -157,6 +157,21 @@ class LoopbackSource : public LineSource {
   std::deque<Word320> queue_;
 };
 
+// another source whose line stops sending valid from a given cycle on
+class StoppedSource : public LineSource {
+ public:
+  StoppedSource(LineSource* inner, uint64_t stop) : inner_(inner), stop_(stop) {}
+  bool next(uint64_t cycle, Word320* word) override {
+    return cycle < stop_ && inner_->next(cycle, word);
+  }
+  Impairment* impairment() override { return inner_->impairment(); }
+  void stop_at(uint64_t cycle) { stop_ = cycle; }
+
+ private:
+  std::unique_ptr<LineSource> inner_;
+  uint64_t stop_;
+};
+
 // random bits at the nominal rate
 class RandomSource : public LineSource {
  public:
@@ -345,6 +360,9 @@ class Bench {
   std::array<TxMonitor, kCarriers> tx;
   std::array<bool, kCarriers> loopback{};
   ApbHost apb;
+
+  // called in every cycle after the ports are sampled, with the design settled before the edge
+  std::vector<std::function<void(uint64_t)>> probes;
 
   // carriers whose outputs must stay low
   uint32_t quiet = 0;
