@@ -842,13 +842,15 @@ class PoolProbe {
         int slice = kLanes + l;
         if (!((released >> slice) & 1)) continue;
         int c = int(Signal::field(carriers, slice * carrier_w_, carrier_w_));
+        uint32_t addr = uint32_t(Signal::field(addrs, slice * addr_w_, addr_w_));
+        bool discard = (dirty >> slice) & 1;
         ++now[c];
         ++current.validated[c];
-        if ((dirty >> slice) & 1) {
+        if (discard) {
           ++current.discarded[c];
-          uint64_t key = (uint64_t(l) << addr_w_) | Signal::field(addrs, slice * addr_w_, addr_w_);
-          awaiting[c].emplace(key, cycle);
+          awaiting[c].emplace((uint64_t(l) << addr_w_) | addr, cycle);
         }
+        if (c == traced) releases.push_back(Release{cycle, l, addr, discard});
       }
       for (int c = 0; c < kCarriers; ++c) most_validated[c] = std::max(most_validated[c], now[c]);
     }
@@ -922,6 +924,16 @@ class PoolProbe {
     return count;
   }
 
+  // corrected results of one carrier as they leave on release port 1
+  struct Release {
+    uint64_t cycle;
+    int lane;
+    uint32_t addr;
+    bool discarded;
+  };
+  int traced = -1;
+  std::vector<Release> releases;
+
   std::vector<IntervalRecord> intervals;
   IntervalRecord current;
   uint64_t last_start = 0;
@@ -961,7 +973,10 @@ std::unique_ptr<PoolProbe> attach_pool(Bench& b, Results& r) {
     return nullptr;
   }
   PoolProbe* probe = pool.get();
-  b.probes.push_back([probe](uint64_t cycle) { probe->sample(cycle); });
+  Vkb_top* top = b.top();
+  b.probes.push_back([probe, top](uint64_t cycle) {
+    if (top->rst_n) probe->sample(cycle);
+  });
   return pool;
 }
 
@@ -1329,6 +1344,7 @@ void run_sharing(VerilatedContext* context, Results& r, const std::array<uint32_
   uint64_t weights = 0;
   for (uint32_t v : w) weights += v;
   std::array<uint64_t, kCarriers> summed{};
+  std::array<uint64_t, kCarriers> credit_low{};
   uint64_t counted = 0;
   uint32_t active = 0xF;
   std::array<uint64_t, kCarriers> fewest;
@@ -1339,6 +1355,7 @@ void run_sharing(VerilatedContext* context, Results& r, const std::array<uint32_
     active &= i.active;
     for (int c = 0; c < kCarriers; ++c) {
       summed[c] += i.slots[c];
+      credit_low[c] += i.credit_low[c];
       fewest[c] = std::min(fewest[c], i.slots[c]);
     }
   }
@@ -1365,6 +1382,8 @@ void run_sharing(VerilatedContext* context, Results& r, const std::array<uint32_
             "fewest slots in an interval %llu",
             c, w[c], (long long)spare, expect, 100.0 * error, (unsigned long long)fewest[c]);
     r.check(fewest[c] >= kFloor, "carrier %d: floor met in every interval", c);
+    r.note("carrier %d: %llu cycles without result credit in the 64 intervals", c,
+           (unsigned long long)credit_low[c]);
     if (summed[c] != slots) {
       r.note("carrier %d: SLOTS moved by %llu, the increments of the same intervals sum to %llu", c,
              (unsigned long long)slots, (unsigned long long)summed[c]);
@@ -1546,6 +1565,11 @@ void test_line_stop(VerilatedContext* context, Results& r) {
           "LINE_STOP of carrier 2 raised irq (IRQ_STATUS 0x%08x)", irq_status);
   r.check((state & KB_STATUS_RX_STATE_MASK) == KB_RX_STATE_HUNT && !(state & KB_STATUS_ACTIVE),
           "carrier 2 back in HUNT and inactive (STATUS 0x%x)", state);
+  b.write(KB_REG_CTRL, KB_CTRL_SNAP);
+  Counters stop_counts = read_counters(b, stopped);
+  r.check(stop_counts.lock_loss == 1 && stop_counts.blocks == 3,
+          "carrier 2: LOCK_LOSS %u (expect 1), BLOCKS %u (expect 3)", stop_counts.lock_loss,
+          stop_counts.blocks);
 
   // a disable written while unlocked applies at the start of the next interval
   uint64_t quiet_from = pool->next_start(b.cycle()) + 100;
@@ -1571,10 +1595,11 @@ void test_line_stop(VerilatedContext* context, Results& r) {
   for (int c = 0; c < kCarriers; ++c) {
     if (c != stopped && !take_delivered(b, c, 8, 8 * kb::kPaceLong, &taken[c])) return;
   }
-  Counters stop_counts = read_counters(b, stopped);
-  r.check(stop_counts.lock_loss == 1 && stop_counts.blocks == 3,
-          "carrier 2: LOCK_LOSS %u (expect 1), BLOCKS %u (expect 3)", stop_counts.lock_loss,
-          stop_counts.blocks);
+  // the disable flushes the carrier once more
+  stop_counts = read_counters(b, stopped);
+  r.check(stop_counts.lock_loss == 2 && stop_counts.blocks == 3,
+          "carrier 2 after the disable: LOCK_LOSS %u (expect 2), BLOCKS %u (expect 3)",
+          stop_counts.lock_loss, stop_counts.blocks);
   r.check(rx.blocks().size() == 4 && rx.words_in_current() == 0,
           "carrier 2: nothing delivered after the cut block (%zu blocks, %llu words)",
           rx.blocks().size(), (unsigned long long)rx.words_in_current());
@@ -1767,6 +1792,7 @@ void test_contention(VerilatedContext* context, Results& r) {
   b.sink[0].configure(client_sink(), seed + 2);
   std::unique_ptr<PoolProbe> pool = attach_pool(b, r);
   if (!pool) return;
+  pool->traced = 0;
   reset_and_identify(b, r);
   if (!bring_up(b,
                 {KB_RX_CFG_ENABLE | KB_RX_CFG_SKIP_OFF, KB_RX_CFG_ENABLE, KB_RX_CFG_ENABLE,
@@ -1828,6 +1854,53 @@ void test_contention(VerilatedContext* context, Results& r) {
           (unsigned long long)model.stats.nonzero);
   r.check(n.uncorr >= 8 && n.lock_loss == 0, "carrier 0: UNCORR %u (at least 8), LOCK_LOSS %u",
           n.uncorr, n.lock_loss);
+
+  // the row and column codewords through each star bit as they leave kb_supd: set 8 after lock
+  // sits in syndrome slot 2 and set 9 in slot 3
+  auto codeword = [](int slot, int row) {
+    return std::make_pair(row % kLanes, uint32_t(kRowsPerLane * slot + row / kLanes));
+  };
+  std::multimap<std::pair<int, uint32_t>, const PoolProbe::Release*> by_codeword;
+  for (const PoolProbe::Release& e : pool->releases) {
+    by_codeword.emplace(std::make_pair(e.lane, e.addr), &e);
+  }
+  uint64_t same_cycle = 0;
+  uint64_t same_cycle_discarded = 0;
+  uint64_t near = 0;
+  for (int i = 0; i < 40; ++i) {
+    auto rows = by_codeword.equal_range(codeword(8 % 6, 5 + 12 * i));
+    for (int j = 0; j < 4; ++j) {
+      auto columns = by_codeword.equal_range(codeword(9 % 6, (37 * (4 * i + j) + 11) % kb::kRows));
+      for (auto a = rows.first; a != rows.second; ++a) {
+        for (auto c = columns.first; c != columns.second; ++c) {
+          uint64_t apart = a->second->cycle > c->second->cycle ? a->second->cycle - c->second->cycle
+                                                               : c->second->cycle - a->second->cycle;
+          if (apart == 0) {
+            ++same_cycle;
+            same_cycle_discarded += a->second->discarded != c->second->discarded;
+          } else if (apart <= 16) {
+            ++near;
+          }
+        }
+      }
+    }
+  }
+  // the row with the five errors, while set 1 is in the window
+  uint64_t wrong_applied = 0;
+  uint64_t wrong_discarded = 0;
+  auto wrong_codeword = by_codeword.equal_range(codeword(1, wrong_row));
+  for (auto e = wrong_codeword.first; e != wrong_codeword.second; ++e) {
+    if (e->second->cycle >= im->marker_cycle(lock + 6)) continue;
+    ++(e->second->discarded ? wrong_discarded : wrong_applied);
+  }
+  r.check(wrong_applied == 0,
+          "carrier 0: the miscorrection of set 1 row %d into rows 0 to 15 of block 0 is never "
+          "applied (%llu corrected results of the row applied, %llu discarded)",
+          wrong_row, (unsigned long long)wrong_applied, (unsigned long long)wrong_discarded);
+  r.note("carrier 0: star bits whose two codewords left kb_supd in one cycle %llu (one applied "
+         "and one discarded in %llu), within 16 cycles %llu",
+         (unsigned long long)same_cycle, (unsigned long long)same_cycle_discarded,
+         (unsigned long long)near);
 
   // stale results discarded and their codewords decoded again
   for (int c = 0; c < kCarriers; ++c) {
