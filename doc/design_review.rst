@@ -36,7 +36,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - One serial validation order for all carriers lets a carrier on a bad fiber stall the others through full bank queues.
      - high
      - Validation order per carrier, and a result enters validation only with credits for all its writes, so nothing after validation waits.
-     - make test-supd (credit exhaustion, flip sharing of at least 2 per waiting carrier, kb_supd_chk credit and write-slot assertions). The isolation target with an aggressor carrier at the top is not yet written.
+     - make test-supd (credit exhaustion, flip sharing of at least 2 per waiting carrier, kb_supd_chk credit and write-slot assertions), make test-top-isolation and test-top-isolation-random (carrier 0 at 4.0e-3 with skipping off delivers clean and keeps at least 2,550 slots in every interval beside carriers on random payload, slipping markers and a stopped line)
    * - 6
      - A flip validated just ahead of retirement lands after the arriving row has been written and inverts a bit of the new block. Old flips were also never cleared.
      - high
@@ -51,12 +51,12 @@ The architecture was reviewed before design work by reviewers who had no part in
      - The first block after lock has no predecessor and keeps uncorrectable columns, yet was to be delivered.
      - high
      - Priming blocks are not delivered and are counted (see also 16).
-     - make ber (priming blocks, first delivered block), make test-rx (priming blocks retired, counted and not delivered). The relock case at the top is not yet written.
+     - make ber (priming blocks, first delivered block), make test-rx (priming blocks retired, counted and not delivered), make test-top-correct4 (three priming blocks counted and the first delivered block clean on each of four carriers at 4.0e-3). The relock case at the top is not yet written.
    * - 9
      - With skipping off, readiness still needed a nonzero syndrome, so the isolation target could not be measured.
      - medium
      - With skipping off, every active codeword not in flight is ready.
-     - make test-sched (saturation with skipping off), make test-model (skip-off issues on every lane and cycle)
+     - make test-sched (saturation with skipping off), make test-model (skip-off issues on every lane and cycle), make test-top-sharing and test-top-sharing-extreme (four saturated carriers with skipping off), make test-top-rate and test-top-isolation (slots per interval of a carrier with skipping off at 4.0e-3)
    * - 10
      - The floor proof at two carriers and four engines cannot hold at full size and would need a depth of 975 cycles.
      - high
@@ -71,7 +71,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A block is 812.8125 line words, so retirement paced by arrival gives two latencies one word apart.
      - high
      - A retirement timer per carrier armed at each marker, a fixed delay of 5,850 cycles plus a constant, an ingress row buffer and a rate alarm.
-     - make test-rx (every retirement read on schedule, marker word to first client word constant at 5,860 cycles). The latency target on four carriers at the top is not yet written.
+     - make test-rx (every retirement read on schedule, marker word to first client word constant at 5,860 cycles), make test-top-latency4 (every delivered block on four carriers, clean and at 4.0e-3) and make test-top-isolation (carrier 0 beside three aggressors)
    * - 13
      - A model that retires whole blocks after a full pass gives an optimistic error rate.
      - medium

@@ -54,6 +54,8 @@ Top-level tests
 
 These run kb_top with DSP, client and APB models and the reference model as scoreboard, one carrier enabled unless stated. Each case is the make target ``test-top-<case>``. A case that runs is in CI, and ``dv/known_failures.txt`` lists the ones that fail with their reasons. Planned cases are not yet written, and their rules are fixed in the specification.
 
+The four-carrier cases give each carrier its own DSP and client models. A looped-back carrier sends its own transmit line through the channel, and its client sends at 100 Gb/s and takes the received words with random stalls that stay within the 23 spare cycles of a block interval (975 cycles for 952 words). The latency cases keep the client always ready, because the fixed latency holds only while the previous block was taken without a stall. The pool is observed through VPI at kb_sched's slot increments (``slots_used``, ``interval_start``, ``interval_slots``, ``interval_active``) and at kb_supd's ports (``iss_*``, ``rel_*``, ``credit_ok``), with the flip toggles at each kb_wmem (``ft_valid``). A slot count is checked in every completed interval that starts one block interval after the marker of the carrier's second block after lock, when its first set is active, and ends before the final snapshot.
+
 .. list-table::
    :header-rows: 1
 
@@ -79,8 +81,8 @@ These run kb_top with DSP, client and APB models and the reference model as scor
      - every delivered block sees the same marker-to-first-word latency at light load and with errors
      - runs
    * - line-stop
-     - a locked carrier whose line stops raises LINE_STOP and is flushed, delivers no stale row, and a pending disable then applies at the next interval
-     - planned
+     - with the other three carriers at 4.0e-3, carrier 2 (4.0e-3, channel seed 1303) stops with 400 words of its fourth delivered block out: the cut block is a clean prefix closed by one zero word with tlast and tuser, LINE_STOP raises irq, STATUS returns to HUNT, LOCK_LOSS counts the stop and then the disable, nothing more is delivered, the disable applies at the next interval start (INTERVAL advances by one), and the other carriers deliver clean with exact corrected-bit counts
+     - fails, listed in ``dv/known_failures.txt``
    * - reset-relock
      - reset while a set activates, relock from random syndrome RAM contents, the first delivered blocks are error-free
      - planned
@@ -90,15 +92,36 @@ These run kb_top with DSP, client and APB models and the reference model as scor
    * - rate-100g
      - a client at exactly 100 Gb/s is never held back for long and every word reaches the far client
      - planned
+   * - correct4
+     - all four carriers looped back at 4.0e-3 on channel seeds 201 to 204 deliver 65 blocks each after their priming blocks with no residual error, and on every carrier CORR_ONES and CORR_ZEROS equal the errors received as 1 and as 0 and NONZERO is 0
+     - runs
    * - isolation
-     - three carriers on random bits or misaligned data, the fourth error-free and never below 2,550 slots in an interval
-     - planned
+     - carrier 0 at 4.0e-3 with skipping off and a client that is always ready, beside three aggressors: one with intact markers on random payload, one whose line slips 7 bits every 8 blocks so that it locks, loses lock and hunts again, and one whose line stops 20 block intervals into the measurement. Carrier 0 delivers 65 blocks clean at the latency 5,850 + K_OUT and has at least 2,550 slots in every completed interval, from the slot increments and from SLOTS_MIN after a snapshot with SNAP_CLEAR. The aggressors are checked to have locked, lost lock or stopped as set up.
+     - runs
+   * - isolation-random
+     - as isolation, with all three aggressors on random payload
+     - runs
    * - sharing
-     - four saturated carriers with skipping off share spare slots by weight within 5% over 64 intervals
-     - planned
+     - four saturated carriers (skipping off, clean lines) with weights 1, 2, 5 and 8. Between two snapshots taken in the cycles of interval starts 64 intervals apart, the SLOTS counters give each carrier 64 x (2,550 + 5,400 W_c / (W_0 + W_1 + W_2 + W_3)) slots within 5% of the spare part, and every carrier meets its floor in every interval
+     - runs
+   * - sharing-extreme
+     - as sharing with weights 0, 255, 8 and 32. The carrier with weight 0 may receive only the slots beyond 2,550 of the cycle in which it reaches its floor (at most 15 per interval).
+     - fails, listed in ``dv/known_failures.txt``
+   * - contention
+     - carrier 0 with skipping off and injected patterns while carriers 1 to 3 run at 4.0e-3: five errors in row 77 of block 1 after lock whose decode points into rows 0 to 15 of block 0 (retired from the start, because block 0 is the oldest block), the 4 x 4 stall of the stall case, and 40 rows of four errors whose columns carry one error each, so that the row and column codewords through each of these bits meet once set 9 is active. The stall stays as received, NONZERO equals the model's 8, every other error is corrected once (exact CORR_ONES and CORR_ZEROS), no corrected result of row 77 of set 1 is applied, and every corrected result that kb_supd discards (a release on port 1 with rel_dirty) is issued again unless its set has left first. The other carriers deliver clean.
+     - runs
+   * - syndrome-invariant4
+     - the checks of syndrome-invariant on all four carriers at once, looped back at 4.0e-3, 12 window boundaries each
+     - runs
+   * - latency4
+     - four carriers with different line offsets and justification patterns, 4 clean blocks and then 5 at 4.0e-3, clients always ready: every delivered block on every carrier has the latency 5,850 + K_OUT. The isolation case checks the same on carrier 0 beside the aggressors.
+     - runs
+   * - rate
+     - carrier 0 alone at 4.0e-3 with skipping off from lock through 65 delivered blocks. Reports validated results per cycle (kb_supd release port 1), cycles with credit_ok low, flip toggles per cycle and the fewest slots in an interval, and fails when an interval has fewer than 2,550 slots while the carrier's toggles in it average no more than 2 per cycle
+     - runs
    * - weights-in-service
      - one carrier's weights change in service and only the shares move
      - planned
    * - miscorrection-retired
-     - a miscorrection that points into a retired block is rejected whole
+     - a miscorrection that points into a retired block is rejected whole. The contention case injects one into the rows of block 0 that the guard holds, which is a priming block, so only kb_supd's releases show that it is never applied. A miscorrection into a delivered block is not yet injected.
      - planned

@@ -1224,8 +1224,8 @@ void run_isolation(VerilatedContext* context, Results& r, bool all_random) {
     return;
   }
 
-  // the floor is owed once the first set of carrier 0 is active, which is before the marker of
-  // the second block after lock has been followed by a whole block interval
+  // the floor is owed once the first set is active, a block interval after the marker of the
+  // second block after lock
   Impairment* im = b.line[0]->impairment();
   if (!b.run_until([&] { return im->marker_cycle(lock + 2) != kNever; },
                    (lock + 4) * kb::kPaceLong + kApplyBudget, "second block after lock")) {
@@ -1590,7 +1590,7 @@ void test_line_stop(VerilatedContext* context, Results& r) {
           "interval starts %llu, INTERVAL %u then %u)",
           pending, (unsigned long long)applied, (unsigned long long)boundary, interval, later);
 
-  // the other carriers deliver clean, on time and undisturbed
+  // the other carriers deliver clean and undisturbed
   std::array<Taken, kCarriers> taken;
   for (int c = 0; c < kCarriers; ++c) {
     if (c != stopped && !take_delivered(b, c, 8, 8 * kb::kPaceLong, &taken[c])) return;
@@ -1753,7 +1753,7 @@ void test_contention(VerilatedContext* context, Results& r) {
 
   // block 8 after lock: 40 rows of four errors each, every error alone in its column, so each
   // row decodes only once set 9 has corrected its columns and both codewords meet on its bits
-  auto stars = [=](uint64_t k, kb::Block* m) {
+  auto crossings = [=](uint64_t k, kb::Block* m) {
     if (k != lock + 8) return;
     for (int i = 0; i < 40; ++i) {
       for (int j = 0; j < 4; ++j) m->flip(5 + 12 * i, (37 * (4 * i + j) + 11) % kb::kRows);
@@ -1764,7 +1764,7 @@ void test_contention(VerilatedContext* context, Results& r) {
       for (int column : wrong_columns) m->flip(wrong_row, column);
     }
     stall(k, m);
-    stars(k, m);
+    crossings(k, m);
   };
 
   // the model decides what stays uncorrected
@@ -1855,8 +1855,8 @@ void test_contention(VerilatedContext* context, Results& r) {
   r.check(n.uncorr >= 8 && n.lock_loss == 0, "carrier 0: UNCORR %u (at least 8), LOCK_LOSS %u",
           n.uncorr, n.lock_loss);
 
-  // the row and column codewords through each star bit as they leave kb_supd: set 8 after lock
-  // sits in syndrome slot 2 and set 9 in slot 3
+  // the row and column codewords through each bit of the four-error rows as they leave kb_supd:
+  // set 8 after lock sits in syndrome slot 2 and set 9 in slot 3
   auto codeword = [](int slot, int row) {
     return std::make_pair(row % kLanes, uint32_t(kRowsPerLane * slot + row / kLanes));
   };
@@ -1897,8 +1897,8 @@ void test_contention(VerilatedContext* context, Results& r) {
           "carrier 0: the miscorrection of set 1 row %d into rows 0 to 15 of block 0 is never "
           "applied (%llu corrected results of the row applied, %llu discarded)",
           wrong_row, (unsigned long long)wrong_applied, (unsigned long long)wrong_discarded);
-  r.note("carrier 0: star bits whose two codewords left kb_supd in one cycle %llu (one applied "
-         "and one discarded in %llu), within 16 cycles %llu",
+  r.note("carrier 0: bits of the four-error rows whose two codewords left kb_supd in one cycle "
+         "%llu (one applied and one discarded in %llu), within 16 cycles %llu",
          (unsigned long long)same_cycle, (unsigned long long)same_cycle_discarded,
          (unsigned long long)near);
 
