@@ -108,7 +108,7 @@ The four-carrier cases give each carrier its own DSP and client models. A looped
      - as sharing with weights 0, 255, 8 and 32. The carrier with weight 0 may receive only the slots beyond 2,550 of the cycle in which it reaches its floor (at most 15 per interval).
      - fails, listed in ``dv/known_failures.txt``
    * - contention
-     - carrier 0 with skipping off and injected patterns while carriers 1 to 3 run at 4.0e-3: five errors in row 77 of block 1 after lock whose decode points into rows 0 to 15 of block 0 (retired from the start, because block 0 is the oldest block), the 4 x 4 stall of the stall case, and 40 rows of four errors whose columns carry one error each, so that the row and column codewords through each of these bits meet once set 9 is active. The stall stays as received, NONZERO equals the model's 8, every other error is corrected once (exact CORR_ONES and CORR_ZEROS), no corrected result of row 77 of set 1 is applied, and every corrected result that kb_supd discards (a release on port 1 with rel_dirty) is issued again unless its set has left first. The other carriers deliver clean.
+     - carrier 0 with skipping off and injected patterns while carriers 1 to 3 run at 4.0e-3: five errors in row 77 of block 1 after lock whose decode points into rows 0 to 15 of block 0 (retired from the start, because block 0 is the oldest block), the 4 x 4 stall of the stall case, and 40 rows of four errors whose columns carry one error each, so that the row and column codewords through each of these bits meet once set 9 is active. The stall stays as received, NONZERO equals the model's 8, every other error is corrected once (exact CORR_ONES and CORR_ZEROS), every decode of row 77 of set 1 before set 2 is active is rejected (no release of it on kb_supd's port 1), and every corrected result that kb_supd discards (a release on port 1 with rel_dirty) is issued again unless its set has left first. The other carriers deliver clean.
      - runs
    * - syndrome-invariant4
      - the checks of syndrome-invariant on all four carriers at once, looped back at 4.0e-3, 12 window boundaries each
@@ -123,5 +123,5 @@ The four-carrier cases give each carrier its own DSP and client models. A looped
      - one carrier's weights change in service and only the shares move
      - planned
    * - miscorrection-retired
-     - a miscorrection that points into a retired block is rejected whole. The contention case injects one into the rows of block 0 that the guard holds, which is a priming block, so only kb_supd's releases show that it is never applied. A miscorrection into a delivered block is not yet injected.
+     - a miscorrection that points into a retired block is rejected whole. The contention case injects one into the rows of block 0 that the guard holds, which is a priming block, so only kb_supd's releases show that it is rejected. A miscorrection into a delivered block is not yet injected.
      - planned

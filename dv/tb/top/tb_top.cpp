@@ -862,8 +862,11 @@ class PoolProbe {
       for (int l = 0; l < kLanes; ++l) {
         if (!((issued >> l) & 1)) continue;
         int c = int(Signal::field(carriers, l * carrier_w_, carrier_w_));
-        if (awaiting[c].empty()) continue;
         uint64_t key = (uint64_t(l) << addr_w_) | Signal::field(addrs, l * addr_w_, addr_w_);
+        if (c == traced && key == ((uint64_t(watched.first) << addr_w_) | watched.second)) {
+          watched_issues.push_back(cycle);
+        }
+        if (awaiting[c].empty()) continue;
         auto found = awaiting[c].find(key);
         if (found == awaiting[c].end()) continue;
         ++redecoded[c];
@@ -933,6 +936,9 @@ class PoolProbe {
   };
   int traced = -1;
   std::vector<Release> releases;
+  // issues of one codeword (lane, address) of the traced carrier
+  std::pair<int, uint32_t> watched{-1, 0};
+  std::vector<uint64_t> watched_issues;
 
   std::vector<IntervalRecord> intervals;
   IntervalRecord current;
@@ -1767,6 +1773,11 @@ void test_contention(VerilatedContext* context, Results& r) {
     crossings(k, m);
   };
 
+  // lane and address of row r of the set in syndrome slot s
+  auto codeword = [](int slot, int row) {
+    return std::make_pair(row % kLanes, uint32_t(kRowsPerLane * slot + row / kLanes));
+  };
+
   // the model decides what stays uncorrected
   const size_t delivered = 10;
   kb::LinkConfig link;
@@ -1793,6 +1804,7 @@ void test_contention(VerilatedContext* context, Results& r) {
   std::unique_ptr<PoolProbe> pool = attach_pool(b, r);
   if (!pool) return;
   pool->traced = 0;
+  pool->watched = codeword(1, wrong_row);
   reset_and_identify(b, r);
   if (!bring_up(b,
                 {KB_RX_CFG_ENABLE | KB_RX_CFG_SKIP_OFF, KB_RX_CFG_ENABLE, KB_RX_CFG_ENABLE,
@@ -1857,9 +1869,6 @@ void test_contention(VerilatedContext* context, Results& r) {
 
   // the row and column codewords through each bit of the four-error rows as they leave kb_supd:
   // set 8 after lock sits in syndrome slot 2 and set 9 in slot 3
-  auto codeword = [](int slot, int row) {
-    return std::make_pair(row % kLanes, uint32_t(kRowsPerLane * slot + row / kLanes));
-  };
   std::multimap<std::pair<int, uint32_t>, const PoolProbe::Release*> by_codeword;
   for (const PoolProbe::Release& e : pool->releases) {
     by_codeword.emplace(std::make_pair(e.lane, e.addr), &e);
@@ -1885,18 +1894,25 @@ void test_contention(VerilatedContext* context, Results& r) {
       }
     }
   }
-  // the row with the five errors, while set 1 is in the window
+  // the row with the five errors, from the activation of set 1 until set 2 becomes active with
+  // the marker of block 3 after lock. Until then its syndrome is that of the five errors, and
+  // the engine must reject the decode because of the guard.
   uint64_t wrong_applied = 0;
   uint64_t wrong_discarded = 0;
   auto wrong_codeword = by_codeword.equal_range(codeword(1, wrong_row));
   for (auto e = wrong_codeword.first; e != wrong_codeword.second; ++e) {
-    if (e->second->cycle >= im->marker_cycle(lock + 6)) continue;
+    if (e->second->cycle >= im->marker_cycle(lock + 3)) continue;
     ++(e->second->discarded ? wrong_discarded : wrong_applied);
   }
-  r.check(wrong_applied == 0,
-          "carrier 0: the miscorrection of set 1 row %d into rows 0 to 15 of block 0 is never "
-          "applied (%llu corrected results of the row applied, %llu discarded)",
-          wrong_row, (unsigned long long)wrong_applied, (unsigned long long)wrong_discarded);
+  uint64_t wrong_issues = std::count_if(
+      pool->watched_issues.begin(), pool->watched_issues.end(),
+      [&](uint64_t cycle) { return cycle < im->marker_cycle(lock + 3); });
+  r.check(wrong_issues > 0 && wrong_applied == 0 && wrong_discarded == 0,
+          "carrier 0: the miscorrection of set 1 row %d into rows 0 to 15 of block 0 is rejected "
+          "by the engine, no corrected result of the row in %llu decodes before set 2 is active "
+          "(%llu applied, %llu discarded)",
+          wrong_row, (unsigned long long)wrong_issues, (unsigned long long)wrong_applied,
+          (unsigned long long)wrong_discarded);
   r.note("carrier 0: bits of the four-error rows whose two codewords left kb_supd in one cycle "
          "%llu (one applied and one discarded in %llu), within 16 cycles %llu",
          (unsigned long long)same_cycle, (unsigned long long)same_cycle_discarded,
