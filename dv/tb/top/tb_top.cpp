@@ -1880,13 +1880,15 @@ void test_contention(VerilatedContext* context, Results& r) {
     auto rows = by_codeword.equal_range(codeword(8 % 6, 5 + 12 * i));
     for (int j = 0; j < 4; ++j) {
       auto columns = by_codeword.equal_range(codeword(9 % 6, (37 * (4 * i + j) + 11) % kb::kRows));
-      for (auto a = rows.first; a != rows.second; ++a) {
-        for (auto c = columns.first; c != columns.second; ++c) {
-          uint64_t apart = a->second->cycle > c->second->cycle ? a->second->cycle - c->second->cycle
-                                                               : c->second->cycle - a->second->cycle;
+      for (auto row = rows.first; row != rows.second; ++row) {
+        for (auto column = columns.first; column != columns.second; ++column) {
+          uint64_t row_cycle = row->second->cycle;
+          uint64_t column_cycle = column->second->cycle;
+          uint64_t apart = row_cycle > column_cycle ? row_cycle - column_cycle
+                                                    : column_cycle - row_cycle;
           if (apart == 0) {
             ++same_cycle;
-            same_cycle_discarded += a->second->discarded != c->second->discarded;
+            same_cycle_discarded += row->second->discarded != column->second->discarded;
           } else if (apart <= 16) {
             ++near;
           }
