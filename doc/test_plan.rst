@@ -102,13 +102,13 @@ The four-carrier cases give each carrier its own DSP and client models. A looped
      - as isolation, with all three aggressors on random payload
      - runs
    * - sharing
-     - four saturated carriers (skipping off, clean lines) with weights 1, 2, 5 and 8. Between two snapshots taken in the cycles of interval starts 64 intervals apart, the SLOTS counters give each carrier 64 x (2,550 + 5,400 W_c / (W_0 + W_1 + W_2 + W_3)) slots within 5% of the spare part, and every carrier meets its floor in every interval
+     - four saturated carriers (skipping off, clean lines) with weights 1, 2, 5 and 8. Two snapshots are taken in the cycles of interval starts 64 intervals apart. From the SLOTS counters, the slots of each carrier beyond 64 x 2,550 are within 5% of 64 x 5,400 W_c / (W_0 + W_1 + W_2 + W_3), and every carrier meets its floor in every interval
      - runs
    * - sharing-extreme
      - as sharing with weights 0, 255, 8 and 32. The carrier with weight 0 may receive only the slots beyond 2,550 of the cycle in which it reaches its floor (at most 15 per interval).
      - fails, listed in ``dv/known_failures.txt``
    * - contention
-     - carrier 0 with skipping off and injected patterns while carriers 1 to 3 run at 4.0e-3: five errors in row 77 of block 1 after lock whose decode points into rows 0 to 15 of block 0 (retired from the start, because block 0 is the oldest block), the 4 x 4 stall of the stall case, and 40 rows of four errors whose columns carry one error each, so that the row and column codewords through each of these bits meet once set 9 is active. The stall stays as received, NONZERO equals the model's 8, every other error is corrected once (exact CORR_ONES and CORR_ZEROS), every decode of row 77 of set 1 before set 2 is active is rejected (no release of it on kb_supd's port 1), and every corrected result that kb_supd discards (a release on port 1 with rel_dirty) is issued again unless its set has left first. The other carriers deliver clean.
+     - carrier 0 with skipping off and injected patterns while carriers 1 to 3 run at 4.0e-3: five errors in row 77 of block 1 after lock whose decode points into rows 0 to 15 of block 0 (retired from the start, because block 0 is the oldest block), the 4 x 4 stall of the stall case, and 40 rows of four errors whose columns carry one error each, so that the row and column codewords through each of these bits meet once set 9 is active. The stall stays as received, NONZERO equals the model's 8, every other error is corrected once (exact CORR_ONES and CORR_ZEROS), every decode of row 77 of set 1 before set 2 is active is rejected (no release of it on kb_supd's port 1), and every corrected result that kb_supd discards (a release on port 1 with rel_dirty) is issued again unless its set has left first. The other carriers deliver clean. Whether the two codewords through one bit are judged in the same cycle depends on the scheduling and is not forced here. The case reports how often both left kb_supd in one cycle, and the event itself is left to the cover point cov_same_bit of kb_supd_chk.
      - runs
    * - syndrome-invariant4
      - the checks of syndrome-invariant on all four carriers at once, looped back at 4.0e-3, 12 window boundaries each
