@@ -1676,12 +1676,15 @@ void test_rate(VerilatedContext* context, Results& r) {
   }
   double cycles = double(intervals * kInterval);
   r.note("%llu intervals: %.3f validated results per cycle (at most %llu in one cycle), %llu "
-         "discarded, %llu cycles without result credit, %.3f flips per cycle (at most %llu in one "
-         "cycle, %llu in one interval), fewest slots in an interval %llu",
+         "discarded, %llu cycles without result credit, %.3f flip toggles per cycle (at most %llu "
+         "in one cycle, %llu in one interval), fewest slots in an interval %llu",
          (unsigned long long)intervals, validated / cycles,
          (unsigned long long)pool->most_validated[0], (unsigned long long)discarded,
          (unsigned long long)credit_low, flips / cycles, (unsigned long long)pool->most_flips[0],
          (unsigned long long)busiest, (unsigned long long)fewest);
+  r.check(pool->most_validated[0] <= 2,
+          "at most two results of the carrier validated in one cycle (%llu)",
+          (unsigned long long)pool->most_validated[0]);
   r.check(intervals >= kDeliveredTarget && lost == 0,
           "no floor slot lost while the flips stay within 2 per cycle (%llu of %llu intervals "
           "short, first %s)",
