@@ -1553,6 +1553,22 @@ void test_line_stop(VerilatedContext* context, Results& r) {
                                    [&](uint64_t k) { return coded->words(k); });
   Delivery d = compare_delivered(rx, 0, 3, [&](size_t j) { return coded->words(first + j); });
   report_delivery(r, d, 3, "carrier 2 before the stop");
+  uint64_t owed = im->marker_cycle(lock[stopped] + 2) + kInterval;
+  uint64_t fewest = kNever;
+  uint64_t most = 0;
+  uint64_t credit_low = 0;
+  uint64_t counted = 0;
+  for (const IntervalRecord& i : pool->intervals) {
+    if (!i.complete || i.start < owed || i.end > stop) continue;
+    ++counted;
+    fewest = std::min(fewest, i.slots[stopped]);
+    most = std::max(most, i.slots[stopped]);
+    credit_low += i.credit_low[stopped];
+  }
+  r.note("carrier 2 before the stop: %llu to %llu slots in each of %llu intervals, credit_ok low "
+         "in %llu of their cycles",
+         (unsigned long long)fewest, (unsigned long long)most, (unsigned long long)counted,
+         (unsigned long long)credit_low);
   const RxBlock& cut = rx.blocks()[3];
   std::vector<Word256> expect = coded->words(first + 3);
   size_t kept = cut.words.empty() ? 0 : cut.words.size() - 1;
