@@ -2,15 +2,20 @@
 -- in its right half) and slot 1 holds codeword Y (set s + 1, bit b in its
 -- left half). A slot is also the lane, the engine and the syndrome bank of
 -- its codeword, and each bank holds the one entry of its slot. A syndrome is
--- two parity bits, b and a private bit.
+-- two parity bits, b and a private bit. A second carrier is seen only through
+-- its claim on the flip budget.
 
 const
-  FIX_CHANGE : true;
-  FIX_FORWARD : true;
   SD_CREDITS : 2;
-  FT_CREDITS : 1;
-  SUPD_LAT : 2;
+  FT_CREDITS : 2;
   DECODE_LAT : 3;
+  VALIDATE_MAX : 2;
+
+  -- flip budget scaled to two carriers and results of up to two flips
+  FLIP_SHARE : 1;
+  FLIP_BANK : 2;
+  FLIP_MAX : 2;
+  FLIP_HOLD_MAX : 2;
 
 type
   slot_t : 0..1;
@@ -21,8 +26,8 @@ type
     p : boolean;
   end;
   qidx_t : 0..SD_CREDITS - 1;
-  stage_t : 0..SUPD_LAT - 1;
   dstage_t : 0..DECODE_LAT - 1;
+  flip_t : 0..FLIP_BANK;
 
   -- kb_supd delta waiting in a bank queue
   entry_t : record
@@ -109,14 +114,19 @@ var
   iss_gen : array [slot_t] of gen_t;
   dec : array [slot_t] of array [dstage_t] of decode_t;
 
-  -- kb_supd
+  -- kb_supd: result queue, change bits, write queues per bank, credits
   rq_n : 0..2;
   rq : array [0..1] of queued_t;
   change : array [slot_t] of boolean;
-  sd : array [slot_t] of array [stage_t] of delta_t;
-  ft : array [stage_t] of boolean;
+  wq_n : array [slot_t] of 0..SD_CREDITS;
+  wq : array [slot_t] of array [qidx_t] of entry_t;
+  fq_n : 0..FT_CREDITS;
   sd_credit : array [slot_t] of 0..SD_CREDITS;
   ft_credit : 0..FT_CREDITS;
+
+  -- flip budget of the carrier and cycles its head has waited on it
+  flip_credit : flip_t;
+  flip_held : 0..FLIP_HOLD_MAX;
 
   -- observers
   shadow : array [slot_t] of syn_t;
@@ -223,15 +233,9 @@ begin
   return bank[sl].n = 0 & !bank[sl].m.valid;
 end;
 
-function supd_holds(sl : slot_t) : boolean;
+function flips(s : syn_t) : 0..FLIP_MAX;
 begin
-  return exists i : stage_t do sd[sl][i].valid end;
-end;
-
--- deltas not yet offered to kb_wmem; the one on sd_valid is in the read
-function supd_pending(sl : slot_t) : boolean;
-begin
-  return exists i : stage_t do i < SUPD_LAT - 1 & sd[sl][i].valid end;
+  return (s.b ? 1 : 0) + (s.p ? 1 : 0);
 end;
 
 function decoding(sl : slot_t) : boolean;
@@ -241,14 +245,11 @@ end;
 
 function quiet() : boolean;
 begin
-  if rq_n != 0 | ft_queue != 0 | ft_credit_back then
+  if rq_n != 0 | fq_n != 0 | ft_queue != 0 | ft_credit_back then
     return false;
   end;
-  for i : stage_t do
-    if ft[i] then return false; end;
-  end;
   for sl : slot_t do
-    if decoding(sl) | !bank_idle(sl) | supd_holds(sl) | bank[sl].report |
+    if decoding(sl) | !bank_idle(sl) | wq_n[sl] != 0 | bank[sl].report |
        bank[sl].credit_back then
       return false;
     end;
@@ -261,26 +262,6 @@ begin
   return phase[sl] = ACTIVE & !inflight[sl] & (dirty[sl] | skip_off);
 end;
 
-
-function in_supd(sl : slot_t) : 0..SUPD_LAT;
-var n : 0..SUPD_LAT;
-begin
-  n := 0;
-  for i : stage_t do
-    if sd[sl][i].valid then n := n + 1; end;
-  end;
-  return n;
-end;
-
-function ft_in_supd() : 0..SUPD_LAT;
-var n : 0..SUPD_LAT;
-begin
-  n := 0;
-  for i : stage_t do
-    if ft[i] then n := n + 1; end;
-  end;
-  return n;
-end;
 
 function decodes(sl : slot_t) : 0..4;
 var n : 0..4;
@@ -328,6 +309,25 @@ begin
   x.valid := false;
   undefine x.gen;
   undefine x.d;
+end;
+
+procedure push_write(sl : slot_t; g : gen_t; d : syn_t);
+begin
+  assert wq_n[sl] < SD_CREDITS "write queue overflow";
+  wq[sl][wq_n[sl]].gen := g;
+  wq[sl][wq_n[sl]].d := d;
+  wq_n[sl] := wq_n[sl] + 1;
+end;
+
+procedure pop_write(sl : slot_t);
+begin
+  for i : qidx_t do
+    if i + 1 < wq_n[sl] then
+      wq[sl][i] := wq[sl][i + 1];
+    end;
+  end;
+  wq_n[sl] := wq_n[sl] - 1;
+  undefine wq[sl][wq_n[sl]];
 end;
 
 procedure enqueue(var k : bank_t; g : gen_t; d : syn_t);
@@ -381,19 +381,18 @@ begin
       clear_decode(dec[sl][i]);
     end;
     change[sl] := false;
-    for i : stage_t do
-      clear_delta(sd[sl][i]);
-    end;
+    wq_n[sl] := 0;
+    undefine wq[sl];
     sd_credit[sl] := SD_CREDITS;
     written[sl] := false;
     rej_ok[sl] := false;
   end;
-  for i : stage_t do
-    ft[i] := false;
-  end;
+  fq_n := 0;
   ft_queue := 0;
   ft_credit_back := false;
   ft_credit := FT_CREDITS;
+  flip_credit := 0;
+  flip_held := 0;
   rq_n := 0;
   undefine rq;
 
@@ -421,10 +420,13 @@ endruleset;
 -- the parameters are the choices of the environment in this cycle: an
 -- issue per lane, an engine reject per lane, a kb_syn delta into the forming
 -- set, a window event (1: X leaves, 2: b retires), the flip bank busy with
--- row traffic, and the private error of the codeword that replaces X.
+-- row traffic, the private error of the codeword that replaces X, kb_supd
+-- holding its write queues for a cycle, and the other carrier leaving its
+-- flip share unused.
 
 ruleset i0 : boolean; i1 : boolean; j0 : boolean; j1 : boolean;
-        syn : boolean; ev : 0..2; busy : boolean; np : boolean do
+        syn : boolean; ev : 0..2; busy : boolean; np : boolean;
+        hold : boolean; spare : boolean do
 rule "cycle"
   (!i0 | (ready(0) & ev != 1)) &
   (!i1 | (ready(1) & !(phase[0] = FORMING & bank[0].m.valid &
@@ -435,7 +437,10 @@ rule "cycle"
   (ev != 1 | (phase[0] = ACTIVE & has_b[0] & phase[1] = ACTIVE)) &
   (ev != 2 | (!has_b[0] & !b_retired)) &
   (ev = 1 | !np) &
-  (!busy | ft_queue > 0)
+  (!busy | ft_queue > 0) &
+  (!hold | wq_n[0] + wq_n[1] + fq_n > 0) &
+  (!spare | rq_n > 0 | dec[0][DECODE_LAT - 1].valid |
+            dec[1][DECODE_LAT - 1].valid)
 ==>
 var issue : array [slot_t] of boolean;
     reject : array [slot_t] of boolean;
@@ -443,9 +448,7 @@ var issue : array [slot_t] of boolean;
     old_gen : array [slot_t] of gen_t;
     old_phase : array [slot_t] of phase_t;
     old_retired : boolean;
-    old_sd : array [slot_t] of array [stage_t] of delta_t;
     old_iss : array [slot_t] of boolean;
-    old_ft : array [stage_t] of boolean;
     old_ft_back : boolean;
     leaving : array [slot_t] of boolean;
     set_dirty : array [slot_t] of boolean;
@@ -455,12 +458,15 @@ var issue : array [slot_t] of boolean;
     syn_in : array [slot_t] of boolean;
     syn_d : syn_t;
     accepted : array [slot_t] of syn_t;
+    offer : array [slot_t] of delta_t;
+    ft_offer : boolean;
     in_d : delta_t;
     out : decode_t;
-    new_sd : array [slot_t] of delta_t;
-    new_ft : boolean;
+    change_set : array [slot_t] of boolean;
     credit_left : array [slot_t] of 0..SD_CREDITS;
     ft_left : 0..FT_CREDITS;
+    flip_left : flip_t;
+    flip_next : 0..FLIP_BANK + 2 * FLIP_SHARE;
     base_gen : gen_t;
     base_syn : syn_t;
     v : syn_t;
@@ -471,6 +477,7 @@ var issue : array [slot_t] of boolean;
     o : slot_t;
     pass : boolean;
     stall : boolean;
+    flip_only : boolean;
     done_n : 0..2;
     keep : array [0..1] of queued_t;
     keep_n : 0..2;
@@ -485,7 +492,6 @@ begin
     old_bank[sl] := bank[sl];
     old_gen[sl] := win_gen[sl];
     old_phase[sl] := phase[sl];
-    old_sd[sl] := sd[sl];
     old_iss[sl] := iss[sl];
     leaving[sl] := false;
     set_dirty[sl] := false;
@@ -493,15 +499,29 @@ begin
     release[sl] := false;
     activate[sl] := false;
     syn_in[sl] := false;
-    clear_delta(new_sd[sl]);
+    change_set[sl] := false;
     credit_left[sl] := sd_credit[sl];
   end;
   old_retired := b_retired;
-  old_ft := ft;
   old_ft_back := ft_credit_back;
-  new_ft := false;
   ft_left := ft_credit;
+  flip_left := flip_credit;
   leaving[0] := ev = 1;
+
+  -- write queue heads offered on sd_valid and ft_valid
+  for sl : slot_t do
+    clear_delta(offer[sl]);
+    if !hold & wq_n[sl] > 0 then
+      offer[sl].valid := true;
+      offer[sl].gen := wq[sl][0].gen;
+      offer[sl].d := wq[sl][0].d;
+      pop_write(sl);
+    end;
+  end;
+  ft_offer := !hold & fq_n > 0;
+  if ft_offer then
+    fq_n := fq_n - 1;
+  end;
 
   -- deltas reaching kb_wmem in this cycle
   syn_d := zero();
@@ -519,7 +539,7 @@ begin
   end;
   for sl : slot_t do
     accepted[sl] := zero();
-    in_d := old_sd[sl][SUPD_LAT - 1];
+    in_d := offer[sl];
     if in_d.valid then
       if in_d.gen = old_gen[sl] then
         accepted[sl] := in_d.d;
@@ -527,6 +547,7 @@ begin
     end;
     if syn_in[sl] then
       accepted[sl] := sxor(accepted[sl], syn_d);
+      change_set[sl] := true;
     end;
     shadow[sl] := sxor(shadow[sl], accepted[sl]);
   end;
@@ -542,8 +563,12 @@ begin
       v := issue_read(old_bank[sl], old_gen[sl], accepted[sl]);
       assert same(v, shadow[sl]) "issue read misses an accepted delta";
       readv[sl] := v;
-      if !FIX_CHANGE | !supd_pending(sl) then
+
+      -- a delta still in the write queue is not in the read, so the bit stays
+      if wq_n[sl] = 0 then
         change[sl] := false;
+      else
+        cover "change bit kept by a waiting delta" true;
       end;
       written[sl] := false;
       rej_ok[sl] := false;
@@ -569,7 +594,7 @@ begin
     clear_write(bank[sl].p);
     if old_bank[sl].m.valid then
       if old_bank[sl].m.gen = old_gen[sl] & !leaving[sl] then
-        if FIX_FORWARD & old_bank[sl].p.valid then
+        if old_bank[sl].p.valid then
           base_gen := old_bank[sl].p.gen;
           base_syn := old_bank[sl].p.syn;
           cover "deltas to one entry in consecutive cycles"
@@ -633,7 +658,7 @@ begin
       bank[sl].m.rgen := old_bank[sl].ram_gen;
       bank[sl].m.rsyn := old_bank[sl].ram_syn;
     end;
-    in_d := old_sd[sl][SUPD_LAT - 1];
+    in_d := offer[sl];
     if in_d.valid then
       enqueue(bank[sl], in_d.gen, in_d.d);
     end;
@@ -692,42 +717,41 @@ begin
   -- ones; a result waits until its carrier holds a credit for every write
   done_n := 0;
   stall := false;
-  for k : 0..1 do
+  flip_only := false;
+  for k : 0..VALIDATE_MAX - 1 do
     if k < keep_n & !stall then
       r := keep[k];
       h := r.slot;
       o := 1 - h;
-      if credit_left[h] = 0 & !new_sd[h].valid then
+      if credit_left[h] = 0 then
         stall := true;
       end;
-      if r.s.b & has_b[o] & credit_left[o] = 0 & !new_sd[o].valid then
+      if r.s.b & has_b[o] & credit_left[o] = 0 then
         stall := true;
       end;
       if r.s.b & ft_left = 0 then
-        cover "validation waits for a flip credit" true;
+        stall := true;
+      end;
+      if flips(r.s) > flip_left then
+        flip_only := !stall;
         stall := true;
       end;
       if !stall then
         done_n := done_n + 1;
         pass := r.gen = old_gen[h] & old_phase[h] = ACTIVE &
-                !(r.s.b & old_retired) & !change[h];
+                !(r.s.b & old_retired) & !change[h] & !change_set[h];
         if pass then
+          flip_left := flip_left - flips(r.s);
           if r.s.b then
             assert err_b "bit b flipped without an error";
             err_b := false;
-            new_ft := true;
+            fq_n := fq_n + 1;
             ft_left := ft_left - 1;
             if has_b[o] then
               cross.b := true;
               cross.p := false;
-              if new_sd[o].valid then
-                new_sd[o].d := sxor(new_sd[o].d, cross);
-              else
-                new_sd[o].valid := true;
-                new_sd[o].gen := old_gen[o];
-                new_sd[o].d := cross;
-                credit_left[o] := credit_left[o] - 1;
-              end;
+              push_write(o, old_gen[o], cross);
+              credit_left[o] := credit_left[o] - 1;
               if old_iss[o] then
                 cover "change bit set and cleared by an issue in one cycle" true;
               end;
@@ -735,22 +759,22 @@ begin
                 cover "crossing delta accepted in the last cycle before X leaves"
                   ev = 1;
               end;
-              change[o] := true;
+              if h = 0 then
+                cover "crossing delta into the forming set"
+                  old_phase[1] = FORMING;
+              end;
+              change_set[o] := true;
+            elsif h = 1 then
+              cover "left-half flip with no crossing after X left" true;
             end;
           end;
           if r.s.p then
             assert err_p[h] "private bit flipped without an error";
             err_p[h] := false;
           end;
-          if new_sd[h].valid then
-            new_sd[h].d := sxor(new_sd[h].d, r.s);
-          else
-            new_sd[h].valid := true;
-            new_sd[h].gen := r.gen;
-            new_sd[h].d := r.s;
-            credit_left[h] := credit_left[h] - 1;
-          end;
-          change[h] := true;
+          push_write(h, r.gen, r.s);
+          credit_left[h] := credit_left[h] - 1;
+          change_set[h] := true;
         else
           if r.gen = old_gen[h] & old_phase[h] = ACTIVE then
             set_dirty[h] := true;
@@ -763,6 +787,11 @@ begin
       end;
     end;
   end;
+  if done_n = 2 then
+    cover "two results validated in one cycle" true;
+    cover "two results through b judged in one cycle"
+      keep[0].s.b & keep[1].s.b;
+  end;
   rq_n := keep_n - done_n;
   for k : 0..1 do
     if k < rq_n then
@@ -770,6 +799,36 @@ begin
     else
       undefine rq[k];
     end;
+  end;
+
+  -- change bits: a set wins over the clear of an issue
+  for sl : slot_t do
+    if change_set[sl] then
+      change[sl] := true;
+    end;
+  end;
+
+  -- flip budget: the head result held by it alone, then the accrual
+  if flip_only & done_n > 0 then
+    flip_held := 1;
+  elsif flip_only then
+    cover "head result held by the flip budget" true;
+    assert flip_held < FLIP_HOLD_MAX "head held by the flip budget past its bound";
+    flip_held := flip_held + 1;
+  else
+    flip_held := 0;
+  end;
+  flip_next := 0;
+  if rq_n > 0 then
+    flip_next := flip_left + FLIP_SHARE;
+    if spare then
+      flip_next := flip_next + FLIP_SHARE;
+    end;
+  end;
+  if flip_next > FLIP_BANK then
+    flip_credit := FLIP_BANK;
+  else
+    flip_credit := flip_next;
   end;
 
   -- credits: taken at validation, returned the cycle after the entry leaves
@@ -786,24 +845,6 @@ begin
     ft_credit := ft_credit + 1;
   end;
 
-  -- kb_supd stages toward kb_wmem
-  for sl : slot_t do
-    for i : stage_t do
-      if i = 0 then
-        sd[sl][i] := new_sd[sl];
-      else
-        sd[sl][i] := old_sd[sl][i - 1];
-      end;
-    end;
-  end;
-  for i : stage_t do
-    if i = 0 then
-      ft[i] := new_ft;
-    else
-      ft[i] := old_ft[i - 1];
-    end;
-  end;
-
   -- flip bank of b: one toggle per cycle unless the row traffic holds it
   ft_credit_back := false;
   if ft_queue > 0 & !busy then
@@ -811,7 +852,7 @@ begin
     ft_queue := ft_queue - 1;
     ft_credit_back := true;
   end;
-  if old_ft[SUPD_LAT - 1] then
+  if ft_offer then
     assert ft_queue < FT_CREDITS "flip queue overflow";
     ft_queue := ft_queue + 1;
   end;
@@ -873,12 +914,12 @@ invariant "at most one decode per codeword in flight"
 
 invariant "syndrome credits are conserved"
   forall sl : slot_t do
-    sd_credit[sl] + in_supd(sl) + bank[sl].n +
+    sd_credit[sl] + wq_n[sl] + bank[sl].n +
       (bank[sl].credit_back ? 1 : 0) = SD_CREDITS
   end;
 
 invariant "flip credits are conserved"
-  ft_credit + ft_in_supd() + ft_queue + (ft_credit_back ? 1 : 0) = FT_CREDITS;
+  ft_credit + fq_n + ft_queue + (ft_credit_back ? 1 : 0) = FT_CREDITS;
 
 invariant "the read-modify-write pipeline loses no delta"
   forall sl : slot_t do

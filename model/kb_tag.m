@@ -3,13 +3,19 @@
 -- also the lane and the syndrome bank of its codeword. A syndrome is kept as
 -- two parity bits, b and one private bit of the codeword. Flip-plane toggles
 -- and credit returns take effect in the step that causes them, because the
--- protocol never reads them.
+-- protocol never reads them. A tick is a cycle boundary of the flip budget,
+-- and a second carrier is seen only through its claim on that budget.
 
 const
-  FIX_CHANGE : true;
   SD_CREDITS : 2;
   QUEUE_MAX : 3;
   REPORT_MAX : 4;
+
+  -- flip budget scaled to two carriers and results of up to two flips
+  FLIP_SHARE : 1;
+  FLIP_BANK : 2;
+  FLIP_MAX : 2;
+  FLIP_HOLD_MAX : 2;
 
 type
   slot_t : 0..1;
@@ -86,9 +92,11 @@ var
   rq_n : 0..2;
   rq : array [0..1] of queued_t;
   change : array [slot_t] of boolean;
-  pipe : array [slot_t] of dqueue_t;
+  wq : array [slot_t] of dqueue_t;
   credit : array [slot_t] of credit_t;
   rel : array [slot_t] of release_t;
+  flip_credit : 0..FLIP_BANK;
+  flip_held : 0..FLIP_HOLD_MAX;
 
   -- observers
   written : array [slot_t] of boolean;
@@ -170,6 +178,18 @@ begin
   undefine q.e[q.n];
 end;
 
+function flips(x : syn_t) : 0..FLIP_MAX;
+begin
+  return (x.b ? 1 : 0) + (x.p ? 1 : 0);
+end;
+
+-- the head result holds a credit for each write it can cause
+function head_credited() : boolean;
+begin
+  return credit[rq[0].slot] >= 1 &
+         (!rq[0].s.b | !has_b[1 - rq[0].slot] | credit[1 - rq[0].slot] >= 1);
+end;
+
 function decodes(sl : slot_t) : 0..4;
 var n : 0..4;
 begin
@@ -205,7 +225,7 @@ begin
   if rq_n != 0 then return false; end;
   for sl : slot_t do
     if rd[sl].valid | rel[sl].valid | bank_queue[sl].n != 0 |
-       pipe[sl].n != 0 | reports[sl].n != 0  then
+       wq[sl].n != 0 | reports[sl].n != 0  then
       return false;
     end;
   end;
@@ -237,8 +257,8 @@ begin
     win_gen[sl] := 1;
     bank_queue[sl].n := 0;
     undefine bank_queue[sl].e;
-    pipe[sl].n := 0;
-    undefine pipe[sl].e;
+    wq[sl].n := 0;
+    undefine wq[sl].e;
     reports[sl].n := 0;
     undefine reports[sl].nonzero;
     inflight[sl] := false;
@@ -255,6 +275,8 @@ begin
   end;
   rq_n := 0;
   undefine rq;
+  flip_credit := 0;
+  flip_held := 0;
 
   phase[0] := ACTIVE;
   syn_sent[0] := true;
@@ -285,6 +307,7 @@ begin
   d.b := has_b[sl] & rx_b;
   d.p := rx_p[sl];
   push(bank_queue[sl], win_gen[sl], d, false);
+  change[sl] := true;
   syn_sent[sl] := true;
 end;
 endruleset;
@@ -299,7 +322,7 @@ begin
   assert !rd[sl].valid "issue while a decode is in flight";
   dirty[sl] := false;
   inflight[sl] := true;
-  if !FIX_CHANGE | pipe[sl].n = 0 then
+  if wq[sl].n = 0 then
     change[sl] := false;
   end;
   rd[sl].valid := true;
@@ -341,12 +364,11 @@ begin
 end;
 endruleset;
 
--- kb_supd validation, one result at a time in queue order
+-- kb_supd validation in queue order; the results validated between two
+-- ticks are those of one cycle
 
 rule "validate"
-  rq_n > 0 &
-  credit[rq[0].slot] >= 1 &
-  (!rq[0].s.b | credit[1 - rq[0].slot] >= 1)
+  rq_n > 0 & head_credited() & flips(rq[0].s) <= flip_credit
 ==>
 var h : slot_t;
     o : slot_t;
@@ -360,7 +382,9 @@ begin
   assert inflight[h] "validation of a codeword not in flight";
   pass := win_gen[h] = r.gen & phase[h] = ACTIVE & !(r.s.b & b_retired) &
           !change[h];
+  flip_held := 0;
   if pass then
+    flip_credit := flip_credit - flips(r.s);
     if r.s.b then
       assert err_b "bit b flipped without an error";
       err_b := false;
@@ -368,7 +392,7 @@ begin
       if has_b[o] then
         cross.b := true;
         cross.p := false;
-        push(pipe[o], win_gen[o], cross, true);
+        push(wq[o], win_gen[o], cross, true);
         credit[o] := credit[o] - 1;
         change[o] := true;
       end;
@@ -378,7 +402,7 @@ begin
       err_p[h] := false;
       fp_p[h] := !fp_p[h];
     end;
-    push(pipe[h], r.gen, r.s, true);
+    push(wq[h], r.gen, r.s, true);
     credit[h] := credit[h] - 1;
     change[h] := true;
   end;
@@ -390,17 +414,46 @@ begin
   end;
   rq_n := rq_n - 1;
   undefine rq[rq_n];
+  if rq_n = 0 then
+    flip_credit := 0;
+  end;
 end;
+
+-- cycle boundary of the flip budget while results wait and none can be
+-- validated; the parameter is the other carrier leaving its share unused
+
+ruleset spare : boolean do
+rule "tick"
+  rq_n > 0 & !(head_credited() & flips(rq[0].s) <= flip_credit)
+==>
+var next : 0..FLIP_BANK + 2 * FLIP_SHARE;
+begin
+  if head_credited() then
+    assert flip_held < FLIP_HOLD_MAX "head held by the flip budget past its bound";
+    flip_held := flip_held + 1;
+  else
+    flip_held := 0;
+  end;
+  next := flip_credit + FLIP_SHARE;
+  if spare then
+    next := next + FLIP_SHARE;
+  end;
+  if next > FLIP_BANK then
+    next := FLIP_BANK;
+  end;
+  flip_credit := next;
+end;
+endruleset;
 
 -- kb_supd to kb_wmem: the credit was taken at validation
 
 ruleset sl : slot_t do
 rule "delta handoff"
-  pipe[sl].n > 0
+  wq[sl].n > 0
 ==>
 begin
-  push(bank_queue[sl], pipe[sl].e[0].gen, pipe[sl].e[0].d, true);
-  pop(pipe[sl]);
+  push(bank_queue[sl], wq[sl].e[0].gen, wq[sl].e[0].d, true);
+  pop(wq[sl]);
 end;
 endruleset;
 
@@ -567,7 +620,7 @@ cover "discarded result sets dirty"
 
 cover "crossing delta into the forming set"
   exists i : qidx_t do
-    i < pipe[1].n & phase[1] = FORMING
+    i < wq[1].n & phase[1] = FORMING
   end;
 
 cover "late result of a left set"

@@ -5,15 +5,12 @@ MODEL_TIMEOUT ?= 300
 RUMUR ?= rumur
 MODEL_CC ?= cc
 MODEL_CFLAGS ?= -O2 -mcx16
-RUMUR_FLAGS := --deadlock-detection stuck --counterexample-trace diff
+MODEL_THREADS ?= 2
+RUMUR_FLAGS := --threads $(MODEL_THREADS) --deadlock-detection stuck \
+  --counterexample-trace diff
 
 MODEL_NAMES := kb_tag kb_supd_pipe
-
-# plan variants: the fixes turned off, each with the property it breaks
-MODEL_PLAN := kb_tag-change kb_supd_pipe-change kb_supd_pipe-forward
-MODEL_PLAN_kb_tag-change := kb_tag:FIX_CHANGE:flipped without an error
-MODEL_PLAN_kb_supd_pipe-change := kb_supd_pipe:FIX_CHANGE:flipped without an error
-MODEL_PLAN_kb_supd_pipe-forward := kb_supd_pipe:FIX_FORWARD:pipeline loses no delta
+MODEL_PLAN := model/plan.txt
 
 .PHONY: model model-plan
 .PRECIOUS: $(MODEL_DIR)/%.c
@@ -35,20 +32,19 @@ model: $(addprefix $(MODEL_DIR)/,$(MODEL_NAMES))
 	done; \
 	exit $$status
 
-# single thread, so that the traces are the shortest ones
+# each planted fault is applied to a copy in the build directory
 model-plan: | $(MODEL_DIR)
-	@status=0; \
-	for variant in $(MODEL_PLAN); do \
-	  case $$variant in \
-	    kb_tag-change) spec="$(MODEL_PLAN_kb_tag-change)" ;; \
-	    kb_supd_pipe-change) spec="$(MODEL_PLAN_kb_supd_pipe-change)" ;; \
-	    kb_supd_pipe-forward) spec="$(MODEL_PLAN_kb_supd_pipe-forward)" ;; \
-	  esac; \
-	  source=$${spec%%:*}; rest=$${spec#*:}; flag=$${rest%%:*}; expect=$${rest#*:}; \
-	  out=$(MODEL_DIR)/plan-$$variant; \
-	  sed "s/$$flag : true;/$$flag : false;/" model/$$source.m >$$out.m && \
-	  $(RUMUR) --quiet --threads 1 $(RUMUR_FLAGS) --output $$out.c $$out.m && \
-	  $(MODEL_CC) $(MODEL_CFLAGS) -o $$out $$out.c -lpthread && \
-	  sh model/run_model.sh $$out $$out.log $(MODEL_TIMEOUT) "$$expect" || status=1; \
-	done; \
-	exit $$status
+	@grep -v '^#' $(MODEL_PLAN) | { \
+	  status=0; \
+	  while IFS='|' read -r name source expr expect; do \
+	    out=$(MODEL_DIR)/plan-$$name; \
+	    sed "$$expr" model/$$source.m >$$out.m; \
+	    if cmp -s $$out.m model/$$source.m; then \
+	      echo "plan-$$name: FAIL, the fault does not apply"; status=1; continue; \
+	    fi; \
+	    $(RUMUR) --quiet $(RUMUR_FLAGS) --output $$out.c $$out.m && \
+	    $(MODEL_CC) $(MODEL_CFLAGS) -o $$out $$out.c -lpthread && \
+	    sh model/run_model.sh $$out $$out.log $(MODEL_TIMEOUT) "$$expect" || status=1; \
+	  done; \
+	  exit $$status; \
+	}

@@ -1,10 +1,14 @@
 #!/bin/sh
 # arguments: verifier, log, timeout in seconds, expected error. Without an
-# expected error the run must finish clean, with one it must stop on it.
+# expected error (or with "-") the run must finish clean, with one it must
+# stop on it.
 verifier=$1
 log=$2
 limit=$3
 expect=$4
+if [ "$expect" = "-" ]; then
+  expect=
+fi
 name=$(basename "$verifier")
 
 start=$(date +%s.%N)
