@@ -17,7 +17,16 @@ module kb_bch_chk #(
     input wire [`KB_POS_W-1:0] m_pos0,
     input wire [`KB_POS_W-1:0] m_pos1,
     input wire [`KB_POS_W-1:0] m_pos2,
-    input wire [   SIDE_W-1:0] m_side
+    input wire [   SIDE_W-1:0] m_side,
+    input wire                 judge_valid,
+    input wire                 judge_clean,
+    input wire                 judge_roots_ok,
+    input wire                 judge_parity_ok,
+    input wire [          2:0] judge_found,
+    input wire [`KB_POS_W-1:0] judge_pos0,
+    input wire [`KB_POS_W-1:0] judge_pos1,
+    input wire [`KB_POS_W-1:0] judge_pos2,
+    input wire [`KB_POS_W-1:0] judge_limit
 );
 
   localparam POS_W = `KB_POS_W;
@@ -100,6 +109,43 @@ module kb_bch_chk #(
   assert property (disable iff (!rst_n)
       m_valid && m_status == STATUS_CORRECTED |-> (returned_syndrome == request_syndrome));
 
+  // rejection causes, judged one cycle before the result
+  wire [2:0] found_shortened = judge_found & {
+    {1'b0, judge_pos2} >= POSITION_END,
+    {1'b0, judge_pos1} >= POSITION_END,
+    {1'b0, judge_pos0} >= POSITION_END
+  };
+  wire [2:0] found_retired = judge_found & ~found_shortened & {
+    judge_pos2 >= judge_limit, judge_pos1 >= judge_limit, judge_pos0 >= judge_limit
+  };
+  wire roots_agree = judge_valid && !judge_clean && judge_roots_ok && judge_parity_ok;
+
+  reg reject_retired_reg;
+  reg reject_shortened_reg;
+  reg reject_degree_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reject_retired_reg   <= 1'b0;
+      reject_shortened_reg <= 1'b0;
+      reject_degree_reg    <= 1'b0;
+    end else begin
+      reject_retired_reg   <= roots_agree && (|found_retired) && !(|found_shortened);
+      reject_shortened_reg <= roots_agree && (|found_shortened);
+      reject_degree_reg    <= judge_valid && !judge_clean && !judge_roots_ok;
+    end
+  end
+
+  wire rejected = m_valid && m_status == STATUS_REJECTED;
+
+  // rejections
+  cov_reject_retired :
+  cover property (rejected && reject_retired_reg);
+  cov_reject_shortened :
+  cover property (rejected && reject_shortened_reg);
+  cov_reject_degree :
+  cover property (rejected && reject_degree_reg);
+
 endmodule
 
 bind kb_bch kb_bch_chk #(
@@ -107,17 +153,26 @@ bind kb_bch kb_bch_chk #(
     .SIDE_W (SIDE_W),
     .LATENCY(LATENCY)
 ) u_kb_bch_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .s_valid   (s_valid),
-    .s_syndrome(s_syndrome),
-    .s_limit   (s_limit),
-    .s_side    (s_side),
-    .m_valid   (m_valid),
-    .m_status  (m_status),
-    .m_count   (m_count),
-    .m_pos0    (m_pos0),
-    .m_pos1    (m_pos1),
-    .m_pos2    (m_pos2),
-    .m_side    (m_side)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s_valid        (s_valid),
+    .s_syndrome     (s_syndrome),
+    .s_limit        (s_limit),
+    .s_side         (s_side),
+    .m_valid        (m_valid),
+    .m_status       (m_status),
+    .m_count        (m_count),
+    .m_pos0         (m_pos0),
+    .m_pos1         (m_pos1),
+    .m_pos2         (m_pos2),
+    .m_side         (m_side),
+    .judge_valid    (valid_reg[LATENCY-2]),
+    .judge_clean    (clean),
+    .judge_roots_ok (roots_ok),
+    .judge_parity_ok(parity_ok),
+    .judge_found    (found),
+    .judge_pos0     (pos0),
+    .judge_pos1     (pos1),
+    .judge_pos2     (pos2),
+    .judge_limit    (limit)
 );
