@@ -4,9 +4,24 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
-# compile jobs of each verilated model; several tests build at once
-VERILATOR_JOBS ?= 2
-export VERILATOR_JOBS
+# coverage builds and their data sit apart from the plain builds
+ifneq ($(COVERAGE),)
+ifneq ($(notdir $(BUILD)),coverage)
+override BUILD := $(BUILD)/coverage
+endif
+endif
+PLAIN_BUILD := $(patsubst %/coverage,%,$(BUILD))
+
+# job counts follow the cores: tests and mutants each get half of them, and
+# each test target builds up to three sizes at once with two jobs per model
+NPROC := $(shell nproc 2> /dev/null || echo 1)
+HALF_JOBS := $(shell n=$$(( $(NPROC) / 2 )); echo $$(( n > 0 ? n : 1 )))
+TEST_JOBS ?= $(HALF_JOBS)
+MUTANT_JOBS ?= $(HALF_JOBS)
+TARGET_JOBS ?= $(shell echo $$(( $(HALF_JOBS) < 3 ? $(HALF_JOBS) : 3 )))
+VERILATOR_JOBS ?= $(shell echo $$(( $(NPROC) < 2 ? $(NPROC) : 2 )))
+TOP_JOBS ?= $(shell echo $$(( $(HALF_JOBS) > 2 ? $(HALF_JOBS) : 2 )))
+export TEST_JOBS MUTANT_JOBS TARGET_JOBS VERILATOR_JOBS TOP_JOBS
 
 INCDIRS := +incdir+rtl/include
 export BUILD PYTHON
@@ -29,12 +44,13 @@ TESTS :=
 # proofs: each dv/formal/<unit>/formal.mk adds its targets
 FORMAL_TARGETS :=
 
+-include dv/coverage/coverage.mk
 -include dv/model/model.mk
 -include model/model.mk
 -include $(sort $(wildcard dv/tb/*/*.mk))
 -include $(sort $(wildcard dv/formal/*/formal.mk))
 
-.PHONY: all lint test elab formal tables-check vectors-check list-tests model ber help
+.PHONY: all lint test elab formal coverage tables-check vectors-check list-tests model ber help
 
 all: lint test elab
 
@@ -42,6 +58,8 @@ help:
 	@echo "make lint     verilator -Wall and slang on every shipped file list"
 	@echo "make test     unit and top-level tests (summary line at the end)"
 	@echo "make elab     yosys elaboration checks of every shipped file list"
+	@echo "make formal   every proof listed in FORMAL_TARGETS"
+	@echo "make coverage line, branch and cover-point coverage of the tests (COVERAGE=1 reuses a test run)"
 	@echo "make model    Murphi models (outside CI)"
 	@echo "make ber      correction BER sweep of the reference model (outside CI)"
 
@@ -96,6 +114,6 @@ syn-supd:
 
 # mutants of the units whose tests pass, each run on a copy of the tree
 MUTANT_UNITS ?= kb_bch,kb_syn,kb_wmem,kb_sched,kb_supd,kb_txfrm,kb_enc,kb_rxsync,kb_out,kb_regs,kb_stat
-MUTANT_JOBS ?= 4
 mutants:
-	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --jobs $(MUTANT_JOBS)
+	env -u COVERAGE -u KB_COVERAGE_DIR BUILD=$(PLAIN_BUILD) \
+	  $(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --jobs $(MUTANT_JOBS)

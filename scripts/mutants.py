@@ -471,7 +471,7 @@ def draw(arguments):
 # relative cost of the test targets that build several sizes; the rest count as 1
 SLOW_TARGETS = {"test-supd": 8, "test-sched": 4, "test-wmem": 2}
 # builds of one test target that may run at once
-TARGET_JOBS = 4
+TARGET_JOBS = int(os.environ.get("TARGET_JOBS", "4"))
 
 # what a testbench prints once it runs: summaries, checks, assertions, the cycle watchdog
 TEST_OUTPUT = re.compile(r"\d+ passed, \d+ failed|\b(PASS|FAIL)\b|Assertion failed|[Ww]atchdog|\$stop|\$fatal")

@@ -1,13 +1,26 @@
 #!/usr/bin/env bash
 # run every test target, several at a time, log each, and print one summary line
 # targets named in dv/known_failures.txt are known issues: they run and are reported, but do not fail the run
+# TEST_TARGETS picks a subset, and COVERAGE=1 runs instrumented builds that leave their data in KB_COVERAGE_DIR
 build=${BUILD:-build}
-jobs=${TEST_JOBS:-4}
+half=$(( $(nproc) / 2 ))
+[ $half -gt 0 ] || half=1
+jobs=${TEST_JOBS:-$half}
 logs=$build/logs
 mkdir -p "$logs"
 known=dv/known_failures.txt
 # builds of one target that may run at once
-target_jobs=${TARGET_JOBS:-3}
+target_jobs=${TARGET_JOBS:-$(( half < 3 ? half : 3 ))}
+
+# data of an earlier run would mix with this one
+if [ -n "${COVERAGE:-}" ]; then
+  if [ -z "${KB_COVERAGE_DIR:-}" ]; then
+    echo "COVERAGE is set but KB_COVERAGE_DIR is not: run through make"
+    exit 1
+  fi
+  rm -rf "$KB_COVERAGE_DIR"
+  mkdir -p "$KB_COVERAGE_DIR"
+fi
 
 # every test make is a fresh one, so a caller's jobserver does not limit it
 unset MAKEFLAGS MFLAGS MAKELEVEL
@@ -23,7 +36,7 @@ run_one() {
   echo "$status $(( $(date +%s) - start ))" > "$logs/$target.status"
 }
 
-targets=$(make -s list-tests)
+targets=${TEST_TARGETS:-$(make -s list-tests)}
 rm -f "$logs"/*.status
 
 # the top-level cases share one build, so they run one after another in a single job

@@ -32,11 +32,11 @@ TESTS += test-bch
 .PHONY: test-bch lint-bch
 
 $(BCH_BUILD)/full/Vkb_bch: $(BCH_RTL) $(BCH_CHK) $(BCH_TB) rtl/include/kb_defs.vh | $(BCH_BUILD)
-	$(VERILATOR) $(BCH_FLAGS) -GROWS=510 -CFLAGS -DKB_TB_ROWS=510 \
+	$(VERILATOR) $(BCH_FLAGS) $(call coverage_exe,kb_bch) -GROWS=510 -CFLAGS -DKB_TB_ROWS=510 \
 	  -Mdir $(BCH_BUILD)/full $(BCH_RTL) $(BCH_CHK) $(abspath $(BCH_TB)) > $(BCH_BUILD)/full.log
 
 $(BCH_BUILD)/small/Vkb_bch: $(BCH_RTL) $(BCH_CHK) $(BCH_TB) rtl/include/kb_defs.vh | $(BCH_BUILD)
-	$(VERILATOR) $(BCH_FLAGS) -GROWS=$(BCH_SMALL_ROWS) -CFLAGS -DKB_TB_ROWS=$(BCH_SMALL_ROWS) \
+	$(VERILATOR) $(BCH_FLAGS) $(call coverage_exe,kb_bch) -GROWS=$(BCH_SMALL_ROWS) -CFLAGS -DKB_TB_ROWS=$(BCH_SMALL_ROWS) \
 	  -Mdir $(BCH_BUILD)/small $(BCH_RTL) $(BCH_CHK) $(abspath $(BCH_TB)) > $(BCH_BUILD)/small.log
 
 $(BCH_BUILD):

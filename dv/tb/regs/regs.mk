@@ -38,7 +38,7 @@ REGS_RUN := +verilator+seed+1 +verilator+rand+reset+2 +seed=1
 
 $(REGS_BUILD)/%/Vkb_regs_tb: $(REGS_SOURCES)
 	@mkdir -p $(REGS_BUILD)
-	$(REGS_VERILATE) $(call regs_params,$*) $(call regs_defines,$*) --Mdir $(REGS_BUILD)/$* \
+	$(REGS_VERILATE) $(call coverage_exe,kb_regs_tb) $(call regs_params,$*) $(call regs_defines,$*) --Mdir $(REGS_BUILD)/$* \
 		-o Vkb_regs_tb $(REGS_RTL) $(REGS_CHECKERS) $(REGS_TB)/kb_regs_tb.sv $(abspath $(REGS_CPP)) \
 		> $(REGS_BUILD)/$*.log
 

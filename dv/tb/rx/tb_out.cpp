@@ -130,6 +130,7 @@ class OutBench {
     context_->randSeed(int(seed & 0x7fffffff));
     top_ = std::make_unique<Vkb_out>(context_.get());
   }
+  ~OutBench() { top_->final(); }
 
   Log log;
   uint64_t cycle = 0;

@@ -252,6 +252,7 @@ class Bench {
     context_->randSeed(int(seed & 0x7fffffff));
     top_ = std::make_unique<Vkb_rxsync>(context_.get());
   }
+  ~Bench() { top_->final(); }
 
   Log log;
   uint64_t cycle = 0;

@@ -24,7 +24,7 @@ SCHED_VERILATE := $(VERILATOR) --cc --exe --build -j $(VERILATOR_JOBS) -O2 -Wall
 
 $(SCHED_BUILD)/%/Vkb_sched: $(SCHED_SOURCES)
 	@mkdir -p $(SCHED_BUILD)
-	$(SCHED_VERILATE) $(call sched_params,$*) $(call sched_defines,$*) --Mdir $(SCHED_BUILD)/$* \
+	$(SCHED_VERILATE) $(call coverage_exe,kb_sched) $(call sched_params,$*) $(call sched_defines,$*) --Mdir $(SCHED_BUILD)/$* \
 		-CFLAGS -I$(abspath dv/tb/sched) -o Vkb_sched $(abspath dv/tb/sched/tb_sched.cpp) \
 		> $(SCHED_BUILD)/$*.log 2>&1 || { tail -30 $(SCHED_BUILD)/$*.log; exit 1; }
 

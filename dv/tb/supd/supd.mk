@@ -13,7 +13,7 @@ VERILATOR_JOBS ?= 2
 define SUPD_BUILD
 $(SUPD_DIR)/$(1)/Vtb_supd_top: $(SUPD_RTL) $(SUPD_CHK) $(SUPD_TB) dv/tb/supd/supd.mk
 	@mkdir -p $(SUPD_DIR)/$(1)
-	verilator $(SUPD_VFLAGS) -Mdir $(SUPD_DIR)/$(1) -GROWS=$(2) -GLANES=$(3) -GCARRIERS=$(4) -GRESULTS=$(6) \
+	verilator $(SUPD_VFLAGS) $(call coverage_exe,tb_supd_top) -Mdir $(SUPD_DIR)/$(1) -GROWS=$(2) -GLANES=$(3) -GCARRIERS=$(4) -GRESULTS=$(6) \
 		-CFLAGS "-DTB_ROWS=$(2) -DTB_LANES=$(3) -DTB_CARRIERS=$(4) -DTB_SUITE=$(5)" \
 		$(SUPD_RTL) $(SUPD_CHK) $(SUPD_TB) > $(SUPD_DIR)/$(1).log 2>&1 || \
 		(tail -40 $(SUPD_DIR)/$(1).log; exit 1)

@@ -12,7 +12,7 @@ SYN_VERILATE := $(VERILATOR) --cc --exe --build -j $(VERILATOR_JOBS) -O2 -Wall -
 
 $(SYN_BUILD)/rows%/Vkb_syn: $(SYN_SOURCES)
 	@mkdir -p $(SYN_BUILD)
-	$(SYN_VERILATE) -GROWS=$* -CFLAGS -DTB_ROWS=$* --Mdir $(SYN_BUILD)/rows$* \
+	$(SYN_VERILATE) $(call coverage_exe,kb_syn) -GROWS=$* -CFLAGS -DTB_ROWS=$* --Mdir $(SYN_BUILD)/rows$* \
 		-o Vkb_syn $(abspath dv/tb/syn/tb_syn.cpp) > $(SYN_BUILD)/rows$*.log 2>&1 \
 		|| { tail -30 $(SYN_BUILD)/rows$*.log; exit 1; }
 

@@ -24,14 +24,14 @@ TOP_VERILATE := $(VERILATOR) --cc --build -j $(TOP_JOBS) -Wall --assert --vpi \
 	--x-assign unique --x-initial unique -O2 \
 	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2" -CFLAGS -O2 +incdir+rtl/include
 TOP_ROOT = $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
-TOP_CXXFLAGS = -O2 -std=c++17 -faligned-new -DVM_COVERAGE=0 -DVM_SC=0 -DVM_TRACE=0 \
+TOP_CXXFLAGS = -O2 -std=c++17 -faligned-new -DVM_COVERAGE=$(if $(COVERAGE),1,0) -DVM_SC=0 -DVM_TRACE=0 \
 	-I$(TOP_LIB) -I$(TOP_ROOT)/include -I$(TOP_ROOT)/include/vltstd \
 	-Idv/tb/top -Idv/model -Isw
-TOP_OBJ := $(patsubst %.cpp,$(TOP_BUILD)/obj/%.o,$(notdir $(TOP_CPP)))
+TOP_OBJ := $(patsubst %.cpp,$(TOP_BUILD)/obj/%.o,$(notdir $(TOP_CPP) $(if $(COVERAGE),$(COVERAGE_CPP))))
 
 $(TOP_LIB)/libVkb_top.a: $(TOP_FILELIST) $(TOP_RTL) $(TOP_CHECKERS) $(TOP_VLT) rtl/include/kb_defs.vh
 	@mkdir -p $(TOP_LIB)
-	$(TOP_VERILATE) --Mdir $(TOP_LIB) --top-module kb_top \
+	$(TOP_VERILATE) $(call coverage_lib,kb_top) --Mdir $(TOP_LIB) --top-module kb_top \
 		$(TOP_VLT) -f $(TOP_FILELIST) $(TOP_CHECKERS) > $(TOP_BUILD)/verilate.log 2>&1 \
 		|| { tail -40 $(TOP_BUILD)/verilate.log; exit 1; }
 
@@ -40,6 +40,10 @@ $(TOP_BUILD)/obj/%.o: dv/tb/top/%.cpp $(TOP_HDR) $(TOP_LIB)/libVkb_top.a
 	$(CXX) $(TOP_CXXFLAGS) -c $< -o $@
 
 $(TOP_BUILD)/obj/%.o: dv/model/%.cpp $(TOP_HDR)
+	@mkdir -p $(dir $@)
+	$(CXX) $(TOP_CXXFLAGS) -c $< -o $@
+
+$(TOP_BUILD)/obj/%.o: dv/coverage/%.cpp $(TOP_LIB)/libVkb_top.a
 	@mkdir -p $(dir $@)
 	$(CXX) $(TOP_CXXFLAGS) -c $< -o $@
 

@@ -15,7 +15,7 @@ TX_VERILATE := $(VERILATOR) --cc --exe --build -j $(VERILATOR_JOBS) -Wall --asse
 # framer and encoder at full size
 $(TX_BUILD)/full/Vkb_tx_tb: $(TX_RTL) $(TX_CHECKERS) dv/tb/tx/kb_tx_tb.sv dv/tb/tx/tb_tx.cpp $(TX_MODEL)
 	@mkdir -p $(dir $@)
-	$(TX_VERILATE) --Mdir $(dir $@) -o Vkb_tx_tb --top-module kb_tx_tb \
+	$(TX_VERILATE) $(call coverage_exe,kb_tx_tb) --Mdir $(dir $@) -o Vkb_tx_tb --top-module kb_tx_tb \
 		$(TX_RTL) $(TX_CHECKERS) dv/tb/tx/kb_tx_tb.sv \
 		$(abspath dv/tb/tx/tb_tx.cpp dv/model/kb_model.cpp)
 
@@ -23,7 +23,7 @@ $(TX_BUILD)/full/Vkb_tx_tb: $(TX_RTL) $(TX_CHECKERS) dv/tb/tx/kb_tx_tb.sv dv/tb/
 $(TX_BUILD)/enc$(TX_ENC_ROWS)/Vkb_enc: $(TX_ENC_RTL) rtl/common/kb_fifo_chk.sv rtl/tx/kb_enc_chk.sv \
 		dv/tb/tx/tb_enc.cpp $(TX_MODEL)
 	@mkdir -p $(dir $@)
-	$(TX_VERILATE) --Mdir $(dir $@) -o Vkb_enc --top-module kb_enc -GROWS=$(TX_ENC_ROWS) \
+	$(TX_VERILATE) $(call coverage_exe,kb_enc) --Mdir $(dir $@) -o Vkb_enc --top-module kb_enc -GROWS=$(TX_ENC_ROWS) \
 		-CFLAGS -DTB_ROWS=$(TX_ENC_ROWS) $(TX_ENC_RTL) rtl/common/kb_fifo_chk.sv rtl/tx/kb_enc_chk.sv \
 		$(abspath dv/tb/tx/tb_enc.cpp dv/model/kb_model.cpp)
 

@@ -14,7 +14,7 @@ WMEM_RUN := +verilator+rand+reset+2 +verilator+seed+7
 define wmem_build
 $(WMEM_BUILD)/$(1)/Vkb_wmem: $(WMEM_SOURCES)
 	mkdir -p $(WMEM_BUILD)/$(1)
-	$(WMEM_VERILATOR) -f rtl/core/kb_wmem.f rtl/core/kb_wmem_chk.sv $(WMEM_TB)/tb_wmem.cpp \
+	$(WMEM_VERILATOR) $(call coverage_exe,kb_wmem) -f rtl/core/kb_wmem.f rtl/core/kb_wmem_chk.sv $(WMEM_TB)/tb_wmem.cpp \
 		-GROWS=$(2) -GLANES=$(3) -CFLAGS "-DT_ROWS=$(2) -DT_LANES=$(3) -DT_SCALE=$(4)" \
 		--Mdir $(WMEM_BUILD)/$(1) -o Vkb_wmem
 endef
