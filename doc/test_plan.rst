@@ -102,3 +102,90 @@ These run kb_top with DSP, client and APB models and the reference model as scor
    * - miscorrection-retired
      - a miscorrection that points into a retired block is rejected whole
      - planned
+
+Coverage
+--------
+
+``make coverage`` measures Verilator line and branch coverage of the shipped RTL over every unit and top-level test, and checks that the cover points below are hit. Every test model is then built with ``--coverage-line --coverage-user`` into ``build/coverage``, and a module bound to its top writes the counters of the model from its final block. ``scripts/coverage.py`` merges the files with ``verilator_coverage`` and prints line and branch figures per unit and in total. Shipped RTL is every file named in ``rtl/*/*.f``. Bound checkers, testbenches and models are not counted, and a file named in the lists of several units is reported as shared.
+
+``make coverage`` runs the instrumented tests itself. Given ``COVERAGE=1`` on the same command line as ``test`` (as in CI), it merges the data of that test run instead, so the tests are built and run once. ``make coverage-report`` reports the data already in ``build/coverage/data``. ``TEST_TARGETS`` limits a run to a list of test targets.
+
+The target fails when any of the following holds:
+
+* line coverage of the shipped RTL, in total, is below 90%;
+* branch coverage of the shipped RTL, in total, is below 90%;
+* a shipped file has no coverage data, because no test that ran built it;
+* a line of an exclusion has no reason, or an excluded file is not shipped RTL;
+* a shipped file contains a Verilator ``coverage_off`` pragma;
+* a cover point of the table is missing from its checker or was not hit.
+
+Lines count from the ``DA`` records that ``verilator_coverage --write-info`` gives, and a line holding several points counts as hit when any of them is. Verilator places line points on the statements of procedural blocks and on conditional expressions, so a continuous assignment without ``?:`` carries none. Branches are Verilator's branch points (each arm of an ``if`` and of a ``?:``), merged over instances and parameter sets.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` lists every excluded file, line range or function with its reason, and the script applies it. A function is named rather than its lines, so the exclusion follows it when the file changes, and a name that is no longer found fails the check. ``dv/coverage/coverage.vlt`` leaves the tables uninstrumented to keep the builds short, and the script fails when a file left out there is not excluded whole.
+
+.. list-table::
+   :header-rows: 1
+
+   * - excluded
+     - reason
+   * - ``rtl/tables/kb_rom_cube_root.v``, ``kb_rom_cubic_pair.v``, ``kb_rom_h.v``, ``kb_rom_inv.v``, ``kb_rom_log.v``
+     - Generated constant tables. tables-check compares every entry with the generator, and a case item is reached only by its own address.
+   * - functions ``times_alpha``, ``square`` and ``columns`` of kb_bch_frobenius, ``fold_rows`` of kb_gf_mul, ``gf_times_alpha`` and ``right_mask`` of kb_syn, ``exists_mask`` and ``address_mask`` of kb_sched_lane
+     - Constant functions that only set localparams at elaboration. Verilator instruments their bodies, which never run in simulation.
+
+Cover points
+~~~~~~~~~~~~
+
+Each cover point is a ``cover property`` of the named bound checker, and ``dv/coverage/cover_points.txt`` lists them for the script.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - checker
+     - event
+   * - cov_floor_grant
+     - kb_sched_chk
+     - a slot granted to a carrier below its floor
+   * - cov_spare_grant
+     - kb_sched_chk
+     - a spare slot granted by deficit
+   * - cov_unranked_credit
+     - kb_sched_chk
+     - an active carrier with ready work left unranked for lack of credit
+   * - cov_candidate_dropped
+     - kb_sched_chk
+     - a held candidate dropped at grant for a changed epoch or generation
+   * - cov_flip_credit_hold
+     - kb_supd_chk
+     - a head result held by the flip credit
+   * - cov_stale_discard
+     - kb_supd_chk
+     - a result discarded as stale
+   * - cov_cross_forming
+     - kb_supd_chk
+     - a crossing delta into the forming set
+   * - cov_cross_out
+     - kb_supd_chk
+     - a left-half flip with no crossing because set s-1 has left
+   * - cov_same_bit
+     - kb_supd_chk
+     - two results of one carrier that correct the same bit judged in one cycle
+   * - cov_flush_in_flight
+     - kb_supd_chk
+     - a flush with results of the carrier in flight
+   * - cov_multi_validate
+     - kb_supd_chk
+     - three or more results of one carrier validated in one cycle
+   * - cov_reject_retired
+     - kb_bch_chk
+     - a rejection whose roots agree with the locator and its parity, with a root at or above the position limit
+   * - cov_reject_shortened
+     - kb_bch_chk
+     - a rejection whose roots agree with the locator and its parity, with a root in a shortened position (2 ROWS or above)
+   * - cov_reject_degree
+     - kb_bch_chk
+     - a rejection because the root count disagrees with the degree of the locator

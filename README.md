@@ -53,7 +53,7 @@ All units are written and wired into kb_top (rtl/top) with its final ports for f
 ## Test
 
 ```
-make lint elab && make -j2 mutants test
+make lint elab && make -j2 COVERAGE=1 mutants test formal coverage
 ```
 
 This is the command CI runs, with mutants and tests side by side. The mutants target applies each of the 30 deliberate one-line faults of dv/mutants/mutants.tsv to a copy of the tree and runs the unit test that must catch it. It needs Verilator 5, slang, Yosys with read_slang, g++ and Python 3 with the packages in dv/model/requirements.txt. Verilated C++ goes through ccache when it is installed. The test target ends with a line of the form `N passed, N failed`. Tests listed in dv/known_failures.txt run and are reported but do not fail the run.
