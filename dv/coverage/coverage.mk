@@ -3,9 +3,7 @@
 VERILATOR_COVERAGE ?= verilator_coverage
 COVERAGE_SV := $(abspath dv/coverage/coverage.vlt dv/coverage/kb_cov_dump.sv)
 COVERAGE_CPP := $(abspath dv/coverage/kb_cov_write.cpp)
-# the constructors register every point of every instance in a few huge
-# functions, which take most of the build at -O2 and run only once
-COVERAGE_FLAGS := --coverage-line --coverage-user -MAKEFLAGS OPT_SLOW=-O0
+COVERAGE_FLAGS := --coverage-line --coverage-user
 COVERAGE_REPORT := $(PLAIN_BUILD)/coverage/report
 
 ifneq ($(COVERAGE),)
