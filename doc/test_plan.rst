@@ -106,7 +106,7 @@ These run kb_top with DSP, client and APB models and the reference model as scor
 Coverage
 --------
 
-``make coverage`` measures Verilator line and branch coverage of the shipped RTL over every unit and top-level test, and checks that the cover points below are hit. Every test model is then built with ``--coverage-line --coverage-user`` into ``build/coverage``, and a module bound to its top writes the counters of the model from its final block. ``scripts/coverage.py`` merges the files with ``verilator_coverage`` and prints line and branch figures per unit and in total. Shipped RTL is every file named in ``rtl/*/*.f``. Bound checkers, testbenches and models are not counted, and a file named in the lists of several units is reported as shared.
+``make coverage`` measures Verilator line and branch coverage of the shipped RTL over every unit and top-level test, and checks that the cover points below are hit. For this, every test model is built with ``--coverage-line --coverage-user`` into ``build/coverage``, and a module bound to its top writes the counters of the model from its final block. The models do not depend on the files in ``dv/coverage`` in make, so a change there needs a clean ``build/coverage``. ``scripts/coverage.py`` merges the files with ``verilator_coverage`` and prints line and branch figures per unit and in total. Shipped RTL is every file named in ``rtl/*/*.f``. Bound checkers, testbenches and models are not counted, and a file named in the lists of several units is reported as shared.
 
 ``make coverage`` runs the instrumented tests itself. Given ``COVERAGE=1`` on the same command line as ``test`` (as in CI), it merges the data of that test run instead, so the tests are built and run once. ``make coverage-report`` reports the data already in ``build/coverage/data``. ``TEST_TARGETS`` limits a run to a list of test targets.
 
@@ -115,7 +115,7 @@ The target fails when any of the following holds:
 * line coverage of the shipped RTL, in total, is below 90%;
 * branch coverage of the shipped RTL, in total, is below 90%;
 * a shipped file has no coverage data, because no test that ran built it;
-* a line of an exclusion has no reason, or an excluded file is not shipped RTL;
+* a line of an exclusion has no reason, names a function that is not found, or excludes a file that is not shipped RTL;
 * a shipped file contains a Verilator ``coverage_off`` pragma;
 * a cover point of the table is missing from its checker or was not hit.
 
