@@ -12,7 +12,7 @@ Failing and blocked tests
 Features not yet built
 ----------------------
 
-* Four-carrier cases at the top for relock while the others run and for weights changed in service, and the other planned cases of doc/test_plan.rst.
+* The planned top-level case rate-100g of doc/test_plan.rst.
 * Coverage and formal targets.
 * The RAM wrappers hold only a behavioural model. The mapping of arrays over 4,096 bits to the ASAP7 macros is not written, so ``make synth`` and ``make pnr`` do not exist yet.
 * kb_rxsync, kb_out and kb_txfrm do not build at the proof size (8 rows), and kb_txfrm not at 64 rows either. The gearbox completes at most one row per line word, a frame must hold whole client words, and a row needs 32 parity bits. The proof size is needed only for kb_sched and kb_supd.

@@ -1958,6 +1958,805 @@ void test_contention(VerilatedContext* context, Results& r) {
   check_protocol(b, r);
 }
 
+// in-service cases
+
+// client that takes every word, so that every block keeps the fixed latency
+void always_ready(Bench& b, int c, uint64_t seed) { b.sink[c].configure(SinkConfig(), seed); }
+
+size_t first_block_after(const RxMonitor& rx, uint64_t cycle) {
+  size_t index = 0;
+  while (index < rx.blocks().size() && rx.blocks()[index].first_cycle < cycle) ++index;
+  return index;
+}
+
+// fewest slots of a carrier in the completed intervals between two cycles while it was active
+uint64_t floor_check(Results& r, const PoolProbe& pool, int c, uint64_t from, uint64_t to,
+                     const char* what) {
+  uint64_t checked = 0;
+  uint64_t short_intervals = 0;
+  uint64_t fewest = kNever;
+  std::string first_short = "none";
+  for (const IntervalRecord& i : pool.intervals) {
+    if (!i.complete || i.start < from || i.end > to || !((i.active >> c) & 1)) continue;
+    ++checked;
+    fewest = std::min(fewest, i.slots[c]);
+    if (i.slots[c] < kFloor && !short_intervals++) {
+      first_short = std::to_string(i.slots[c]) + " slots from cycle " + std::to_string(i.start) +
+                    ", " + std::to_string(i.credit_low[c]) + " cycles without credit";
+    }
+  }
+  r.check(checked > 0 && short_intervals == 0,
+          "%s: at least 2550 slots in each of %llu completed intervals while active (%llu short, "
+          "fewest %llu, first %s)",
+          what, (unsigned long long)checked, (unsigned long long)short_intervals,
+          (unsigned long long)fewest, first_short.c_str());
+  return fewest;
+}
+
+// slots of a carrier per interval between two cycles, for the report
+void note_slots(Results& r, const PoolProbe& pool, int c, uint64_t from, uint64_t to,
+                const char* what) {
+  uint64_t fewest = kNever;
+  uint64_t most = 0;
+  uint64_t credit_low = 0;
+  uint64_t counted = 0;
+  for (const IntervalRecord& i : pool.intervals) {
+    if (!i.complete || i.start < from || i.end > to) continue;
+    ++counted;
+    fewest = std::min(fewest, i.slots[c]);
+    most = std::max(most, i.slots[c]);
+    credit_low += i.credit_low[c];
+  }
+  r.note("%s: %llu to %llu slots in each of %llu intervals, credit_ok low in %llu of their cycles",
+         what, (unsigned long long)(counted ? fewest : 0), (unsigned long long)most,
+         (unsigned long long)counted, (unsigned long long)credit_low);
+}
+
+// delivered blocks of a carrier from index on, named by transmit block from first on
+bool check_span(Results& r, const RxMonitor& rx, size_t index, size_t count, uint64_t first,
+                const std::function<std::vector<Word256>(uint64_t)>& words, const char* what) {
+  Delivery d = compare_delivered(rx, index, count, [&](size_t j) { return words(first + j); });
+  report_delivery(r, d, count, what);
+  return d.bad_blocks == 0;
+}
+
+// four marker bits in twelve, so every compare of these markers sees 12 differing bits
+void corrupt_marker(kb::Block* m) {
+  for (int b = 0; b < kb::kMarkerWidth; b += 4) m->flip(0, b);
+}
+
+// carrier 0 loses lock on four bad markers and relocks, while carriers 1 to 3 run at the target
+// rate with skipping off
+void test_relock(VerilatedContext* context, Results& r) {
+  const uint64_t seed = 1601;
+  const int relocking = 0;
+  const uint64_t bad_first = 11;
+  const size_t after = 3;
+  const size_t others = 20;
+
+  // the others carry errors through every block they deliver before the final snapshot
+  Bench b(context, &r, seed, 60000);
+  std::array<uint64_t, kCarriers> lock{};
+  for (int c = 1; c < kCarriers; ++c) {
+    ImpairConfig impair;
+    impair.ber = kTargetBer;
+    impair.seed = seed + c;
+    lock[c] = predicted_lock(impair);
+    impair.error_last = lock[c] + kPriming + others - 1;
+    loop_carrier(b, c, impair, seed + 10 * c);
+    always_ready(b, c, seed + 20 + c);
+  }
+  always_ready(b, relocking, seed + 20);
+  std::unique_ptr<PoolProbe> pool = attach_pool(b, r);
+  if (!pool) return;
+  reset_and_identify(b, r);
+  b.write(KB_REG_IRQ_ENABLE, KB_ALARM_BIT(relocking, KB_ALARM_LOL));
+  const uint32_t saturated = KB_RX_CFG_ENABLE | KB_RX_CFG_SKIP_OFF;
+  if (!bring_up(b, {KB_RX_CFG_ENABLE, saturated, saturated, saturated}, 0xE)) return;
+
+  ImpairConfig impair;
+  impair.ber = kTargetBer;
+  impair.seed = seed;
+  impair.offset = 1000;
+  impair.inject = [=](uint64_t k, kb::Block* m) {
+    if (k >= bad_first && k < bad_first + 4) corrupt_marker(m);
+  };
+  Impairment probe(impair);
+  auto marker = [&](uint64_t k) { return probe.marker_errors(k); };
+  lock[relocking] = predict_lock(marker, 0, 20);
+  const uint64_t relock = predict_lock(marker, bad_first + 4, bad_first + 40);
+  bool bad_only = lock[relocking] + kPriming + 3 < bad_first;
+  for (uint64_t k = lock[relocking]; bad_only && k < bad_first + 4; ++k) {
+    bad_only &= (probe.marker_errors(k) > kMarkerTolerance) == (k >= bad_first);
+  }
+  if (!r.check(bad_only && relock != kNever,
+               "carrier 0: lock at block %llu, markers of blocks %llu to %llu bad and no other, "
+               "relock predicted at block %llu",
+               (unsigned long long)lock[relocking], (unsigned long long)bad_first,
+               (unsigned long long)(bad_first + 3), (unsigned long long)relock)) {
+    return;
+  }
+  impair.error_last = relock + kPriming + after - 1;
+  auto* source = new CodedSource(impair, seed + 50, b.cycle() + 16, nullptr);
+  b.line[relocking].reset(source);
+  Impairment* im = source->impairment();
+
+  // three delivered blocks after the relock
+  RxMonitor& rx = b.rx[relocking];
+  uint64_t budget = (relock + kPriming + after + 10) * kb::kPaceLong + kDelay;
+  if (!b.run_until([&] { return im->marker_cycle(relock) != kNever; }, budget, "relock marker")) {
+    return;
+  }
+  const uint64_t relock_cycle = im->marker_cycle(relock);
+  const uint64_t lost_cycle = im->marker_cycle(bad_first + 3);
+  if (!b.run_until(
+          [&] {
+            size_t index = first_block_after(rx, relock_cycle);
+            return rx.blocks().size() >= index + after && rx.words_in_current() >= 100;
+          },
+          budget, "three delivered blocks after the relock")) {
+    return;
+  }
+  const uint64_t end = b.cycle();
+  b.write(KB_REG_CTRL, KB_CTRL_SNAP);
+  Counters n = read_counters(b, relocking);
+  uint32_t irq_status = b.read(KB_REG_IRQ_STATUS);
+  uint32_t state = status(b, relocking);
+
+  // before the loss: clean blocks at the fixed latency, then at most one block cut by the flush
+  auto words = [&](uint64_t k) { return source->words(k); };
+  size_t index = first_block_after(rx, relock_cycle);
+  size_t whole = 0;
+  size_t cut = 0;
+  for (size_t j = 0; j < index; ++j) {
+    if (rx.blocks()[j].user) {
+      ++cut;
+    } else if (!cut) {
+      ++whole;
+    }
+  }
+  uint64_t first = first_delivered(r, rx, 0, lock[relocking] + kPriming, words);
+  r.check(whole >= 3 && cut <= 1 && whole + cut == index,
+          "carrier 0: %zu whole blocks delivered before the loss, then %zu cut by the flush",
+          whole, cut);
+  check_span(r, rx, 0, whole, first, words, "carrier 0 before the loss");
+  std::vector<int64_t> lat = latencies(rx, im, 0, first);
+  lat.resize(std::min(lat.size(), whole));
+
+  // after the relock: three priming blocks, then clean blocks at the same latency
+  uint64_t again = first_delivered(r, rx, index, relock + kPriming, words);
+  check_span(r, rx, index, after, again, words, "carrier 0 after the relock");
+  std::vector<int64_t> later = latencies(rx, im, index, again);
+  later.resize(std::min(later.size(), after));
+  lat.insert(lat.end(), later.begin(), later.end());
+  check_latencies(r, lat, "carrier 0 before the loss and after the relock");
+  r.check(n.lock_loss == 1 && n.priming == 2 * kPriming && n.nonzero == 0,
+          "carrier 0: LOCK_LOSS %u (expect 1), PRIMING %u (expect 6), NONZERO %u", n.lock_loss,
+          n.priming, n.nonzero);
+  r.check((irq_status & KB_ALARM_BIT(relocking, KB_ALARM_LOL)) && b.top()->irq,
+          "carrier 0: LOL raised irq (IRQ_STATUS 0x%08x)", irq_status);
+  r.check((state & KB_STATUS_RX_STATE_MASK) == KB_RX_STATE_LOCK && (state & KB_STATUS_ACTIVE),
+          "carrier 0: STATUS shows LOCK and active after the relock (0x%x)", state);
+  note_slots(r, *pool, relocking, relock_cycle + 2 * kInterval, end, "carrier 0 after the relock");
+  r.note("carrier 0: loss of lock at cycle %llu, relock marker at cycle %llu",
+         (unsigned long long)lost_cycle, (unsigned long long)relock_cycle);
+
+  // the others: clean, one latency, floor in every interval
+  std::array<Taken, kCarriers> taken;
+  for (int c = 1; c < kCarriers; ++c) {
+    if (!take_delivered(b, c, others, 8 * kb::kPaceLong, &taken[c])) return;
+  }
+  for (int c = 1; c < kCarriers; ++c) {
+    std::string what = "carrier " + std::to_string(c);
+    uint64_t head = check_looped(b, r, c, lock[c], taken[c], others);
+    Impairment* own = b.line[c]->impairment();
+    check_latencies(r, latencies(b.rx[c], own, 0, head), what.c_str());
+    uint64_t owed = own->marker_cycle(lock[c] + 2) + kInterval;
+    floor_check(r, *pool, c, owed, b.cycle(), what.c_str());
+  }
+  check_protocol(b, r);
+}
+
+// spare slots of every carrier over the intervals between two snapshots, against the weights
+void check_shares(Results& r, const std::array<uint64_t, kCarriers>& slots, uint64_t intervals,
+                  const std::array<uint32_t, kCarriers>& w, const char* what) {
+  uint64_t weights = 0;
+  for (uint32_t v : w) weights += v;
+  for (int c = 0; c < kCarriers; ++c) {
+    int64_t spare = int64_t(slots[c]) - int64_t(intervals * kFloor);
+    double expect = double(intervals * kSpare) * w[c] / double(weights);
+    double error = (spare - expect) / expect;
+    r.check(std::abs(error) <= 0.05,
+            "%s: carrier %d weight %u has %lld spare slots over %llu intervals, expected %.0f "
+            "(%+.2f%%)",
+            what, c, w[c], (long long)spare, (unsigned long long)intervals, expect,
+            100.0 * error);
+  }
+}
+
+// one carrier's weight changes in service under saturation, and only the spare shares move
+void test_weights_in_service(VerilatedContext* context, Results& r) {
+  const uint64_t seed = 1701;
+  const std::array<uint32_t, kCarriers> before = {1, 2, 5, 8};
+  const int changed = 1;
+  const uint32_t weight = 16;
+  const uint64_t span = 24;
+  std::array<uint32_t, kCarriers> after = before;
+  after[changed] = weight;
+
+  Bench b(context, &r, seed, 120000);
+  for (int c = 0; c < kCarriers; ++c) {
+    ImpairConfig clean;
+    clean.seed = seed + c;
+    clean.offset = 97 * c;
+    b.line[c].reset(new CodedSource(clean, seed + c, 0, nullptr));
+    b.sink[c].configure(client_sink(), seed + 20 + c);
+  }
+  std::unique_ptr<PoolProbe> pool = attach_pool(b, r);
+  if (!pool) return;
+  reset_and_identify(b, r);
+  for (int c = 0; c < kCarriers; ++c) b.write(KB_CARRIER_REG(c, KB_REG_WEIGHT), before[c]);
+  const uint32_t saturated = KB_RX_CFG_ENABLE | KB_RX_CFG_SKIP_OFF;
+  if (!bring_up(b, {saturated, saturated, saturated, saturated}, 0)) return;
+  for (int c = 0; c < kCarriers; ++c) {
+    if (!b.run_until([&] { return (status(b, c) & KB_STATUS_ACTIVE) != 0; },
+                     6 * kb::kPaceLong, "carrier active")) {
+      return;
+    }
+  }
+  b.run(7 * kb::kPaceLong);
+
+  // shares under the first weights
+  std::array<uint64_t, kCarriers> start_slots;
+  std::array<uint64_t, kCarriers> change_slots;
+  std::array<uint64_t, kCarriers> end_slots;
+  const uint64_t from = pool->next_start(b.cycle() + 8);
+  snapshot_at(b, from);
+  for (int c = 0; c < kCarriers; ++c) start_slots[c] = read_slots(b, c);
+  const uint64_t to = from + span * kInterval;
+  snapshot_at(b, to);
+  for (int c = 0; c < kCarriers; ++c) change_slots[c] = read_slots(b, c);
+
+  // the new weight is written in the middle of an interval and waits for the next start
+  b.run_until([&] { return b.cycle() >= to + kInterval / 2; }, kInterval, "middle of an interval");
+  b.write(KB_CARRIER_REG(changed, KB_REG_WEIGHT), weight);
+  const uint64_t boundary = pool->next_start(b.cycle());
+  bool pending = b.read(KB_CARRIER_REG(changed, KB_REG_PENDING)) & KB_PENDING_WEIGHT;
+  uint64_t last_pending = b.cycle();
+  while (b.read(KB_CARRIER_REG(changed, KB_REG_PENDING)) & KB_PENDING_WEIGHT) {
+    last_pending = b.cycle();
+    if (b.cycle() > boundary + 8) break;
+  }
+  const uint64_t applied = b.cycle();
+  uint32_t readback = b.read(KB_CARRIER_REG(changed, KB_REG_WEIGHT));
+  r.check(pending && last_pending + 8 >= boundary && applied >= boundary &&
+              applied <= boundary + 8 && readback == weight,
+          "carrier %d: WEIGHT %u pending until the interval start at cycle %llu (last seen "
+          "pending at %llu, clear at %llu, reads %u)",
+          changed, weight, (unsigned long long)boundary, (unsigned long long)last_pending,
+          (unsigned long long)applied, readback);
+  const uint64_t settled = pool->next_start(b.cycle() + 8);
+  snapshot_at(b, settled);
+  std::array<uint64_t, kCarriers> settled_slots;
+  for (int c = 0; c < kCarriers; ++c) settled_slots[c] = read_slots(b, c);
+  const uint64_t stop = settled + span * kInterval;
+  snapshot_at(b, stop);
+  for (int c = 0; c < kCarriers; ++c) end_slots[c] = read_slots(b, c);
+
+  std::array<uint64_t, kCarriers> first_share;
+  std::array<uint64_t, kCarriers> second_share;
+  for (int c = 0; c < kCarriers; ++c) {
+    first_share[c] = change_slots[c] - start_slots[c];
+    second_share[c] = end_slots[c] - settled_slots[c];
+  }
+  check_shares(r, first_share, span, before, "weights 1, 2, 5, 8");
+  check_shares(r, second_share, span, after, "weights 1, 16, 5, 8");
+
+  // the interval that starts with the apply already follows the new weights, and the one before
+  // it the old ones
+  for (const IntervalRecord& i : pool->intervals) {
+    if (i.complete && i.end == boundary) {
+      r.note("interval before the apply: slots %llu %llu %llu %llu",
+             (unsigned long long)i.slots[0], (unsigned long long)i.slots[1],
+             (unsigned long long)i.slots[2], (unsigned long long)i.slots[3]);
+    }
+    if (i.complete && i.start == boundary) {
+      r.note("interval from the apply: slots %llu %llu %llu %llu",
+             (unsigned long long)i.slots[0], (unsigned long long)i.slots[1],
+             (unsigned long long)i.slots[2], (unsigned long long)i.slots[3]);
+    }
+  }
+  for (int c = 0; c < kCarriers; ++c) {
+    std::string what = "carrier " + std::to_string(c);
+    floor_check(r, *pool, c, from, stop, what.c_str());
+  }
+  check_protocol(b, r);
+}
+
+// poll PENDING after a write of a shadow register until its bit clears
+struct Apply {
+  bool pending = false;
+  uint64_t last_pending = 0;
+  uint64_t cleared = kNever;
+};
+
+Apply poll_pending(Bench& b, int c, uint32_t mask, uint64_t budget) {
+  Apply a;
+  a.pending = b.read(KB_CARRIER_REG(c, KB_REG_PENDING)) & mask;
+  a.last_pending = b.cycle();
+  uint64_t end = b.cycle() + budget;
+  while (b.cycle() < end) {
+    if (!(b.read(KB_CARRIER_REG(c, KB_REG_PENDING)) & mask)) {
+      a.cleared = b.cycle();
+      break;
+    }
+    a.last_pending = b.cycle();
+  }
+  return a;
+}
+
+// the first marker of a line taken at or after a cycle
+uint64_t next_marker(Impairment* im, uint64_t cycle, uint64_t* block) {
+  for (uint64_t k = 0; k < 200; ++k) {
+    uint64_t at = im->marker_cycle(k);
+    if (at != kNever && at >= cycle) {
+      *block = k;
+      return at;
+    }
+  }
+  return kNever;
+}
+
+// carrier 1 on a clean line is reconfigured while the others run at the target rate
+void test_rx_reconfig(VerilatedContext* context, Results& r) {
+  const uint64_t seed = 1801;
+  const int moved = 1;
+  const size_t others = 22;
+  Bench b(context, &r, seed, 60000);
+  std::array<uint64_t, kCarriers> lock{};
+  for (int c = 0; c < kCarriers; ++c) {
+    if (c == moved) continue;
+    ImpairConfig impair;
+    impair.ber = kTargetBer;
+    impair.seed = seed + c;
+    lock[c] = predicted_lock(impair);
+    impair.error_last = lock[c] + kPriming + others - 1;
+    loop_carrier(b, c, impair, seed + 10 * c);
+    always_ready(b, c, seed + 20 + c);
+  }
+  always_ready(b, moved, seed + 20);
+  std::unique_ptr<PoolProbe> pool = attach_pool(b, r);
+  if (!pool) return;
+  reset_and_identify(b, r);
+  if (!bring_up(b, {KB_RX_CFG_ENABLE, KB_RX_CFG_ENABLE, KB_RX_CFG_ENABLE, KB_RX_CFG_ENABLE},
+                0xF & ~(1u << moved))) {
+    return;
+  }
+  ImpairConfig clean;
+  clean.seed = seed + moved;
+  clean.offset = 500;
+  auto* source = new CodedSource(clean, seed + 50, b.cycle() + 16, nullptr);
+  b.line[moved].reset(source);
+  Impairment* im = source->impairment();
+  lock[moved] = predict_lock([&](uint64_t k) { return im->marker_errors(k); }, 0, 20);
+  RxMonitor& rx = b.rx[moved];
+  auto words = [&](uint64_t k) { return source->words(k); };
+  std::string what = "carrier " + std::to_string(moved);
+
+  // SKIP_OFF written in the middle of a block applies at the next marker
+  if (!b.run_until([&] { return rx.blocks().size() >= 2 && rx.words_in_current() >= 400; },
+                   (lock[moved] + kPriming + 4) * kb::kPaceLong + kDelay,
+                   "two delivered blocks on carrier 1")) {
+    return;
+  }
+  b.write(KB_CARRIER_REG(moved, KB_REG_RX_CFG), KB_RX_CFG_ENABLE | KB_RX_CFG_SKIP_OFF);
+  const uint64_t written = b.cycle();
+  Apply skip = poll_pending(b, moved, KB_PENDING_RX_CFG, 2 * kInterval);
+  uint64_t block = 0;
+  uint64_t boundary = next_marker(im, written, &block);
+  r.check(skip.pending && boundary != kNever && skip.last_pending + 8 >= boundary &&
+              skip.cleared >= boundary && skip.cleared <= boundary + 8,
+          "%s: SKIP_OFF pending until the marker of block %llu at cycle %llu (last seen pending "
+          "at %llu, clear at %llu)",
+          what.c_str(), (unsigned long long)block, (unsigned long long)boundary,
+          (unsigned long long)skip.last_pending, (unsigned long long)skip.cleared);
+
+  // a clean line needs few decodes with skipping on and gets the whole floor with it off
+  const uint64_t skip_from = pool->next_start(b.cycle() + kInterval);
+  b.run_until([&] { return b.cycle() > skip_from + 2 * kInterval + 8; }, 3 * kInterval,
+              "two intervals with skipping off");
+  uint64_t skipped = kNever;
+  uint64_t full = kNever;
+  for (const IntervalRecord& i : pool->intervals) {
+    if (!i.complete) continue;
+    if (i.end <= written && (i.active >> moved) & 1) skipped = i.slots[moved];
+    if (i.start == skip_from) full = i.slots[moved];
+  }
+  r.check(skipped < kFloor && full != kNever && full >= kFloor,
+          "%s: %llu slots in the last interval with skipping on, %llu with it off (at least "
+          "2550)",
+          what.c_str(), (unsigned long long)skipped, (unsigned long long)full);
+  b.write(KB_REG_CTRL, KB_CTRL_SNAP);
+  uint32_t losses = b.read(KB_CARRIER_REG(moved, KB_REG_LOCK_LOSS));
+  r.check(losses == 0 && (status(b, moved) & KB_STATUS_ACTIVE),
+          "%s: the SKIP_OFF change flushes nothing (LOCK_LOSS %u)", what.c_str(), losses);
+
+  // a disable while locked applies at the next marker and flushes carrier 1 alone
+  b.write(KB_CARRIER_REG(moved, KB_REG_RX_CFG), 0);
+  const uint64_t disabled = b.cycle();
+  Apply off = poll_pending(b, moved, KB_PENDING_RX_CFG, 2 * kInterval);
+  boundary = next_marker(im, disabled, &block);
+  r.check(off.pending && boundary != kNever && off.last_pending + 8 >= boundary &&
+              off.cleared >= boundary && off.cleared <= boundary + 8,
+          "%s: the disable pending until the marker of block %llu at cycle %llu (last seen "
+          "pending at %llu, clear at %llu)",
+          what.c_str(), (unsigned long long)block, (unsigned long long)boundary,
+          (unsigned long long)off.last_pending, (unsigned long long)off.cleared);
+  b.run(2 * kInterval);
+  size_t before = rx.blocks().size();
+  b.write(KB_REG_CTRL, KB_CTRL_SNAP);
+  uint32_t state = status(b, moved);
+  losses = b.read(KB_CARRIER_REG(moved, KB_REG_LOCK_LOSS));
+  r.check((state & KB_STATUS_RX_STATE_MASK) == KB_RX_STATE_HUNT && !(state & KB_STATUS_ACTIVE) &&
+              losses == 1 && rx.words_in_current() == 0,
+          "%s: disabled in HUNT (STATUS 0x%x), LOCK_LOSS %u (expect 1), no open block", what.c_str(),
+          state, losses);
+  size_t whole = 0;
+  size_t cut = 0;
+  for (size_t j = 0; j < before; ++j) (rx.blocks()[j].user ? cut : whole) += 1;
+  uint64_t first = first_delivered(r, rx, 0, lock[moved] + kPriming, words);
+  r.check(cut <= 1 && (!cut || rx.blocks()[before - 1].user),
+          "%s: %zu whole blocks before the disable, %zu cut by the flush as the last", what.c_str(),
+          whole, cut);
+  check_span(r, rx, 0, whole, first, words, (what + " before the disable").c_str());
+
+  // the enable applies at the next interval start, and the carrier locks again
+  b.write(KB_CARRIER_REG(moved, KB_REG_RX_CFG), KB_RX_CFG_ENABLE);
+  const uint64_t start = pool->next_start(b.cycle());
+  Apply on = poll_pending(b, moved, KB_PENDING_RX_CFG, 2 * kInterval);
+  r.check(on.pending && on.last_pending + 8 >= start && on.cleared >= start &&
+              on.cleared <= start + 8,
+          "%s: the enable pending until the interval start at cycle %llu (last seen pending at "
+          "%llu, clear at %llu)",
+          what.c_str(), (unsigned long long)start, (unsigned long long)on.last_pending,
+          (unsigned long long)on.cleared);
+  // the receiver hunts once its syndrome store is clear, 192 cycles after the apply
+  uint64_t hunt = 0;
+  if (!b.run_until([&] { return next_marker(im, start + 192 + 8, &hunt) != kNever; },
+                   2 * kInterval, "first marker after the clear")) {
+    return;
+  }
+  uint64_t early = 0;
+  if (next_marker(im, start, &early) < start + 192 + 8) {
+    r.note("%s: the marker of block %llu arrived while the syndrome store was cleared",
+           what.c_str(), (unsigned long long)early);
+  }
+  const uint64_t relock = predict_lock([&](uint64_t k) { return im->marker_errors(k); }, hunt,
+                                       hunt + 20);
+  if (!b.run_until([&] { return rx.blocks().size() >= before + 2; },
+                   (relock - hunt + kPriming + 6) * kb::kPaceLong + kDelay,
+                   "two delivered blocks after the enable")) {
+    return;
+  }
+  uint64_t again = first_delivered(r, rx, before, relock + kPriming, words);
+  check_span(r, rx, before, 2, again, words, (what + " after the enable").c_str());
+  std::vector<int64_t> lat = latencies(rx, im, 0, first);
+  lat.resize(std::min(lat.size(), whole));
+  std::vector<int64_t> later = latencies(rx, im, before, again);
+  lat.insert(lat.end(), later.begin(), later.end());
+  check_latencies(r, lat, (what + " before the disable and after the enable").c_str());
+
+  // the others never notice
+  std::array<Taken, kCarriers> taken;
+  for (int c = 0; c < kCarriers; ++c) {
+    if (c != moved && !take_delivered(b, c, others, 8 * kb::kPaceLong, &taken[c])) return;
+  }
+  for (int c = 0; c < kCarriers; ++c) {
+    if (c == moved) continue;
+    uint64_t head = check_looped(b, r, c, lock[c], taken[c], others);
+    check_latencies(r, latencies(b.rx[c], b.line[c]->impairment(), 0, head),
+                    ("carrier " + std::to_string(c)).c_str());
+  }
+  check_protocol(b, r);
+}
+
+// reset in the cycle a set of carrier 0 becomes active, with all four carriers at the target rate,
+// then relock from whatever the syndrome RAMs hold
+void test_reset_relock(VerilatedContext* context, Results& r) {
+  const uint64_t seed = 1901;
+  const size_t delivered = 3;
+  Bench b(context, &r, seed, 60000);
+  std::string missing;
+  Signal leave(std::string(b.top()->name()) + ".kb_top.g_carrier[0].u_wmem.win_leave", &missing);
+  if (!r.check(missing.empty(), "win_leave of carrier 0 bound through VPI (missing: %s)",
+               missing.empty() ? "none" : missing.c_str())) {
+    return;
+  }
+  std::array<ImpairConfig, kCarriers> impair;
+  for (int c = 0; c < kCarriers; ++c) {
+    impair[c].ber = kTargetBer;
+    impair[c].seed = seed + c;
+    loop_carrier(b, c, impair[c], seed + 10 * c);
+  }
+  reset_and_identify(b, r);
+  const uint32_t all[kCarriers] = {KB_RX_CFG_ENABLE, KB_RX_CFG_ENABLE, KB_RX_CFG_ENABLE,
+                                   KB_RX_CFG_ENABLE};
+  if (!bring_up(b, {all[0], all[1], all[2], all[3]}, 0xF)) return;
+
+  // the set of block 4 after lock becomes active
+  uint64_t leaves = 0;
+  if (!b.run_until(
+          [&] {
+            if (!leave.value()) return false;
+            return ++leaves == 4;
+          },
+          12 * kb::kPaceLong, "fourth set activation of carrier 0")) {
+    return;
+  }
+  const uint64_t hit = b.cycle();
+  b.quiet = 0xF;
+  b.reset(kResetCycles);
+
+  // an RX_CFG write in the first cycle after reset applies at the next interval start
+  b.write(KB_CARRIER_REG(0, KB_REG_RX_CFG), KB_RX_CFG_ENABLE);
+  bool error = b.apb.slverr;
+  uint32_t readback = b.read(KB_CARRIER_REG(0, KB_REG_RX_CFG));
+  uint32_t pending = b.read(KB_CARRIER_REG(0, KB_REG_PENDING));
+  r.check(!error && readback == KB_RX_CFG_ENABLE && (pending & KB_PENDING_RX_CFG),
+          "RX_CFG write started in the first cycle after reset is taken (reads 0x%x, PENDING "
+          "0x%x)",
+          readback, pending);
+  r.check(b.reset_violation.count == 0, "outputs low in every reset cycle (%llu, first %s)",
+          (unsigned long long)b.reset_violation.count,
+          b.reset_violation.count ? b.reset_violation.what.c_str() : "none");
+  r.note("reset at cycle %llu, in the cycle of the fourth set activation of carrier 0",
+         (unsigned long long)hit);
+
+  // every carrier relocks on a fresh loopback
+  std::array<uint64_t, kCarriers> lock{};
+  for (int c = 0; c < kCarriers; ++c) {
+    impair[c].seed = seed + 100 + c;
+    lock[c] = predicted_lock(impair[c]);
+    impair[c].error_last = lock[c] + kPriming + delivered - 1;
+    loop_carrier(b, c, impair[c], seed + 100 + 10 * c);
+    always_ready(b, c, seed + 120 + c);
+  }
+  b.quiet = 0;
+  for (int c = 1; c < kCarriers; ++c) b.write(KB_CARRIER_REG(c, KB_REG_RX_CFG), all[c]);
+  for (int c = 0; c < kCarriers; ++c) {
+    if (!b.wait_applied(c, KB_PENDING_RX_CFG, kApplyBudget)) return;
+  }
+  for (int c = 0; c < kCarriers; ++c) {
+    if (!b.run_until([&] { return !(status(b, c) & KB_STATUS_CLEARING); }, kApplyBudget,
+                     "syndrome store clear done")) {
+      return;
+    }
+  }
+  if (!bring_up(b, {0, 0, 0, 0}, 0xF)) return;
+  std::array<Taken, kCarriers> taken;
+  for (int c = 0; c < kCarriers; ++c) {
+    if (!take_delivered(b, c, delivered, 14 * kb::kPaceLong + kDelay, &taken[c])) return;
+  }
+  for (int c = 0; c < kCarriers; ++c) {
+    uint64_t head = check_looped(b, r, c, lock[c], taken[c], delivered);
+    check_latencies(r, latencies(b.rx[c], b.line[c]->impairment(), 0, head),
+                    ("carrier " + std::to_string(c) + " after the reset").c_str());
+  }
+  check_protocol(b, r);
+}
+
+// Five errors in row r of block n that decode to a pattern in rows 0 to 15 of block n - 1, a sixth
+// error (x) in the same row that keeps the decode rejected, and a chain that frees x only when set
+// n + 4 becomes active, after block n - 1 has become the retiring block. The five bits stay stuck
+// through a 5 x 3 stall with block n + 1.
+struct RetiredPattern {
+  int row = 0;
+  std::vector<int> columns;
+  int late = 0;
+  kb::Decode wrong;
+  std::vector<int> stall;
+  std::vector<int> chain[3];
+  std::vector<std::array<int, 3>> bits;
+};
+
+bool retired_pattern(uint64_t seed, RetiredPattern* p) {
+  const int length = 2 * kb::kRows;
+  const int guard = 16;
+  const int info = kb::kRows - 32;
+  std::mt19937_64 rng(seed);
+  std::vector<bool> used(kb::kRows, false);
+  auto pick = [&](int low, int high) {
+    for (;;) {
+      int v = low + int(rng() % uint64_t(high - low));
+      if (!used[v]) {
+        used[v] = true;
+        return v;
+      }
+    }
+  };
+  for (int trial = 0; trial < 2000000; ++trial) {
+    std::fill(used.begin(), used.end(), false);
+    std::vector<int> columns;
+    for (int i = 0; i < 5; ++i) columns.push_back(pick(kb::kMarkerWidth, info));
+    uint32_t syndrome = 0;
+    uint32_t left = 0;
+    for (int column : columns) {
+      syndrome ^= code().h(kb::kRows - 1 - column);
+      left ^= code().h(length - 1 - column);
+    }
+    kb::Decode d = code().decode(syndrome, length);
+    if (d.status != kb::Decode::kCorrected) continue;
+    bool retired = false;
+    for (int i = 0; i < d.count; ++i) retired |= d.pos[i] >= length - guard;
+    if (!retired || code().decode(syndrome, length - guard).status != kb::Decode::kRejected ||
+        code().decode(left, length).status != kb::Decode::kRejected) {
+      continue;
+    }
+    int late = pick(kb::kMarkerWidth, info);
+    if (code().decode(syndrome ^ code().h(kb::kRows - 1 - late), length).status !=
+        kb::Decode::kRejected) {
+      continue;
+    }
+    p->columns = columns;
+    p->late = late;
+    p->wrong = d;
+    break;
+  }
+  if (p->columns.empty()) return false;
+
+  // rows of block n + 1 and later blocks are drawn apart from each other and from the columns
+  std::fill(used.begin(), used.end(), false);
+  used[0] = true;
+  for (int column : p->columns) used[column] = true;
+  used[p->late] = true;
+  p->row = pick(kb::kMarkerWidth, info);
+  // bits as {block after n, row, column}
+  for (int column : p->columns) p->bits.push_back({0, p->row, column});
+  p->bits.push_back({0, p->row, p->late});
+  for (int j = 0; j < 3; ++j) p->stall.push_back(pick(kb::kMarkerWidth, info));
+  for (int column : p->columns) {
+    for (int d : p->stall) p->bits.push_back({1, column, d});
+  }
+  std::vector<int> rows = {p->late};
+  for (int level = 0; level < 3; ++level) {
+    std::vector<int> next;
+    for (int row : rows) {
+      for (int k = 0; k < 3; ++k) {
+        int column = pick(kb::kMarkerWidth, info);
+        p->bits.push_back({level + 1, row, column});
+        next.push_back(column);
+      }
+    }
+    p->chain[level] = next;
+    rows = next;
+  }
+  return true;
+}
+
+// the miscorrection of a row of set 5 after lock into the retired rows of block 4, a delivered block
+void test_miscorrection_retired(VerilatedContext* context, Results& r) {
+  const uint64_t seed = 2001;
+  const uint64_t lock = 2;
+  const uint64_t n = 5;
+  RetiredPattern p;
+  if (!r.check(retired_pattern(seed, &p),
+               "pattern found: row %d of block %llu after lock, decode at %d %d %d, late column "
+               "%d",
+               p.row, (unsigned long long)n, p.wrong.pos[0], p.wrong.pos[1], p.wrong.pos[2],
+               p.late)) {
+    return;
+  }
+  auto inject = [=](uint64_t k, kb::Block* m) {
+    for (const auto& bit : p.bits) {
+      if (k == lock + n + uint64_t(bit[0])) m->flip(bit[1], bit[2]);
+    }
+  };
+  // the five bits of row r and the 15 of the stall stay, everything else is corrected
+  auto stuck = [=](uint64_t k, kb::Block* m) {
+    for (const auto& bit : p.bits) {
+      bool stays = (bit[0] == 0 && bit[2] != p.late) || bit[0] == 1;
+      if (stays && k == lock + n + uint64_t(bit[0])) m->flip(bit[1], bit[2]);
+    }
+  };
+
+  const size_t delivered = 9;
+  kb::LinkConfig link;
+  link.lock = lock;
+  link.delivered = int(delivered);
+  link.inject = inject;
+  kb::LinkResult model = kb::run_link(code(), link);
+  std::vector<uint64_t> residual(kPriming + delivered, 0);
+  for (const kb::LinkBlock& block : model.blocks) {
+    if (block.number < residual.size()) residual[block.number] = block.residual_info;
+  }
+  r.check(residual[n - 1] == 0 && residual[n] == 5 && residual[n + 1] == 15 &&
+              model.stats.nonzero == 9,
+          "model: block %llu clean, %llu and %llu residual bits in blocks %llu and %llu, %llu "
+          "codewords nonzero on leaving (expect 0, 5, 15 and 9)",
+          (unsigned long long)(n - 1), (unsigned long long)residual[n],
+          (unsigned long long)residual[n + 1], (unsigned long long)n,
+          (unsigned long long)(n + 1), (unsigned long long)model.stats.nonzero);
+
+  Bench b(context, &r, seed, 40000);
+  idle_carriers(b, seed);
+  always_ready(b, 0, seed + 2);
+  std::unique_ptr<PoolProbe> pool = attach_pool(b, r);
+  if (!pool) return;
+  pool->traced = 0;
+  pool->watched = std::make_pair(p.row % kLanes, uint32_t(kRowsPerLane * (n % 6) + p.row / kLanes));
+  reset_and_identify(b, r);
+  if (!bring_up_rx(b, 0)) return;
+  ImpairConfig impair;
+  impair.seed = seed;
+  impair.inject = inject;
+  impair.offset = 1000;
+  auto* source = new CodedSource(impair, seed + 1, b.cycle() + 16, nullptr);
+  b.line[0].reset(source);
+  b.quiet = 0xE;
+  Impairment* im = source->impairment();
+  uint64_t predicted = predict_lock([&](uint64_t k) { return im->marker_errors(k); }, 0, 20);
+  r.check(predicted == lock, "lock predicted at block %llu", (unsigned long long)predicted);
+
+  Taken taken;
+  if (!take_delivered(b, 0, delivered, (lock + kPriming + delivered + 8) * kb::kPaceLong + kDelay,
+                      &taken)) {
+    return;
+  }
+  const Counters& c = taken.n;
+
+  // delivered blocks equal the received bits with only the stuck ones left
+  uint64_t first = first_delivered(r, b.rx[0], 0, lock + kPriming,
+                                   [&](uint64_t k) { return source->words(k); });
+  uint64_t injected = 0;
+  uint64_t ones = 0;
+  uint64_t left = 0;
+  uint64_t left_ones = 0;
+  Delivery d = compare_delivered(b.rx[0], 0, taken.delivered, [&](size_t j) {
+    uint64_t k = first + j;
+    injected += im->injected(k);
+    ones += im->ones(k);
+    kb::Block received = source->block(k);
+    kb::Block m(kb::kRows);
+    stuck(k, &m);
+    for (int row = 0; row < kb::kRows; ++row) {
+      for (int col = 0; col < kb::kRows; ++col) {
+        if (!m.get(row, col)) continue;
+        ++left;
+        left_ones += !received.get(row, col);
+        received.flip(row, col);
+      }
+    }
+    return kb::block_client_words(received);
+  });
+  report_delivery(r, d, taken.delivered,
+                  "block 4 after lock untouched, only the stuck bits of blocks 5 and 6 left");
+  r.check(c.corr_ones + c.corr_zeros == injected - left && c.corr_ones == ones - left_ones,
+          "CORR_ONES %u and CORR_ZEROS %u equal the corrected errors (%llu and %llu)",
+          c.corr_ones, c.corr_zeros, (unsigned long long)(ones - left_ones),
+          (unsigned long long)(injected - left - ones + left_ones));
+  r.check(c.nonzero == model.stats.nonzero, "NONZERO %u equals the model (%llu)", c.nonzero,
+          (unsigned long long)model.stats.nonzero);
+
+  // row r of set n is decoded while block n - 1 retires, and never leaves with a correction
+  const uint64_t retiring = im->marker_cycle(lock + n - 1) + kDelay;
+  const uint64_t gone = im->marker_cycle(lock + n + 6);
+  uint64_t late_issues = 0;
+  for (uint64_t cycle : pool->watched_issues) late_issues += cycle >= retiring && cycle < gone;
+  uint64_t corrected = 0;
+  for (const PoolProbe::Release& e : pool->releases) {
+    if (e.lane == pool->watched.first && e.addr == pool->watched.second && e.cycle < gone) {
+      ++corrected;
+    }
+  }
+  r.check(late_issues > 0 && corrected == 0,
+          "row %d of set %llu: %llu decodes while block %llu retires, no corrected result of it "
+          "left kb_supd (%llu)",
+          p.row, (unsigned long long)n, (unsigned long long)late_issues,
+          (unsigned long long)(n - 1), (unsigned long long)corrected);
+  check_quiet(b, r);
+  check_protocol(b, r);
+}
+
 struct Test {
   const char* name;
   void (*run)(VerilatedContext*, Results&);
@@ -1983,6 +2782,11 @@ const Test kTests[] = {
     {"latency4", test_latency4},
     {"line-stop", test_line_stop},
     {"rate", test_rate},
+    {"relock", test_relock},
+    {"weights-in-service", test_weights_in_service},
+    {"rx-reconfig", test_rx_reconfig},
+    {"reset-relock", test_reset_relock},
+    {"miscorrection-retired", test_miscorrection_retired},
 };
 
 }  // namespace

@@ -18,7 +18,8 @@ TOP_RUN := +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
 TOP_ARGS ?=
 TOP_CASES := tx-match correct correct-202 correct-203 stall syndrome-invariant reset latency \
 	correct4 isolation isolation-random sharing sharing-extreme contention syndrome-invariant4 \
-	latency4 line-stop rate
+	latency4 line-stop rate relock weights-in-service rx-reconfig reset-relock \
+	miscorrection-retired
 
 # the design is verilated into a library of its own, so harness changes only relink
 TOP_LIB := $(TOP_BUILD)/design
