@@ -7,6 +7,7 @@ Failing and blocked tests
 -------------------------
 
 * ``test-top-sharing-extreme``: with all four carriers saturated and weights 0, 255, 8 and 32, the carrier with weight 255 receives 197,728 spare slots in 64 intervals against a share of 298,739 (-34%), and the carriers with weights 8 and 32 receive about three times their shares. Its credit_ok is low in 6,594 cycles of the 64 intervals (none for the others), and while it is unranked its spare slots go to the others.
+* ``test-top-relock``, ``test-top-weights-in-service``, ``test-top-rx-reconfig``, ``test-top-reset-relock`` and ``test-top-miscorrection-retired`` are written and compile, but have not yet been run against the design, so none of them counts as passing.
 * ``test-top-line-stop``: carrier 2 at 4.0e-3 (channel seed 1303, lock at block 2) keeps 6 residual bits in its first delivered block while the other three carriers run at 4.0e-3. The floor-budget model delivers that block clean, and so does the design when the other three carriers run on clean lines. Carrier 2 uses only 879 to 1,278 slots per interval after its first set is active, with credit_ok low in 68% of the cycles, where the model may spend up to 2,550. The line stop itself behaves as specified.
 
 Features not yet built
