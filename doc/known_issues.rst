@@ -7,7 +7,10 @@ Failing and blocked tests
 -------------------------
 
 * ``test-top-sharing-extreme``: with all four carriers saturated and weights 0, 255, 8 and 32, the carrier with weight 255 receives 197,728 spare slots in 64 intervals against a share of 298,739 (-34%), and the carriers with weights 8 and 32 receive about three times their shares. Its credit_ok is low in 6,594 cycles of the 64 intervals (none for the others), and while it is unranked its spare slots go to the others.
-* ``test-top-relock``, ``test-top-weights-in-service``, ``test-top-rx-reconfig``, ``test-top-reset-relock`` and ``test-top-miscorrection-retired`` are written and compile, but have not yet been run against the design, so none of them counts as passing.
+* ``test-top-relock``: carriers 1 and 2 at 4.0e-3 with skipping off (channel seeds 1602 and 1603) keep 8 and 7 residual bits in their first delivered block, with NONZERO 5 and 4, while all four carriers are loaded. This happens before carrier 0 loses lock, so the relock is not the cause, and both carriers have at least 3,796 slots in every interval. The model delivers these blocks clean. Carrier 0 itself loses lock, relocks and delivers clean blocks at the fixed latency as specified. Carrier 0 (skipping on) has 0 to 1,302 slots per interval after the relock, with credit_ok low in 2,402 cycles of 9 intervals, which matches the known kb_supd throttle.
+* ``test-top-miscorrection-retired``: the row of set 5 after lock whose decode points into rows 0 to 15 of block 4 is decoded while block 4 retires and no corrected result of it leaves kb_supd, and block 4 is delivered clean. The design however flips 3 more bits of block 6 than the model (CORR_ONES 18 against 15, 3 residual bits in that block), and the model leaves exactly the 15 stall bits there.
+* ``test-top-weights-in-service``: with all four carriers saturated and WEIGHT of carrier 1 changed from 2 to 16 in service, the change applies at the next interval start and every floor is kept, but carrier 0 (weight 1) receives 4,624 spare slots over the 24 intervals after the change against a share of 4,320 (+7.0%). The other three carriers are within 0.6% and all four were within 3.4% before the change.
+* ``test-top-rx-reconfig``: an RX_CFG write while locked clears PENDING.RX_CFG 17 to 19 cycles after the line word that holds the marker of the next block (cycle 15,625, clear seen at 15,644), where the specification applies it at that marker. The case allows 8 cycles. The disable shows the same delay (marker at cycle 19,525, clear seen at 19,543). In the same run carrier 0 reads BLOCKS 23 in a snapshot taken in the middle of its 23rd delivered block, where carriers 2 and 3 read the number of whole blocks out on their client ports.
 * ``test-top-line-stop``: carrier 2 at 4.0e-3 (channel seed 1303, lock at block 2) keeps 6 residual bits in its first delivered block while the other three carriers run at 4.0e-3. The floor-budget model delivers that block clean, and so does the design when the other three carriers run on clean lines. Carrier 2 uses only 879 to 1,278 slots per interval after its first set is active, with credit_ok low in 68% of the cycles, where the model may spend up to 2,550. The line stop itself behaves as specified.
 
 Features not yet built

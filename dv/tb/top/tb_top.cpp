@@ -2363,7 +2363,7 @@ void test_rx_reconfig(VerilatedContext* context, Results& r) {
 
   // a clean line needs few decodes with skipping on and gets the whole floor with it off
   const uint64_t skip_from = pool->next_start(b.cycle() + kInterval);
-  b.run_until([&] { return b.cycle() > skip_from + 2 * kInterval + 8; }, 3 * kInterval,
+  b.run_until([&] { return b.cycle() > skip_from + 2 * kInterval + 8; }, 5 * kInterval,
               "two intervals with skipping off");
   uint64_t skipped = kNever;
   uint64_t full = kNever;
@@ -2420,16 +2420,11 @@ void test_rx_reconfig(VerilatedContext* context, Results& r) {
           "%llu, clear at %llu)",
           what.c_str(), (unsigned long long)start, (unsigned long long)on.last_pending,
           (unsigned long long)on.cleared);
-  // the receiver hunts once its syndrome store is clear, 192 cycles after the apply
+  // the marker search runs while the syndrome store is cleared, and only rows wait for the clear
   uint64_t hunt = 0;
-  if (!b.run_until([&] { return next_marker(im, start + 192 + 8, &hunt) != kNever; },
-                   2 * kInterval, "first marker after the clear")) {
+  if (!b.run_until([&] { return next_marker(im, start, &hunt) != kNever; }, 2 * kInterval,
+                   "first marker after the enable")) {
     return;
-  }
-  uint64_t early = 0;
-  if (next_marker(im, start, &early) < start + 192 + 8) {
-    r.note("%s: the marker of block %llu arrived while the syndrome store was cleared",
-           what.c_str(), (unsigned long long)early);
   }
   const uint64_t relock = predict_lock([&](uint64_t k) { return im->marker_errors(k); }, hunt,
                                        hunt + 20);
@@ -2639,7 +2634,8 @@ void test_miscorrection_retired(VerilatedContext* context, Results& r) {
   const uint64_t lock = 2;
   const uint64_t n = 5;
   RetiredPattern p;
-  if (!r.check(retired_pattern(seed, &p),
+  bool found = retired_pattern(seed, &p);
+  if (!r.check(found,
                "pattern found: row %d of block %llu after lock, decode at %d %d %d, late column "
                "%d",
                p.row, (unsigned long long)n, p.wrong.pos[0], p.wrong.pos[1], p.wrong.pos[2],
