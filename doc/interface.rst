@@ -179,6 +179,13 @@ Retirement runs on a timer per carrier and never waits for decoding. When the li
 
 The read of row r of a retiring block always comes before the write of row r of the block that arrives in the same slot. The retiring block of a carrier is the oldest block in its window that has not been read completely, and N is the number of its rows read so far. A bit is retired when its block has been read completely, or when it lies in the retiring block in a row below N + G, with the guard G = 16. A correction that would flip a retired bit is rejected whole. The first client word of block n is presented at T + 5850 + K_OUT for every block n >= 2, where K_OUT = 10 is a fixed constant of the design, as long as the client was ready for every word of the previous block. The constant is given in the README with the test that measured it.
 
+Guard
+~~~~~
+
+Every toggle of an applied result is written to the flip plane before the retirement read of its row. kb_supd judges a result against win_retire_ng, which counts the reads up to the cycle before, and offers each write of an applied result within S_LAT = 7 cycles of the cycle in which it is judged. kb_wmem writes a toggle within L_FT = 19 cycles of ft_valid, counting every cycle its flip bank spends on retirement reads, arrival clears and earlier toggles (9 cycles as built, see doc/wmem.rst). Reads can therefore happen in the 1 + 7 + 19 = 27 cycles from the judgment to the write. Reads of one block are 2 cycles apart except once in ten rows, so 27 cycles hold at most 15 reads. The reads then reach at most row N + 14 of the retiring block, while a toggle that passed the judgment is for row N + 16 or later, so G = 16 covers the path with one row to spare.
+
+The guard counts rows of the retiring block only. The reads of the next block begin about 8 cycles after the last read of the retiring block, and none of its rows is retired before that, so a toggle validated near the end of a block's reads for one of the first rows of the next block is not covered (see doc/known_issues.rst).
+
 Client output
 ~~~~~~~~~~~~~
 
@@ -243,7 +250,7 @@ Otherwise the result is discarded and the codeword is dirty again. An applied re
 
 When two results of a carrier would flip the same bit in the same cycle (the two codewords through one bit), the earlier in the validation order is applied and the later one is discarded, because the earlier one wrote its syndrome. The later codeword is decoded again from its new syndrome. Two syndrome deltas to one codeword, from kb_syn and kb_supd in any order or in the same cycle, both take effect, because syndrome writes are XOR deltas and the order of deltas is free.
 
-The pool applies up to 8 flips per cycle among the carriers. A carrier that has results waiting receives at least 2 of them per cycle. A toggle reaches the flip plane at most 15 cycles after its result is validated, and G = 16 rows covers that time at the retirement rate.
+The pool applies up to 8 flips per cycle among the carriers. A carrier that has results waiting receives at least 2 of them per cycle. The time from validation to the flip plane and the guard that covers it are given under Guard.
 
 Correction target
 -----------------
@@ -402,14 +409,16 @@ Rows and retirement
 
 kb_rxsync hands rows to kb_wmem and kb_syn with a valid and ready handshake (``row_valid``, ``row_ready``, ``row_data`` of ROWS bits with column C in bit C, ``row_index``, ``row_block0`` set for the rows of block 0 after lock). kb_wmem drives row_ready, and kb_syn takes every row that moves. kb_rxsync also sends ``mark_valid`` in the cycle the line word holding marker bit 0 of a block in LOCK is taken, with ``mark_block`` (block number after lock, saturating at 3), and ``flush`` with ``flush_cause``.
 
-kb_out reads rows of the retiring block from kb_wmem with ``ret_valid``, ``ret_slot`` and ``ret_row``. The data plane row and flip plane row return exactly RET_LAT cycles later on ``ret_data`` and ``ret_flip``. kb_wmem makes the arriving row wait until its row number has been read from the slot.
+kb_out reads rows of the retiring block from kb_wmem with ``ret_valid``, ``ret_slot`` and ``ret_row``. The data plane row and flip plane row return exactly RET_LAT cycles later on ``ret_data`` and ``ret_flip``. kb_wmem makes the arriving row wait until its row number has been read from the slot, and for one more cycle when a retirement read of the same slot and row parity is made in the cycle it is offered.
 
 Syndrome deltas
 ~~~~~~~~~~~~~~~
 
 kb_syn sends one delta per row of blocks 1 and up (``syn_valid``, ``syn_row``, ``syn_slot``, ``syn_gen``, ``syn_delta``, ``syn_last`` for row ROWS - 1). The slot and generation are those of win_forming when the row moved. kb_wmem queues kb_syn deltas without backpressure.
 
-kb_supd sends syndrome deltas to kb_wmem at most one per lane bank per cycle (``sd_valid``, ``sd_addr``, ``sd_gen``, ``sd_delta`` per lane), and flip toggles at most one per flip bank per cycle. A flip bank is a block slot and a row modulo 4, 24 banks per carrier (``ft_valid``, ``ft_row``, ``ft_col`` per flip bank). kb_wmem returns one credit per lane bank (``sd_credit``) and per flip bank (``ft_credit``) for each entry that leaves its queue. kb_supd starts with SD_CREDITS and FT_CREDITS credits per bank and sends nothing to a bank without a credit.
+kb_supd sends syndrome deltas to kb_wmem at most one per lane bank per cycle (``sd_valid``, ``sd_addr``, ``sd_gen``, ``sd_delta`` per lane), and flip toggles at most one per flip bank per cycle. A flip bank is a block slot and a row modulo 4, 24 banks per carrier (``ft_valid``, ``ft_row``, ``ft_col``, ``ft_gen`` per flip bank). kb_wmem returns one credit per lane bank (``sd_credit``) and per flip bank (``ft_credit``) for each entry that leaves its queue, including the entries that a flush drops. kb_supd starts with SD_CREDITS = 4 and FT_CREDITS = 4 credits per bank (``KB_SD_CREDITS`` and ``KB_FT_CREDITS``, passed to both units) and sends nothing to a bank without a credit.
+
+ft_gen is the generation of the block that owns the toggled bit: win_gen[b] for block slot b when b is not the forming slot, and win_gen[b] - 1 (modulo 2^GEN_W) when it is, because the forming slot still holds the retiring block of the set that left. kb_supd stamps each toggle with it when the result is validated. In kb_wmem, row r of the forming slot belongs to the arriving block (generation win_gen[b]) once row r of that block has been written, and to the block before it otherwise. A toggle whose stamp is not the generation of the owner of its row when it reaches the flip plane is dropped. This never happens outside a flush while the guard holds, and the bound checker of kb_wmem flags it.
 
 Every syndrome write is a read-modify-write through one pipeline per lane bank that forwards between writes to the same entry and merges deltas that meet on one entry. An entry whose epoch or generation is not the current one reads as zero, and a delta whose generation is not the slot's current one is dropped. After each write kb_wmem reports to kb_sched whether the new syndrome is nonzero (``wr_valid``, ``wr_addr``, ``wr_nonzero`` per lane bank).
 

@@ -13,7 +13,7 @@ Features not yet built
 
 * Four-carrier targets at the top (isolation, sharing by weight, latency on all carriers, relock while others run, weights changed in service) and the other planned cases of doc/test_plan.rst.
 * Coverage and formal targets.
-* The RAM wrappers hold only a behavioural model. The mapping of arrays over 4,096 bits to the ASAP7 macros is not written, so ``make synth`` and ``make pnr`` do not exist yet.
+* The RAM wrappers map arrays over 4,096 bits to the ASAP7 fakeram7 and fakeregfile macros, but ``make synth`` and ``make pnr`` do not exist yet.
 * kb_rxsync, kb_out and kb_txfrm do not build at the proof size (8 rows), and kb_txfrm not at 64 rows either. The gearbox completes at most one row per line word, a frame must hold whole client words, and a row needs 32 parity bits. The proof size is needed only for kb_sched and kb_supd.
 * kb_top has not been synthesized as a whole.
 
@@ -24,6 +24,8 @@ Missed targets and weaknesses
 * kb_supd misses 400 MHz at full size: worst setup slack -1,315 ps under the same conditions, 515,524 cells (``make syn-supd``). The failing paths start at the window inputs (win_oldest, win_retire_ng) and the result queue read pointer and end in the apply registers of a carrier (position, crossing address and generation, toggle column, stale flag) and in the bank reservation registers.
 * kb_supd applies corrected results more slowly than the reference model that fixed the correction target. In the loaded blocks after lock, validation runs at about 0.7 results per cycle for one carrier, because the in-order head waits on flip bank and lane bank reservations about half the time, and the full result queue then holds back issue to 800 to 1,300 decodes per interval for that carrier. The model applies every result at a fixed latency within the floor budget of 2,550. With two priming blocks this difference alone left 2 residual bits in the first delivered block of ``test-top-correct`` (channel seed 201), which the model corrected, after a pair of miscorrections that both also make. With three priming blocks the three correction cases pass, but the design has less margin at the target than the model shows. The model does not yet include in-order validation, the bank reservations or the flip pool, and the isolation target, which counts slots per interval, is not yet measured at the top. These figures come from instrumented runs of ``test-top-correct`` and are not measured by a committed target.
 * The first delivered block is the weakest block after lock. The model itself leaves residual errors in it at 4.0e-3 for 13 of 600 seeds with two priming blocks, and for seed 210 at some line offsets, through a miscorrection that ping-pongs with the crossing codewords until the row retires. With three priming blocks it leaves none of 600 seeds (``make ber``).
+
+* The guard G covers the rows of the retiring block only. The reads of the next block begin about 8 cycles after the last read of the retiring block, and until then none of its rows counts as retired, so a toggle validated in the last 27 cycles of a block's reads for one of the first rows (up to about 10) of the next block can reach the flip plane after the read of its row. The bit then leaves uncorrected and uncounted, and kb_wmem_chk reports the toggle. No test aims corrections at that point yet. A fix needs the guard to carry over into the next block (for example a limit of N + G - ROWS rows in it) in kb_wmem, kb_sched and kb_supd.
 
 Verification notes
 ------------------

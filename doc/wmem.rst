@@ -1,7 +1,7 @@
 Window memory (kb_wmem)
 =======================
 
-kb_wmem holds the window of one carrier: the data plane and flip plane of its six block slots, the syndrome store of its six syndrome slots, and the window control that decides which sets are forming, active or leaving. There is one instance per carrier, and it shares no state with the other carriers. The unit is split into the window control (``kb_wmem_ctrl``), one syndrome lane bank per lane (``kb_wmem_synbank``), one flip bank per block slot and row modulo 4 (``kb_wmem_flipbank``), and the data plane RAMs in ``kb_wmem`` itself.
+kb_wmem holds the window of one carrier: the data plane and flip plane of its six block slots, the syndrome store of its six syndrome slots, and the window control that decides which sets are forming, active or leaving. There is one instance per carrier, and it shares no state with the other carriers. The unit is split into the window control (``kb_wmem_ctrl``), one syndrome lane bank per lane (``kb_wmem_synbank``), one flip bank per block slot and row modulo 4 (``kb_wmem_flipbank``), and the data plane RAMs in ``kb_wmem`` itself. The delta and toggle queues are instances of the shared ``kb_credit_queue``.
 
 Parameters and constants
 ------------------------
@@ -12,28 +12,28 @@ name             default             meaning
 ROWS             KB_ROWS (510)       block dimension
 LANES            KB_LANES (16)       lane banks of the syndrome store, a power of two
 GUARD            KB_GUARD (16)       rows ahead of the next retirement read that count as retired
-SD_CREDITS       4                   queue entries per lane bank for kb_supd deltas
-FT_CREDITS       4                   queue entries per flip bank for kb_supd toggles
+SD_CREDITS       KB_SD_CREDITS (4)   queue entries per lane bank for kb_supd deltas
+FT_CREDITS       KB_FT_CREDITS (4)   queue entries per flip bank for kb_supd toggles
 ADDR_W           derived             SLOT_W + Q_W, must not be overridden
 ===============  ==================  ===========================================================
 
-The derived wid ths are Q_W = ceil(log2(ceil(ROWS / LANES))), RPL = 2^Q_W rows per lane and ADDR_W = SLOT_W + Q_W. A syndrome bank address is a = RPL s + q = {s, q} for slot s and row within lane q, so row r = LANES q + lane. At full size RPL is 32 and ADDR_W is 8, which is the address 32 s + q of the specification. Addresses whose row is ROWS or more are never used.
+The derived widths are Q_W = ceil(log2(ceil(ROWS / LANES))), RPL = 2^Q_W rows per lane and ADDR_W = SLOT_W + Q_W. A syndrome bank address is a = RPL s + q = {s, q} for slot s and row within lane q, so row r = LANES q + lane. At full size RPL is 32 and ADDR_W is 8, which is the address 32 s + q of the specification. Addresses whose row is ROWS or more are never used.
 
-==========  === ==  ==================================================================================
-constant    val ue  meaning
-==========  === ==  ==================================================================================
+==========  ======  ==================================================================================
+constant    value   meaning
+==========  ======  ==================================================================================
 RET_LAT     2       cycles from ret_valid to ret_data and ret_flip
 RD_LAT      2       cycles from rd_valid to rd_data
 L_FT        9       most cycles from ft_valid to the cycle in which the toggle is written
-CLEAR       6 R PL  cycles of the syndrome store clear (192 at full size)
-==========  === ==  ==================================================================================
+CLEAR       6 RPL   cycles of the syndrome store clear (192 at full size)
+==========  ======  ==================================================================================
 
-L_FT is 2 FT_CR EDITS + 1 for an even FT_CREDITS and 2 FT_CREDITS + 2 for an odd one.
+L_FT is 2 FT_CREDITS + 1 for an even FT_CREDITS and 2 FT_CREDITS + 2 for an odd one. The specification allows at most 19 cycles (see Guard below), so FT_CREDITS may be raised to 8 without a change to G.
 
 Ports
 -----
 
-Vectors per lan e bank hold bank b in slice b. Vectors per flip bank hold bank k = 4 s + (r mod 4) for block slot s and row r in slice k. Widths use the names of ``kb_defs.vh`` (SYN_W 32, GEN_W 4, EPOCH_W 4, SLOT_W 3, ROW_W 9).
+Vectors per lane bank hold bank b in slice b. Vectors per flip bank hold bank k = 4 s + (r mod 4) for block slot s and row r in slice k. Widths use the names of ``kb_defs.vh`` (SYN_W 32, GEN_W 4, EPOCH_W 4, SLOT_W 3, ROW_W 9).
 
 ===============  =====  ===================  ======================================================================
 port             dir    width                description
@@ -65,6 +65,7 @@ sd_credit        out    LANES                one delta left the bank queue
 ft_valid         in     24                   kb_supd flip toggle per flip bank
 ft_row           in     24 x ROW_W           row of the toggle (row mod 4 equals k mod 4)
 ft_col           in     24 x ROW_W           column of the toggle
+ft_gen           in     24 x GEN_W           generation of the block that owns the toggled row (see Flip plane)
 ft_credit        out    24                   one toggle left the flip bank queue
 rd_valid         in     LANES                kb_sched issue read per lane bank
 rd_addr          in     LANES x ADDR_W       bank address {s, q}
@@ -83,7 +84,7 @@ win_leave        out    1                    win_forming becomes active and, whe
 win_clearing     out    1                    the syndrome store clear is running
 ===============  =====  ===================  ======================================================================
 
-All outputs except row_ready and win_leave come from registers. row_ready depends on row_index and row_block0 in the same cycle. win_leave is high in the cycle in which the delta of the last row of the forming block is written, while win_forming, win_oldest and win_gen still show the old window. The new window shows from the next cycle. A flush in the same cycle cancels it.
+All outputs except row_ready and win_leave come from registers. row_ready depends on row_index, row_block0 and the retirement read (ret_valid, ret_slot, ret_row) of the same cycle. win_leave is high in the cycle in which the delta of the last row of the forming block is written, while win_forming, win_oldest and win_gen still show the old window. The new window shows from the next cycle. A flush in the same cycle cancels it.
 
 Window control
 --------------
@@ -101,21 +102,64 @@ The retiring block is the oldest block of the window that has not been read comp
 Data plane
 ----------
 
-The data plane is one 1R1W RAM of ROWS words of ROWS bits per block slot. The arriving row is written in the cycle it moves, and the retirement read uses the read port, so the two never meet. The row read in cycle t is registered after the slot multiplexer and leaves on ret_data in cycle t + 2.
+The data plane is two single-port RAMs per block slot, one for the even rows and one for the odd rows, each of ceil(ROWS / 2) words of ROWS bits. Row r is word floor(r / 2) of the RAM of its parity. The arriving row is written in the cycle it moves, and the retirement read takes its RAM in the cycle of ret_valid. The row that arrives in a cycle always has a lower number than the row read in that cycle, because it waits for its own read. When the two rows have the same parity, row_ready is low for that cycle and the row moves later. Consecutive reads of a slot alternate between the two RAMs, so an arriving row loses at most one cycle in two to this rule. The row read in cycle t is registered after the bank multiplexer and leaves on ret_data in cycle t + 2.
 
 Flip plane
 ----------
 
-The flip plane is split into 24 banks, one per block slot and row modulo 4, each a 1R1W RAM of ceil(ROWS / 4) words of ROWS bits. A row word at address floor(r / 4) is read and written as a whole.
+The flip plane is split into 24 banks, one per block slot and row modulo 4, each a 1R1W RAM of ceil(ROWS / 4) words of ROWS bits. A row word at address floor(r / 4) is read and written as a whole. The banks are 1R1W because a toggle reads and writes one word, and a single-port bank would spend two port cycles on each toggle besides its retirement reads and arrival clears.
 
-Each bank has three users. Retirement reads the row with the data plane, in the same cycle and with the same latency. The arriving row writes an all-zero word two cycles after it moves. Toggles from kb_supd enter a queue of FT_CREDITS entries and are applied as read-modify-writes: the word is read in one cycle and written back with the column inverted in the next. A toggle that follows a toggle of the same row by one cycle takes the column of the earlier toggle as well, because the word it read does not hold the earlier write yet. ft_credit is returned in the cycle after an entry leaves the queue.
+=======  ===================================  ===================================
+port     users                                rule
+=======  ===================================  ===================================
+read     retirement read, toggle issue        the retirement read wins
+write    arrival clear, toggle write          a toggle issues only when no clear is due in its write cycle
+=======  ===================================  ===================================
 
-Retirement reads and arrival clears own the ports. The head of the queue issues in a cycle in which the bank has no retirement read and no arrival clear is due in the next cycle. Rows of one block are read in order and arrive in order, at most one per cycle, so each of the two users takes a bank in at most one cycle of four. A toggle therefore issues within 2 FT_CREDITS cycles of ft_valid and is written one cycle later (L_FT). kb_supd must send no toggle for a row whose retirement read or arrival falls within L_FT cycles, which the guard of the specification covers with a margin.
+Retirement reads the row with the data plane, in the same cycle and with the same latency. The arriving row writes an all-zero word two cycles after it moves. Toggles from kb_supd enter a queue of FT_CREDITS entries and are applied as read-modify-writes: the head is read in one cycle (the issue) and written back with its column inverted in the next. ft_credit is returned in the cycle after an entry leaves the queue. The head issues in a cycle in which the bank has no retirement read and no arrival clear is due in the next cycle.
+
+While a toggle is in its write cycle, a head for the same word and generation leaves the queue in that cycle and its column is inverted by the same write, so two toggles of one bit cancel. A head for the same word with another generation waits one cycle. A word is therefore never read in the cycle in which it is written.
+
+Every toggle carries ft_gen, the generation of the block it was validated for. The owner of row r of block slot s is the block of generation win_gen[s] when s is not the forming slot. In the forming slot it is the arriving block (win_gen[s]) once row r of that block has moved, and the retiring block (win_gen[s] - 1) before. A toggle whose stamp is not the generation of the owner of its row in its write cycle is dropped without a write. The guard makes this impossible, and kb_wmem_chk flags every such drop, so the rule only keeps a late toggle off the rows of the next block.
+
+Rows of one block are read in order and arrive in order, at most one per cycle, so each of the two other users takes a bank in at most one cycle of four and together they hold off the issue in at most two cycles of four. A toggle therefore issues within 2 FT_CREDITS cycles of ft_valid and is written one cycle later (L_FT). A merge takes a head without an issue cycle, and a same-word wait needs two generations in one queue, which the guard excludes, so neither lengthens the bound.
+
+Guard
+-----
+
+A bit of the retiring block counts as retired once its row is less than G = 16 rows ahead of the read count N, so every toggle of an applied result must be written before the read of its row. The time from the judgment of a result to the write of its toggle is made up as follows.
+
+=============================================================  =======================
+step                                                           cycles
+=============================================================  =======================
+judgment against win_retire_ng (reads up to the cycle before)  1
+kb_supd offers the toggle on ft_valid (S_LAT)                  at most 7
+kb_wmem writes the toggle (L_FT)                               at most 19 (9 as built)
+=============================================================  =======================
+
+Reads may therefore happen in 27 consecutive cycles from the judgment to the write. Row r is read floor(19 r / 10) cycles after row 0, so reads are 2 cycles apart except once in ten rows, and 27 cycles hold at most 15 reads. The reads then reach at most row N + 14, and the toggled row is N + 16 or later. As built the window is 17 cycles with at most 10 reads.
+
+The guard covers the retiring block only. The reads of the next block in the slot order begin about 8 cycles after the last read of the retiring block, and until that read the next block has no retired rows. A toggle validated in the last 27 cycles of a block's reads for one of the first rows of the next block can therefore be written after the read of its row (see doc/known_issues.rst).
+
+Memories
+--------
+
+The RAMs are reached through the wrappers ``kb_ram_1p`` and ``kb_ram_1r1w``. A wrapper keeps an array of 4,096 bits or fewer in flops and tiles a larger one over the platform macros of the right kind (fakeram7 for single-port, fakeregfile for 1R1W) that give the smallest total area. The list of macros a wrapper can use is ``rtl/ram/macros.txt``, and their simulation models are in ``rtl/ram/models``. At full size one carrier uses the arrays below, 24 fakeram7_256x256 and 256 fakeregfile_128x64 in all.
+
+=================================  ===========  ============  ======  =========================
+array                              wrapper      words x bits  count   macros per array
+=================================  ===========  ============  ======  =========================
+data plane bank (slot, parity)     kb_ram_1p    255 x 510     12      2 fakeram7_256x256
+flip bank                          kb_ram_1r1w  128 x 510     24      8 fakeregfile_128x64
+syndrome copy                      kb_ram_1r1w  192 x 40      32      2 fakeregfile_128x64
+=================================  ===========  ============  ======  =========================
+
+No bank needs more ports than its macros have. A data plane bank takes one access per cycle. A flip bank takes one read and one write, as listed above. Each syndrome copy takes one read (the read-modify-write for the first copy, issue for the second) and one write, the same write for both copies. The macros hold no reset, and the read data of a single-port macro after a write is undefined, which the wrapper returns as zero.
 
 Syndrome store
 --------------
 
-Each lane bank holds 6 RPL entries of {epoch, generation, syndrome} (40 bits). An entry reads as zero when its epoch differs from win_epoch or its generation from the current generation of its slot. The bank keeps two copies in 1R1W RAMs. Both are written by the read-modify-write pipeline and by the clear. The first copy is read by that pipeline and the second by issue reads.
+Each lane bank holds 6 RPL entries of {epoch, generation, syndrome} (40 bits). An entry reads as zero when its epoch differs from win_epoch or its generation from the current generation of its slot. The bank keeps two copies in 1R1W RAMs. Both are written by the read-modify-write pipeline and by the clear. The first copy is read by that pipeline and the second by issue reads, so an issue read in every cycle takes nothing from the pipeline and the deltas of the bank still drain at one per cycle.
 
 Deltas enter the pipeline through one select stage per bank. A kb_syn delta goes straight to the bank of its row (lane syn_row mod LANES) in the cycle it arrives, and it always wins the bank. kb_supd deltas wait in a queue of SD_CREDITS entries and take every cycle that kb_syn leaves free. When the head of the queue names the same entry and generation as the kb_syn delta of the cycle, both leave together and their XOR goes through as one delta. kb_syn takes a bank at most once in LANES cycles at full size, so a kb_supd delta with k entries ahead of it waits at most k + 1 cycles plus one cycle lost to kb_syn, and it is written at most SD_CREDITS + 2 cycles after sd_valid. sd_credit is returned in the cycle after an entry leaves the queue.
 
@@ -131,6 +175,29 @@ The read in cycle t does not see the write of the delta selected in cycle t - 1,
 
 An issue read in cycle t reads the second copy and, in the same cycle, XORs together the deltas that the copy cannot hold yet: the queue entries, the kb_supd and kb_syn deltas of cycle t and the delta in the modify step, each when it names the read address and carries the current generation of the slot. The sum is added to the tag-checked word in cycle t + 1, and rd_data leaves in cycle t + 2. The value includes every delta accepted in cycle t or earlier that is not dropped as stale. A read of a slot that is not active returns an unspecified value.
 
+Credit queue
+------------
+
+``kb_credit_queue`` (``rtl/common``) is the queue behind every credit of kb_wmem, and kb_supd uses it for its own queues of that kind. It holds DEPTH entries of WIDTH bits in flops, takes one push per cycle and offers its oldest entry. A caller never pushes without a credit, so the queue has no full flag.
+
+=============  =====  =============  ====================================================================
+port           dir    width          description
+=============  =====  =============  ====================================================================
+kill           in     1              every entry, and a push in the same cycle, becomes dead
+push           in     1              an entry is written
+push_data      in     WIDTH          its data
+head_valid     out    1              the oldest entry is live and offered (low during kill)
+head_data      out    WIDTH          its data
+pop            in     1              the offered entry leaves, only with head_valid
+drop           out    1              a dead oldest entry leaves in this cycle without being offered
+credit         out    1              registered, one pulse for each entry that left in the cycle before
+entry_valid    out    DEPTH          occupied entries
+entry_live     out    DEPTH          occupied entries that are live
+entry_data     out    DEPTH x WIDTH  every entry, entry e in bits WIDTH e and up
+=============  =====  =============  ====================================================================
+
+The registers ``valid_reg``, ``live_reg`` and ``data_reg`` hold entry_valid, the live flags and entry_data and are named for testbench views. The bound checker ``kb_credit_queue_chk`` asserts that no push finds its slot occupied, that pop comes only with head_valid, that a dead oldest entry always leaves, that nothing is live after a kill, that credit follows every departure one cycle later and that the occupancy follows pushes and departures.
+
 Clear and flush
 ---------------
 
@@ -141,15 +208,15 @@ A flush increments the epoch and the generation of slot 1, clears the active mas
 Testbench view
 --------------
 
-The top-level testbench reads the window of carrier c through VPI. ``dv/tb/top/top.vlt`` marks the signals below ``public_flat_rd``, so the view needs no change to the RTL. Names are relative to ``kb_top.g_carrier[c].u_wmem``, except the reservation lists, which sit in ``kb_top.u_supd.g_carrier[c].u_carrier.u_bank``. In the table, s is a block or set slot, r a row, l a lane bank (r mod LANES), q = floor(r / LANES) and k = 4 s + (r mod 4) a flip bank.
+The top-level testbench reads the window of carrier c through VPI. ``dv/tb/top/top.vlt`` marks the signals below ``public_flat_rd``, so the view needs no change to the RTL. A RAM word is read from the wrapper instance named in the table. An array of 4,096 bits or fewer is ``g_flops.mem``. A larger one is split over the macro chosen by the wrapper (words D and bits W each) in ``g_macros.g_row[i].g_column[j].u_tile.g_macro.u_macro.u_model.mem``, which holds bits W j to W j + W - 1 of wrapper words D i to D i + D - 1. Names are relative to ``kb_top.g_carrier[c].u_wmem``, except the reservation lists, which sit in ``kb_top.u_supd.g_carrier[c].u_carrier.u_bank``. In the table, s is a block or set slot, r a row, l a lane bank (r mod LANES), q = floor(r / LANES) and k = 4 s + (r mod 4) a flip bank.
 
 ===================================================  ===================  =================================================================================================
 name                                                 width                content
 ===================================================  ===================  =================================================================================================
-``g_data[s].u_ram.mem[r]``                           ROWS                 data plane row r of block slot s, column C in bit C
-``g_flip[k].u_bank.u_ram.mem[floor(r / 4)]``         ROWS                 flip plane row r of block slot s
-``g_lane[l].u_bank.u_update_ram.mem[RPL s + q]``     40                   syndrome entry of row r of set slot s: syndrome in bits 31:0, generation in 35:32, epoch in 39:36
-``g_lane[l].u_bank.u_issue_ram.mem[RPL s + q]``      40                   second copy of the entry, equal to the first
+``g_data[s].g_parity[r mod 2].u_ram``, word r / 2    ROWS                 data plane row r of block slot s, column C in bit C
+``g_flip[k].u_bank.u_ram``, word floor(r / 4)        ROWS                 flip plane row r of block slot s
+``g_lane[l].u_bank.u_update_ram``, word RPL s + q    40                   syndrome entry of row r of set slot s: syndrome in bits 31:0, generation in 35:32, epoch in 39:36
+``g_lane[l].u_bank.u_issue_ram``, word RPL s + q     40                   second copy of the entry, equal to the first
 ``u_ctrl.epoch_reg``                                 EPOCH_W              win_epoch
 ``u_ctrl.gen_reg``                                   6 x GEN_W            win_gen
 ``u_ctrl.active_reg``                                6                    win_active
@@ -162,27 +229,24 @@ name                                                 width                conten
 ``u_ctrl.clear_row_phase_reg``                       2                    r mod 4 of the last row moved
 ``u_ctrl.clear_row_valid_reg``                       1                    the last row moved in the previous cycle
 ``win_leave``                                        1                    window boundary: the new window shows from the next cycle
-``g_lane[l].u_bank.queue_valid_reg``                 SD_CREDITS           occupied entries of the kb_supd delta queue
-``g_lane[l].u_bank.queue_live_reg``                  SD_CREDITS           live entries, not marked dead by a flush
-``g_lane[l].u_bank.queue_addr_reg``                  SD_CREDITS x ADDR_W  bank address of each entry
-``g_lane[l].u_bank.queue_gen_reg``                   SD_CREDITS x GEN_W   generation of each entry
-``g_lane[l].u_bank.queue_delta_reg``                 SD_CREDITS x SYN_W   delta of each entry
+``g_lane[l].u_bank.u_queue.valid_reg``               SD_CREDITS           occupied entries of the kb_supd delta queue
+``g_lane[l].u_bank.u_queue.live_reg``                SD_CREDITS           live entries, not marked dead by a flush or during the clear
+``g_lane[l].u_bank.u_queue.data_reg``                SD_CREDITS x 44      entry e in bits 44 e and up: delta (SYN_W), bank address (ADDR_W), generation (GEN_W)
 ``g_lane[l].u_bank.modify_valid_reg``                1                    a delta is in the modify step and is written at the end of the cycle
 ``g_lane[l].u_bank.modify_addr_reg``                 ADDR_W               its bank address
 ``g_lane[l].u_bank.modify_gen_reg``                  GEN_W                its generation
 ``g_lane[l].u_bank.modify_delta_reg``                SYN_W                the delta
-``g_flip[k].u_bank.queue_valid_reg``                 FT_CREDITS           occupied entries of the toggle queue
-``g_flip[k].u_bank.queue_live_reg``                  FT_CREDITS           live entries
-``g_flip[k].u_bank.queue_addr_reg``                  FT_CREDITS x 7       floor(r / 4) of each entry
-``g_flip[k].u_bank.queue_col_reg``                   FT_CREDITS x ROW_W   column of each entry
-``g_flip[k].u_bank.modify_valid_reg``                1                    a toggle is in the write stage and is written at the end of the cycle
+``g_flip[k].u_bank.u_queue.valid_reg``               FT_CREDITS           occupied entries of the toggle queue
+``g_flip[k].u_bank.u_queue.live_reg``                FT_CREDITS           live entries
+``g_flip[k].u_bank.u_queue.data_reg``                FT_CREDITS x 20      entry e in bits 20 e and up: floor(r / 4) (7), column (ROW_W), generation (GEN_W)
+``g_flip[k].u_bank.modify_valid_reg``                1                    a toggle is in the write stage and is written at the end of the cycle, together with a head that merges into it
 ``g_flip[k].u_bank.modify_addr_reg``                 7                    its floor(r / 4)
 ``g_flip[k].u_bank.modify_col_reg``                  ROW_W                its column
 ``g_flip[k].u_bank.zero_valid_reg``                  1                    the arrival clear of the bank is written at the end of the cycle
 ``ret_valid``, ``ret_slot``, ``ret_row``             ports                retirement read of this cycle
 ``ret_data``, ``ret_flip``                           ports                rows of the retirement read made RET_LAT cycles earlier
 ``sd_valid``, ``sd_addr``, ``sd_gen``, ``sd_delta``  ports                kb_supd deltas of this cycle
-``ft_valid``, ``ft_row``, ``ft_col``                 ports                kb_supd toggles of this cycle
+``ft_valid``, ``ft_row``, ``ft_col``, ``ft_gen``     ports                kb_supd toggles of this cycle
 ``g_lane[l].pending_reg`` in kb_supd                 7                    bit j: a kb_supd delta reaches lane bank l j cycles on, bit 0 in this cycle
 ``g_flip[k].pending_reg`` in kb_supd                 7                    bit j: a kb_supd toggle reaches flip bank k j cycles on
 ===================================================  ===================  =================================================================================================
@@ -202,9 +266,9 @@ Every set is therefore compared in the cycle after each boundary from the one th
 Verification
 ------------
 
-The bound checker ``kb_wmem_chk`` asserts that credits never go negative or above their start, that every accepted delta is written or dropped (a per-bank count that must be zero whenever the bank is idle), that no toggle is written to a row already read by retirement or written by the arriving block, that every toggle is written within L_FT cycles of ft_valid, that addresses stay within the carrier's store, that the clear lasts CLEAR cycles, that win_retire_ng follows the read count of the retiring slot, and that every issue read of an active slot returns exactly RD_LAT cycles later the XOR of all deltas accepted for the entry, from a shadow model of the store.
+The bound checker ``kb_wmem_chk`` asserts that credits never go negative or above their start, that every accepted delta is written or dropped (a per-bank count that must be zero whenever the bank is idle), that no toggle is written to a row already read by retirement or written by the arriving block, that no toggle is dropped for a rewritten row and that every ft_gen names the block of its slot (both waived by the plusarg ``+stale_toggles`` of the stale_toggle case), that every toggle is written within L_FT cycles of ft_valid, that a data plane bank never sees a read and a write in one cycle, that addresses stay within the carrier's store, that the clear lasts CLEAR cycles, that win_retire_ng follows the read count of the retiring slot, and that every issue read of an active slot returns exactly RD_LAT cycles later the XOR of all deltas accepted for the entry, from a shadow model of the store.
 
-The testbench in ``dv/tb/wmem`` drives the unit with a C++ model of its specified behaviour: window state, syndrome entries with their generations, data plane and flip plane. It checks every output in every cycle, every issue read and retirement read against the model, and at quiet points the last write report of every entry against the model syndrome. It runs from random RAM contents at three sizes: ROWS 64 with 16 lanes (all cases), ROWS 510 with 16 lanes (the flush and toggle cases) and ROWS 8 with 4 lanes (all cases). The cases are listed below.
+The testbench in ``dv/tb/wmem`` drives the unit with a C++ model of its specified behaviour: window state, syndrome entries with their generations, data plane and flip plane. It checks every output in every cycle, every issue read and retirement read against the model, and at quiet points the last write report of every entry against the model syndrome. It runs from random RAM contents at three sizes: ROWS 64 with 16 lanes (all cases), ROWS 510 with 16 lanes (flush, toggle_run, guard_edge and issue_drain) and ROWS 8 with 4 lanes (all cases but guard_edge, which needs more rows than the guard). The stale_toggle case runs on its own at ROWS 64. The cases are listed below.
 
 ==============  ==========================================================================================
 case            stimulus
@@ -219,4 +283,7 @@ arrival_race    toggles in the bank of the next arriving row, rows every cycle
 gating          retirement far behind arrival, so rows wait for their reads
 flush           flushes under full traffic, one during the clear
 random          all of the above at lower rates with random flushes
+guard_edge      one flip bank of the retiring block kept full of toggles for the first row past the guard, each offered 7 cycles after it was chosen, retirement at the specified rate
+issue_drain     lane 0 read for issue in every cycle and sent a delta whenever it has a credit, at least nine deltas in ten cycles required
+stale_toggle    toggles stamped for the retiring block into rows the arriving block has written, all of which must be dropped
 ==============  ==========================================================================================

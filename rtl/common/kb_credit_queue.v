@@ -14,7 +14,12 @@ module kb_credit_queue #(
     input  wire             pop,
 
     output wire drop,
-    output wire credit
+    output wire credit,
+
+    // every entry, for callers that look past the head
+    output wire [      DEPTH-1:0] entry_valid,
+    output wire [      DEPTH-1:0] entry_live,
+    output wire [DEPTH*WIDTH-1:0] entry_data
 );
 
   localparam INDEX_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
@@ -76,5 +81,8 @@ module kb_credit_queue #(
   assign head_data = data_reg[head_reg*WIDTH+:WIDTH];
   assign drop = head_present && !head_live;
   assign credit = credit_reg;
+  assign entry_valid = valid_reg;
+  assign entry_live = valid_reg & live_reg;
+  assign entry_data = data_reg;
 
 endmodule

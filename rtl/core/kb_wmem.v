@@ -4,8 +4,8 @@ module kb_wmem #(
     parameter ROWS       = `KB_ROWS,
     parameter LANES      = `KB_LANES,
     parameter GUARD      = `KB_GUARD,
-    parameter SD_CREDITS = 4,
-    parameter FT_CREDITS = 4,
+    parameter SD_CREDITS = `KB_SD_CREDITS,
+    parameter FT_CREDITS = `KB_FT_CREDITS,
     parameter ADDR_W     = `KB_SLOT_W + $clog2((ROWS + LANES - 1) / LANES)
 ) (
     input wire clk,
@@ -45,6 +45,7 @@ module kb_wmem #(
     input wire [`KB_BLOCK_SLOTS*4-1:0] ft_valid,
     input wire [`KB_BLOCK_SLOTS*4*`KB_ROW_W-1:0] ft_row,
     input wire [`KB_BLOCK_SLOTS*4*`KB_ROW_W-1:0] ft_col,
+    input wire [`KB_BLOCK_SLOTS*4*`KB_GEN_W-1:0] ft_gen,
     output wire [`KB_BLOCK_SLOTS*4-1:0] ft_credit,
 
     // issue reads from kb_sched
@@ -74,7 +75,9 @@ module kb_wmem #(
   localparam FLIP_BANKS = BLOCK_SLOTS * 4;
   localparam SLOT_W = `KB_SLOT_W;
   localparam ROW_W = `KB_ROW_W;
-  localparam DATA_ADDR_W = $clog2(ROWS);
+  localparam COUNT_W = `KB_ROW_W + 1;
+  localparam DATA_DEPTH = (ROWS + 1) / 2;
+  localparam DATA_ADDR_W = (DATA_DEPTH > 1) ? $clog2(DATA_DEPTH) : 1;
   localparam BANK_ADDR_W = $clog2((ROWS + 3) / 4);
   localparam FLIP_BANK_W = $clog2(FLIP_BANKS);
   localparam SYN_W = `KB_SYN_W;
@@ -82,9 +85,12 @@ module kb_wmem #(
   localparam LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
   localparam Q_W = ADDR_W - SLOT_W;
   localparam CLEARS = SET_SLOTS << Q_W;
+  localparam integer ROWS_VALUE = ROWS;
+  localparam [COUNT_W-1:0] ROWS_COUNT = ROWS_VALUE[COUNT_W-1:0];
 
   wire                              row_move;
   wire [                SLOT_W-1:0] row_slot;
+  wire [               COUNT_W-1:0] forming_rows;
   wire                              clear_row_valid;
   wire [                SLOT_W-1:0] clear_row_slot;
   wire [                       1:0] clear_row_phase;
@@ -103,7 +109,9 @@ module kb_wmem #(
   wire [                 LANES-1:0] bank_idle;
   wire [            FLIP_BANKS-1:0] toggle_write;
   wire [FLIP_BANKS*BANK_ADDR_W-1:0] toggle_addr;
-  wire [          2*FLIP_BANKS-1:0] toggle_dropped;
+  wire [          2*FLIP_BANKS-1:0] toggle_written;
+  wire [          2*FLIP_BANKS-1:0] toggle_stale;
+  wire [          2*FLIP_BANKS-1:0] toggle_flushed;
   wire [      FLIP_BANKS*ROW_W-1:0] toggle_row_unused = ft_row;
   wire [                 ROW_W-1:0] syn_row_unused = syn_row;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -124,6 +132,7 @@ module kb_wmem #(
       .row_block0     (row_block0),
       .row_move       (row_move),
       .row_slot       (row_slot),
+      .forming_rows   (forming_rows),
       .ret_valid      (ret_valid),
       .ret_slot       (ret_slot),
       .ret_row        (ret_row),
@@ -146,25 +155,30 @@ module kb_wmem #(
 
   assign win_leave = activate;
 
-  // data plane, one RAM per block slot
-  wire [BLOCK_SLOTS*ROWS-1:0] data_rows;
+  // data plane, one single-port RAM per block slot and row parity
+  wire [BLOCK_SLOTS*2*ROWS-1:0] data_rows;
 
-  genvar slot;
+  genvar block_slot;
+  genvar parity;
   generate
-    for (slot = 0; slot < BLOCK_SLOTS; slot = slot + 1) begin : g_data
-      kb_ram_1r1w #(
-          .WIDTH (ROWS),
-          .DEPTH (ROWS),
-          .ADDR_W(DATA_ADDR_W)
-      ) u_ram (
-          .clk  (clk),
-          .wen  (row_move && (row_slot == slot)),
-          .waddr(row_index[DATA_ADDR_W-1:0]),
-          .wdata(row_data),
-          .ren  (ret_valid && (ret_slot == slot)),
-          .raddr(ret_row[DATA_ADDR_W-1:0]),
-          .rdata(data_rows[slot*ROWS+:ROWS])
-      );
+    for (block_slot = 0; block_slot < BLOCK_SLOTS; block_slot = block_slot + 1) begin : g_data
+      for (parity = 0; parity < 2; parity = parity + 1) begin : g_parity
+        wire write = row_move && (row_slot == block_slot) && (row_index[0] == parity);
+        wire read = ret_valid && (ret_slot == block_slot) && (ret_row[0] == parity);
+
+        kb_ram_1p #(
+            .WIDTH (ROWS),
+            .DEPTH (DATA_DEPTH),
+            .ADDR_W(DATA_ADDR_W)
+        ) u_ram (
+            .clk  (clk),
+            .en   (write || read),
+            .we   (write),
+            .addr (write ? row_index[1+:DATA_ADDR_W] : ret_row[1+:DATA_ADDR_W]),
+            .wdata(row_data),
+            .rdata(data_rows[(2*block_slot+parity)*ROWS+:ROWS])
+        );
+      end
     end
   endgenerate
 
@@ -176,18 +190,25 @@ module kb_wmem #(
   genvar bank;
   generate
     for (bank = 0; bank < FLIP_BANKS; bank = bank + 1) begin : g_flip
+      localparam integer BANK_SLOT_VALUE = bank / 4;
+      localparam [SLOT_W-1:0] BANK_SLOT = BANK_SLOT_VALUE[SLOT_W-1:0];
+
       kb_wmem_flipbank #(
           .ROWS       (ROWS),
           .FT_CREDITS (FT_CREDITS),
-          .BANK_ADDR_W(BANK_ADDR_W)
+          .BANK_ADDR_W(BANK_ADDR_W),
+          .PHASE      (bank % 4)
       ) u_bank (
           .clk           (clk),
           .rst_n         (rst_n),
           .flush         (flush),
           .clearing      (win_clearing),
+          .owner_gen     (win_gen[BANK_SLOT*GEN_W+:GEN_W]),
+          .owner_rows    ((win_forming == BANK_SLOT) ? forming_rows : ROWS_COUNT),
           .ft_valid      (ft_valid[bank]),
           .ft_addr       (ft_row[bank*ROW_W+2+:BANK_ADDR_W]),
           .ft_col        (ft_col[bank*ROW_W+:ROW_W]),
+          .ft_gen        (ft_gen[bank*GEN_W+:GEN_W]),
           .ft_credit     (ft_credit[bank]),
           .ret_valid     (ret_valid && (ret_bank == bank)),
           .ret_addr      (ret_row[2+:BANK_ADDR_W]),
@@ -196,14 +217,16 @@ module kb_wmem #(
           .clear_addr    (clear_row_addr),
           .toggle_write  (toggle_write[bank]),
           .toggle_addr   (toggle_addr[bank*BANK_ADDR_W+:BANK_ADDR_W]),
-          .toggle_dropped(toggle_dropped[2*bank+:2])
+          .toggle_written(toggle_written[2*bank+:2]),
+          .toggle_stale  (toggle_stale[2*bank+:2]),
+          .toggle_flushed(toggle_flushed[2*bank+:2])
       );
     end
   endgenerate
 
   // retirement output
   reg                   ret_pending_reg;
-  reg [     SLOT_W-1:0] ret_slot_reg;
+  reg [       SLOT_W:0] ret_data_bank_reg;
   reg [FLIP_BANK_W-1:0] ret_bank_reg;
   reg [       ROWS-1:0] ret_data_reg;
   reg [       ROWS-1:0] ret_flip_reg;
@@ -218,11 +241,11 @@ module kb_wmem #(
 
   always @(posedge clk) begin
     if (ret_valid) begin
-      ret_slot_reg <= ret_slot;
+      ret_data_bank_reg <= {ret_slot, ret_row[0]};
       ret_bank_reg <= ret_bank;
     end
     if (ret_pending_reg) begin
-      ret_data_reg <= data_rows[ret_slot_reg*ROWS+:ROWS];
+      ret_data_reg <= data_rows[ret_data_bank_reg*ROWS+:ROWS];
       ret_flip_reg <= flip_rows[ret_bank_reg*ROWS+:ROWS];
     end
   end
@@ -234,9 +257,9 @@ module kb_wmem #(
   wire [LANE_W-1:0] syn_lane = syn_row[LANE_W-1:0];
   wire [ADDR_W-1:0] syn_addr = {syn_slot, syn_row[LANE_W+:Q_W]};
 
-  genvar lane;
+  genvar lane_bank;
   generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+    for (lane_bank = 0; lane_bank < LANES; lane_bank = lane_bank + 1) begin : g_lane
       kb_wmem_synbank #(
           .ADDR_W    (ADDR_W),
           .Q_W       (Q_W),
@@ -252,26 +275,26 @@ module kb_wmem #(
           .win_window   (win_window),
           .win_forming  (win_forming),
           .win_leave    (activate),
-          .syn_valid    (syn_valid && (syn_lane == lane)),
+          .syn_valid    (syn_valid && (syn_lane == lane_bank)),
           .syn_addr     (syn_addr),
           .syn_gen      (syn_gen),
           .syn_delta    (syn_delta),
           .syn_last     (syn_last),
-          .sd_valid     (sd_valid[lane]),
-          .sd_addr      (sd_addr[lane*ADDR_W+:ADDR_W]),
-          .sd_gen       (sd_gen[lane*GEN_W+:GEN_W]),
-          .sd_delta     (sd_delta[lane*SYN_W+:SYN_W]),
-          .sd_credit    (sd_credit[lane]),
-          .rd_valid     (rd_valid[lane]),
-          .rd_addr      (rd_addr[lane*ADDR_W+:ADDR_W]),
-          .rd_data      (rd_data[lane*SYN_W+:SYN_W]),
-          .wr_valid     (wr_valid[lane]),
-          .wr_addr      (wr_addr[lane*ADDR_W+:ADDR_W]),
-          .wr_nonzero   (wr_nonzero[lane]),
-          .leave        (bank_leave[lane]),
-          .delta_written(delta_written[2*lane+:2]),
-          .delta_dropped(delta_dropped[3*lane+:3]),
-          .idle         (bank_idle[lane])
+          .sd_valid     (sd_valid[lane_bank]),
+          .sd_addr      (sd_addr[lane_bank*ADDR_W+:ADDR_W]),
+          .sd_gen       (sd_gen[lane_bank*GEN_W+:GEN_W]),
+          .sd_delta     (sd_delta[lane_bank*SYN_W+:SYN_W]),
+          .sd_credit    (sd_credit[lane_bank]),
+          .rd_valid     (rd_valid[lane_bank]),
+          .rd_addr      (rd_addr[lane_bank*ADDR_W+:ADDR_W]),
+          .rd_data      (rd_data[lane_bank*SYN_W+:SYN_W]),
+          .wr_valid     (wr_valid[lane_bank]),
+          .wr_addr      (wr_addr[lane_bank*ADDR_W+:ADDR_W]),
+          .wr_nonzero   (wr_nonzero[lane_bank]),
+          .leave        (bank_leave[lane_bank]),
+          .delta_written(delta_written[2*lane_bank+:2]),
+          .delta_dropped(delta_dropped[3*lane_bank+:3]),
+          .idle         (bank_idle[lane_bank])
       );
     end
   endgenerate

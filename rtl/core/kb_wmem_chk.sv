@@ -36,6 +36,7 @@ module kb_wmem_chk #(
     input logic [          `KB_BLOCK_SLOTS*4-1:0] ft_valid,
     input logic [`KB_BLOCK_SLOTS*4*`KB_ROW_W-1:0] ft_row,
     input logic [`KB_BLOCK_SLOTS*4*`KB_ROW_W-1:0] ft_col,
+    input logic [`KB_BLOCK_SLOTS*4*`KB_GEN_W-1:0] ft_gen,
     input logic [          `KB_BLOCK_SLOTS*4-1:0] ft_credit,
 
     input logic [          LANES-1:0] rd_valid,
@@ -62,7 +63,9 @@ module kb_wmem_chk #(
     input logic [                                 LANES-1:0] bank_idle,
     input logic [                     `KB_BLOCK_SLOTS*4-1:0] toggle_write,
     input logic [`KB_BLOCK_SLOTS*4*($clog2((ROWS+3)/4))-1:0] toggle_addr,
-    input logic [                   2*`KB_BLOCK_SLOTS*4-1:0] toggle_dropped
+    input logic [                   2*`KB_BLOCK_SLOTS*4-1:0] toggle_written,
+    input logic [                   2*`KB_BLOCK_SLOTS*4-1:0] toggle_stale,
+    input logic [                   2*`KB_BLOCK_SLOTS*4-1:0] toggle_flushed
 );
 
   localparam int SLOTS = `KB_SET_SLOTS;
@@ -370,6 +373,15 @@ module kb_wmem_chk #(
   // reads of one block come in row order
   assert property (ret_valid |-> int'(ret_row) >= read_count[ret_slot] || ret_row == '0);
 
+  // one access per cycle on a single-port data plane bank
+  data_bank_one_access :
+  assert property (!(row_move && ret_valid && (row_slot == ret_slot) && (row_index[0] == ret_row[0])))
+  else $error("data plane bank of slot %0d written and read in one cycle", row_slot);
+
+  // a test that sends toggles into rewritten rows on purpose sets +stale_toggles
+  bit stale_expected;
+  initial stale_expected = $test$plusargs("stale_toggles");
+
   genvar bank;
   generate
     for (bank = 0; bank < FLIP_BANKS; bank++) begin : g_flip
@@ -390,6 +402,18 @@ module kb_wmem_chk #(
       assert property (ft_valid[bank] |-> (int'(row_lane) < ROWS) && (int'(col_lane) < ROWS) &&
                                           (row_lane[1:0] == 2'(PHASE)));
       assert property (toggle_write[bank] |-> write_row < ROWS);
+
+      // the stamp names the block in the slot, which is the retiring one in the forming slot
+      wire [GEN_W-1:0] gen_lane = ft_gen[bank*GEN_W+:GEN_W];
+      wire [GEN_W-1:0] slot_gen = win_gen[SLOT*GEN_W+:GEN_W];
+
+      ft_gen_of_block :
+      assert property (ft_valid[bank] && !win_clearing && !flush && !stale_expected |->
+                       gen_lane == ((int'(win_forming) == SLOT) ? slot_gen - 1'b1 : slot_gen))
+      else $error("flip bank %0d: toggle stamped with generation %0d", bank, gen_lane);
+
+      cov_toggle_merged :
+      cover property (toggle_written[2*bank+:2] == 2'd2);
       assert property (toggle_write[bank] |-> write_row >= read_now[SLOT])
       else $error("flip bank %0d: toggle of row %0d after its retirement read", bank, write_row);
       assert property (toggle_write[bank] |-> !arriving_now[SLOT] || write_row >= arrived_now[SLOT])
@@ -408,26 +432,33 @@ module kb_wmem_chk #(
           else $error("flip bank %0d: credit returned twice", bank);
 
           // toggle latency, oldest first
-          if (toggle_write[bank] || toggle_dropped[2*bank+1]) begin
+          for (int done = 0; done < int'(toggle_written[2*bank+:2]); done++) begin
             assert (stamps.size() > 0)
             else $error("flip bank %0d: toggle written twice", bank);
             if (stamps.size() > 0) begin
-              if (toggle_write[bank]) begin
-                assert (cycle - stamps[0] <= L_FT)
-                else
-                  $error(
-                      "flip bank %0d: toggle written %0d cycles after ft_valid",
-                      bank,
-                      cycle - stamps[0]
-                  );
-                if (cycle - stamps[0] > bank_latency_max) begin
-                  bank_latency_max <= cycle - stamps[0];
-                end
+              assert (cycle - stamps[0] <= L_FT)
+              else
+                $error(
+                    "flip bank %0d: toggle written %0d cycles after ft_valid",
+                    bank,
+                    cycle - stamps[0]
+                );
+              if (cycle - stamps[0] > bank_latency_max) begin
+                bank_latency_max <= cycle - stamps[0];
               end
               stamps.pop_front();
             end
           end
-          if (toggle_dropped[2*bank]) begin
+
+          // a toggle whose row was rewritten is dropped, which the guard should never let happen
+          for (int done = 0; done < int'(toggle_stale[2*bank+:2]); done++) begin
+            assert (stale_expected)
+            else $error("flip bank %0d: toggle dropped because its row was rewritten", bank);
+            if (stamps.size() > 0) begin
+              stamps.pop_front();
+            end
+          end
+          for (int done = 0; done < int'(toggle_flushed[2*bank+:2]); done++) begin
             assert (stamps.size() > 0)
             else $error("flip bank %0d: toggle dropped twice", bank);
             if (stamps.size() > 0) begin
@@ -488,6 +519,7 @@ bind kb_wmem kb_wmem_chk #(
     .ft_valid       (ft_valid),
     .ft_row         (ft_row),
     .ft_col         (ft_col),
+    .ft_gen         (ft_gen),
     .ft_credit      (ft_credit),
     .rd_valid       (rd_valid),
     .rd_addr        (rd_addr),
@@ -510,5 +542,7 @@ bind kb_wmem kb_wmem_chk #(
     .bank_idle      (bank_idle),
     .toggle_write   (toggle_write),
     .toggle_addr    (toggle_addr),
-    .toggle_dropped (toggle_dropped)
+    .toggle_written (toggle_written),
+    .toggle_stale   (toggle_stale),
+    .toggle_flushed (toggle_flushed)
 );

@@ -19,6 +19,9 @@ module kb_wmem_ctrl #(
     output wire                  row_move,
     output wire [`KB_SLOT_W-1:0] row_slot,
 
+    // rows of the forming slot that hold the arriving block
+    output wire [`KB_ROW_W:0] forming_rows,
+
     // retirement reads
     input wire                  ret_valid,
     input wire [`KB_SLOT_W-1:0] ret_slot,
@@ -93,6 +96,7 @@ module kb_wmem_ctrl #(
   reg arrive_reuse_reg;
   reg wait_activate_reg;
   reg [SLOTS*COUNT_W-1:0] read_count_reg;
+  reg [COUNT_W-1:0] forming_rows_reg;
   reg clear_row_valid_reg;
   reg [SLOT_W-1:0] clear_row_slot_reg;
   reg [1:0] clear_row_phase_reg;
@@ -114,7 +118,11 @@ module kb_wmem_ctrl #(
   end
 
   wire row_read_done = (slot_count > {1'b0, row_index});
-  wire row_ready_value = !clearing_reg && !wait_activate_reg && (!row_reuse || row_read_done);
+
+  // the data plane bank of a row parity has one port, and the retirement read keeps it
+  wire row_bank_busy = ret_valid && (ret_slot == row_slot_value) && (ret_row[0] == row_index[0]);
+  wire row_ready_value = !clearing_reg && !wait_activate_reg && (!row_reuse || row_read_done) &&
+      !row_bank_busy;
   wire move = row_valid && row_ready_value;
   wire [SLOT_W-1:0] leave_slot = slot_inc(forming_reg);
   wire window_full = active_reg[leave_slot];
@@ -181,6 +189,7 @@ module kb_wmem_ctrl #(
       arrive_reuse_reg <= 1'b0;
       wait_activate_reg <= 1'b0;
       read_count_reg <= {SLOTS * COUNT_W{1'b0}};
+      forming_rows_reg <= {COUNT_W{1'b0}};
     end else begin
       read_count_reg  <= read_count_next;
       retire_slot_reg <= retire_slot_next;
@@ -198,6 +207,7 @@ module kb_wmem_ctrl #(
         arrive_slot_reg <= {SLOT_W{1'b0}};
         arrive_reuse_reg <= 1'b0;
         wait_activate_reg <= 1'b0;
+        forming_rows_reg <= {COUNT_W{1'b0}};
       end else begin
         if (clearing_reg) begin
           clear_addr_reg <= clear_addr_reg + 1'b1;
@@ -216,6 +226,10 @@ module kb_wmem_ctrl #(
           end
         end
 
+        if (move && (row_slot_value == forming_reg)) begin
+          forming_rows_reg <= {1'b0, row_index} + 1'b1;
+        end
+
         // the next block waits until its set slot is free
         if (move && row_last && !row_block0) begin
           wait_activate_reg <= 1'b1;
@@ -223,6 +237,7 @@ module kb_wmem_ctrl #(
 
         if (activate) begin
           wait_activate_reg <= 1'b0;
+          forming_rows_reg <= {COUNT_W{1'b0}};
           active_reg[forming_reg] <= 1'b1;
           if (window_full) begin
             active_reg[leave_slot] <= 1'b0;
@@ -257,6 +272,7 @@ module kb_wmem_ctrl #(
   assign clear_row_phase = clear_row_phase_reg;
   assign clear_row_addr = clear_row_addr_reg;
   assign clear_addr = clear_addr_reg;
+  assign forming_rows = forming_rows_reg;
 
   assign win_epoch = epoch_reg;
   assign win_gen = gen_reg;

@@ -2,18 +2,24 @@
 
 module kb_wmem_flipbank #(
     parameter ROWS        = `KB_ROWS,
-    parameter FT_CREDITS  = 4,
-    parameter BANK_ADDR_W = 7
+    parameter FT_CREDITS  = `KB_FT_CREDITS,
+    parameter BANK_ADDR_W = 7,
+    parameter PHASE       = 0
 ) (
     input wire clk,
     input wire rst_n,
     input wire flush,
     input wire clearing,
 
+    // owner of each row: rows below owner_rows hold the block of owner_gen, the others the block before it
+    input wire [`KB_GEN_W-1:0] owner_gen,
+    input wire [  `KB_ROW_W:0] owner_rows,
+
     // kb_supd toggle
     input  wire                   ft_valid,
     input  wire [BANK_ADDR_W-1:0] ft_addr,
     input  wire [  `KB_ROW_W-1:0] ft_col,
+    input  wire [  `KB_GEN_W-1:0] ft_gen,
     output wire                   ft_credit,
 
     // retirement read of this bank
@@ -25,24 +31,26 @@ module kb_wmem_flipbank #(
     input wire                   clear_valid,
     input wire [BANK_ADDR_W-1:0] clear_addr,
 
-    // toggle write for the checker
+    // toggle accounting for the checker
     output wire                   toggle_write,
     output wire [BANK_ADDR_W-1:0] toggle_addr,
-    output wire [            1:0] toggle_dropped
+    output wire [            1:0] toggle_written,
+    output wire [            1:0] toggle_stale,
+    output wire [            1:0] toggle_flushed
 );
 
   localparam ROW_W = `KB_ROW_W;
+  localparam GEN_W = `KB_GEN_W;
+  localparam COUNT_W = `KB_ROW_W + 1;
   localparam DEPTH = (ROWS + 3) / 4;
-  localparam QUEUE_W = (FT_CREDITS > 1) ? $clog2(FT_CREDITS) : 1;
-  localparam integer LAST_ENTRY_VALUE = FT_CREDITS - 1;
-  localparam [QUEUE_W-1:0] LAST_ENTRY = LAST_ENTRY_VALUE[QUEUE_W-1:0];
+  localparam ENTRY_W = GEN_W + ROW_W + BANK_ADDR_W;
+  localparam integer PHASE_VALUE = PHASE;
+  localparam [1:0] PHASE_BITS = PHASE_VALUE[1:0];
 
-  function automatic [QUEUE_W-1:0] queue_inc;
-    input [QUEUE_W-1:0] index;
-    begin
-      queue_inc = (index == LAST_ENTRY) ? {QUEUE_W{1'b0}} : index + 1'b1;
-    end
-  endfunction
+  // entry fields
+  localparam ADDR_LSB = 0;
+  localparam COL_LSB = BANK_ADDR_W;
+  localparam GEN_LSB = BANK_ADDR_W + ROW_W;
 
   function automatic [ROWS-1:0] column_bit;
     input [ROW_W-1:0] column;
@@ -52,82 +60,74 @@ module kb_wmem_flipbank #(
   endfunction
 
   // toggle queue
-  reg [FT_CREDITS*BANK_ADDR_W-1:0] queue_addr_reg;
-  reg [FT_CREDITS*ROW_W-1:0] queue_col_reg;
-  reg [FT_CREDITS-1:0] queue_valid_reg;
-  reg [FT_CREDITS-1:0] queue_live_reg;
-  reg [QUEUE_W-1:0] head_reg;
-  reg [QUEUE_W-1:0] tail_reg;
-  reg credit_reg;
+  wire head_valid;
+  wire [ENTRY_W-1:0] head_entry;
+  wire head_drop;
 
-  wire [BANK_ADDR_W-1:0] head_addr = queue_addr_reg[head_reg*BANK_ADDR_W+:BANK_ADDR_W];
-  wire [ROW_W-1:0] head_col = queue_col_reg[head_reg*ROW_W+:ROW_W];
-  wire head_valid = queue_valid_reg[head_reg];
-  wire head_live = queue_live_reg[head_reg];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the head of the queue is looked at
+  wire [FT_CREDITS-1:0] entry_valid;
+  wire [FT_CREDITS-1:0] entry_live;
+  wire [FT_CREDITS*ENTRY_W-1:0] entry_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [BANK_ADDR_W-1:0] head_addr = head_entry[ADDR_LSB+:BANK_ADDR_W];
+  wire [ROW_W-1:0] head_col = head_entry[COL_LSB+:ROW_W];
+  wire [GEN_W-1:0] head_gen = head_entry[GEN_LSB+:GEN_W];
 
-  // retirement reads and arrival clears own the ports, toggles take the free cycles
-  wire issue = head_valid && head_live && !ret_valid && !clear_valid && !clearing && !flush;
-  wire pop = head_valid && (!head_live || issue);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      queue_valid_reg <= {FT_CREDITS{1'b0}};
-      queue_live_reg <= {FT_CREDITS{1'b0}};
-      head_reg <= {QUEUE_W{1'b0}};
-      tail_reg <= {QUEUE_W{1'b0}};
-      credit_reg <= 1'b0;
-    end else begin
-      credit_reg <= pop;
-      if (pop) begin
-        queue_valid_reg[head_reg] <= 1'b0;
-        head_reg <= queue_inc(head_reg);
-      end
-      if (ft_valid) begin
-        queue_valid_reg[tail_reg] <= 1'b1;
-        queue_live_reg[tail_reg] <= !clearing && !flush;
-        tail_reg <= queue_inc(tail_reg);
-      end
-      if (flush) begin
-        queue_live_reg <= {FT_CREDITS{1'b0}};
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ft_valid) begin
-      queue_addr_reg[tail_reg*BANK_ADDR_W+:BANK_ADDR_W] <= ft_addr;
-      queue_col_reg[tail_reg*ROW_W+:ROW_W] <= ft_col;
-    end
-  end
-
-  // toggle write, forwarding the toggle written in the previous cycle
   reg modify_valid_reg;
   reg [BANK_ADDR_W-1:0] modify_addr_reg;
   reg [ROW_W-1:0] modify_col_reg;
-  reg written_valid_reg;
-  reg [BANK_ADDR_W-1:0] written_addr_reg;
-  reg [ROW_W-1:0] written_col_reg;
+  reg [GEN_W-1:0] modify_gen_reg;
+
+  // a head for the word being written joins that write, and any other toggle of that word waits
+  wire merge = modify_valid_reg && !flush && head_valid && (head_addr == modify_addr_reg) &&
+      (head_gen == modify_gen_reg);
+  wire head_blocked = modify_valid_reg && (head_addr == modify_addr_reg);
+
+  // retirement reads own the read port and arrival clears the write port
+  wire issue = head_valid && !head_blocked && !ret_valid && !clear_valid;
+
+  kb_credit_queue #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(FT_CREDITS)
+  ) u_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .kill       (flush || clearing),
+      .push       (ft_valid),
+      .push_data  ({ft_gen, ft_col, ft_addr}),
+      .head_valid (head_valid),
+      .head_data  (head_entry),
+      .pop        (issue || merge),
+      .drop       (head_drop),
+      .credit     (ft_credit),
+      .entry_valid(entry_valid),
+      .entry_live (entry_live),
+      .entry_data (entry_data)
+  );
+
+  // owner check of the written row
+  wire [COUNT_W-1:0] modify_row = {{COUNT_W - BANK_ADDR_W - 2{1'b0}}, modify_addr_reg, PHASE_BITS};
+  wire [GEN_W-1:0] modify_owner = (modify_row < owner_rows) ? owner_gen : owner_gen - 1'b1;
+  wire modify_current = modify_gen_reg == modify_owner;
+  wire modify_write = modify_valid_reg && !flush && modify_current;
+
   reg zero_valid_reg;
   reg [BANK_ADDR_W-1:0] zero_addr_reg;
-
   wire [ROWS-1:0] lookup_row;
-  wire modify_write = modify_valid_reg && !flush;
-  wire modify_forward = written_valid_reg && (written_addr_reg == modify_addr_reg);
-  wire [ROWS-1:0] modify_row = lookup_row ^ column_bit(
+  wire [ROWS-1:0] modify_bits = column_bit(
       modify_col_reg
-  ) ^ (modify_forward ? column_bit(
-      written_col_reg
+  ) ^ (merge ? column_bit(
+      head_col
   ) : {ROWS{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      modify_valid_reg  <= 1'b0;
-      written_valid_reg <= 1'b0;
-      zero_valid_reg    <= 1'b0;
+      modify_valid_reg <= 1'b0;
+      zero_valid_reg   <= 1'b0;
     end else begin
-      modify_valid_reg  <= issue;
-      written_valid_reg <= modify_write;
-      zero_valid_reg    <= clear_valid;
+      modify_valid_reg <= issue;
+      zero_valid_reg   <= clear_valid;
     end
   end
 
@@ -135,10 +135,7 @@ module kb_wmem_flipbank #(
     if (issue) begin
       modify_addr_reg <= head_addr;
       modify_col_reg  <= head_col;
-    end
-    if (modify_write) begin
-      written_addr_reg <= modify_addr_reg;
-      written_col_reg  <= modify_col_reg;
+      modify_gen_reg  <= head_gen;
     end
     if (clear_valid) begin
       zero_addr_reg <= clear_addr;
@@ -153,16 +150,19 @@ module kb_wmem_flipbank #(
       .clk  (clk),
       .wen  (zero_valid_reg || modify_write),
       .waddr(zero_valid_reg ? zero_addr_reg : modify_addr_reg),
-      .wdata(zero_valid_reg ? {ROWS{1'b0}} : modify_row),
+      .wdata(zero_valid_reg ? {ROWS{1'b0}} : lookup_row ^ modify_bits),
       .ren  (ret_valid || issue),
       .raddr(ret_valid ? ret_addr : head_addr),
       .rdata(lookup_row)
   );
 
-  assign ft_credit = credit_reg;
+  wire [1:0] modify_count = merge ? 2'd2 : 2'd1;
+
   assign ret_flip = lookup_row;
   assign toggle_write = modify_write;
   assign toggle_addr = modify_addr_reg;
-  assign toggle_dropped = {modify_valid_reg && flush, pop && !head_live};
+  assign toggle_written = modify_write ? modify_count : 2'd0;
+  assign toggle_stale = (modify_valid_reg && !flush && !modify_current) ? modify_count : 2'd0;
+  assign toggle_flushed = {1'b0, modify_valid_reg && flush} + {1'b0, head_drop};
 
 endmodule

@@ -58,21 +58,17 @@ module kb_wmem_synbank #(
   localparam EPOCH_W = `KB_EPOCH_W;
   localparam ENTRY_W = SYN_W + GEN_W + EPOCH_W;
   localparam DEPTH = SLOTS << Q_W;
-  localparam QUEUE_W = (SD_CREDITS > 1) ? $clog2(SD_CREDITS) : 1;
-  localparam integer LAST_ENTRY_VALUE = SD_CREDITS - 1;
-  localparam [QUEUE_W-1:0] LAST_ENTRY = LAST_ENTRY_VALUE[QUEUE_W-1:0];
+  localparam QUEUE_ENTRY_W = SYN_W + ADDR_W + GEN_W;
 
-  // entry fields
+  // store entry fields
   localparam SYN_LSB = 0;
   localparam GEN_LSB = SYN_W;
   localparam EPOCH_LSB = SYN_W + GEN_W;
 
-  function automatic [QUEUE_W-1:0] queue_inc;
-    input [QUEUE_W-1:0] index;
-    begin
-      queue_inc = (index == LAST_ENTRY) ? {QUEUE_W{1'b0}} : index + 1'b1;
-    end
-  endfunction
+  // queue entry fields
+  localparam QUEUE_DELTA_LSB = 0;
+  localparam QUEUE_ADDR_LSB = SYN_W;
+  localparam QUEUE_GEN_LSB = SYN_W + ADDR_W;
 
   function automatic [SLOT_W-1:0] slot_inc;
     input [SLOT_W-1:0] slot;
@@ -90,26 +86,21 @@ module kb_wmem_synbank #(
   endfunction
 
   // kb_supd delta queue
-  reg [SD_CREDITS*ADDR_W-1:0] queue_addr_reg;
-  reg [SD_CREDITS*GEN_W-1:0] queue_gen_reg;
-  reg [SD_CREDITS*SYN_W-1:0] queue_delta_reg;
-  reg [SD_CREDITS-1:0] queue_valid_reg;
-  reg [SD_CREDITS-1:0] queue_live_reg;
-  reg [QUEUE_W-1:0] head_reg;
-  reg [QUEUE_W-1:0] tail_reg;
-  reg credit_reg;
+  wire head_valid;
+  wire [QUEUE_ENTRY_W-1:0] head_entry;
+  wire head_drop;
+  wire [SD_CREDITS-1:0] entry_valid;
+  wire [SD_CREDITS-1:0] entry_live;
+  wire [SD_CREDITS*QUEUE_ENTRY_W-1:0] entry_data;
 
-  wire [ADDR_W-1:0] head_addr = queue_addr_reg[head_reg*ADDR_W+:ADDR_W];
-  wire [GEN_W-1:0] head_gen = queue_gen_reg[head_reg*GEN_W+:GEN_W];
-  wire [SYN_W-1:0] head_delta = queue_delta_reg[head_reg*SYN_W+:SYN_W];
-  wire head_valid = queue_valid_reg[head_reg];
-  wire head_live = queue_live_reg[head_reg];
+  wire [ADDR_W-1:0] head_addr = head_entry[QUEUE_ADDR_LSB+:ADDR_W];
+  wire [GEN_W-1:0] head_gen = head_entry[QUEUE_GEN_LSB+:GEN_W];
+  wire [SYN_W-1:0] head_delta = head_entry[QUEUE_DELTA_LSB+:SYN_W];
 
   // select: kb_syn first, a kb_supd delta to the same entry rides along
   wire syn_take = syn_valid && !clearing && !flush;
-  wire merge = syn_take && head_valid && head_live && (head_addr == syn_addr) && (head_gen == syn_gen);
-  wire head_take = head_valid && head_live && !syn_take && !clearing && !flush;
-  wire pop = head_valid && (!head_live || merge || head_take);
+  wire merge = syn_take && head_valid && (head_addr == syn_addr) && (head_gen == syn_gen);
+  wire head_take = head_valid && !syn_take;
   wire select_valid = syn_take || head_take;
   wire [ADDR_W-1:0] select_addr = syn_take ? syn_addr : head_addr;
   wire [GEN_W-1:0] select_gen = syn_take ? syn_gen : head_gen;
@@ -120,37 +111,24 @@ module kb_wmem_synbank #(
       syn_addr[ADDR_W-1:Q_W], win_gen
   ));
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      queue_valid_reg <= {SD_CREDITS{1'b0}};
-      queue_live_reg <= {SD_CREDITS{1'b0}};
-      head_reg <= {QUEUE_W{1'b0}};
-      tail_reg <= {QUEUE_W{1'b0}};
-      credit_reg <= 1'b0;
-    end else begin
-      credit_reg <= pop;
-      if (pop) begin
-        queue_valid_reg[head_reg] <= 1'b0;
-        head_reg <= queue_inc(head_reg);
-      end
-      if (sd_valid) begin
-        queue_valid_reg[tail_reg] <= 1'b1;
-        queue_live_reg[tail_reg] <= !clearing && !flush;
-        tail_reg <= queue_inc(tail_reg);
-      end
-      if (flush) begin
-        queue_live_reg <= {SD_CREDITS{1'b0}};
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (sd_valid) begin
-      queue_addr_reg[tail_reg*ADDR_W+:ADDR_W] <= sd_addr;
-      queue_gen_reg[tail_reg*GEN_W+:GEN_W] <= sd_gen;
-      queue_delta_reg[tail_reg*SYN_W+:SYN_W] <= sd_delta;
-    end
-  end
+  kb_credit_queue #(
+      .WIDTH(QUEUE_ENTRY_W),
+      .DEPTH(SD_CREDITS)
+  ) u_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .kill       (flush || clearing),
+      .push       (sd_valid),
+      .push_data  ({sd_gen, sd_addr, sd_delta}),
+      .head_valid (head_valid),
+      .head_data  (head_entry),
+      .pop        (merge || head_take),
+      .drop       (head_drop),
+      .credit     (sd_credit),
+      .entry_valid(entry_valid),
+      .entry_live (entry_live),
+      .entry_data (entry_data)
+  );
 
   // modify and write
   reg modify_valid_reg;
@@ -247,10 +225,10 @@ module kb_wmem_synbank #(
     integer index;
     pending = {SYN_W{1'b0}};
     for (index = 0; index < SD_CREDITS; index = index + 1) begin
-      if (queue_valid_reg[index] && queue_live_reg[index] &&
-          (queue_addr_reg[index*ADDR_W+:ADDR_W] == rd_addr) &&
-          (queue_gen_reg[index*GEN_W+:GEN_W] == issue_slot_gen)) begin
-        pending = pending ^ queue_delta_reg[index*SYN_W+:SYN_W];
+      if (entry_live[index] &&
+          (entry_data[index*QUEUE_ENTRY_W+QUEUE_ADDR_LSB+:ADDR_W] == rd_addr) &&
+          (entry_data[index*QUEUE_ENTRY_W+QUEUE_GEN_LSB+:GEN_W] == issue_slot_gen)) begin
+        pending = pending ^ entry_data[index*QUEUE_ENTRY_W+QUEUE_DELTA_LSB+:SYN_W];
       end
     end
     if (sd_valid && (sd_addr == rd_addr) && (sd_gen == issue_slot_gen)) begin
@@ -293,7 +271,6 @@ module kb_wmem_synbank #(
     end
   end
 
-  assign sd_credit = credit_reg;
   assign rd_data = issue_data_reg;
   assign wr_valid = written_valid_reg;
   assign wr_addr = written_addr_reg;
@@ -302,7 +279,7 @@ module kb_wmem_synbank #(
 
   assign delta_written = modify_pass ? modify_count_reg : 2'd0;
   assign delta_dropped = {1'b0, (modify_valid_reg && !modify_pass) ? modify_count_reg : 2'd0} +
-      {2'd0, pop && !head_live} + {2'd0, syn_valid && !syn_take};
-  assign idle = !(|queue_valid_reg) && !modify_valid_reg;
+      {2'd0, head_drop} + {2'd0, syn_valid && !syn_take};
+  assign idle = !(|entry_valid) && !modify_valid_reg;
 
 endmodule

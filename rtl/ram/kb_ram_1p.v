@@ -90,6 +90,9 @@ module kb_ram_1p #(
     end
   endfunction
 
+  genvar row;
+  genvar column;
+
   generate
     if (WIDTH * DEPTH <= FLOP_BITS) begin : g_flops
       reg [WIDTH-1:0] mem[0:DEPTH-1];
@@ -151,8 +154,6 @@ module kb_ram_1p #(
         end
       end
 
-      genvar row;
-      genvar column;
       for (row = 0; row < BANKS; row = row + 1) begin : g_row
         for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
           kb_ram_1p_tile #(

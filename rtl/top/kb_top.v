@@ -178,6 +178,7 @@ module kb_top #(
 
   genvar c;
   genvar l;
+  genvar ft_bank;
 
   // per-carrier datapath
   generate
@@ -284,6 +285,18 @@ module kb_top #(
           .syn_last   (syn_last)
       );
 
+      // kb_supd does not stamp its toggles yet, so the stamp is taken from the window state
+      wire [FLIP_BANKS*GEN_W-1:0] ft_gen;
+
+      for (ft_bank = 0; ft_bank < FLIP_BANKS; ft_bank = ft_bank + 1) begin : g_ft_gen
+        localparam integer FT_SLOT_VALUE = ft_bank / 4;
+        localparam [SLOT_W-1:0] FT_SLOT = FT_SLOT_VALUE[SLOT_W-1:0];
+        wire [GEN_W-1:0] slot_gen = win_gen[(c*SETS+FT_SLOT_VALUE)*GEN_W+:GEN_W];
+
+        assign ft_gen[ft_bank*GEN_W+:GEN_W] =
+            (win_forming[c*SLOT_W+:SLOT_W] == FT_SLOT) ? slot_gen - 1'b1 : slot_gen;
+      end
+
       kb_wmem #(
           .ROWS (ROWS),
           .LANES(LANES)
@@ -315,6 +328,7 @@ module kb_top #(
           .ft_valid       (ft_valid[c*FLIP_BANKS+:FLIP_BANKS]),
           .ft_row         (ft_row[c*FLIP_BANKS*ROW_W+:FLIP_BANKS*ROW_W]),
           .ft_col         (ft_col[c*FLIP_BANKS*ROW_W+:FLIP_BANKS*ROW_W]),
+          .ft_gen         (ft_gen),
           .ft_credit      (ft_credit[c*FLIP_BANKS+:FLIP_BANKS]),
           .rd_valid       (rd_valid[c*LANES+:LANES]),
           .rd_addr        (rd_addr[c*LANES*ADDR_W+:LANES*ADDR_W]),

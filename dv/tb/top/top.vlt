@@ -1,8 +1,11 @@
 `verilator_config
 // testbench view of kb_wmem, read through VPI by tb_top.cpp
 
-// data plane, flip plane and both syndrome store copies
+// data plane, flip plane and both syndrome store copies, as flops or macro models
+public_flat_rd -module "kb_ram_1p" -var "mem"
 public_flat_rd -module "kb_ram_1r1w" -var "mem"
+public_flat_rd -module "kb_macro_1p_model" -var "mem"
+public_flat_rd -module "kb_macro_1r1w_model" -var "mem"
 
 // window state and the arrival position
 public_flat_rd -module "kb_wmem_ctrl" -var "epoch_reg"
@@ -23,9 +26,10 @@ public_flat_rd -module "kb_wmem" -var "ret_data"
 public_flat_rd -module "kb_wmem" -var "ret_flip"
 
 // deltas and toggles accepted but not yet in a RAM
-public_flat_rd -module "kb_wmem_synbank" -var "queue_*_reg"
+public_flat_rd -module "kb_credit_queue" -var "valid_reg"
+public_flat_rd -module "kb_credit_queue" -var "live_reg"
+public_flat_rd -module "kb_credit_queue" -var "data_reg"
 public_flat_rd -module "kb_wmem_synbank" -var "modify_*_reg"
-public_flat_rd -module "kb_wmem_flipbank" -var "queue_*_reg"
 public_flat_rd -module "kb_wmem_flipbank" -var "modify_*_reg"
 public_flat_rd -module "kb_wmem_flipbank" -var "zero_valid_reg"
 

@@ -121,6 +121,72 @@ class Signal {
   int width_ = 0;
 };
 
+// one RAM wrapper, read word by word across the macro tiles that kb_ram_1p or kb_ram_1r1w chose
+class TiledRam {
+ public:
+  TiledRam() = default;
+  TiledRam(const std::string& path, int width, int depth, bool one_port, std::string* missing)
+      : width_(width), depth_(depth) {
+    if (width * depth <= kFlopBits) {
+      tile_width_ = width;
+      tile_depth_ = depth;
+      columns_ = 1;
+      tiles_.push_back(Signal(path + ".g_flops.mem", missing));
+      return;
+    }
+    // macro table of the wrappers: words, bits and area
+    static const int one_port_table[][3] = {{256, 256, 279300}, {64, 256, 155610}, {2048, 39, 338698},
+                                            {256, 32, 35112},   {256, 34, 37506},  {128, 64, 36115},
+                                            {64, 21, 6171},     {64, 25, 7866},    {64, 28, 8778}};
+    static const int two_port_table[][3] = {{128, 64, 28090}, {64, 64, 23408}, {32, 46, 10214}};
+    const int(*table)[3] = one_port ? one_port_table : two_port_table;
+    int count = one_port ? 9 : 3;
+    auto cost = [&](int m) {
+      int64_t tiles = int64_t((width + table[m][1] - 1) / table[m][1]) * ((depth + table[m][0] - 1) / table[m][0]);
+      return tiles * table[m][2];
+    };
+    int best = 0;
+    for (int m = 1; m < count; ++m) {
+      if (cost(m) < cost(best)) best = m;
+    }
+    tile_depth_ = table[best][0];
+    tile_width_ = table[best][1];
+    columns_ = (width + tile_width_ - 1) / tile_width_;
+    int rows = (depth + tile_depth_ - 1) / tile_depth_;
+    for (int row = 0; row < rows; ++row) {
+      for (int column = 0; column < columns_; ++column) {
+        tiles_.push_back(Signal(path + ".g_macros.g_row[" + std::to_string(row) + "].g_column[" +
+                                    std::to_string(column) + "].u_tile.g_macro.u_macro.u_model.mem",
+                                missing));
+      }
+    }
+  }
+
+  int width() const { return width_; }
+
+  std::vector<uint64_t> read(int index) const {
+    std::vector<uint64_t> out((width_ + 63) / 64);
+    int row = index / tile_depth_;
+    for (int column = 0; column < columns_; ++column) {
+      std::vector<uint64_t> part = tiles_[size_t(row) * columns_ + column].read(index % tile_depth_);
+      for (int b = 0; b < tile_width_ && column * tile_width_ + b < width_; ++b) {
+        int bit = column * tile_width_ + b;
+        out[bit >> 6] |= ((part[b >> 6] >> (b & 63)) & 1) << (bit & 63);
+      }
+    }
+    return out;
+  }
+
+ private:
+  static constexpr int kFlopBits = 4096;
+  int width_ = 0;
+  int depth_ = 0;
+  int tile_width_ = 0;
+  int tile_depth_ = 0;
+  int columns_ = 0;
+  std::vector<Signal> tiles_;
+};
+
 // kb_wmem of one carrier at full size, with the names and layout given in doc/wmem.rst
 class WmemProbe {
  public:
@@ -133,6 +199,7 @@ class WmemProbe {
   static constexpr int kFlipAddrWidth = 7;
   static constexpr int kRowsPerLane = 32;
   static constexpr int kAddrWidth = 8;
+  static constexpr int kEntryWidth = kSynWidth + kGenWidth + kEpochWidth;
 
   WmemProbe(const std::string& top, int carrier, std::string* missing) {
     std::string wmem = top + ".kb_top.g_carrier[" + std::to_string(carrier) + "].u_wmem";
@@ -165,16 +232,19 @@ class WmemProbe {
     ft_row_ = at(wmem + ".ft_row");
     ft_col_ = at(wmem + ".ft_col");
     for (int s = 0; s < kBlockSlots; ++s) {
-      data_[s] = at(wmem + ".g_data[" + std::to_string(s) + "].u_ram.mem");
+      for (int p = 0; p < 2; ++p) {
+        data_[2 * s + p] = TiledRam(wmem + ".g_data[" + std::to_string(s) + "].g_parity[" + std::to_string(p) +
+                                        "].u_ram",
+                                    kb::kRows, (kb::kRows + 1) / 2, true, missing);
+      }
     }
     for (int k = 0; k < kFlipBanks; ++k) {
       std::string bank = wmem + ".g_flip[" + std::to_string(k) + "].u_bank.";
       FlipBank& f = flip_[k];
-      f.ram = at(bank + "u_ram.mem");
-      f.queue_valid = at(bank + "queue_valid_reg");
-      f.queue_live = at(bank + "queue_live_reg");
-      f.queue_addr = at(bank + "queue_addr_reg");
-      f.queue_col = at(bank + "queue_col_reg");
+      f.ram = TiledRam(bank + "u_ram", kb::kRows, (kb::kRows + 3) / 4, false, missing);
+      f.queue_valid = at(bank + "u_queue.valid_reg");
+      f.queue_live = at(bank + "u_queue.live_reg");
+      f.queue_data = at(bank + "u_queue.data_reg");
       f.modify_valid = at(bank + "modify_valid_reg");
       f.modify_addr = at(bank + "modify_addr_reg");
       f.modify_col = at(bank + "modify_col_reg");
@@ -184,13 +254,12 @@ class WmemProbe {
     for (int l = 0; l < kViewLanes; ++l) {
       std::string bank = wmem + ".g_lane[" + std::to_string(l) + "].u_bank.";
       LaneBank& b = lane_[l];
-      b.update = at(bank + "u_update_ram.mem");
-      b.issue = at(bank + "u_issue_ram.mem");
-      b.queue_valid = at(bank + "queue_valid_reg");
-      b.queue_live = at(bank + "queue_live_reg");
-      b.queue_addr = at(bank + "queue_addr_reg");
-      b.queue_gen = at(bank + "queue_gen_reg");
-      b.queue_delta = at(bank + "queue_delta_reg");
+      int depth = kBlockSlots * kRowsPerLane;
+      b.update = TiledRam(bank + "u_update_ram", kEntryWidth, depth, false, missing);
+      b.issue = TiledRam(bank + "u_issue_ram", kEntryWidth, depth, false, missing);
+      b.queue_valid = at(bank + "u_queue.valid_reg");
+      b.queue_live = at(bank + "u_queue.live_reg");
+      b.queue_data = at(bank + "u_queue.data_reg");
       b.modify_valid = at(bank + "modify_valid_reg");
       b.modify_addr = at(bank + "modify_addr_reg");
       b.modify_gen = at(bank + "modify_gen_reg");
@@ -202,6 +271,10 @@ class WmemProbe {
   bool leave() const { return leave_.value(); }
   uint32_t active() const { return uint32_t(active_.value()); }
   int ahead() const { return lane_[0].reserved.width(); }
+
+  // queue entries: a delta is {gen, addr, delta} and a toggle {gen, col, addr}, low field first
+  static constexpr int kDeltaEntry = kSynWidth + kAddrWidth + kGenWidth;
+  static constexpr int kToggleEntry = kFlipAddrWidth + kRowWidth + kGenWidth;
 
   int leaving() const {
     int slot = (int(forming_.value()) + 1) % kBlockSlots;
@@ -233,22 +306,20 @@ class WmemProbe {
         current(slot, b.modify_gen.value())) {
       value ^= uint32_t(b.modify_delta.value());
     }
-    std::vector<uint64_t> queue_addr = b.queue_addr.read();
-    std::vector<uint64_t> queue_gen = b.queue_gen.read();
-    std::vector<uint64_t> queue_delta = b.queue_delta.read();
+    std::vector<uint64_t> queue = b.queue_data.read();
     uint64_t queued = b.queue_valid.value() & b.queue_live.value();
     for (int e = 0; e < b.queue_valid.width(); ++e) {
-      if (((queued >> e) & 1) &&
-          int(Signal::field(queue_addr, e * kAddrWidth, kAddrWidth)) == addr &&
-          current(slot, Signal::field(queue_gen, e * kGenWidth, kGenWidth))) {
-        value ^= uint32_t(Signal::field(queue_delta, e * kSynWidth, kSynWidth));
+      int lsb = e * kDeltaEntry;
+      if (((queued >> e) & 1) && int(Signal::field(queue, lsb + kSynWidth, kAddrWidth)) == addr &&
+          current(slot, Signal::field(queue, lsb + kSynWidth + kAddrWidth, kGenWidth))) {
+        value ^= uint32_t(Signal::field(queue, lsb, kSynWidth));
       }
     }
     return value;
   }
 
   void data(int block_slot, int row, uint64_t* bits) const {
-    std::vector<uint64_t> word = data_[block_slot].read(row);
+    std::vector<uint64_t> word = data_[2 * block_slot + row % 2].read(row / 2);
     std::copy(word.begin(), word.end(), bits);
   }
 
@@ -261,13 +332,12 @@ class WmemProbe {
     if (f.modify_valid.value() && int(f.modify_addr.value()) == addr) {
       toggle(int(f.modify_col.value()));
     }
-    std::vector<uint64_t> queue_addr = f.queue_addr.read();
-    std::vector<uint64_t> queue_col = f.queue_col.read();
+    std::vector<uint64_t> queue = f.queue_data.read();
     uint64_t queued = f.queue_valid.value() & f.queue_live.value();
     for (int e = 0; e < f.queue_valid.width(); ++e) {
-      if (((queued >> e) & 1) &&
-          int(Signal::field(queue_addr, e * kFlipAddrWidth, kFlipAddrWidth)) == addr) {
-        toggle(int(Signal::field(queue_col, e * kRowWidth, kRowWidth)));
+      int lsb = e * kToggleEntry;
+      if (((queued >> e) & 1) && int(Signal::field(queue, lsb, kFlipAddrWidth)) == addr) {
+        toggle(int(Signal::field(queue, lsb + kFlipAddrWidth, kRowWidth)));
       }
     }
     std::copy(word.begin(), word.end(), bits);
@@ -321,11 +391,13 @@ class WmemProbe {
 
  private:
   struct FlipBank {
-    Signal ram, queue_valid, queue_live, queue_addr, queue_col;
+    TiledRam ram;
+    Signal queue_valid, queue_live, queue_data;
     Signal modify_valid, modify_addr, modify_col, zero_valid, reserved;
   };
   struct LaneBank {
-    Signal update, issue, queue_valid, queue_live, queue_addr, queue_gen, queue_delta;
+    TiledRam update, issue;
+    Signal queue_valid, queue_live, queue_data;
     Signal modify_valid, modify_addr, modify_gen, modify_delta, reserved;
   };
 
@@ -343,7 +415,7 @@ class WmemProbe {
   Signal last_valid_, last_slot_, last_phase_, last_addr_, leave_;
   Signal ret_valid_, ret_slot_, ret_row_, ret_data_, ret_flip_;
   Signal sd_valid_, sd_addr_, sd_gen_, sd_delta_, ft_valid_, ft_row_, ft_col_;
-  std::array<Signal, kBlockSlots> data_;
+  std::array<TiledRam, 2 * kBlockSlots> data_;
   std::array<FlipBank, kFlipBanks> flip_;
   std::array<LaneBank, kViewLanes> lane_;
 };

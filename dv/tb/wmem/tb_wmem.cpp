@@ -62,6 +62,8 @@ constexpr int kWords = (kRows + 31) / 32;
 constexpr int kRetLat = 2;
 constexpr int kRdLat = 2;
 constexpr int kLft = 2 * kFtCredits + 1 + kFtCredits % 2;
+// kb_supd offers a validated toggle at most this many cycles after validation
+constexpr int kSLat = 7;
 
 // mock kb_syn latency from row move to delta
 constexpr int kSynLat = 3;
@@ -147,6 +149,19 @@ struct Knobs {
   bool zero_reads = false;      // no deltas at all, every read returns zero
   int quiet_period = 700;
   int quiet_length = 24;
+  bool guard_fill = false;      // one flip bank kept full of toggles just outside the guard
+  bool next_block_fill = false;  // toggles of the first rows of the next block near the end of a block's reads
+  int drain_lane = -1;          // lane read every cycle and sent a delta whenever it has credit
+  double p_stale_toggle = 0.0;  // toggles into rewritten rows, which kb_wmem must drop
+  bool explicit_only = false;   // run only when named with +test=
+};
+
+struct PendingToggle {
+  long cycle;
+  int bank;
+  int row;
+  int col;
+  int gen;
 };
 
 struct SynEvent {
@@ -193,6 +208,11 @@ class Bench {
   long quiet_checks_ = 0;
   long leaves_ = 0;
   long flushes_ = 0;
+  long guard_toggles_ = 0;
+  long stale_toggles_ = 0;
+  long drain_deltas_ = 0;
+  long drain_cycles_ = 0;
+  std::deque<PendingToggle> guard_queue_;
 
   // window model
   int epoch_ = 0;
@@ -272,6 +292,11 @@ class Bench {
   }
 
   int row_of(int lane, int q) const { return q * kLanes + lane; }
+
+  // stamp of a toggle: the forming slot still holds the retiring block of the set that left
+  int block_gen(int slot) const {
+    return slot == slot_of_set(forming_set_) ? (gen_[slot] + 15) % 16 : gen_[slot];
+  }
   int reads_of(int block) const {
     auto found = reads_.find(block);
     return found == reads_.end() ? 0 : found->second;
@@ -332,6 +357,7 @@ void Bench::reset_model() {
   syn_queue_.clear();
   read_expect_.clear();
   ret_expect_.clear();
+  guard_queue_.clear();
   run_left_ = 0;
 }
 
@@ -440,9 +466,11 @@ void Bench::drive_deltas(bool flush, int syn_lane, int syn_addr) {
   for (int lane = 0; lane < kLanes; lane++) {
     sd_credits_[lane] += static_cast<int>(get_bits(top_->sd_credit, lane, 1));
     put_bits(top_->sd_valid, lane, 1, 0);
+    bool drain = lane == knobs_.drain_lane;
+    if (drain && !quiet && !clearing() && active_mask()) drain_cycles_++;
     if (knobs_.zero_reads || quiet || sd_credits_[lane] == 0) continue;
     bool leave_delta = leave_now && uniform() < knobs_.p_leave_delta;
-    if (!leave_delta && uniform() >= knobs_.p_sd) continue;
+    if (!leave_delta && !drain && uniform() >= knobs_.p_sd) continue;
 
     int slot = -1;
     int q = 0;
@@ -483,6 +511,7 @@ void Bench::drive_deltas(bool flush, int syn_lane, int syn_addr) {
       last_delta_ = cycle_;
       deltas_++;
     }
+    if (drain && !clearing() && active_mask()) drain_deltas_++;
   }
 }
 
@@ -512,6 +541,7 @@ void Bench::drive_toggles() {
     put_bits(top_->ft_valid, bank, 1, 1);
     put_bits(top_->ft_row, bank * kRowW, kRowW, row);
     put_bits(top_->ft_col, bank * kRowW, kRowW, col);
+    put_bits(top_->ft_gen, bank * kGenW, kGenW, block_gen(slot));
     if (!clearing() && !top_->flush) {
       flip_[slot][row][col / 32] ^= 1u << (col % 32);
       toggles_++;
@@ -530,11 +560,70 @@ void Bench::drive_toggles() {
         put_bits(top_->ft_valid, bank, 1, 1);
         put_bits(top_->ft_row, bank * kRowW, kRowW, row);
         put_bits(top_->ft_col, bank * kRowW, kRowW, pick(kRows));
+        put_bits(top_->ft_gen, bank * kGenW, kGenW, pick(16));
       }
     }
     return;
   }
   if (forming_set_ < 2) return;
+
+  // toggles validated kSLat cycles ago against the guard of that cycle
+  while (!guard_queue_.empty() && guard_queue_.front().cycle == cycle_) {
+    PendingToggle toggle = guard_queue_.front();
+    guard_queue_.pop_front();
+    int slot = toggle.bank / 4;
+    used[toggle.bank] = true;
+    put_bits(top_->ft_valid, toggle.bank, 1, 1);
+    put_bits(top_->ft_row, toggle.bank * kRowW, kRowW, toggle.row);
+    put_bits(top_->ft_col, toggle.bank * kRowW, kRowW, toggle.col);
+    put_bits(top_->ft_gen, toggle.bank * kGenW, kGenW, toggle.gen);
+    flip_[slot][toggle.row][toggle.col / 32] ^= 1u << (toggle.col % 32);
+    toggles_++;
+    guard_toggles_++;
+  }
+
+  // one bank of the retiring block filled with toggles of the first rows past the guard
+  if (knobs_.guard_fill && ret_next_ >= 0) {
+    int block = ret_block_;
+    int slot = block % kSlots;
+    int guarded = std::min(kRows, reads_of(block) + kGuard);
+    int bank = slot * 4 + (block / kSlots) % 4;
+    int row = guarded + ((bank % 4) - guarded % 4 + 4) % 4;
+    if (row < kRows && ft_credits_[bank] > 0) {
+      ft_credits_[bank]--;
+      guard_queue_.push_back({cycle_ + kSLat, bank, row, pick(kRows), block_gen(slot)});
+    }
+  }
+
+  // the first rows of the next block count as retired only once the retiring block is read out
+  if (knobs_.next_block_fill && ret_next_ >= 0 && reads_of(ret_block_) + 2 * kGuard >= kRows &&
+      ret_block_ + 1 < forming_set_) {
+    int block = ret_block_ + 1;
+    int slot = block % kSlots;
+    int row = pick(4);
+    int bank = slot * 4 + row;
+    if (ft_credits_[bank] > 0) {
+      ft_credits_[bank]--;
+      guard_queue_.push_back({cycle_ + kSLat, bank, row, pick(kRows), block_gen(slot)});
+    }
+  }
+
+  // toggles stamped for the retiring block into rows the arriving block has rewritten
+  if (knobs_.p_stale_toggle > 0 && source_block_ >= kSlots && source_row_ > 0 &&
+      uniform() < knobs_.p_stale_toggle) {
+    int slot = source_block_ % kSlots;
+    int row = pick(source_row_);
+    int bank = slot * 4 + row % 4;
+    if (!used[bank] && ft_credits_[bank] > 0) {
+      used[bank] = true;
+      ft_credits_[bank]--;
+      put_bits(top_->ft_valid, bank, 1, 1);
+      put_bits(top_->ft_row, bank * kRowW, kRowW, row);
+      put_bits(top_->ft_col, bank * kRowW, kRowW, pick(kRows));
+      put_bits(top_->ft_gen, bank * kGenW, kGenW, (gen_[slot] + 15) % 16);
+      stale_toggles_++;
+    }
+  }
 
   // one row toggled in consecutive cycles
   if (run_left_ > 0) {
@@ -567,7 +656,8 @@ void Bench::drive_reads() {
   for (int lane = 0; lane < kLanes; lane++) {
     put_bits(top_->rd_valid, lane, 1, 0);
     bool sweep = quiet && active;
-    if (!sweep && uniform() >= knobs_.p_rd) continue;
+    bool drain = lane == knobs_.drain_lane && active;
+    if (!sweep && !drain && uniform() >= knobs_.p_rd) continue;
     int slot = pick(kSlots);
     if (active && uniform() < 0.9) {
       do {
@@ -618,7 +708,10 @@ void Bench::check_outputs(bool flush) {
   if (pending_) {
     int block = source_block_;
     bool read_done = block < 6 || reads_of(block - 6) > source_row_;
-    bool ready = !clearing() && !wait_activate_ && read_done;
+    // the data plane bank of the row parity is busy with a retirement read
+    bool bank_busy = top_->ret_valid && static_cast<int>(top_->ret_slot) == block % kSlots &&
+                     (top_->ret_row & 1) == (source_row_ & 1);
+    bool ready = !clearing() && !wait_activate_ && read_done && !bank_busy;
     if (top_->row_ready != ready) fail("row_ready", top_->row_ready, ready);
   } else if (clearing() && top_->row_ready) {
     fail("row_ready while clearing");
@@ -660,6 +753,10 @@ void Bench::check_outputs(bool flush) {
 void Bench::quiet_check() {
   if (cycle_ - last_delta_ < 8 || clearing()) return;
   quiet_checks_++;
+  // every queue has drained while the issue reads of the quiet period ran
+  for (int lane = 0; lane < kLanes; lane++) {
+    if (sd_credits_[lane] != kSdCredits) fail("delta credits not returned", lane, sd_credits_[lane]);
+  }
   for (int slot = 0; slot < kSlots; slot++) {
     if (!in_window(slot)) continue;
     for (int lane = 0; lane < kLanes; lane++) {
@@ -761,6 +858,8 @@ void Bench::step() {
     ret_block_ = 0;
     ret_next_ = -1;
     run_left_ = 0;
+    for (const PendingToggle& toggle : guard_queue_) ft_credits_[toggle.bank]++;
+    guard_queue_.clear();
     for (int slot = 0; slot < kSlots; slot++) zero_slot(slot);
   }
   if (expect_leave_ >= 0 && expect_leave_ <= cycle_) expect_leave_ = -1;
@@ -782,6 +881,7 @@ bool Bench::run(const Knobs& knobs) {
   cycle_ = 0;
   errors_ = 0;
   moves_ = deltas_ = reads_checked_ = rets_checked_ = toggles_ = quiet_checks_ = leaves_ = flushes_ = 0;
+  guard_toggles_ = stale_toggles_ = drain_deltas_ = drain_cycles_ = 0;
   last_move_ = 0;
   last_delta_ = 0;
   int assertions = context_->errorCount();
@@ -802,12 +902,24 @@ bool Bench::run(const Knobs& knobs) {
     }
   }
   if (knobs_.p_row > 0 && moves_ < kRows) fail("too little traffic", moves_);
+  if ((knobs_.guard_fill || knobs_.next_block_fill) && guard_toggles_ < 4L * kRows) {
+    fail("too few toggles at the guard", guard_toggles_);
+  }
+  if (knobs_.p_stale_toggle > 0 && stale_toggles_ < kRows) fail("too few stale toggles", stale_toggles_);
+  // the lane read every cycle must still take about one delta a cycle
+  if (knobs_.drain_lane >= 0 && 10 * drain_deltas_ < 9 * drain_cycles_) {
+    fail("deltas of the lane read every cycle did not drain", drain_deltas_, drain_cycles_);
+  }
   int assertion_failures = context_->errorCount() - assertions;
   if (assertion_failures) fail("assertion failures", assertion_failures);
 
-  std::printf("%-14s %s  rows %ld, deltas %ld, reads %ld, retired %ld, toggles %ld, leaves %ld, flushes %ld, quiet %ld\n",
+  std::printf("%-14s %s  rows %ld, deltas %ld, reads %ld, retired %ld, toggles %ld, leaves %ld, flushes %ld, quiet %ld",
               knobs_.name, errors_ ? "FAIL" : "pass", moves_, deltas_, reads_checked_, rets_checked_, toggles_,
               leaves_, flushes_, quiet_checks_);
+  if (knobs_.guard_fill || knobs_.next_block_fill) std::printf(", at the guard %ld", guard_toggles_);
+  if (knobs_.p_stale_toggle > 0) std::printf(", stale %ld", stale_toggles_);
+  if (knobs_.drain_lane >= 0) std::printf(", drained %ld of %ld cycles", drain_deltas_, drain_cycles_);
+  std::printf("\n");
   return errors_ == 0;
 }
 
@@ -939,9 +1051,57 @@ int main(int argc, char** argv) {
     tests.push_back(knobs);
   }
 
+  if (kRows > kGuard + 4) {
+    // one flip bank of the retiring block kept full of toggles just outside the guard
+    Knobs knobs;
+    knobs.name = "guard_edge";
+    knobs.seed = 21;
+    knobs.guard_fill = true;
+    knobs.p_ft = 0.3;
+    knobs.p_row = 1.0;
+    knobs.retire_delay = 0;
+    knobs.cycles = 14 * block * T_SCALE;
+    tests.push_back(knobs);
+  }
+  {
+    // lane 0 read for issue in every cycle while its deltas drain
+    Knobs knobs;
+    knobs.name = "issue_drain";
+    knobs.seed = 22;
+    knobs.drain_lane = 0;
+    knobs.p_stale = 0.0;
+    knobs.p_merge = 0.0;
+    knobs.cycles = 14 * block * T_SCALE;
+    tests.push_back(knobs);
+  }
+  {
+    // a known failure: the guard does not reach into the next block
+    Knobs knobs;
+    knobs.name = "guard_carry";
+    knobs.seed = 24;
+    knobs.next_block_fill = true;
+    knobs.p_ft = 0.3;
+    knobs.p_row = 1.0;
+    knobs.cycles = 14 * block * T_SCALE;
+    knobs.explicit_only = true;
+    tests.push_back(knobs);
+  }
+  {
+    // needs +stale_toggles, which lets kb_wmem_chk expect the drops
+    Knobs knobs;
+    knobs.name = "stale_toggle";
+    knobs.seed = 23;
+    knobs.p_stale_toggle = 0.5;
+    knobs.p_row = 1.0;
+    knobs.cycles = 14 * block * T_SCALE;
+    knobs.explicit_only = true;
+    tests.push_back(knobs);
+  }
+
   int passed = 0;
   int failed = 0;
   for (const Knobs& knobs : tests) {
+    if (only.empty() && knobs.explicit_only) continue;
     if (!only.empty() && only.find(std::string(",") + knobs.name + ",") == std::string::npos) continue;
     if (bench.run(knobs)) {
       passed++;

@@ -30,4 +30,12 @@ TESTS += test-wmem
 test-wmem: $(WMEM_BUILD)/rows64/Vkb_wmem $(WMEM_BUILD)/rows510/Vkb_wmem $(WMEM_BUILD)/proof/Vkb_wmem
 	$(WMEM_BUILD)/proof/Vkb_wmem $(WMEM_RUN)
 	$(WMEM_BUILD)/rows64/Vkb_wmem $(WMEM_RUN)
-	$(WMEM_BUILD)/rows510/Vkb_wmem $(WMEM_RUN) +test=flush,toggle_run
+	$(WMEM_BUILD)/rows64/Vkb_wmem $(WMEM_RUN) +test=stale_toggle +stale_toggles
+	$(WMEM_BUILD)/rows510/Vkb_wmem $(WMEM_RUN) +test=flush,toggle_run,guard_edge,issue_drain
+
+# toggles for the first rows of the next block while the retiring block is still read
+.PHONY: test-wmem-guard-carry
+TESTS += test-wmem-guard-carry
+
+test-wmem-guard-carry: $(WMEM_BUILD)/rows64/Vkb_wmem
+	$(WMEM_BUILD)/rows64/Vkb_wmem $(WMEM_RUN) +test=guard_carry
