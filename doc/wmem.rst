@@ -268,7 +268,7 @@ Verification
 
 The bound checker ``kb_wmem_chk`` asserts that credits never go negative or above their start, that every accepted delta is written or dropped (a per-bank count that must be zero whenever the bank is idle), that no toggle is written to a row already read by retirement or written by the arriving block, that no toggle is dropped for a rewritten row and that every ft_gen names the block of its slot (both waived by the plusarg ``+stale_toggles`` of the stale_toggle case), that every toggle is written within L_FT cycles of ft_valid, that a data plane bank never sees a read and a write in one cycle, that addresses stay within the carrier's store, that the clear lasts CLEAR cycles, that win_retire_ng follows the read count of the retiring slot, and that every issue read of an active slot returns exactly RD_LAT cycles later the XOR of all deltas accepted for the entry, from a shadow model of the store.
 
-The testbench in ``dv/tb/wmem`` drives the unit with a C++ model of its specified behaviour: window state, syndrome entries with their generations, data plane and flip plane. It checks every output in every cycle, every issue read and retirement read against the model, and at quiet points the last write report of every entry against the model syndrome. It runs from random RAM contents at three sizes: ROWS 64 with 16 lanes (all cases), ROWS 510 with 16 lanes (flush, toggle_run, guard_edge and issue_drain) and ROWS 8 with 4 lanes (all cases but guard_edge, which needs more rows than the guard). The stale_toggle case runs on its own at ROWS 64. The cases are listed below.
+The testbench in ``dv/tb/wmem`` drives the unit with a C++ model of its specified behaviour: window state, syndrome entries with their generations, data plane and flip plane. It checks every output in every cycle, every issue read and retirement read against the model, and at quiet points the last write report of every entry against the model syndrome. It runs from random RAM contents at three sizes: ROWS 64 with 16 lanes (all cases), ROWS 510 with 16 lanes (flush, toggle_run, guard_edge and issue_drain) and ROWS 8 with 4 lanes (all cases but guard_edge, which needs more rows than the guard). The stale_toggle and guard_carry cases run on their own at ROWS 64. The cases are listed below.
 
 ==============  ==========================================================================================
 case            stimulus
@@ -286,4 +286,5 @@ random          all of the above at lower rates with random flushes
 guard_edge      one flip bank of the retiring block kept full of toggles for the first row past the guard, each offered 7 cycles after it was chosen, retirement at the specified rate
 issue_drain     lane 0 read for issue in every cycle and sent a delta whenever it has a credit, at least nine deltas in ten cycles required
 stale_toggle    toggles stamped for the retiring block into rows the arriving block has written, all of which must be dropped
+guard_carry     toggles for rows 0 to 3 of the next block while the last 2 G rows of the retiring block are read, offered 7 cycles after they were chosen (target test-wmem-guard-carry, a known failure)
 ==============  ==========================================================================================
