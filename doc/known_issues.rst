@@ -12,13 +12,14 @@ Failing and blocked tests
 * ``test-top-weights-in-service``: with all four carriers saturated and WEIGHT of carrier 1 changed from 2 to 16 in service, the change applies at the next interval start and every floor is kept, but carrier 0 (weight 1) receives 4,624 spare slots over the 24 intervals after the change against a share of 4,320 (+7.0%). The other three carriers are within 0.6% and all four were within 3.4% before the change.
 * ``test-top-rx-reconfig``: an RX_CFG write while locked clears PENDING.RX_CFG 17 to 19 cycles after the line word that holds the marker of the next block (cycle 15,625, clear seen at 15,644), where the specification applies it at that marker. The case allows 8 cycles. The disable shows the same delay (marker at cycle 19,525, clear seen at 19,543). In the same run carrier 0 reads BLOCKS 23 in a snapshot taken in the middle of its 23rd delivered block, where carriers 2 and 3 read the number of whole blocks out on their client ports.
 * ``test-top-line-stop``: carrier 2 at 4.0e-3 (channel seed 1303, lock at block 2) keeps 6 residual bits in its first delivered block while the other three carriers run at 4.0e-3. The floor-budget model delivers that block clean, and so does the design when the other three carriers run on clean lines. Carrier 2 uses only 879 to 1,278 slots per interval after its first set is active, with credit_ok low in 68% of the cycles, where the model may spend up to 2,550. The line stop itself behaves as specified.
+* ``test-wmem-guard-carry``: toggles for rows 0 to 3 of the next block, chosen while the last 32 rows of the retiring block are read and offered 7 cycles later, are written after the retirement read of their row (kb_wmem_chk reports each one, and ret_flip misses them). The guard counts rows of the retiring block only (see below).
 
 Features not yet built
 ----------------------
 
 * The planned top-level case rate-100g of doc/test_plan.rst.
 * Coverage and formal targets.
-* The RAM wrappers hold only a behavioural model. The mapping of arrays over 4,096 bits to the ASAP7 macros is not written, so ``make synth`` and ``make pnr`` do not exist yet.
+* The RAM wrappers map arrays over 4,096 bits to the ASAP7 fakeram7 and fakeregfile macros, but ``make synth`` and ``make pnr`` do not exist yet.
 * kb_rxsync, kb_out and kb_txfrm do not build at the proof size (8 rows), and kb_txfrm not at 64 rows either. The gearbox completes at most one row per line word, a frame must hold whole client words, and a row needs 32 parity bits. The proof size is needed only for kb_sched and kb_supd.
 * kb_top has not been synthesized as a whole.
 
@@ -29,6 +30,8 @@ Missed targets and weaknesses
 * kb_supd misses 400 MHz at full size: worst setup slack -1,315 ps under the same conditions, 515,524 cells (``make syn-supd``). The failing paths start at the window inputs (win_oldest, win_retire_ng) and the result queue read pointer and end in the apply registers of a carrier (position, crossing address and generation, toggle column, stale flag) and in the bank reservation registers.
 * kb_supd applies corrected results more slowly than the reference model that fixed the correction target. In the loaded blocks after lock, validation runs at about 0.7 results per cycle for one carrier, because the in-order head waits on flip bank and lane bank reservations about half the time, and the full result queue then holds back issue to 800 to 1,300 decodes per interval for that carrier. The model applies every result at a fixed latency within the floor budget of 2,550. With two priming blocks this difference alone left 2 residual bits in the first delivered block of ``test-top-correct`` (channel seed 201), which the model corrected, after a pair of miscorrections that both also make. With three priming blocks the three correction cases pass, but the design has less margin at the target than the model shows. The model does not yet include in-order validation, the bank reservations or the flip pool. These figures come from instrumented runs of ``test-top-correct`` and are not measured by a committed target. ``test-top-rate`` measures one carrier at 4.0e-3 with skipping off at 0.52 validated results per cycle, with credit_ok low in about two thirds of the cycles, and still at least 3,632 slots in every interval, and the isolation cases keep the floor of carrier 0 beside three aggressors.
 * The first delivered block is the weakest block after lock. The model itself leaves residual errors in it at 4.0e-3 for 13 of 600 seeds with two priming blocks, and for seed 210 at some line offsets, through a miscorrection that ping-pongs with the crossing codewords until the row retires. With three priming blocks it leaves none of 600 seeds (``make ber``).
+
+* The guard G covers the rows of the retiring block only. The reads of the next block begin about 8 cycles after the last read of the retiring block, and until then none of its rows counts as retired, so a toggle validated in the last 27 cycles of a block's reads for one of the first rows (up to about 10) of the next block can reach the flip plane after the read of its row. The bit then leaves uncorrected and uncounted, and kb_wmem_chk reports the toggle (``test-wmem-guard-carry``). A fix needs the guard to carry over into the next block (for example a limit of N + G - ROWS rows in it) in kb_wmem, kb_sched and kb_supd.
 
 Verification notes
 ------------------
