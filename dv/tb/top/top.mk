@@ -34,7 +34,7 @@ TOP_OBJ := $(patsubst %.cpp,$(TOP_BUILD)/obj/%.o,$(notdir $(TOP_CPP) $(if $(COVE
 
 $(TOP_LIB)/libVkb_top.a: $(TOP_FILELIST) $(TOP_RTL) $(TOP_CHECKERS) $(TOP_VLT) rtl/include/kb_defs.vh
 	@mkdir -p $(TOP_LIB)
-	$(TOP_VERILATE) $(call coverage_lib,kb_top) --Mdir $(TOP_LIB) --top-module kb_top \
+	$(TOP_VERILATE) $(call coverage_points,kb_top) --Mdir $(TOP_LIB) --top-module kb_top \
 		$(TOP_VLT) -f $(TOP_FILELIST) $(TOP_CHECKERS) > $(TOP_BUILD)/verilate.log 2>&1 \
 		|| { tail -40 $(TOP_BUILD)/verilate.log; exit 1; }
 
