@@ -232,18 +232,24 @@ An issued codeword's syndrome is read from the store together with its version t
 * 0 when the right half is the retiring block and the codeword's row is below NG, and ROWS for the other rows of that set (its left half has been read completely);
 * 2 ROWS otherwise. A result with a corrected outcome is validated before it is applied.
 
-Results of one carrier are validated one at a time in a fixed order: the order in which they return from the engines, and lane order among results that return in the same cycle. A carrier validates up to two results per cycle. A result is validated only when its carrier holds the credits of every write it can cause and no other write of the carrier is reserved for the same bank in the cycle it needs, so it may wait, but nothing that follows validation ever waits. A result is applied when all of the following hold, judged against the state left by every earlier result of the carrier:
+Results of one carrier are judged in one serial order: the order in which they return from the engines, and lane order among results that return in the same cycle. Up to four results of a carrier are judged per cycle, each against the state left by every earlier result of the carrier in that order, including those judged in the same cycle and those whose writes still wait in a queue. A result is judged only when its carrier holds room for every write it can cause (a toggle and a crossing delta per flip, and its own delta) in the write queues of its banks, and flip credit for its flips. A result may wait for room or credit, but it never waits for a particular bank cycle, and nothing that follows judging waits. A judged result is applied when all of the following hold:
 
 * the carrier's epoch is unchanged since issue;
-* the codeword's set is still in the window with the same generation;
-* no write to the codeword's syndrome has happened or been accepted since its syndrome was read (its version tag still matches);
+* the codeword's set is still in the window with the same generation, and it does not leave in this cycle;
+* no delta for the codeword has been accepted since it was issued (its change bit is clear);
 * none of its positions has retired.
 
-Otherwise the result is discarded and the codeword is dirty again. An applied result flips each of its bits once. For each bit it toggles the flip plane and XORs h(j') into the crossing codeword, and it XORs the sum of its own h(j) into its own syndrome, which becomes zero. A flip in the right half of set s at position j lies in column C = ROWS - 1 - j of block s and crosses into row C of set s + 1 at position 2 ROWS - 1 - r, which may be the forming set. A flip in the left half at position j lies in row R = 2 ROWS - 1 - j of block s - 1 and crosses into row R of set s - 1 at position ROWS - 1 - r, unless set s - 1 has left the window. Every syndrome write bumps the codeword's version tag.
+Otherwise the result is discarded and the codeword is dirty again while its set is in the window. Every codeword has a change bit. It is set when an applied result sends a delta to the codeword, and an issue of the codeword clears it unless a delta for the codeword still waits in kb_supd, because the issue read would miss that delta. A set and a clear in the same cycle leave the bit set, and a flush clears the carrier's bits. Deltas of kb_syn reach only the forming set, which is never issued, so they need no change bit.
+
+An applied result flips each of its bits once. For each bit it toggles the flip plane and XORs h(j') into the crossing codeword, and it XORs the sum of its own h(j) into its own syndrome, which becomes zero. A flip in the right half of set s at position j lies in column C = ROWS - 1 - j of block s and crosses into row C of set s + 1 at position 2 ROWS - 1 - r, which may be the forming set. A flip in the left half at position j lies in row R = 2 ROWS - 1 - j of block s - 1 and crosses into row R of set s - 1 at position ROWS - 1 - r, unless set s - 1 has left the window. Every syndrome write bumps the codeword's version tag.
 
 When two results of a carrier would flip the same bit in the same cycle (the two codewords through one bit), the earlier in the validation order is applied and the later one is discarded, because the earlier one wrote its syndrome. The later codeword is decoded again from its new syndrome. Two syndrome deltas to one codeword, from kb_syn and kb_supd in any order or in the same cycle, both take effect, because syndrome writes are XOR deltas and the order of deltas is free.
 
-The pool applies up to 8 flips per cycle among the carriers. A carrier that has results waiting receives at least 2 of them per cycle. A toggle reaches the flip plane at most 15 cycles after its result is validated, and G = 16 rows covers that time at the retirement rate.
+The flip budget is 8 flips per cycle, shared through a flip credit per carrier of 0 to 4. At the end of each cycle, every carrier with a result to apply accrues 2, and the rest of the 8 goes in rotation among those carriers, first to those whose first result in the serial order was held by the flip credit in that cycle, up to 4 each. A result is applied only when its flips fit the credit left. The first result of a carrier is held by the flip credit in at most two consecutive cycles, whatever the other carriers do. The carriers apply at most 8 N + 16 flips in any N cycles, and one carrier at most 4 in a cycle.
+
+An active carrier with ready work gets 2,550 slots in every interval unless its own flips exceed its share of the flip budget, 2 per cycle over the interval, and then it throttles only itself. No other condition may hold a carrier below its floor.
+
+kb_supd offers every write of an applied result to kb_wmem on sd_valid or ft_valid within S_LAT = 7 cycles of the cycle in which the result is judged applied.
 
 Correction target
 -----------------
@@ -418,7 +424,7 @@ Issue and results
 
 kb_sched issues at most one codeword per lane per cycle, for one carrier, as a read of that carrier's lane bank (``rd_valid``, ``rd_addr`` per lane). kb_wmem accepts every read and returns the syndrome exactly RD_LAT cycles later. The value returned includes every delta already accepted into the bank's queue or pipeline, so an issued codeword never decodes a syndrome that misses an accepted write. kb_sched forwards the syndrome to the lane's engine with the sideband {carrier, epoch, slot, generation, q, position limit}.
 
-kb_supd receives each engine result. Clean and rejected results release the in-flight bit at once (and set dirty under SKIP_OFF). Corrected results enter the carrier's queue, and release the in-flight bit when validated, setting dirty when discarded. kb_supd keeps the version tag of every codeword of its carriers as one change bit. Every delta that kb_supd accepts for the codeword sets it. An issue clears it, but only when kb_supd holds no delta for that codeword that has not yet been offered to kb_wmem on sd_valid, because the issue read would miss such a delta. A delta on sd_valid in the cycle of the issue is part of the read, and a set in the cycle of an issue wins over the clear. A result passes the tag check when the change bit of its own codeword is clear after every earlier result of the carrier has been taken into account. kb_supd offers kb_sched a per-carrier ``credit_ok`` while at least 16 result entries are free beyond those queued and in flight.
+kb_supd receives each engine result. Clean and rejected results release the in-flight bit at once on port 0 (and set dirty under SKIP_OFF). The corrected results of a carrier that return in one cycle take one entry of its result queue, 16 entries per carrier. A judged result releases its in-flight bit on port 1 of its lane and sets dirty when it was discarded in the window. Results of one issue cycle return in one cycle, so kb_supd counts the carrier's issue cycles in flight, and it asserts ``credit_ok`` for the carrier while its issue cycles in flight, its queued entries, an issue in the current cycle and one more fit the 16 entries. An issue event comes one cycle after the decision that saw credit_ok.
 
 Statistics and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~

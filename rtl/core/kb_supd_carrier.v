@@ -1,15 +1,15 @@
 `include "kb_defs.vh"
 
 module kb_supd_carrier #(
-    parameter CARRIER    = 0,
-    parameter CARRIERS   = `KB_CARRIERS,
-    parameter LANES      = `KB_LANES,
     parameter ROWS       = `KB_ROWS,
-    parameter FLIPS      = `KB_FLIPS,
-    parameter SD_CREDITS = 4,
-    parameter FT_CREDITS = 4,
-    parameter RESULTS    = 128,
-    parameter VALIDATE   = 2
+    parameter LANES      = `KB_LANES,
+    parameter LANE_W     = `KB_LANE_W,
+    parameter Q_W        = 5,
+    parameter ADDR_W     = 8,
+    parameter SD_CREDITS = `KB_SD_CREDITS,
+    parameter FT_CREDITS = `KB_FT_CREDITS,
+    parameter ENTRIES    = `KB_RESULT_ENTRIES,
+    parameter FLIP_W     = 3
 ) (
     input wire clk,
     input wire rst_n,
@@ -26,104 +26,79 @@ module kb_supd_carrier #(
     output wire                               flush,
 
     // corrected results of this carrier, one per lane
-    input wire [                             LANES-1:0] push_valid,
-    input wire [LANES*$clog2((ROWS+LANES-1)/LANES)-1:0] push_q,
-    input wire [                  LANES*`KB_SLOT_W-1:0] push_slot,
-    input wire [                   LANES*`KB_GEN_W-1:0] push_gen,
-    input wire [                           LANES*2-1:0] push_count,
-    input wire [                 LANES*3*`KB_POS_W-1:0] push_pos,
-    input wire [                   $clog2(LANES+1)-1:0] return_count,
+    input wire [                LANES-1:0] push_valid,
+    input wire [            LANES*Q_W-1:0] push_q,
+    input wire [     LANES*`KB_SLOT_W-1:0] push_slot,
+    input wire [      LANES*`KB_GEN_W-1:0] push_gen,
+    input wire [              LANES*2-1:0] push_count,
+    input wire [    LANES*3*`KB_POS_W-1:0] push_pos,
+    input wire                             returned,
 
     // issues of this carrier
-    input  wire [                                          LANES-1:0] issue_valid,
-    input  wire [LANES*(`KB_SLOT_W+$clog2((ROWS+LANES-1)/LANES))-1:0] issue_addr,
-    output wire                                                       credit_ok,
+    input  wire [       LANES-1:0] issue_valid,
+    input  wire [LANES*ADDR_W-1:0] issue_addr,
+    output wire                    credit_ok,
 
     // credits returned by kb_wmem
-    input wire [LANES-1:0] sd_credit,
-    input wire [     23:0] ft_credit,
+    input wire [       LANES-1:0] sd_credit,
+    input wire [`KB_FT_BANKS-1:0] ft_credit,
 
-    // engine share
-    output wire [$clog2(VALIDATE+1)-1:0] want,
-    input  wire [   $clog2(FLIPS+1)-1:0] held_late,
-    input  wire [$clog2(VALIDATE+1)-1:0] alloc,
-    output wire [          VALIDATE-1:0] applied,
-    output wire [        VALIDATE*2-1:0] applied_count,
-
-    // validated results for the engines
-    output wire [                                          VALIDATE*2-1:0] app_count,
-    output wire [                                VALIDATE*3*`KB_POS_W-1:0] app_pos,
-    output wire [                                VALIDATE*3*`KB_POS_W-1:0] app_cross_pos,
-    output wire [                                        VALIDATE*3*5-1:0] app_tog_bank,
-    output wire [                                VALIDATE*3*`KB_ROW_W-1:0] app_tog_row,
-    output wire [                                VALIDATE*3*`KB_ROW_W-1:0] app_tog_col,
-    output wire [                                          VALIDATE*3-1:0] app_cross_valid,
-    output wire [                            VALIDATE*3*$clog2(LANES)-1:0] app_cross_lane,
-    output wire [VALIDATE*3*(`KB_SLOT_W+$clog2((ROWS+LANES-1)/LANES))-1:0] app_cross_addr,
-    output wire [                                VALIDATE*3*`KB_GEN_W-1:0] app_cross_gen,
-    output wire [                              VALIDATE*$clog2(LANES)-1:0] app_own_lane,
-    output wire [  VALIDATE*(`KB_SLOT_W+$clog2((ROWS+LANES-1)/LANES))-1:0] app_own_addr,
-    output wire [                                  VALIDATE*`KB_GEN_W-1:0] app_own_gen,
+    // flip credit
+    input  wire [FLIP_W-1:0] flip_credit,
+    output wire [FLIP_W-1:0] flip_spend,
+    output wire              flip_held,
+    output wire              flip_waiting,
 
     // releases waiting for the lane port
-    output wire [                                          LANES-1:0] release_valid,
-    output wire [LANES*(`KB_SLOT_W+$clog2((ROWS+LANES-1)/LANES))-1:0] release_addr,
-    output reg  [                                          LANES-1:0] release_dirty,
-    input  wire [                                          LANES-1:0] release_grant,
-
-    // engine outputs
-    input wire [                                          FLIPS-1:0] eng_tog_valid,
-    input wire [        FLIPS*(CARRIERS>1?$clog2(CARRIERS) : 1)-1:0] eng_tog_carrier,
-    input wire [                                        FLIPS*5-1:0] eng_tog_bank,
-    input wire [                                FLIPS*`KB_ROW_W-1:0] eng_tog_row,
-    input wire [                                FLIPS*`KB_ROW_W-1:0] eng_tog_col,
-    input wire [                                          FLIPS-1:0] eng_cross_valid,
-    input wire [        FLIPS*(CARRIERS>1?$clog2(CARRIERS) : 1)-1:0] eng_cross_carrier,
-    input wire [                            FLIPS*$clog2(LANES)-1:0] eng_cross_lane,
-    input wire [FLIPS*(`KB_SLOT_W+$clog2((ROWS+LANES-1)/LANES))-1:0] eng_cross_addr,
-    input wire [                                FLIPS*`KB_GEN_W-1:0] eng_cross_gen,
-    input wire [                                FLIPS*`KB_SYN_W-1:0] eng_cross_delta,
-    input wire [                                          FLIPS-1:0] eng_own_valid,
-    input wire [        FLIPS*(CARRIERS>1?$clog2(CARRIERS) : 1)-1:0] eng_own_carrier,
-    input wire [                            FLIPS*$clog2(LANES)-1:0] eng_own_lane,
-    input wire [FLIPS*(`KB_SLOT_W+$clog2((ROWS+LANES-1)/LANES))-1:0] eng_own_addr,
-    input wire [                                FLIPS*`KB_GEN_W-1:0] eng_own_gen,
-    input wire [                                FLIPS*`KB_SYN_W-1:0] eng_own_delta,
+    output wire [       LANES-1:0] release_valid,
+    output wire [LANES*ADDR_W-1:0] release_addr,
+    output reg  [       LANES-1:0] release_dirty,
+    input  wire [       LANES-1:0] release_grant,
 
     // writes to kb_wmem
-    output wire [                                          LANES-1:0] sd_valid,
-    output wire [LANES*(`KB_SLOT_W+$clog2((ROWS+LANES-1)/LANES))-1:0] sd_addr,
-    output wire [                                LANES*`KB_GEN_W-1:0] sd_gen,
-    output wire [                                LANES*`KB_SYN_W-1:0] sd_delta,
-    output wire [                                               23:0] ft_valid,
-    output wire [                                   24*`KB_ROW_W-1:0] ft_row,
-    output wire [                                   24*`KB_ROW_W-1:0] ft_col
+    output wire [                 LANES-1:0] sd_valid,
+    output wire [          LANES*ADDR_W-1:0] sd_addr,
+    output wire [       LANES*`KB_GEN_W-1:0] sd_gen,
+    output wire [       LANES*`KB_SYN_W-1:0] sd_delta,
+    output wire [          `KB_FT_BANKS-1:0] ft_valid,
+    output wire [`KB_FT_BANKS*`KB_ROW_W-1:0] ft_row,
+    output wire [`KB_FT_BANKS*`KB_ROW_W-1:0] ft_col,
+    output wire [`KB_FT_BANKS*`KB_GEN_W-1:0] ft_gen
 );
 
-  localparam LANE_W = $clog2(LANES);
-  localparam Q_W = $clog2((ROWS + LANES - 1) / LANES);
   localparam RPL = 1 << Q_W;
   localparam SLOT_W = `KB_SLOT_W;
-  localparam ADDR_W = SLOT_W + Q_W;
   localparam SLOTS = `KB_SET_SLOTS;
   localparam BANK_DEPTH = SLOTS * RPL;
   localparam GEN_W = `KB_GEN_W;
   localparam EPOCH_W = `KB_EPOCH_W;
   localparam POS_W = `KB_POS_W;
   localparam ROW_W = `KB_ROW_W;
-  localparam V = VALIDATE;
+  localparam SYN_W = `KB_SYN_W;
+  localparam FT_BANKS = `KB_FT_BANKS;
+  localparam BANK_W = `KB_FT_BANK_W;
+  localparam V = `KB_JUDGE;
+  localparam FLIPS = `KB_FLIP_BANK;
   localparam WANT_W = $clog2(V + 1);
   localparam SELECT_W = (V > 1) ? $clog2(V) : 1;
-  localparam FT_BANKS = 24;
-  localparam BANK_W = 5;
-  localparam OFFSETS = 4;
-  localparam LIST = 7;
-  localparam MOST_CREDITS = (SD_CREDITS > FT_CREDITS) ? SD_CREDITS : FT_CREDITS;
-  localparam CRED_W = ($clog2(MOST_CREDITS + 1) > 3) ? $clog2(MOST_CREDITS + 1) : 3;
-  localparam COUNT_W = $clog2(RESULTS + 1) + 1;
-  localparam QCOUNT_W = $clog2(RESULTS + 1);
+  localparam DEPTH = `KB_WRITE_DEPTH;
+  localparam DEPTH_W = $clog2(DEPTH);
+  localparam ROOM_W = DEPTH_W + 1;
+  localparam SD_CREDIT_W = $clog2(SD_CREDITS + 1);
+  localparam FT_CREDIT_W = $clog2(FT_CREDITS + 1);
+  localparam ENTRY_PTR_W = $clog2(ENTRIES);
+  localparam ENTRY_COUNT_W = ENTRY_PTR_W + 2;
+  localparam SD_W = ADDR_W + GEN_W + SYN_W;
+  localparam FT_W = GEN_W + 2 * ROW_W;
+  localparam SD_SOURCES = V + FLIPS;
 
-  // queue entry fields
+  // result fields, and candidate entries with their lane
+  localparam R_Q = 0;
+  localparam R_SLOT = R_Q + Q_W;
+  localparam R_GEN = R_SLOT + SLOT_W;
+  localparam R_COUNT = R_GEN + GEN_W;
+  localparam R_POS = R_COUNT + 2;
+  localparam RESULT_W = R_POS + 3 * POS_W;
   localparam E_LANE = 0;
   localparam E_Q = E_LANE + LANE_W;
   localparam E_SLOT = E_Q + Q_W;
@@ -145,46 +120,62 @@ module kb_supd_carrier #(
 
   assign flush = (win_epoch != epoch_reg);
 
-  // result queue
-  reg [LANES*ENTRY_W-1:0] push_data;
+  // result queue, one entry per return cycle
+  reg [LANES*RESULT_W-1:0] push_data;
 
   always @(*) begin : push_pack
     integer lane;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      push_data[lane*ENTRY_W+:ENTRY_W] = {
+      push_data[lane*RESULT_W+:RESULT_W] = {
         push_pos[lane*3*POS_W+:3*POS_W],
         push_count[lane*2+:2],
         push_gen[lane*GEN_W+:GEN_W],
         push_slot[lane*SLOT_W+:SLOT_W],
-        push_q[lane*Q_W+:Q_W],
-        lane[LANE_W-1:0]
+        push_q[lane*Q_W+:Q_W]
       };
     end
   end
 
-  wire [        V-1:0] head_valid;
-  wire [V*ENTRY_W-1:0] head_data;
-  wire [ QCOUNT_W-1:0] queue_count;
-  reg  [   WANT_W-1:0] pop;
+  wire [            V-1:0] head_valid;
+  wire [     V*LANE_W-1:0] head_lane;
+  wire [   V*RESULT_W-1:0] head_result;
+  wire [ENTRY_COUNT_W-1:0] entry_count;
+  reg  [       WANT_W-1:0] pop;
 
-  kb_supd_queue #(
-      .WIDTH(ENTRY_W),
-      .LANES(LANES),
-      .DEPTH(RESULTS),
-      .READS(V)
-  ) u_queue (
+  kb_supd_results #(
+      .LANES  (LANES),
+      .LANE_W (LANE_W),
+      .WIDTH  (RESULT_W),
+      .DEPTH  (ENTRIES),
+      .PTR_W  (ENTRY_PTR_W),
+      .READS  (V),
+      .POP_W  (WANT_W),
+      .COUNT_W(ENTRY_COUNT_W)
+  ) u_results (
       .clk       (clk),
       .rst_n     (rst_n),
       .clear     (flush),
-      .push_valid(push_valid & {LANES{!flush}}),
+      .push_mask (push_valid & {LANES{!flush}}),
       .push_data (push_data),
       .pop       (pop),
       .head_valid(head_valid),
-      .head_data (head_data),
-      .count     (queue_count)
+      .head_lane (head_lane),
+      .head_data (head_result),
+      .count     (entry_count)
   );
 
-  // targets of the queue head
+  reg [V*ENTRY_W-1:0] head_data;
+
+  always @(*) begin : head_pack
+    integer index;
+    for (index = 0; index < V; index = index + 1) begin
+      head_data[index*ENTRY_W+:ENTRY_W] = {
+        head_result[index*RESULT_W+:RESULT_W], head_lane[index*LANE_W+:LANE_W]
+      };
+    end
+  end
+
+  // targets of the head results
   wire [       V*3-1:0] head_flip_valid;
   wire [       V*3-1:0] head_flip_right;
   wire [V*3*BANK_W-1:0] head_tog_bank;
@@ -199,9 +190,9 @@ module kb_supd_carrier #(
   generate
     for (head = 0; head < V; head = head + 1) begin : g_head
       kb_supd_derive #(
-          .ROWS (ROWS),
-          .LANES(LANES),
-          .Q_W  (Q_W)
+          .ROWS  (ROWS),
+          .LANES (LANES),
+          .Q_W   (Q_W)
       ) u_derive (
           .lane      (head_data[head*ENTRY_W+E_LANE+:LANE_W]),
           .q         (head_data[head*ENTRY_W+E_Q+:Q_W]),
@@ -221,7 +212,7 @@ module kb_supd_carrier #(
     end
   endgenerate
 
-  // candidates at the front of the queue, with their targets
+  // candidates at the front of the serial order, with their targets
   reg [         V-1:0] cand_valid_reg;
   reg [         V-1:0] cand_stale_reg;
   reg [ V*ENTRY_W-1:0] cand_entry_reg;
@@ -235,11 +226,11 @@ module kb_supd_carrier #(
   reg [ V*3*POS_W-1:0] cand_cross_pos_reg;
   reg [  V*ADDR_W-1:0] cand_own_addr_reg;
 
-  // fields of the candidates
   reg [  V*LANE_W-1:0] cand_lane;
   reg [  V*SLOT_W-1:0] cand_slot;
   reg [   V*GEN_W-1:0] cand_gen;
   reg [       V*2-1:0] cand_count;
+  reg [ V*3*POS_W-1:0] cand_pos;
   reg [    WANT_W-1:0] cand_total;
 
   always @(*) begin : cand_fields
@@ -250,44 +241,44 @@ module kb_supd_carrier #(
       cand_slot[index*SLOT_W+:SLOT_W] = cand_entry_reg[index*ENTRY_W+E_SLOT+:SLOT_W];
       cand_gen[index*GEN_W+:GEN_W] = cand_entry_reg[index*ENTRY_W+E_GEN+:GEN_W];
       cand_count[index*2+:2] = cand_entry_reg[index*ENTRY_W+E_COUNT+:2];
+      cand_pos[index*3*POS_W+:3*POS_W] = cand_entry_reg[index*ENTRY_W+E_POS+:3*POS_W];
       cand_total = cand_total + {{(WANT_W - 1) {1'b0}}, cand_valid_reg[index]};
     end
   end
 
-  assign want = cand_total;
-  assign applied_count = cand_count;
-
-  // version tags, one change bit per codeword
-  reg  [  LANES*BANK_DEPTH-1:0] change_reg;
+  // change-since-issue bit per codeword
+  reg  [LANES*BANK_DEPTH-1:0] change_reg;
 
   // one release per lane waiting for the lane's port
-  reg  [             LANES-1:0] release_valid_reg;
-  reg  [      LANES*ADDR_W-1:0] release_addr_reg;
-  reg  [       LANES*GEN_W-1:0] release_gen_reg;
-  reg  [             LANES-1:0] release_dirty_reg;
+  reg  [           LANES-1:0] release_valid_reg;
+  reg  [    LANES*ADDR_W-1:0] release_addr_reg;
+  reg  [     LANES*GEN_W-1:0] release_gen_reg;
+  reg  [           LANES-1:0] release_dirty_reg;
 
-  // admission and validation
-  wire [                 V-1:0] admitted;
-  wire [                 V-1:0] in_window;
-  wire [               V*3-1:0] cross_exists;
-  wire [         V*3*GEN_W-1:0] cross_gen;
-  wire [V*FT_BANKS*OFFSETS-1:0] ft_mask;
-  wire [   V*LANES*OFFSETS-1:0] sd_mask;
-  wire [            WANT_W-1:0] admit_count;
-  wire [  FT_BANKS*OFFSETS-1:0] ft_taken;
-  wire [     LANES*OFFSETS-1:0] sd_taken;
-  wire [   FT_BANKS*CRED_W-1:0] ft_credit_left;
-  wire [      LANES*CRED_W-1:0] sd_credit_left;
-  wire [        LANES*LIST-1:0] sd_pending;
-  wire [ LANES*LIST*ADDR_W-1:0] sd_pending_addr;
+  // writes held per bank, and room left in the write queues
+  wire [FT_BANKS*ROOM_W-1:0] ft_held;
+  wire [   LANES*ROOM_W-1:0] sd_held;
+  wire [FT_BANKS*ROOM_W-1:0] ft_room;
+  wire [   LANES*ROOM_W-1:0] sd_room;
 
-  kb_supd_admit #(
-      .LANES   (LANES),
-      .Q_W     (Q_W),
-      .FLIPS   (FLIPS),
-      .VALIDATE(V),
-      .CRED_W  (CRED_W)
-  ) u_admit (
+  // judgement
+  wire [               V-1:0] judged;
+  wire [               V-1:0] applied;
+  wire [               V-1:0] in_window;
+  wire [             V*3-1:0] cross_exists;
+  wire [       V*3*GEN_W-1:0] cross_gen;
+  wire [       V*3*GEN_W-1:0] tog_gen;
+  wire [          WANT_W-1:0] judge_count;
+
+  kb_supd_judge #(
+      .LANES (LANES),
+      .LANE_W(LANE_W),
+      .Q_W   (Q_W),
+      .ADDR_W(ADDR_W),
+      .JUDGE (V),
+      .ROOM_W(ROOM_W),
+      .FLIP_W(FLIP_W)
+  ) u_judge (
       .flush          (flush),
       .win_gen        (win_gen),
       .win_active     (win_active),
@@ -309,79 +300,202 @@ module kb_supd_carrier #(
       .cand_cross_lane(cand_cross_lane_reg),
       .cand_cross_addr(cand_cross_addr_reg),
       .cand_own_addr  (cand_own_addr_reg),
-      .ft_taken       (ft_taken),
-      .sd_taken       (sd_taken),
-      .ft_credit_left (ft_credit_left),
-      .sd_credit_left (sd_credit_left),
-      .held_late      (held_late),
-      .alloc          (alloc),
+      .ft_room        (ft_room),
+      .sd_room        (sd_room),
+      .flip_credit    (flip_credit),
       .release_valid  (release_valid_reg),
       .release_grant  (release_grant),
-      .admitted       (admitted),
+      .judged         (judged),
       .applied        (applied),
       .in_window      (in_window),
       .cross_exists   (cross_exists),
       .cross_gen      (cross_gen),
-      .ft_mask        (ft_mask),
-      .sd_mask        (sd_mask),
-      .admit_count    (admit_count)
+      .tog_gen        (tog_gen),
+      .judge_count    (judge_count),
+      .flip_spend     (flip_spend),
+      .flip_held      (flip_held),
+      .flip_waiting   (flip_waiting)
   );
 
-  // bank calendars, credits and the writes to kb_wmem
-  kb_supd_bank #(
-      .CARRIER   (CARRIER),
-      .CARRIERS  (CARRIERS),
-      .LANES     (LANES),
-      .Q_W       (Q_W),
-      .FLIPS     (FLIPS),
-      .SD_CREDITS(SD_CREDITS),
-      .FT_CREDITS(FT_CREDITS),
-      .VALIDATE  (V),
-      .CRED_W    (CRED_W),
-      .LIST      (LIST)
-  ) u_bank (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .flush            (flush),
-      .applied          (applied),
-      .ft_mask          (ft_mask),
-      .sd_mask          (sd_mask),
-      .cand_count       (cand_count),
-      .cand_own_addr    (cand_own_addr_reg),
-      .cand_cross_addr  (cand_cross_addr_reg),
-      .sd_pending       (sd_pending),
-      .sd_pending_addr  (sd_pending_addr),
-      .ft_taken         (ft_taken),
-      .sd_taken         (sd_taken),
-      .ft_credit_left   (ft_credit_left),
-      .sd_credit_left   (sd_credit_left),
-      .sd_credit        (sd_credit),
-      .ft_credit        (ft_credit),
-      .eng_tog_valid    (eng_tog_valid),
-      .eng_tog_carrier  (eng_tog_carrier),
-      .eng_tog_bank     (eng_tog_bank),
-      .eng_tog_row      (eng_tog_row),
-      .eng_tog_col      (eng_tog_col),
-      .eng_cross_valid  (eng_cross_valid),
-      .eng_cross_carrier(eng_cross_carrier),
-      .eng_cross_lane   (eng_cross_lane),
-      .eng_cross_addr   (eng_cross_addr),
-      .eng_cross_gen    (eng_cross_gen),
-      .eng_cross_delta  (eng_cross_delta),
-      .eng_own_valid    (eng_own_valid),
-      .eng_own_carrier  (eng_own_carrier),
-      .eng_own_lane     (eng_own_lane),
-      .eng_own_addr     (eng_own_addr),
-      .eng_own_gen      (eng_own_gen),
-      .eng_own_delta    (eng_own_delta),
-      .sd_valid         (sd_valid),
-      .sd_addr          (sd_addr),
-      .sd_gen           (sd_gen),
-      .sd_delta         (sd_delta),
-      .ft_valid         (ft_valid),
-      .ft_row           (ft_row),
-      .ft_col           (ft_col)
+  // apply stage and column lookups
+  wire [   SD_SOURCES-1:0] sd_src_valid;
+  wire [SD_SOURCES*LANE_W-1:0] sd_src_lane;
+  wire [ SD_SOURCES*SD_W-1:0] sd_src_data;
+  wire [        FLIPS-1:0] ft_src_valid;
+  wire [ FLIPS*BANK_W-1:0] ft_src_bank;
+  wire [   FLIPS*FT_W-1:0] ft_src_data;
+
+  kb_supd_apply #(
+      .LANE_W(LANE_W),
+      .ADDR_W(ADDR_W),
+      .JUDGE (V),
+      .FLIPS (FLIPS)
+  ) u_apply (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .applied     (applied),
+      .own_lane    (cand_lane),
+      .own_addr    (cand_own_addr_reg),
+      .own_gen     (cand_gen),
+      .flip_valid  (cand_flip_valid_reg),
+      .pos         (cand_pos),
+      .cross_pos   (cand_cross_pos_reg),
+      .tog_bank    (cand_tog_bank_reg),
+      .tog_row     (cand_tog_row_reg),
+      .tog_col     (cand_tog_col_reg),
+      .tog_gen     (tog_gen),
+      .cross_valid (cross_exists),
+      .cross_lane  (cand_cross_lane_reg),
+      .cross_addr  (cand_cross_addr_reg),
+      .cross_gen   (cross_gen),
+      .sd_src_valid(sd_src_valid),
+      .sd_src_lane (sd_src_lane),
+      .sd_src_data (sd_src_data),
+      .ft_src_valid(ft_src_valid),
+      .ft_src_bank (ft_src_bank),
+      .ft_src_data (ft_src_data)
   );
+
+  // write queues per bank, with the credits of kb_wmem
+  wire [LANES-1:0] delta_pending;
+
+  genvar b;
+  generate
+    for (b = 0; b < LANES; b = b + 1) begin : g_lane
+      reg  [SD_SOURCES-1:0] push;
+      reg  [   ROOM_W-1:0] incoming;
+      wire [   ROOM_W-1:0] used;
+      wire [     SD_W-1:0] out_data;
+      wire                 probe_hit;
+      reg                  staged_hit;
+      reg  [SD_CREDIT_W-1:0] credit_reg;
+
+      always @(*) begin : route
+        integer source;
+        incoming   = {ROOM_W{1'b0}};
+        staged_hit = 1'b0;
+        for (source = 0; source < SD_SOURCES; source = source + 1) begin
+          push[source] = sd_src_valid[source] &&
+              (sd_src_lane[source*LANE_W+:LANE_W] == b[LANE_W-1:0]);
+          incoming = incoming + {{(ROOM_W - 1) {1'b0}}, push[source]};
+          if (push[source] && (sd_src_data[source*SD_W+:ADDR_W] == issue_addr[b*ADDR_W+:ADDR_W])) begin
+            staged_hit = 1'b1;
+          end
+        end
+      end
+
+      kb_supd_wqueue #(
+          .WIDTH  (SD_W),
+          .DEPTH  (DEPTH),
+          .PTR_W  (DEPTH_W),
+          .SOURCES(SD_SOURCES),
+          .KEY_W  (ADDR_W)
+      ) u_queue (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .clear     (flush),
+          .push_valid(push),
+          .push_data (sd_src_data),
+          .out_valid (sd_valid[b]),
+          .out_data  (out_data),
+          .used      (used),
+          .probe_key (issue_addr[b*ADDR_W+:ADDR_W]),
+          .probe_hit (probe_hit)
+      );
+
+      assign sd_addr[b*ADDR_W+:ADDR_W] = out_data[0+:ADDR_W];
+      assign sd_gen[b*GEN_W+:GEN_W] = out_data[ADDR_W+:GEN_W];
+      assign sd_delta[b*SYN_W+:SYN_W] = out_data[ADDR_W+GEN_W+:SYN_W];
+      assign delta_pending[b] = probe_hit || staged_hit;
+
+      // a write takes a credit when it leaves for kb_wmem
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          credit_reg <= SD_CREDITS[SD_CREDIT_W-1:0];
+        end else begin
+          credit_reg <= credit_reg + {{(SD_CREDIT_W - 1) {1'b0}}, sd_credit[b]} -
+              {{(SD_CREDIT_W - 1) {1'b0}}, sd_valid[b]};
+        end
+      end
+
+      // queued and staged writes hold their credit, and S_LAT bounds the queue
+      wire [SD_CREDIT_W+ROOM_W-1:0] held = {{SD_CREDIT_W{1'b0}}, used} +
+          {{SD_CREDIT_W{1'b0}}, incoming};
+      wire [SD_CREDIT_W+ROOM_W-1:0] credit = {{ROOM_W{1'b0}}, credit_reg};
+      wire [SD_CREDIT_W+ROOM_W-1:0] limit = (credit < DEPTH) ? credit : DEPTH;
+      wire [SD_CREDIT_W+ROOM_W-1:0] room = (limit > held) ? limit - held : {(SD_CREDIT_W + ROOM_W) {1'b0}};
+      assign sd_room[b*ROOM_W+:ROOM_W] = room[ROOM_W-1:0];
+      assign sd_held[b*ROOM_W+:ROOM_W] = held[ROOM_W-1:0];
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [SD_CREDIT_W-1:0] room_high = room[SD_CREDIT_W+ROOM_W-1:ROOM_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+
+    for (b = 0; b < FT_BANKS; b = b + 1) begin : g_flip
+      reg  [     FLIPS-1:0] push;
+      reg  [    ROOM_W-1:0] incoming;
+      wire [    ROOM_W-1:0] used;
+      wire [      FT_W-1:0] out_data;
+      reg  [FT_CREDIT_W-1:0] credit_reg;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire                  probe_unused;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      always @(*) begin : route
+        integer source;
+        incoming = {ROOM_W{1'b0}};
+        for (source = 0; source < FLIPS; source = source + 1) begin
+          push[source] = ft_src_valid[source] &&
+              (ft_src_bank[source*BANK_W+:BANK_W] == b[BANK_W-1:0]);
+          incoming = incoming + {{(ROOM_W - 1) {1'b0}}, push[source]};
+        end
+      end
+
+      kb_supd_wqueue #(
+          .WIDTH  (FT_W),
+          .DEPTH  (DEPTH),
+          .PTR_W  (DEPTH_W),
+          .SOURCES(FLIPS),
+          .KEY_W  (1)
+      ) u_queue (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .clear     (flush),
+          .push_valid(push),
+          .push_data (ft_src_data),
+          .out_valid (ft_valid[b]),
+          .out_data  (out_data),
+          .used      (used),
+          .probe_key (1'b0),
+          .probe_hit (probe_unused)
+      );
+
+      assign ft_row[b*ROW_W+:ROW_W] = out_data[0+:ROW_W];
+      assign ft_col[b*ROW_W+:ROW_W] = out_data[ROW_W+:ROW_W];
+      assign ft_gen[b*GEN_W+:GEN_W] = out_data[2*ROW_W+:GEN_W];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          credit_reg <= FT_CREDITS[FT_CREDIT_W-1:0];
+        end else begin
+          credit_reg <= credit_reg + {{(FT_CREDIT_W - 1) {1'b0}}, ft_credit[b]} -
+              {{(FT_CREDIT_W - 1) {1'b0}}, ft_valid[b]};
+        end
+      end
+
+      wire [FT_CREDIT_W+ROOM_W-1:0] held = {{FT_CREDIT_W{1'b0}}, used} +
+          {{FT_CREDIT_W{1'b0}}, incoming};
+      wire [FT_CREDIT_W+ROOM_W-1:0] credit = {{ROOM_W{1'b0}}, credit_reg};
+      wire [FT_CREDIT_W+ROOM_W-1:0] limit = (credit < DEPTH) ? credit : DEPTH;
+      wire [FT_CREDIT_W+ROOM_W-1:0] room = (limit > held) ? limit - held : {(FT_CREDIT_W + ROOM_W) {1'b0}};
+      assign ft_room[b*ROOM_W+:ROOM_W] = room[ROOM_W-1:0];
+      assign ft_held[b*ROOM_W+:ROOM_W] = held[ROOM_W-1:0];
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [FT_CREDIT_W-1:0] room_high = room[FT_CREDIT_W+ROOM_W-1:ROOM_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
 
   // a crossing of this cycle's applied results into a waiting codeword; automatic because two
   // always blocks call it, and a static function would share its loop variables between them
@@ -408,29 +522,19 @@ module kb_supd_carrier #(
     end
   endfunction
 
-  // a queued result is stale once a delta for its codeword was written or is reserved
+  // a result is stale once a delta for its codeword was accepted after its issue
   reg [V-1:0] head_stale;
 
   always @(*) begin : head_stale_logic
     integer index;
-    integer slot;
     reg [LANE_W-1:0] lane;
     reg [ADDR_W-1:0] addr;
     for (index = 0; index < V; index = index + 1) begin
       lane = head_data[index*ENTRY_W+E_LANE+:LANE_W];
       addr = head_own_addr[index*ADDR_W+:ADDR_W];
-      head_stale[index] = change_reg[lane*BANK_DEPTH+addr];
-      for (slot = 0; slot < LIST; slot = slot + 1) begin
-        if (sd_pending[lane*LIST+slot] &&
-            (sd_pending_addr[(lane*LIST+slot)*ADDR_W+:ADDR_W] == addr)) begin
-          head_stale[index] = 1'b1;
-        end
-      end
-      if (crossed(
-              lane, addr, applied, cross_exists, cand_cross_lane_reg, cand_cross_addr_reg
-          )) begin
-        head_stale[index] = 1'b1;
-      end
+      head_stale[index] = change_reg[lane*BANK_DEPTH+addr] || crossed(
+          lane, addr, applied, cross_exists, cand_cross_lane_reg, cand_cross_addr_reg
+      );
     end
   end
 
@@ -450,13 +554,13 @@ module kb_supd_carrier #(
     end
   end
 
-  // refill the candidates from the queue
+  // refill the candidates from the head entry
   reg [WANT_W-1:0] kept;
 
   always @(*) begin : pop_logic
     integer index;
     reg [SELECT_W-1:0] select;
-    kept = cand_total - admit_count;
+    kept = cand_total - judge_count;
     pop  = {WANT_W{1'b0}};
     for (index = 0; index < V; index = index + 1) begin
       select = index[SELECT_W-1:0] - kept[SELECT_W-1:0];
@@ -488,7 +592,7 @@ module kb_supd_carrier #(
     reg [SELECT_W-1:0] select;
     for (index = 0; index < V; index = index + 1) begin
       if (index[WANT_W-1:0] < kept) begin
-        select = index[SELECT_W-1:0] + admit_count[SELECT_W-1:0];
+        select = index[SELECT_W-1:0] + judge_count[SELECT_W-1:0];
         cand_stale_reg[index] <= keep_stale[select];
         cand_entry_reg[index*ENTRY_W+:ENTRY_W] <= cand_entry_reg[select*ENTRY_W+:ENTRY_W];
         cand_flip_valid_reg[index*3+:3] <= cand_flip_valid_reg[select*3+:3];
@@ -519,73 +623,35 @@ module kb_supd_carrier #(
     end
   end
 
-  // validated results for the engines
-  reg [       V*2-1:0] app_count_reg;
-  reg [ V*3*POS_W-1:0] app_pos_reg;
-  reg [ V*3*POS_W-1:0] app_cross_pos_reg;
-  reg [V*3*BANK_W-1:0] app_tog_bank_reg;
-  reg [ V*3*ROW_W-1:0] app_tog_row_reg;
-  reg [ V*3*ROW_W-1:0] app_tog_col_reg;
-  reg [       V*3-1:0] app_cross_valid_reg;
-  reg [V*3*LANE_W-1:0] app_cross_lane_reg;
-  reg [V*3*ADDR_W-1:0] app_cross_addr_reg;
-  reg [ V*3*GEN_W-1:0] app_cross_gen_reg;
-  reg [  V*LANE_W-1:0] app_own_lane_reg;
-  reg [  V*ADDR_W-1:0] app_own_addr_reg;
-  reg [   V*GEN_W-1:0] app_own_gen_reg;
-
-  always @(posedge clk) begin : applied_data
-    integer index;
-    for (index = 0; index < V; index = index + 1) begin
-      if (applied[index]) begin
-        app_count_reg[index*2+:2] <= cand_count[index*2+:2];
-        app_pos_reg[index*3*POS_W+:3*POS_W] <= cand_entry_reg[index*ENTRY_W+E_POS+:3*POS_W];
-        app_cross_pos_reg[index*3*POS_W+:3*POS_W] <= cand_cross_pos_reg[index*3*POS_W+:3*POS_W];
-        app_tog_bank_reg[index*3*BANK_W+:3*BANK_W] <= cand_tog_bank_reg[index*3*BANK_W+:3*BANK_W];
-        app_tog_row_reg[index*3*ROW_W+:3*ROW_W] <= cand_tog_row_reg[index*3*ROW_W+:3*ROW_W];
-        app_tog_col_reg[index*3*ROW_W+:3*ROW_W] <= cand_tog_col_reg[index*3*ROW_W+:3*ROW_W];
-        app_cross_valid_reg[index*3+:3] <= cross_exists[index*3+:3];
-        app_cross_lane_reg[index*3*LANE_W+:3*LANE_W] <= cand_cross_lane_reg[index*3*LANE_W+:3*LANE_W];
-        app_cross_addr_reg[index*3*ADDR_W+:3*ADDR_W] <= cand_cross_addr_reg[index*3*ADDR_W+:3*ADDR_W];
-        app_cross_gen_reg[index*3*GEN_W+:3*GEN_W] <= cross_gen[index*3*GEN_W+:3*GEN_W];
-        app_own_lane_reg[index*LANE_W+:LANE_W] <= cand_lane[index*LANE_W+:LANE_W];
-        app_own_addr_reg[index*ADDR_W+:ADDR_W] <= cand_own_addr_reg[index*ADDR_W+:ADDR_W];
-        app_own_gen_reg[index*GEN_W+:GEN_W] <= cand_gen[index*GEN_W+:GEN_W];
-      end
-    end
-  end
-
-  assign app_count = app_count_reg;
-  assign app_pos = app_pos_reg;
-  assign app_cross_pos = app_cross_pos_reg;
-  assign app_tog_bank = app_tog_bank_reg;
-  assign app_tog_row = app_tog_row_reg;
-  assign app_tog_col = app_tog_col_reg;
-  assign app_cross_valid = app_cross_valid_reg;
-  assign app_cross_lane = app_cross_lane_reg;
-  assign app_cross_addr = app_cross_addr_reg;
-  assign app_cross_gen = app_cross_gen_reg;
-  assign app_own_lane = app_own_lane_reg;
-  assign app_own_addr = app_own_addr_reg;
-  assign app_own_gen = app_own_gen_reg;
-
-  // a delta on the outputs sets the change bit and an issue clears it. The issue read of
-  // the same cycle contains that delta, so the clear wins, and reserved deltas that are
-  // not on the outputs yet make a result stale through the bank lists instead.
+  // change bits: set by every delta validated here, cleared by an issue once no delta for the
+  // codeword waits in this unit, because the issue read would miss such a delta
   localparam [BANK_DEPTH-1:0] ONE_ENTRY = 1;
 
   reg [LANES*BANK_DEPTH-1:0] change_next;
 
   always @(*) begin : change_logic
     integer lane;
+    integer index;
+    integer flip;
     reg [BANK_DEPTH-1:0] set_mask;
     reg [BANK_DEPTH-1:0] clear_mask;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      set_mask = sd_valid[lane] ? (ONE_ENTRY << sd_addr[lane*ADDR_W+:ADDR_W]) : {BANK_DEPTH{1'b0}};
-      clear_mask = issue_valid[lane] ? (ONE_ENTRY << issue_addr[lane*ADDR_W+:ADDR_W]) :
-          {BANK_DEPTH{1'b0}};
+      set_mask = {BANK_DEPTH{1'b0}};
+      for (index = 0; index < V; index = index + 1) begin
+        if (applied[index] && (cand_lane[index*LANE_W+:LANE_W] == lane[LANE_W-1:0])) begin
+          set_mask = set_mask | (ONE_ENTRY << cand_own_addr_reg[index*ADDR_W+:ADDR_W]);
+        end
+        for (flip = 0; flip < 3; flip = flip + 1) begin
+          if (applied[index] && cross_exists[index*3+flip] &&
+              (cand_cross_lane_reg[(index*3+flip)*LANE_W+:LANE_W] == lane[LANE_W-1:0])) begin
+            set_mask = set_mask | (ONE_ENTRY << cand_cross_addr_reg[(index*3+flip)*ADDR_W+:ADDR_W]);
+          end
+        end
+      end
+      clear_mask = (issue_valid[lane] && !delta_pending[lane]) ?
+          (ONE_ENTRY << issue_addr[lane*ADDR_W+:ADDR_W]) : {BANK_DEPTH{1'b0}};
       change_next[lane*BANK_DEPTH+:BANK_DEPTH] =
-          (change_reg[lane*BANK_DEPTH+:BANK_DEPTH] | set_mask) & ~clear_mask;
+          (change_reg[lane*BANK_DEPTH+:BANK_DEPTH] & ~clear_mask) | set_mask;
     end
   end
 
@@ -597,40 +663,29 @@ module kb_supd_carrier #(
     end
   end
 
-  // result credits toward kb_sched
-  reg [COUNT_W-1:0] in_flight_reg;
-  reg [$clog2(LANES+1)-1:0] issue_count;
-
-  always @(*) begin : issue_count_logic
-    integer lane;
-    issue_count = {($clog2(LANES + 1)) {1'b0}};
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      issue_count = issue_count + {{($clog2(LANES + 1) - 1) {1'b0}}, issue_valid[lane]};
-    end
-  end
+  // result credits toward kb_sched, counted in return cycles: the results of one issue cycle
+  // come back in one cycle and take at most one entry
+  reg [ENTRY_COUNT_W-1:0] in_flight_reg;
+  wire issued = |issue_valid;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      in_flight_reg <= {COUNT_W{1'b0}};
+      in_flight_reg <= {ENTRY_COUNT_W{1'b0}};
     end else begin
-      in_flight_reg <= in_flight_reg + {{(COUNT_W - $clog2(LANES + 1)) {1'b0}}, issue_count} -
-          {{(COUNT_W - $clog2(LANES + 1)) {1'b0}}, return_count};
+      in_flight_reg <= in_flight_reg + {{(ENTRY_COUNT_W - 1) {1'b0}}, issued} -
+          {{(ENTRY_COUNT_W - 1) {1'b0}}, returned};
     end
   end
 
-  localparam [COUNT_W+1:0] MARGIN = LANES[COUNT_W+1:0];
-  localparam [COUNT_W+1:0] CAPACITY = RESULTS[COUNT_W+1:0];
-  wire [COUNT_W-1:0] queued = {{(COUNT_W - QCOUNT_W) {1'b0}}, queue_count} +
-      {{(COUNT_W - WANT_W) {1'b0}}, cand_total};
-  // issue events come a cycle after the decision that saw credit_ok, so those of this
-  // cycle count as in flight already
-  wire [COUNT_W+1:0] committed = {2'b00, in_flight_reg} + {{(COUNT_W + 2 - $clog2(
-      LANES + 1
-  )) {1'b0}}, issue_count} + {2'b00, queued} + MARGIN;
+  // issue events come a cycle after the decision that saw credit_ok, so those of this cycle
+  // count as in flight already, and one more entry is kept for the decision of this cycle
+  localparam integer CAPACITY_VALUE = ENTRIES;
+  localparam [ENTRY_COUNT_W+1:0] CAPACITY = CAPACITY_VALUE[ENTRY_COUNT_W+1:0];
+  wire [ENTRY_COUNT_W+1:0] committed = {2'b00, in_flight_reg} + {2'b00, entry_count} +
+      {{(ENTRY_COUNT_W + 1) {1'b0}}, issued} + 1'b1;
   assign credit_ok = (committed <= CAPACITY);
 
   // releases wait for their lane port
-
   always @(posedge clk) begin : release_update
     integer index;
     integer lane;
@@ -645,7 +700,7 @@ module kb_supd_carrier #(
       end
       for (index = 0; index < V; index = index + 1) begin
         own_lane = cand_lane[index*LANE_W+:LANE_W];
-        if (admitted[index]) begin
+        if (judged[index]) begin
           release_valid_reg[own_lane] <= 1'b1;
         end
       end
@@ -657,7 +712,7 @@ module kb_supd_carrier #(
     reg [LANE_W-1:0] own_lane;
     for (index = 0; index < V; index = index + 1) begin
       own_lane = cand_lane[index*LANE_W+:LANE_W];
-      if (admitted[index]) begin
+      if (judged[index]) begin
         release_addr_reg[own_lane*ADDR_W+:ADDR_W] <= cand_own_addr_reg[index*ADDR_W+:ADDR_W];
         release_gen_reg[own_lane*GEN_W+:GEN_W] <= cand_gen[index*GEN_W+:GEN_W];
         release_dirty_reg[own_lane] <= !applied[index] && in_window[index];

@@ -43,6 +43,16 @@
 `define KB_BCH_LATENCY 7
 `define KB_MARK_LAT 16
 
+// update network
+`define KB_FT_BANKS 24
+`define KB_FT_BANK_W 5
+`define KB_JUDGE 4
+`define KB_FLIP_SHARE 2
+`define KB_FLIP_BANK 4
+`define KB_RESULT_ENTRIES 16
+`define KB_WRITE_DEPTH 4
+`define KB_S_LAT 7
+
 // proof size
 `define KB_PROOF_CARRIERS 2
 `define KB_PROOF_LANES 4

@@ -28,11 +28,11 @@ rtl/tables/kb_rom_log.v
 rtl/tables/kb_rom_cubic_pair.v
 rtl/tables/kb_rom_cube_root.v
 rtl/core/kb_supd_derive.v
-rtl/core/kb_supd_queue.v
-rtl/core/kb_supd_admit.v
-rtl/core/kb_supd_bank.v
-rtl/core/kb_supd_engine.v
-rtl/core/kb_supd_arb.v
+rtl/core/kb_supd_results.v
+rtl/core/kb_supd_judge.v
+rtl/core/kb_supd_apply.v
+rtl/core/kb_supd_wqueue.v
+rtl/core/kb_supd_flip.v
 rtl/core/kb_supd_carrier.v
 rtl/core/kb_supd.v
 rtl/ctrl/kb_regs.v

@@ -132,6 +132,9 @@ module kb_top #(
   wire [CARRIERS*FLIP_BANKS-1:0] ft_valid;
   wire [CARRIERS*FLIP_BANKS*ROW_W-1:0] ft_row;
   wire [CARRIERS*FLIP_BANKS*ROW_W-1:0] ft_col;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CARRIERS*FLIP_BANKS*GEN_W-1:0] ft_gen;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [CARRIERS*FLIP_BANKS-1:0] ft_credit;
 
   // engine requests, results, issues and releases
@@ -491,6 +494,7 @@ module kb_top #(
       .ft_valid       (ft_valid),
       .ft_row         (ft_row),
       .ft_col         (ft_col),
+      .ft_gen         (ft_gen),
       .ft_credit      (ft_credit),
       .rel_valid      (rel_valid),
       .rel_carrier    (rel_carrier),

@@ -9,20 +9,20 @@ SUPD_VFLAGS := --cc --exe --build -j $(VERILATOR_JOBS) -O2 --assert -Wall --x-in
 BUILD ?= build
 VERILATOR_JOBS ?= 2
 
-# name, ROWS, LANES, CARRIERS, suite, result entries per carrier
+# name, ROWS, LANES, CARRIERS, suite, result queue entries per carrier
 define SUPD_BUILD
 $(SUPD_DIR)/$(1)/Vtb_supd_top: $(SUPD_RTL) $(SUPD_CHK) $(SUPD_TB) dv/tb/supd/supd.mk
 	@mkdir -p $(SUPD_DIR)/$(1)
-	verilator $(SUPD_VFLAGS) -Mdir $(SUPD_DIR)/$(1) -GROWS=$(2) -GLANES=$(3) -GCARRIERS=$(4) -GRESULTS=$(6) \
+	verilator $(SUPD_VFLAGS) -Mdir $(SUPD_DIR)/$(1) -GROWS=$(2) -GLANES=$(3) -GCARRIERS=$(4) -GENTRIES=$(6) \
 		-CFLAGS "-DTB_ROWS=$(2) -DTB_LANES=$(3) -DTB_CARRIERS=$(4) -DTB_SUITE=$(5)" \
 		$(SUPD_RTL) $(SUPD_CHK) $(SUPD_TB) > $(SUPD_DIR)/$(1).log 2>&1 || \
 		(tail -40 $(SUPD_DIR)/$(1).log; exit 1)
 endef
 
-$(eval $(call SUPD_BUILD,reduced,64,16,2,0,128))
-$(eval $(call SUPD_BUILD,proof,8,4,2,0,128))
-$(eval $(call SUPD_BUILD,four,64,16,4,2,32))
-$(eval $(call SUPD_BUILD,full,510,16,2,1,128))
+$(eval $(call SUPD_BUILD,reduced,64,16,2,0,16))
+$(eval $(call SUPD_BUILD,proof,8,4,2,0,16))
+$(eval $(call SUPD_BUILD,four,64,16,4,2,16))
+$(eval $(call SUPD_BUILD,full,510,16,2,1,16))
 
 TESTS += test-supd
 

@@ -1635,6 +1635,252 @@ void case_window_edge(int rounds) {
   report(d.bench);
 }
 
+// row 21 of the review: X (row r of set 2) corrects bit b and its crossing into Y (row col of
+// set 3) drains to kb_wmem while Y's result, decoded before that delta, waits behind a burst of
+// results issued with X. Y must be judged stale from its change bit, so b flips once.
+void case_queued_behind_burst(int gap) {
+  Directed d(101 + gap, 5);
+  int r, col;
+  pick_pair(true, r, col);
+  d.error(2, r, col);
+  // one single-bit codeword per other lane in block 4, with distinct columns
+  std::vector<int> burst;
+  for (int lane = 0; lane < LANES; lane++) {
+    if (lane == lane_of(r)) continue;
+    int row = LANES + lane < ROWS ? LANES + lane : lane;
+    d.error(4, row, (3 * lane + 1) % ROWS);
+    burst.push_back(row);
+  }
+  d.blocks(5);
+  d.force(2, r);
+  for (int row : burst) d.force(4, row);
+  d.steps(1 + gap);
+  d.force(3, col);
+  d.runner.settle(d.c);
+  if (d.toggles(2, r, col) != 1) fail("shared bit toggled %d times", d.toggles(2, r, col));
+  if (d.bench.discarded_seen < 1) fail("Y was not discarded as stale");
+  d.finish();
+  report(d.bench);
+}
+
+// row 20 of the review, as kb_supd sees it: a result of the oldest set returns after that set
+// has left the window. It is discarded without a flip and without marking its codeword dirty,
+// and the bit is corrected once by the codeword of the next set.
+void case_left_set(int offset) {
+  Directed d(111 + offset, 10);
+  Carrier& k = d.k();
+  int row = GUARD + 6, col = 9;
+  d.error(4, row, col);
+  d.blocks(9);
+  int issued = 0;
+  d.runner.start_next(d.c);
+  d.bench.on_cycle = [&](Bench& bench) {
+    if (issued || k.arriving < 0 || ROWS - k.next_row > offset) return;
+    bench.forced.push_back({d.c, d.slot(4), row});
+    issued = 1;
+  };
+  d.bench.run_until([&] { return d.runner.block_done(d.c) && k.retiring < 0 && issued; }, 20000);
+  d.bench.on_cycle = nullptr;
+  d.runner.settle(d.c);
+  d.k().check_residual = false;
+  d.finish();
+  if (d.toggles(4, row, col) > 1) fail("bit toggled %d times", d.toggles(4, row, col));
+  report(d.bench);
+}
+
+// validation rate of one carrier: every row of set 2 holds one error with its own column, all
+// are issued back to back on every lane, and the corrected results must be judged at three
+// or more per cycle from the first to the last
+void case_rate() {
+  Directed d(121, 4);
+  std::vector<int> rows;
+  for (int row = 0; row < ROWS; row++) {
+    d.error(2, row, (row * 5 + 3) % ROWS);
+    rows.push_back(row);
+  }
+  d.blocks(4);
+  uint64_t first = 0, last = 0;
+  uint64_t applied_before = d.bench.applied_seen;
+  d.bench.on_cycle = [&](Bench& bench) {
+    if (bench.applied_seen != applied_before) {
+      if (!first) first = bench.cycle;
+      last = bench.cycle;
+      applied_before = bench.applied_seen;
+    }
+  };
+  for (int q = 0; q * LANES < ROWS; q++) {
+    for (int lane = 0; lane < LANES && q * LANES + lane < ROWS; lane++) d.force(2, q * LANES + lane);
+    d.steps(1);
+  }
+  d.runner.settle(d.c);
+  d.bench.on_cycle = nullptr;
+  double rate = double(ROWS) / double(last - first + 1);
+  std::printf("  %d corrected results released in %llu cycles, %.2f per cycle\n", ROWS,
+              static_cast<unsigned long long>(last - first + 1), rate);
+  if (rate < 3.0) fail("validation rate %.2f per cycle, below 3", rate);
+  d.finish();
+}
+
+// row 22 of the review: three carriers stream 3-flip corrections with skipping off while the
+// fourth has one 3-flip result at its head. The fourth must be applied within a few cycles and
+// must keep its credit.
+void case_flip_starve(uint64_t seed) {
+  Bench bench(seed);
+  Runner runner(bench);
+  runner.wait_clear();
+  const int victim = CARRIERS - 1;
+  for (int c = 0; c < victim; c++) {
+    Carrier& k = bench.carriers[c];
+    k.check_residual = false;
+    k.skip_off_busy = true;
+    runner.prepare(c, 8, ROWS * 3, false);
+  }
+  Carrier& v = bench.carriers[victim];
+  v.mode = Mode::manual;
+  runner.prepare(victim, 8, 0, true);
+  // three errors in row r of block 2, each with its own column
+  int r = ROWS / 2 + 1;
+  int cols[3] = {2, ROWS / 3, ROWS - 5};
+  for (int col : cols) v.blocks.at(2).rx[r * ROWS + col] ^= 1;
+  int slot = 2 % SLOTS;
+  bool forced = false, done = false;
+  uint64_t returned = 0, longest = 0;
+  bench.on_cycle = [&](Bench& b) {
+    // once the aggressors are decoding a full window, the victim's row is issued
+    if (!forced && v.set_active(slot) && bench.carriers[0].active != 0 &&
+        b.cycle > 6 * ROWS * 3) {
+      b.forced.push_back({victim, slot, r});
+      forced = true;
+      returned = b.cycle;
+    }
+    if (forced && !done && released(b, victim, slot, r)) {
+      longest = b.cycle - returned;
+      done = true;
+    }
+    if (forced && !done && !get(b.top->credit_ok, victim, 1)) fail("victim lost credit_ok");
+  };
+  runner.run(false);
+  bench.on_cycle = nullptr;
+  if (!done) fail("the victim's 3-flip result was never released");
+  std::printf("  victim result released %llu cycles after its issue\n",
+              static_cast<unsigned long long>(longest));
+  // issue to result is ENGINE_LAT, and the flip credit holds a head at most three cycles
+  if (longest > ENGINE_LAT + 12) fail("victim released %llu cycles after issue", static_cast<unsigned long long>(longest));
+  for (int col : cols) {
+    auto it = v.toggle_count.find(Carrier::bit_key(2, r, col));
+    int flips = it == v.toggle_count.end() ? 0 : it->second;
+    if (flips != 1) fail("victim bit row %d col %d toggled %d times", r, col, flips);
+  }
+  report(bench);
+}
+
+// rows of block n below the guard that lie in lane `lane`, skipping `avoid`
+std::vector<int> rows_in_lane(int lane, int count, std::set<int> avoid) {
+  std::vector<int> out;
+  for (int row = GUARD; row < ROWS && int(out.size()) < count; row++)
+    if (lane_of(row) == lane && !avoid.count(row)) out.push_back(row);
+  return out;
+}
+
+// three results of set 2, issued one cycle ahead, whose crossings land in `lane` of set 3, so
+// that a later write of that lane bank waits behind them in kb_supd
+void crossings_into(Directed& d, int lane, std::set<int> avoid_rows, std::set<int> avoid_cols) {
+  std::vector<int> cols = rows_in_lane(lane, 3, avoid_cols);
+  int used_lane = -1;
+  for (int i = 0, row = GUARD; i < 3 && row < ROWS; row++) {
+    if (avoid_rows.count(row) || lane_of(row) == lane_of(*avoid_rows.begin()) ||
+        lane_of(row) == used_lane || i >= int(cols.size()))
+      continue;
+    d.error(2, row, cols[i]);
+    d.force(2, row);
+    used_lane = lane_of(row);
+    i++;
+  }
+}
+
+// murphi-change-own: with skipping off, X is issued again while its own delta still waits in
+// kb_supd behind other writes of its lane bank. The second result must be discarded.
+void case_change_own(int delay) {
+  Directed d(131 + delay, 4);
+  int r = ROWS / 2 + 3, col = 7;
+  d.error(2, r, col);
+  d.blocks(4);
+  Carrier& k = d.k();
+  int index = d.slot(2) * ROWS + r;
+  bool reissued = false;
+  uint64_t released = 0;
+  bool was_in_flight = false;
+  d.bench.on_cycle = [&](Bench& bench) {
+    bool now = k.in_flight[index];
+    if (was_in_flight && !now) released = bench.cycle;
+    was_in_flight = now;
+    if (!now && released && !reissued && bench.cycle >= released + delay) {
+      bench.forced.push_back({d.c, d.slot(2), r});
+      reissued = true;
+    }
+  };
+  // the crossings of three other results fill X's lane bank queue one cycle before X's delta
+  crossings_into(d, lane_of(r), {r}, {col});
+  d.steps(1);
+  d.force(2, r);
+  d.steps(200);
+  d.bench.on_cycle = nullptr;
+  if (!reissued) fail("X was never issued again");
+  if (d.toggles(2, r, col) != 1) fail("bit toggled %d times", d.toggles(2, r, col));
+  d.finish();
+}
+
+// murphi-change-queued: Y is issued while X's crossing delta into Y waits in kb_supd behind
+// other writes of Y's lane bank. Y's result must be discarded and b toggled once.
+void case_change_queued(int offset) {
+  Directed d(141 + offset, 4);
+  int r, col;
+  pick_pair(true, r, col);
+  d.error(2, r, col);
+  d.blocks(4);
+  crossings_into(d, lane_of(col), {r}, {col});
+  d.steps(1);
+  d.force(2, r);
+  d.steps(ENGINE_LAT + offset);
+  d.force(3, col);
+  d.runner.settle(d.c);
+  if (d.toggles(2, r, col) != 1) fail("bit toggled %d times", d.toggles(2, r, col));
+  d.finish();
+}
+
+// murphi-same-cycle: X returns a cycle before Y and is held by the flip credit behind a 3-flip
+// and a 1-flip result of its own return cycle, so X and Y are judged together, X first. Y is
+// discarded and b is toggled once.
+void case_same_cycle() {
+  Directed d(151, 4);
+  int r, col;
+  pick_pair(true, r, col);
+  d.error(2, r, col);
+  // two results in lanes below X's: one with three errors, one with one
+  std::vector<int> lower;
+  for (int row = GUARD; row < ROWS && lower.size() < 2; row++)
+    if (lane_of(row) < lane_of(r) && lane_of(row) != lane_of(col) &&
+        (lower.empty() || lane_of(row) != lane_of(lower[0])))
+      lower.push_back(row);
+  if (lower.size() < 2 || lane_of(r) < 2) {
+    fail("no lanes below X");
+    return;
+  }
+  int three[3] = {(col + 11) % ROWS, (col + 23) % ROWS, (col + 37) % ROWS};
+  for (int c3 : three) d.error(2, lower[0], c3);
+  d.error(2, lower[1], (col + 5) % ROWS);
+  d.blocks(4);
+  d.force(2, lower[0]);
+  d.force(2, lower[1]);
+  d.force(2, r);
+  d.steps(1);
+  d.force(3, col);
+  d.runner.settle(d.c);
+  if (d.toggles(2, r, col) != 1) fail("bit toggled %d times", d.toggles(2, r, col));
+  if (d.bench.discarded_seen < 1) fail("Y was not discarded");
+  d.finish();
+}
+
 // a set that cannot be decoded leaves with nonzero syndromes and its slot forms again
 void case_stall(uint64_t seed) {
   Bench bench(seed);
@@ -1810,11 +2056,31 @@ int main(int argc, char** argv) {
                [] { case_window_edge(5); });
     run_case("stalled set leaves and its slot forms again", [] { case_stall(15); });
     run_case("flush of one carrier in traffic", [] { case_flush(16); });
+    for (int gap = 0; gap < 3; gap++)
+      run_case("stale result queued behind a burst while the crossing drains, gap " +
+                   std::to_string(gap),
+               [=] { case_queued_behind_burst(gap); });
+    if (ROWS > 2 * GUARD)
+      for (int offset = 2; offset <= 12; offset += 2)
+        run_case("result of a set that left while in flight, offset " + std::to_string(offset),
+                 [=] { case_left_set(offset); });
+    if (LANES >= 16) run_case("validation rate of one carrier", [] { case_rate(); });
+    if (ROWS > 2 * GUARD) {
+      for (int delay = 0; delay < 3; delay++)
+        run_case("murphi-change-own, delay " + std::to_string(delay),
+                 [=] { case_change_own(delay); });
+      for (int offset = 0; offset < 4; offset++)
+        run_case("murphi-change-queued, offset " + std::to_string(offset),
+                 [=] { case_change_queued(offset); });
+      run_case("murphi-same-cycle", [] { case_same_cycle(); });
+    }
   } else if (TB_SUITE == 2) {
     run_case("random correctable, full rate", [] { case_random(17, 12, ROWS, 0, 100, 2); });
     run_case("continuous traffic, skipping off", [] { case_continuous(18, ROWS * 2); });
     run_case("result credits run out", [] { case_credit(19); });
     run_case("flush of one carrier in traffic", [] { case_flush(20); });
+    run_case("murphi-flip-bank: three carriers stream 3-flip results, a 3-flip head on the fourth",
+             [] { case_flip_starve(22); });
   } else {
     run_case("full size smoke", [] { case_random(21, 4, ROWS / 4, 10, 100, 2); });
     run_case("full size same bit", [] { case_same_bit(true, 0); });

@@ -4,9 +4,9 @@ module tb_supd_top #(
     parameter CARRIERS   = 2,
     parameter LANES      = `KB_LANES,
     parameter ROWS       = 64,
-    parameter SD_CREDITS = 4,
-    parameter FT_CREDITS = 4,
-    parameter RESULTS    = 128
+    parameter SD_CREDITS = `KB_SD_CREDITS,
+    parameter FT_CREDITS = `KB_FT_CREDITS,
+    parameter ENTRIES    = `KB_RESULT_ENTRIES
 ) (
     input wire clk,
     input wire rst_n,
@@ -78,7 +78,8 @@ CARRIERS
     output wire [                                CARRIERS*LANES*`KB_SYN_W-1:0] sd_delta,
     output wire [                                             CARRIERS*24-1:0] ft_valid,
     output wire [                                   CARRIERS*24*`KB_ROW_W-1:0] ft_row,
-    output wire [                                   CARRIERS*24*`KB_ROW_W-1:0] ft_col
+    output wire [                                   CARRIERS*24*`KB_ROW_W-1:0] ft_col,
+    output wire [                                   CARRIERS*24*`KB_GEN_W-1:0] ft_gen
 );
 
   localparam ADDR_W = `KB_SLOT_W + $clog2((ROWS + LANES - 1) / LANES);
@@ -93,7 +94,7 @@ CARRIERS
       .ROWS      (ROWS),
       .SD_CREDITS(SD_CREDITS),
       .FT_CREDITS(FT_CREDITS),
-      .RESULTS   (RESULTS)
+      .ENTRIES   (ENTRIES)
   ) u_supd (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -123,6 +124,7 @@ CARRIERS
       .ft_valid       (ft_valid),
       .ft_row         (ft_row),
       .ft_col         (ft_col),
+      .ft_gen         (ft_gen),
       .ft_credit      (ft_credit),
       .rel_valid      (rel_valid),
       .rel_carrier    (rel_carrier),

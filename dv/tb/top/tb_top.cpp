@@ -497,9 +497,9 @@ void test_syndrome_invariant(VerilatedContext* context, Results& r) {
   }
 
   // loopback at the target rate. The window is taken in the cycle after every window boundary,
-  // when every block of the window is complete, and compared once the writes reserved by
-  // kb_supd at that instant have reached kb_wmem. The set that leaves is taken one cycle
-  // earlier, in the cycle of the boundary, with its left half as retirement read it.
+  // when every block of the window is complete, with the writes still queued in kb_supd and
+  // kb_wmem. The set that leaves is taken one cycle earlier, in the cycle of the boundary, with
+  // its left half as retirement read it.
   ImpairConfig impair;
   impair.ber = kTargetBer;
   impair.seed = seed;
@@ -543,7 +543,7 @@ void test_syndrome_invariant(VerilatedContext* context, Results& r) {
         }
 
         if (after_leave) {
-          image.reset(new WindowImage(*view, -1));
+          image.reset(new WindowImage(*view));
           copies += view->copies_differ();
         }
         if (image && image->fold(*view)) {
@@ -555,7 +555,7 @@ void test_syndrome_invariant(VerilatedContext* context, Results& r) {
 
         if (view->leaving() >= 0) {
           leaving_slot = view->leaving();
-          leaving.reset(new WindowImage(*view, leaving_slot));
+          leaving.reset(new WindowImage(*view));
           ++leaves;
         }
         if (leaving && leaving->fold(*view)) {
@@ -588,7 +588,7 @@ void test_syndrome_invariant(VerilatedContext* context, Results& r) {
           (unsigned long long)leaving_errors);
   r.check(copies == 0, "both syndrome store copies agree at every boundary (%llu entries differ)",
           (unsigned long long)copies);
-  r.note("kb_supd writes reserved at the boundaries and folded in: %llu",
+  r.note("kb_supd writes held in kb_supd at the boundaries: %llu",
          (unsigned long long)folded);
   check_protocol(b, r);
 }

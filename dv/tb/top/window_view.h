@@ -25,22 +25,6 @@ inline const kb::Code& view_code() {
 
 // testbench view of one carrier's window store, sampled after a clock edge. syndrome and flip
 // include the deltas and toggles that kb_wmem has accepted and not yet written to its RAMs.
-struct DeltaWrite {
-  int slot = 0;
-  int row = 0;
-  uint32_t delta = 0;
-  // the generation is the current one of a slot in the window, so kb_wmem will apply it
-  bool current = false;
-  // the delta is for the set that left the forming slot at the last boundary, so kb_wmem drops it
-  bool left = false;
-};
-
-struct ToggleWrite {
-  int block_slot = 0;
-  int row = 0;
-  int col = 0;
-};
-
 struct WindowView {
   std::function<bool()> leave;
   // slot of the set that leaves in this cycle, or -1
@@ -56,13 +40,8 @@ struct WindowView {
   std::function<bool(int* block_slot, int* row)> retire_read;
   std::function<void(uint64_t* bits)> retired_row;
 
-  // kb_supd writes: bit j of a reservation is the write j cycles on, bit 0 the one on the
-  // kb_wmem ports in this cycle
-  int ahead = 0;
-  std::function<uint32_t(int lane)> delta_reserved;
-  std::function<uint32_t(int bank)> toggle_reserved;
-  std::function<bool(int lane, DeltaWrite*)> delta_write;
-  std::function<bool(int bank, ToggleWrite*)> toggle_write;
+  // writes of validated results still held in kb_supd, already part of syndrome and flip
+  std::function<uint64_t()> supd_queued;
 
   // entries whose two syndrome store copies differ
   std::function<uint64_t()> copies_differ;
@@ -133,11 +112,13 @@ class WmemProbe {
   static constexpr int kFlipAddrWidth = 7;
   static constexpr int kRowsPerLane = 32;
   static constexpr int kAddrWidth = 8;
+  static constexpr int kLaneWidth = 4;
+  static constexpr int kPosWidth = 10;
+  static constexpr int kBankWidth = 5;
 
   WmemProbe(const std::string& top, int carrier, std::string* missing) {
     std::string wmem = top + ".kb_top.g_carrier[" + std::to_string(carrier) + "].u_wmem";
-    std::string supd =
-        top + ".kb_top.u_supd.g_carrier[" + std::to_string(carrier) + "].u_carrier.u_bank";
+    std::string supd = top + ".kb_top.u_supd.g_carrier[" + std::to_string(carrier) + "].u_carrier";
     auto at = [&](const std::string& name) { return Signal(name, missing); };
     std::string ctrl = wmem + ".u_ctrl.";
     epoch_ = at(ctrl + "epoch_reg");
@@ -157,13 +138,22 @@ class WmemProbe {
     ret_row_ = at(wmem + ".ret_row");
     ret_data_ = at(wmem + ".ret_data");
     ret_flip_ = at(wmem + ".ret_flip");
-    sd_valid_ = at(wmem + ".sd_valid");
-    sd_addr_ = at(wmem + ".sd_addr");
-    sd_gen_ = at(wmem + ".sd_gen");
-    sd_delta_ = at(wmem + ".sd_delta");
-    ft_valid_ = at(wmem + ".ft_valid");
-    ft_row_ = at(wmem + ".ft_row");
-    ft_col_ = at(wmem + ".ft_col");
+    std::string apply = supd + ".u_apply.";
+    own_valid_ = at(apply + "own_valid_reg");
+    own_lane_ = at(apply + "own_lane_reg");
+    own_addr_ = at(apply + "own_addr_reg");
+    own_gen_ = at(apply + "own_gen_reg");
+    flip_valid_ = at(apply + "flip_valid_reg");
+    flip_owner_ = at(apply + "flip_owner_reg");
+    flip_cross_ = at(apply + "flip_cross_reg");
+    flip_pos_ = at(apply + "flip_pos_reg");
+    flip_cross_pos_ = at(apply + "flip_cross_pos_reg");
+    flip_bank_ = at(apply + "flip_bank_reg");
+    flip_row_ = at(apply + "flip_row_reg");
+    flip_col_ = at(apply + "flip_col_reg");
+    flip_cross_lane_ = at(apply + "flip_cross_lane_reg");
+    flip_cross_addr_ = at(apply + "flip_cross_addr_reg");
+    flip_cross_gen_ = at(apply + "flip_cross_gen_reg");
     for (int s = 0; s < kBlockSlots; ++s) {
       data_[s] = at(wmem + ".g_data[" + std::to_string(s) + "].u_ram.mem");
     }
@@ -179,7 +169,9 @@ class WmemProbe {
       f.modify_addr = at(bank + "modify_addr_reg");
       f.modify_col = at(bank + "modify_col_reg");
       f.zero_valid = at(bank + "zero_valid_reg");
-      f.reserved = at(supd + ".g_flip[" + std::to_string(k) + "].pending_reg");
+      std::string queue = supd + ".g_flip[" + std::to_string(k) + "].u_queue.";
+      f.supd_valid = at(queue + "entry_valid_reg");
+      f.supd_data = at(queue + "entry_data_reg");
     }
     for (int l = 0; l < kViewLanes; ++l) {
       std::string bank = wmem + ".g_lane[" + std::to_string(l) + "].u_bank.";
@@ -195,13 +187,14 @@ class WmemProbe {
       b.modify_addr = at(bank + "modify_addr_reg");
       b.modify_gen = at(bank + "modify_gen_reg");
       b.modify_delta = at(bank + "modify_delta_reg");
-      b.reserved = at(supd + ".g_lane[" + std::to_string(l) + "].pending_reg");
+      std::string queue = supd + ".g_lane[" + std::to_string(l) + "].u_queue.";
+      b.supd_valid = at(queue + "entry_valid_reg");
+      b.supd_data = at(queue + "entry_data_reg");
     }
   }
 
   bool leave() const { return leave_.value(); }
   uint32_t active() const { return uint32_t(active_.value()); }
-  int ahead() const { return lane_[0].reserved.width(); }
 
   int leaving() const {
     int slot = (int(forming_.value()) + 1) % kBlockSlots;
@@ -244,6 +237,9 @@ class WmemProbe {
         value ^= uint32_t(Signal::field(queue_delta, e * kSynWidth, kSynWidth));
       }
     }
+    for (const SupdDelta& d : supd_deltas(row % kViewLanes)) {
+      if (d.addr == addr && current(slot, d.gen)) value ^= d.delta;
+    }
     return value;
   }
 
@@ -270,6 +266,9 @@ class WmemProbe {
         toggle(int(Signal::field(queue_col, e * kRowWidth, kRowWidth)));
       }
     }
+    for (const SupdToggle& t : supd_toggles(4 * block_slot + row % 4)) {
+      if (t.row == row) toggle(t.col);
+    }
     std::copy(word.begin(), word.end(), bits);
   }
 
@@ -285,28 +284,87 @@ class WmemProbe {
     for (size_t w = 0; w < data.size(); ++w) bits[w] = data[w] ^ flip[w];
   }
 
-  uint32_t delta_reserved(int lane) const { return uint32_t(lane_[lane].reserved.value()); }
-  uint32_t toggle_reserved(int bank) const { return uint32_t(flip_[bank].reserved.value()); }
+  // writes held in kb_supd: its apply stage and its write queues, laid out as in doc/supd.rst
+  struct SupdDelta {
+    int addr;
+    uint64_t gen;
+    uint32_t delta;
+  };
+  struct SupdToggle {
+    int row;
+    int col;
+  };
 
-  bool delta_write(int lane, DeltaWrite* write) const {
-    if (!((sd_valid_.value() >> lane) & 1)) return false;
-    int addr = int(Signal::field(sd_addr_.read(), lane * kAddrWidth, kAddrWidth));
-    write->slot = addr / kRowsPerLane;
-    write->row = (addr % kRowsPerLane) * kViewLanes + lane;
-    write->delta = uint32_t(Signal::field(sd_delta_.read(), lane * kSynWidth, kSynWidth));
-    uint64_t gen = Signal::field(sd_gen_.read(), lane * kGenWidth, kGenWidth);
-    write->current = write->slot < kBlockSlots && current(write->slot, gen);
-    write->left = write->slot == int(forming_.value()) &&
-                  ((gen + 1) & ((1u << kGenWidth) - 1)) == generation(write->slot);
-    return true;
+  std::vector<SupdDelta> supd_deltas(int lane) const {
+    std::vector<SupdDelta> out;
+    const LaneBank& b = lane_[lane];
+    std::vector<uint64_t> data = b.supd_data.read();
+    uint64_t valid = b.supd_valid.value();
+    const int width = kAddrWidth + kGenWidth + kSynWidth;
+    for (int e = 0; e < b.supd_valid.width(); ++e) {
+      if (!((valid >> e) & 1)) continue;
+      out.push_back({int(Signal::field(data, e * width, kAddrWidth)),
+                     Signal::field(data, e * width + kAddrWidth, kGenWidth),
+                     uint32_t(Signal::field(data, e * width + kAddrWidth + kGenWidth, kSynWidth))});
+    }
+    uint64_t own_valid = own_valid_.value();
+    std::vector<uint64_t> own_lane = own_lane_.read(), own_addr = own_addr_.read();
+    std::vector<uint64_t> own_gen = own_gen_.read();
+    uint64_t flip_valid = flip_valid_.value(), flip_cross = flip_cross_.value();
+    std::vector<uint64_t> owner = flip_owner_.read(), pos = flip_pos_.read();
+    std::vector<uint64_t> cross_pos = flip_cross_pos_.read(), cross_lane = flip_cross_lane_.read();
+    std::vector<uint64_t> cross_addr = flip_cross_addr_.read(), cross_gen = flip_cross_gen_.read();
+    const int results = own_valid_.width(), flips = flip_valid_.width();
+    const int owner_width = results > 1 ? flip_owner_.width() / flips : 1;
+    for (int i = 0; i < results; ++i) {
+      if (!((own_valid >> i) & 1) || int(Signal::field(own_lane, i * kLaneWidth, kLaneWidth)) != lane)
+        continue;
+      uint32_t delta = 0;
+      for (int m = 0; m < flips; ++m) {
+        if (((flip_valid >> m) & 1) && int(Signal::field(owner, m * owner_width, owner_width)) == i)
+          delta ^= view_code().h(int(Signal::field(pos, m * kPosWidth, kPosWidth)));
+      }
+      out.push_back({int(Signal::field(own_addr, i * kAddrWidth, kAddrWidth)),
+                     Signal::field(own_gen, i * kGenWidth, kGenWidth), delta});
+    }
+    for (int m = 0; m < flips; ++m) {
+      if (!((flip_valid >> m) & 1) || !((flip_cross >> m) & 1) ||
+          int(Signal::field(cross_lane, m * kLaneWidth, kLaneWidth)) != lane)
+        continue;
+      out.push_back({int(Signal::field(cross_addr, m * kAddrWidth, kAddrWidth)),
+                     Signal::field(cross_gen, m * kGenWidth, kGenWidth),
+                     view_code().h(int(Signal::field(cross_pos, m * kPosWidth, kPosWidth)))});
+    }
+    return out;
   }
 
-  bool toggle_write(int bank, ToggleWrite* write) const {
-    if (!((ft_valid_.value() >> bank) & 1)) return false;
-    write->block_slot = bank / 4;
-    write->row = int(Signal::field(ft_row_.read(), bank * kRowWidth, kRowWidth));
-    write->col = int(Signal::field(ft_col_.read(), bank * kRowWidth, kRowWidth));
-    return true;
+  std::vector<SupdToggle> supd_toggles(int bank) const {
+    std::vector<SupdToggle> out;
+    const FlipBank& f = flip_[bank];
+    std::vector<uint64_t> data = f.supd_data.read();
+    uint64_t valid = f.supd_valid.value();
+    const int width = 2 * kRowWidth + kGenWidth;
+    for (int e = 0; e < f.supd_valid.width(); ++e) {
+      if (!((valid >> e) & 1)) continue;
+      out.push_back({int(Signal::field(data, e * width, kRowWidth)),
+                     int(Signal::field(data, e * width + kRowWidth, kRowWidth))});
+    }
+    uint64_t flip_valid = flip_valid_.value();
+    std::vector<uint64_t> banks = flip_bank_.read(), rows = flip_row_.read(), cols = flip_col_.read();
+    for (int m = 0; m < flip_valid_.width(); ++m) {
+      if (!((flip_valid >> m) & 1) || int(Signal::field(banks, m * kBankWidth, kBankWidth)) != bank)
+        continue;
+      out.push_back({int(Signal::field(rows, m * kRowWidth, kRowWidth)),
+                     int(Signal::field(cols, m * kRowWidth, kRowWidth))});
+    }
+    return out;
+  }
+
+  uint64_t supd_queued() const {
+    uint64_t count = 0;
+    for (int lane = 0; lane < kViewLanes; ++lane) count += supd_deltas(lane).size();
+    for (int bank = 0; bank < kFlipBanks; ++bank) count += supd_toggles(bank).size();
+    return count;
   }
 
   uint64_t copies_differ() const {
@@ -322,11 +380,11 @@ class WmemProbe {
  private:
   struct FlipBank {
     Signal ram, queue_valid, queue_live, queue_addr, queue_col;
-    Signal modify_valid, modify_addr, modify_col, zero_valid, reserved;
+    Signal modify_valid, modify_addr, modify_col, zero_valid, supd_valid, supd_data;
   };
   struct LaneBank {
     Signal update, issue, queue_valid, queue_live, queue_addr, queue_gen, queue_delta;
-    Signal modify_valid, modify_addr, modify_gen, modify_delta, reserved;
+    Signal modify_valid, modify_addr, modify_gen, modify_delta, supd_valid, supd_data;
   };
 
   uint64_t generation(int slot) const {
@@ -342,7 +400,9 @@ class WmemProbe {
   Signal epoch_, gen_, active_, forming_, clearing_, blocks_, arrive_slot_;
   Signal last_valid_, last_slot_, last_phase_, last_addr_, leave_;
   Signal ret_valid_, ret_slot_, ret_row_, ret_data_, ret_flip_;
-  Signal sd_valid_, sd_addr_, sd_gen_, sd_delta_, ft_valid_, ft_row_, ft_col_;
+  Signal own_valid_, own_lane_, own_addr_, own_gen_, flip_valid_, flip_owner_, flip_cross_;
+  Signal flip_pos_, flip_cross_pos_, flip_bank_, flip_row_, flip_col_;
+  Signal flip_cross_lane_, flip_cross_addr_, flip_cross_gen_;
   std::array<Signal, kBlockSlots> data_;
   std::array<FlipBank, kFlipBanks> flip_;
   std::array<LaneBank, kViewLanes> lane_;
@@ -362,11 +422,7 @@ inline std::unique_ptr<WindowView> bind_window_view(Vkb_top* top, int carrier, s
   view->flip = [probe](int s, int row, uint64_t* bits) { probe->flip(s, row, bits); };
   view->retire_read = [probe](int* s, int* row) { return probe->retire_read(s, row); };
   view->retired_row = [probe](uint64_t* bits) { probe->retired_row(bits); };
-  view->ahead = probe->ahead();
-  view->delta_reserved = [probe](int lane) { return probe->delta_reserved(lane); };
-  view->toggle_reserved = [probe](int bank) { return probe->toggle_reserved(bank); };
-  view->delta_write = [probe](int lane, DeltaWrite* w) { return probe->delta_write(lane, w); };
-  view->toggle_write = [probe](int bank, ToggleWrite* w) { return probe->toggle_write(bank, w); };
+  view->supd_queued = [probe] { return probe->supd_queued(); };
   view->copies_differ = [probe] { return probe->copies_differ(); };
   return view;
 }
@@ -421,16 +477,12 @@ inline uint64_t window_errors(const WindowView& view, uint64_t* sets) {
   return errors;
 }
 
-// the window at one instant, completed with the kb_supd writes reserved by then as they reach
-// kb_wmem in the following cycles. Writes reserved later belong to results validated after the
-// instant and are left out, so every correction is in the image whole or not at all.
+// the window at one instant. Every write of a result validated by then is held whole in the
+// RAMs, in kb_wmem or in kb_supd, so the image is complete when it is taken.
 class WindowImage {
  public:
-  // leaving: slot of the set that leaves at the instant, or -1
-  WindowImage(const WindowView& live, int leaving)
+  explicit WindowImage(const WindowView& live)
       : active_(live.active()),
-        leaving_(leaving),
-        ahead_(live.ahead),
         syndromes_(size_t(kSlots) * kb::kRows),
         data_(size_t(kSlots) * kb::kRows * kWords),
         flip_(size_t(kSlots) * kb::kRows * kWords) {
@@ -442,35 +494,14 @@ class WindowImage {
         live.flip(s, row, &flip_[index(s, row) * kWords]);
       }
     }
-    for (int lane = 0; lane < kViewLanes; ++lane) delta_reserved_[lane] = live.delta_reserved(lane);
-    for (int bank = 0; bank < kBanks; ++bank) toggle_reserved_[bank] = live.toggle_reserved(bank);
+    queued_ = live.supd_queued();
   }
 
-  // called once a cycle from the instant on, true once every reserved write is folded in. The
-  // deltas for the leaving set are folded in although kb_wmem drops them, so that a correction
-  // validated before the instant counts whole.
-  bool fold(const WindowView& live) {
-    for (int lane = 0; lane < kViewLanes; ++lane) {
-      DeltaWrite write;
-      if (((delta_reserved_[lane] >> age_) & 1) && live.delta_write(lane, &write) &&
-          (write.current || (write.left && write.slot == leaving_)) && write.row < kb::kRows) {
-        syndromes_[index(write.slot, write.row)] ^= write.delta;
-        ++folded_;
-      }
-    }
-    for (int bank = 0; bank < kBanks; ++bank) {
-      ToggleWrite write;
-      if (((toggle_reserved_[bank] >> age_) & 1) && live.toggle_write(bank, &write) &&
-          write.row < kb::kRows && write.col < kb::kRows) {
-        flip_[index(write.block_slot, write.row) * kWords + (write.col >> 6)] ^=
-            uint64_t(1) << (write.col & 63);
-        ++folded_;
-      }
-    }
-    return ++age_ == ahead_;
-  }
+  // the image needs no later cycles; kept so that callers can treat it like a pending image
+  bool fold(const WindowView&) { return true; }
 
-  uint64_t folded() const { return folded_; }
+  // kb_supd writes held in kb_supd at the instant
+  uint64_t folded() const { return queued_; }
 
   WindowView view() const {
     WindowView v;
@@ -489,24 +520,17 @@ class WindowImage {
 
  private:
   static constexpr int kSlots = 6;
-  static constexpr int kBanks = 4 * kSlots;
   static constexpr int kWords = (kb::kRows + 63) / 64;
 
   static size_t index(int slot, int row) { return size_t(slot) * kb::kRows + row; }
 
   uint32_t active_;
-  int leaving_;
-  int ahead_;
-  int age_ = 0;
   std::array<bool, kSlots> complete_{};
   std::vector<uint32_t> syndromes_;
   std::vector<uint64_t> data_;
   std::vector<uint64_t> flip_;
-  std::array<uint32_t, kViewLanes> delta_reserved_{};
-  std::array<uint32_t, kBanks> toggle_reserved_{};
-  uint64_t folded_ = 0;
+  uint64_t queued_ = 0;
 };
-
 
 }  // namespace top
 

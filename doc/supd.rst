@@ -1,0 +1,132 @@
+Update network (kb_supd)
+========================
+
+kb_supd applies the engine results of all carriers to their windows. Each carrier has its own apply path (``kb_supd_carrier``), and the paths share nothing except the flip budget (``kb_supd_flip``) and the second release port toward kb_sched. An apply path holds the carrier's corrected results in a result queue, judges up to four of them per cycle in the serial order, and puts every write of an applied result into a per-bank write queue in kb_supd, from which the writes leave for kb_wmem one per bank and cycle. Results without a correction release their codeword on port 0 in the cycle after they arrive.
+
+Parameters and constants
+------------------------
+
+===============  =========================  ==============================================================
+name             default                    meaning
+===============  =========================  ==============================================================
+CARRIERS         KB_CARRIERS (4)            carriers
+LANES            KB_LANES (16)              lanes and lane banks
+ROWS             KB_ROWS (510)              block dimension
+SD_CREDITS       KB_SD_CREDITS (4)          kb_wmem queue entries per lane bank, as kb_wmem is built
+FT_CREDITS       KB_FT_CREDITS (4)          kb_wmem queue entries per flip bank, as kb_wmem is built
+ENTRIES          KB_RESULT_ENTRIES (16)     result queue entries per carrier
+CARRIER_W, Q_W   derived                    carrier and row-within-lane widths, must not be overridden
+ADDR_W, SIDE_W   derived                    bank address and engine sideband widths, must not be overridden
+===============  =========================  ==============================================================
+
+===============  =====  ===================================================================
+constant         value  meaning
+===============  =====  ===================================================================
+KB_JUDGE         4      results of one carrier judged per cycle
+KB_FLIPS         8      flip budget per cycle, shared by all carriers
+KB_FLIP_SHARE    2      flip credit that a carrier with flips waiting accrues per cycle
+KB_FLIP_BANK     4      largest flip credit of a carrier, and its flips per cycle
+KB_WRITE_DEPTH   4      writes held per bank and carrier in kb_supd
+KB_S_LAT         7      budget from the judging cycle to the last write on sd_valid or ft_valid
+===============  =====  ===================================================================
+
+Ports
+-----
+
+Vectors per carrier hold carrier c in slice c. Per-carrier bank vectors hold lane bank l of carrier c in slice c LANES + l and flip bank k = 4 s + (r mod 4) (block slot s, row r) in slice 24 c + k.
+
+===============  =====  =============================  ==========================================================
+port             dir    width                          description
+===============  =====  =============================  ==========================================================
+clk              in     1                              clock
+rst_n            in     1                              synchronous reset, active low
+res_valid        in     LANES                          engine result
+res_status       in     2 LANES                        0 clean, 1 corrected, 2 rejected
+res_count        in     2 LANES                        positions of a corrected result
+res_pos0..2      in     LANES x POS_W                  corrected positions
+res_side         in     LANES x SIDE_W                 {carrier, epoch, slot, generation, q} of the issue
+iss_valid        in     LANES                          issue of kb_sched, with iss_carrier and iss_addr
+win_*            in     per carrier                    window state of every carrier (see the specification)
+sd_valid         out    CARRIERS x LANES               syndrome delta, with sd_addr, sd_gen and sd_delta
+sd_credit        in     CARRIERS x LANES               one credit per delta that left a kb_wmem queue
+ft_valid         out    CARRIERS x 24                  flip toggle, with ft_row, ft_col and ft_gen
+ft_credit        in     CARRIERS x 24                  one credit per toggle that left a kb_wmem queue
+rel_valid        out    2 LANES                        release, port 0 in slices 0 to LANES - 1, port 1 above
+rel_carrier      out    2 LANES x CARRIER_W            carrier of the release
+rel_addr         out    2 LANES x ADDR_W               codeword of the release
+rel_dirty        out    2 LANES                        the release also marks the codeword dirty
+credit_ok        out    CARRIERS                       the carrier may be ranked
+rejected         out    CARRIERS x log2(LANES + 1)     rejected results of the carrier in the previous cycle
+===============  =====  =============================  ==========================================================
+
+Result queue
+------------
+
+A return cycle with at least one corrected, current result of a carrier writes one entry of LANES slots and a slot mask, so the queue has a single write port. Each slot holds q, slot, generation, count and the three positions. The head entry hands its next four results in lane order to the candidate registers, and the entry is retired once every slot has left it. A carrier takes at most one entry per cycle from the queue.
+
+Results of one issue cycle return in one cycle, so the carrier counts its issue cycles in flight. credit_ok is asserted while in-flight issue cycles + queued entries + an issue in this cycle + 1 <= ENTRIES. A flush empties the queue but not the in-flight count, which drains as the old results return.
+
+Judging
+-------
+
+The candidates are judged in the serial order (return cycle, then lane). Candidate i is judged when every earlier candidate of the cycle was judged, its lane is above the lane of candidate i - 1, its lane's release register is free or leaving, and, if it would be applied, its writes fit the room of each bank and its flips fit the flip credit. Room and flip credit are counted against every earlier candidate of the cycle that would be applied. A judged result is applied when
+
+* its set is active with the generation of its issue and is not leaving in this cycle,
+* its change bit is clear, after every delta validated before it, including those of earlier candidates of this cycle,
+* none of its bits is retired.
+
+Otherwise it is discarded, and its release sets dirty while its set is still in the window. The release of a judged result leaves on port 1 of its lane in rotation among the carriers.
+
+Change bits
+-----------
+
+Every codeword has a change bit in flops, 6 RPL bits per lane and carrier (192 at full size). The bit is set by every delta that an applied result sends to the codeword, in the cycle of judging. An issue of the codeword clears it, unless a delta for it is still in the apply stage or a write queue of kb_supd, because the issue read would miss that delta. A set wins over a clear in the same cycle, and a flush clears every bit. kb_syn deltas need no change bit, because they only reach the forming set, which is never issued.
+
+Flip credit
+-----------
+
+Each carrier holds a flip credit of 0 to 4. At the end of every cycle, each carrier with a candidate to apply in that cycle accrues 2, and the rest of the budget of 8 goes in rotation among those carriers, first to the ones whose head was held by the flip credit in the cycle before and then to the others, up to 4 each. A result is applied only when its flips fit what is left of the credit. A head is held by the credit for at most two cycles whatever the other carriers do, so a 3-flip result is never starved. Over any N cycles the carriers apply at most 8 N + 16 flips, and one carrier at most 4 per cycle.
+
+Apply stage and write queues
+----------------------------
+
+The cycle after judging, the apply stage holds the applied results of the carrier: up to four own deltas and up to four flip lanes, each with its toggle and its crossing. Each flip lane looks up h(j) and h(j') in ``kb_rom_h``. The own delta of a result is the XOR of the columns of its flip lanes, and it is sent as one write. At the end of the cycle every write enters the queue of its bank.
+
+A bank queue holds at most 4 writes and offers its head to kb_wmem in every cycle. A write is judged only with room in its bank: the writes held in the queue and the apply stage, plus those of the cycle, must not exceed 4 or the credits left toward kb_wmem. Every held write therefore has its kb_wmem credit, and a queue never waits. The last write of a result applied in cycle t leaves at t + 5 at the latest, within S_LAT. A credit is taken when a write leaves and returned by kb_wmem. A flush empties the apply stage and the queues of the carrier without taking credits.
+
+Toggles carry ft_gen, the generation of the block that holds the bit: win_gen of the block slot, or win_gen - 1 when the block slot is the forming slot, taken in the judging cycle.
+
+Testbench view
+--------------
+
+Every write of a result applied by the end of a cycle is in the apply stage, a queue of kb_supd or kb_wmem, so the RAMs and the queues of both units hold each applied result whole at every cycle. The top-level syndrome invariant reads the signals below through VPI (marked ``public_flat_rd`` in ``dv/tb/top/top.vlt``). Names are relative to ``kb_top.u_supd.g_carrier[c].u_carrier``. A delta entry is {delta, generation, address} with the address in the low ADDR_W bits, and a toggle entry is {generation, column, row} with the row in the low ROW_W bits.
+
+=================================================  =========================  ==============================================================
+name                                               width                      content
+=================================================  =========================  ==============================================================
+``g_lane[l].u_queue.entry_valid_reg``              4                          occupied entries of the delta queue of lane bank l
+``g_lane[l].u_queue.entry_data_reg``               4 x (ADDR_W + GEN_W + 32)  delta entries
+``g_flip[k].u_queue.entry_valid_reg``              4                          occupied entries of the toggle queue of flip bank k
+``g_flip[k].u_queue.entry_data_reg``               4 x (GEN_W + 2 ROW_W)      toggle entries
+``u_apply.own_valid_reg``                          4                          applied results in the apply stage
+``u_apply.own_lane_reg``                           4 x LANE_W                 lane of each result
+``u_apply.own_addr_reg``                           4 x ADDR_W                 bank address of each result
+``u_apply.own_gen_reg``                            4 x GEN_W                  generation of each result
+``u_apply.flip_valid_reg``                         4                          flip lanes in use
+``u_apply.flip_owner_reg``                         4 x 2                      result of each flip lane
+``u_apply.flip_pos_reg``                           4 x POS_W                  position j of the flip in its result's codeword
+``u_apply.flip_bank_reg``                          4 x 5                      flip bank of the toggle
+``u_apply.flip_row_reg``, ``flip_col_reg``         4 x ROW_W                  row and column of the toggle
+``u_apply.flip_cross_reg``                         4                          the flip has a crossing delta
+``u_apply.flip_cross_pos_reg``                     4 x POS_W                  position j' of the bit in the crossing codeword
+``u_apply.flip_cross_lane_reg``                    4 x LANE_W                 lane of the crossing codeword
+``u_apply.flip_cross_addr_reg``                    4 x ADDR_W                 bank address of the crossing codeword
+``u_apply.flip_cross_gen_reg``                     4 x GEN_W                  generation of the crossing codeword
+=================================================  =========================  ==============================================================
+
+The delta of an apply stage entry is h(j) of every flip lane of the result for an own delta, and h(j') for a crossing. A delta applies to its entry when its generation is the slot's current one.
+
+Checks
+------
+
+``kb_supd_chk`` is bound to every apply path. It recomputes the writes of each applied result from its positions and the window state, with its own h(j), and follows each to its port. It asserts that every write offered to kb_wmem was sent by a result of the same carrier and leaves within S_LAT, that no write is lost, that the writes held per bank equal those validated and not yet offered, that no bank ever holds more writes than credits, that no flip lands on a retired bit or twice on one bit in a cycle, that the flip credit is never overspent and holds a head for at most two cycles, and that the carrier loses credit_ok only after its own head was held or a return cycle brought more results than one cycle judges. ``kb_supd_top_chk`` asserts one decode in flight per codeword and one release per decode. The cover points of the specification (cov_flip_credit_hold, cov_stale_discard, cov_cross_forming, cov_cross_out, cov_same_bit, cov_flush_in_flight, cov_multi_validate) sit in ``kb_supd_chk``.
