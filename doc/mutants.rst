@@ -103,24 +103,21 @@ The table is committed before any run. A row leaves it only when the mutant does
 Equivalent mutants
 ------------------
 
-Two mutants survive their unit tests because they cannot change any output, and both are proved equivalent with eqy. ``dv/mutants/eqy/prove.sh <id>`` copies ``rtl`` twice into ``$BUILD/mutants-eqy/<id>``, checks the old text of the row and writes the new text into the gate copy, and runs ``dv/mutants/eqy/<id>.eqy`` there with the shipped copy as gold. It exits non-zero unless eqy ends with PASS, so a proof that fails, stops or stays undecided never counts.
+One mutant survives its unit tests because it cannot change any output, and it is proved equivalent with eqy. ``dv/mutants/eqy/prove.sh <id>`` copies ``rtl`` twice into ``$BUILD/mutants-eqy/<id>``, checks the old text of the row and writes the new text into the gate copy, and runs ``dv/mutants/eqy/<id>.eqy`` there with the shipped copy as gold. It exits non-zero unless eqy ends with PASS, so a proof that fails, stops or stays undecided never counts.
 
 =====  ===========  ============================================================================  ==========
 id     module       proof                                                                         wall time
 =====  ===========  ============================================================================  ==========
-m06    kb_supd_arb  combinational, default partitions, sat strategy (depth 5)                     40 s
 m32    kb_rxsync    sequential, one partition holding the receive state, sby strategy with        4 to 6 min
                     ``abc pdr``
 =====  ===========  ============================================================================  ==========
-
-In m06 the spare count is zero either way when the free count equals the base total. The module is checked at its default parameters, which are the ones kb_supd passes on, and with two carriers as in the reduced, proof and full testbench builds. Both instances sit in one wrapper, and all 485 partitions pass.
 
 In m32 the good count is cleared on the entry into CONFIRM and read only in CONFIRM, so its reset value is never observed. The proof is at ROWS 510. The good count, the receive state and their next-state nets are left unmatched, and the matched nets that depend on them (``rx_state``, ``speculating_reg``, ``gear_start_reg``, ``leave``, ``lock_now``, ``mark_count_reg``, ``mark_now``, ``bad_next`` and ``abort``) are grouped into one partition. A combinational proof of that partition fails, because the good counts differ right after reset. Every synchronous-reset register of kb_rxsync is given its own reset value as initial value, so the sequential proof starts from the reset state of each design. PDR then proves the partition for unbounded depth, with no induction depth to choose. The other partitions pass with the sat strategy.
 
 Results
 -------
 
-Five rows of the first draw (m05, m07, m08, m09 and m27) left the table because their lines were gone: they were drawn while kb_supd and kb_enc were still being written. Five rows were added by ``draw --add 5`` (m31 to m35), so the table holds 14 control and 16 data mutants. Rows whose lines moved keep their text and follow the new line number.
+Five rows of the first draw (m05, m07, m08, m09 and m27) left the table because their lines were gone: they were drawn while kb_supd and kb_enc were still being written. Five rows were added by ``draw --add 5`` (m31 to m35), so the table held 14 control and 16 data mutants. Rows m06 and m31 (both control) left the table when the redesign of kb_supd removed kb_supd_arb.v and kb_supd_admit.v, so it holds 12 control and 16 data mutants until the next draw adds rows. Rows whose lines moved keep their text and follow the new line number.
 
 Each row was run once with ``python3 scripts/mutants.py run``, and ``make mutants`` runs them all in CI.
 
@@ -131,7 +128,7 @@ kb_bch      m01 m16 m17 m18 m34                    all killed
 kb_syn      m19 m20 m35                            all killed
 kb_wmem     m02 m03 m21 m22                        all killed
 kb_sched    m04 m23                                all killed
-kb_supd     m06 m31                                m31 killed by the window-edge case of test-supd, m06 proved equivalent
+kb_supd     none
 kb_txfrm    m24                                    killed
 kb_enc      m25 m26                                all killed
 kb_rxsync   m10 m11 m32                            m10 killed, m11 waived, m32 proved equivalent

@@ -14,7 +14,7 @@ LANES            KB_LANES (16)              lanes and lane banks
 ROWS             KB_ROWS (510)              block dimension
 SD_CREDITS       KB_SD_CREDITS (4)          kb_wmem queue entries per lane bank, as kb_wmem is built
 FT_CREDITS       KB_FT_CREDITS (4)          kb_wmem queue entries per flip bank, as kb_wmem is built
-ENTRIES          KB_RESULT_ENTRIES (16)     result queue entries per carrier
+ENTRIES          KB_RESULT_ENTRIES (24)     result queue entries per carrier
 CARRIER_W, Q_W   derived                    carrier and row-within-lane widths, must not be overridden
 ADDR_W, SIDE_W   derived                    bank address and engine sideband widths, must not be overridden
 ===============  =========================  ==============================================================

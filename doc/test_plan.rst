@@ -72,7 +72,7 @@ The four-carrier cases give each carrier its own DSP and client models. A looped
      - a 4 x 4 stall across B(i)^T and B(i+1) stays uncorrected, NONZERO and UNCORR count its 8 codewords, traffic continues
      - runs
    * - syndrome-invariant
-     - at each of 12 window boundaries, every syndrome of every active set, and of the set that leaves in the cycle it leaves, equals H times the stored bits (data XOR flip), read through the testbench view of doc/wmem.rst with the kb_supd writes reserved at that instant folded in and the leaving set's left half taken from the rows retirement read, and both copies of every entry agree
+     - at each of 12 window boundaries, every syndrome of every active set, and of the set that leaves in the cycle it leaves, equals H times the stored bits (data XOR flip), read through the testbench views of doc/wmem.rst and doc/supd.rst, which include the writes still queued in kb_wmem and kb_supd, with the leaving set's left half taken from the rows retirement read, and both copies of every entry agree
      - runs
    * - reset
      - reset in mid-traffic, every port quiet in reset, an APB and an AXI transfer in the first cycle after it

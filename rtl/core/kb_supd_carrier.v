@@ -147,7 +147,6 @@ module kb_supd_carrier #(
       .LANE_W (LANE_W),
       .WIDTH  (RESULT_W),
       .DEPTH  (ENTRIES),
-      .PTR_W  (ENTRY_PTR_W),
       .READS  (V),
       .POP_W  (WANT_W),
       .COUNT_W(ENTRY_COUNT_W)
@@ -255,9 +254,11 @@ module kb_supd_carrier #(
   reg  [     LANES*GEN_W-1:0] release_gen_reg;
   reg  [           LANES-1:0] release_dirty_reg;
 
-  // writes held per bank, and room left in the write queues
+  // writes held per bank, read by the bound checkers, and room left in the write queues
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [FT_BANKS*ROOM_W-1:0] ft_held;
   wire [   LANES*ROOM_W-1:0] sd_held;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [FT_BANKS*ROOM_W-1:0] ft_room;
   wire [   LANES*ROOM_W-1:0] sd_room;
 

@@ -158,6 +158,17 @@ module kb_supd_chk #(
         else $error("kb_supd: flip bank %0d holds %0d toggles for %0d credits", b, ft_out[b], FT_CREDITS);
       end
 
+      // every validated write is held in the apply stage or a queue of this unit until it
+      // leaves, the head included in the cycle it is offered
+      for (int l = 0; l < LANES; l++)
+      assert (flush || deltas[l].size() == int'(sd_held[l*ROOM_W+:ROOM_W]))
+      else $error("kb_supd: lane bank %0d holds %0d writes, %0d validated", l,
+                  sd_held[l*ROOM_W+:ROOM_W], deltas[l].size());
+      for (int b = 0; b < FT_BANKS; b++)
+      assert (flush || toggles[b].size() == int'(ft_held[b*ROOM_W+:ROOM_W]))
+      else $error("kb_supd: flip bank %0d holds %0d toggles, %0d validated", b,
+                  ft_held[b*ROOM_W+:ROOM_W], toggles[b].size());
+
       // writes offered now: each one validated by this carrier, within S_LAT
       for (int l = 0; l < LANES; l++) begin
         if (!sd_valid[l]) continue;
@@ -217,23 +228,15 @@ module kb_supd_chk #(
         foreach (toggles[b]) toggles[b].delete();
       end
 
-      // every validated write is held in a queue of this unit until it leaves
-      for (int l = 0; l < LANES; l++) begin
-        assert (flush || deltas[l].size() == int'(sd_held[l*ROOM_W+:ROOM_W]))
-        else $error("kb_supd: lane bank %0d holds %0d writes, %0d validated", l,
-                    sd_held[l*ROOM_W+:ROOM_W], deltas[l].size());
-        foreach (deltas[l][e])
-        assert (cycle - deltas[l][e].due < S_LAT)
-        else $error("kb_supd: lane bank %0d delta overdue", l);
-      end
-      for (int b = 0; b < FT_BANKS; b++) begin
-        assert (flush || toggles[b].size() == int'(ft_held[b*ROOM_W+:ROOM_W]))
-        else $error("kb_supd: flip bank %0d holds %0d toggles, %0d validated", b,
-                    ft_held[b*ROOM_W+:ROOM_W], toggles[b].size());
-        foreach (toggles[b][e])
-        assert (cycle - toggles[b][e].due < S_LAT)
-        else $error("kb_supd: flip bank %0d toggle overdue", b);
-      end
+      // and leaves within S_LAT
+      for (int l = 0; l < LANES; l++)
+      foreach (deltas[l][e])
+      assert (cycle - deltas[l][e].due < S_LAT)
+      else $error("kb_supd: lane bank %0d delta overdue", l);
+      for (int b = 0; b < FT_BANKS; b++)
+      foreach (toggles[b][e])
+      assert (cycle - toggles[b][e].due < S_LAT)
+      else $error("kb_supd: flip bank %0d toggle overdue", b);
 
       // the writes of each result applied now, recomputed from its positions
       for (int index = 0; index < V; index++) begin
@@ -384,26 +387,26 @@ module kb_supd_chk #(
   // a result entry per return cycle, and never more than the queue holds
   assert property (@(posedge clk) disable iff (!rst_n) int'(entry_count) <= ENTRIES);
 
-  // row 5 of the review: a carrier loses credit only through its own results. The causes
-  // are its head held by its flip credit or by its own write queues, a release port still
-  // busy, or a return cycle with more results than one cycle can judge; each cause lasts
+  // row 5 of the review: a carrier loses credit only through its own results. The causes are
+  // its head held by its flip credit, by its own write queues or by a busy release port, a
+  // return cycle with more results than one cycle judges, and its own flush. Each cause counts
   // until the result queue has drained.
   logic cause_reg;
   wire head_held = cand_valid_reg[0] && !judged[0];
   wire wide_entry = ($countones(push_valid) > V);
 
   always @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n) begin
       cause_reg <= 1'b0;
-    end else if (head_held || wide_entry) begin
+    end else if (flush || head_held || wide_entry) begin
       cause_reg <= 1'b1;
     end else if (entry_count == 0 && !(|cand_valid_reg)) begin
       cause_reg <= 1'b0;
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-      !credit_ok |-> cause_reg || (int'(in_flight_reg) + 2 > ENTRIES));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !credit_ok |-> cause_reg || flush || (int'(in_flight_reg) + 2 > ENTRIES));
 
   // cover points
   cov_flip_credit_hold :

@@ -3,7 +3,6 @@ module kb_supd_results #(
     parameter LANE_W  = 4,
     parameter WIDTH   = 44,
     parameter DEPTH   = 16,
-    parameter PTR_W   = 4,
     parameter READS   = 4,
     parameter POP_W   = 3,
     parameter COUNT_W = 5
@@ -24,26 +23,37 @@ module kb_supd_results #(
     output wire [     COUNT_W-1:0] count
 );
 
-  reg  [      PTR_W:0] write_ptr_reg;
-  reg  [      PTR_W:0] read_ptr_reg;
-  reg  [    LANES-1:0] taken_reg;
+  localparam ENTRY_W = LANES + LANES * WIDTH;
 
-  // one write port, one entry per return cycle
-  reg  [    LANES-1:0] mask_reg      [0:DEPTH-1];
-  reg  [LANES*WIDTH-1:0] entry_reg   [0:DEPTH-1];
+  // one entry per return cycle: slot mask and slots
+  wire                   push = |push_mask;
+  wire                   queued;
+  wire [    ENTRY_W-1:0] head_entry;
+  wire                   advance;
+  wire                   leave;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                   drop;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [      LANES-1:0] taken_reg;
+  reg  [    COUNT_W-1:0] count_reg;
 
-  wire                 push = |push_mask;
-  wire                 empty = (write_ptr_reg == read_ptr_reg);
-  wire [    LANES-1:0] head_mask = mask_reg[read_ptr_reg[PTR_W-1:0]];
-  wire [LANES*WIDTH-1:0] head_entry = entry_reg[read_ptr_reg[PTR_W-1:0]];
-  wire [    LANES-1:0] left = empty ? {LANES{1'b0}} : (head_mask & ~taken_reg);
+  kb_credit_queue #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(DEPTH)
+  ) u_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .kill      (clear),
+      .push      (push),
+      .push_data ({push_data, push_mask}),
+      .head_valid(queued),
+      .head_data (head_entry),
+      .pop       (advance),
+      .drop      (drop),
+      .credit    (leave)
+  );
 
-  always @(posedge clk) begin
-    if (push) begin
-      mask_reg[write_ptr_reg[PTR_W-1:0]]  <= push_mask;
-      entry_reg[write_ptr_reg[PTR_W-1:0]] <= push_data;
-    end
-  end
+  wire [LANES-1:0] left = queued ? (head_entry[LANES-1:0] & ~taken_reg) : {LANES{1'b0}};
 
   // first READS results left in the head entry, and those taken by the pop
   reg [LANES*(POP_W+1)-1:0] rank;
@@ -62,7 +72,7 @@ module kb_supd_results #(
         if (left[lane] && (count_left == index[POP_W:0])) begin
           head_valid[index] = 1'b1;
           head_lane[index*LANE_W+:LANE_W] = lane[LANE_W-1:0];
-          head_data[index*WIDTH+:WIDTH] = head_entry[lane*WIDTH+:WIDTH];
+          head_data[index*WIDTH+:WIDTH] = head_entry[LANES+lane*WIDTH+:WIDTH];
         end
       end
       count_left = count_left + {{POP_W{1'b0}}, left[lane]};
@@ -78,27 +88,27 @@ module kb_supd_results #(
     end
   end
 
-  wire advance = !empty && ((left & ~moved) == {LANES{1'b0}});
+  assign advance = queued && ((left & ~moved) == {LANES{1'b0}});
 
+  // entries count until the cycle after they leave, dead ones included
   always @(posedge clk) begin
     if (!rst_n || clear) begin
-      write_ptr_reg <= {(PTR_W + 1) {1'b0}};
-      read_ptr_reg  <= {(PTR_W + 1) {1'b0}};
-      taken_reg     <= {LANES{1'b0}};
+      taken_reg <= {LANES{1'b0}};
+    end else if (advance) begin
+      taken_reg <= {LANES{1'b0}};
     end else begin
-      if (push) begin
-        write_ptr_reg <= write_ptr_reg + 1'b1;
-      end
-      if (advance) begin
-        read_ptr_reg <= read_ptr_reg + 1'b1;
-        taken_reg    <= {LANES{1'b0}};
-      end else begin
-        taken_reg <= taken_reg | moved;
-      end
+      taken_reg <= taken_reg | moved;
     end
   end
 
-  wire [PTR_W:0] used = write_ptr_reg - read_ptr_reg;
-  assign count = {{(COUNT_W - PTR_W - 1) {1'b0}}, used};
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      count_reg <= {COUNT_W{1'b0}};
+    end else begin
+      count_reg <= count_reg + {{(COUNT_W - 1) {1'b0}}, push} - {{(COUNT_W - 1) {1'b0}}, leave};
+    end
+  end
+
+  assign count = count_reg;
 
 endmodule

@@ -49,7 +49,7 @@
 `define KB_JUDGE 4
 `define KB_FLIP_SHARE 2
 `define KB_FLIP_BANK 4
-`define KB_RESULT_ENTRIES 16
+`define KB_RESULT_ENTRIES 24
 `define KB_WRITE_DEPTH 4
 `define KB_S_LAT 7
 

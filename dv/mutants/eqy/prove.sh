@@ -1,5 +1,5 @@
 #!/bin/bash
-# usage: dv/mutants/eqy/prove.sh m06 m32
+# usage: dv/mutants/eqy/prove.sh m32
 set -u
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)

@@ -1,7 +1,7 @@
 # kb_supd with kb_wmem at 64 rows, the proof size, four carriers and the full size
 SUPD_DIR := $(BUILD)/supd
 SUPD_RTL := $(shell cat rtl/core/kb_supd.f rtl/core/kb_wmem.f | grep -v '^+incdir' | sort -u)
-SUPD_CHK := rtl/core/kb_supd_chk.sv rtl/core/kb_wmem_chk.sv
+SUPD_CHK := rtl/core/kb_supd_chk.sv rtl/core/kb_wmem_chk.sv rtl/common/kb_credit_queue_chk.sv
 SUPD_TB := dv/tb/supd/supd.vlt dv/tb/supd/tb_supd_top.v dv/tb/supd/tb_supd.cpp
 SUPD_VFLAGS := --cc --exe --build -j $(VERILATOR_JOBS) -O2 --assert -Wall --x-initial unique \
 	-CFLAGS "-O2 -std=c++17" +incdir+rtl/include --top-module tb_supd_top
@@ -19,10 +19,10 @@ $(SUPD_DIR)/$(1)/Vtb_supd_top: $(SUPD_RTL) $(SUPD_CHK) $(SUPD_TB) dv/tb/supd/sup
 		(tail -40 $(SUPD_DIR)/$(1).log; exit 1)
 endef
 
-$(eval $(call SUPD_BUILD,reduced,64,16,2,0,16))
-$(eval $(call SUPD_BUILD,proof,8,4,2,0,16))
-$(eval $(call SUPD_BUILD,four,64,16,4,2,16))
-$(eval $(call SUPD_BUILD,full,510,16,2,1,16))
+$(eval $(call SUPD_BUILD,reduced,64,16,2,0,24))
+$(eval $(call SUPD_BUILD,proof,8,4,2,0,24))
+$(eval $(call SUPD_BUILD,four,64,16,4,2,24))
+$(eval $(call SUPD_BUILD,full,510,16,2,1,24))
 
 TESTS += test-supd
 

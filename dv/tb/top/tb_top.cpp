@@ -1697,8 +1697,8 @@ void test_rate(VerilatedContext* context, Results& r) {
          (unsigned long long)pool->most_validated[0], (unsigned long long)discarded,
          (unsigned long long)credit_low, flips / cycles, (unsigned long long)pool->most_flips[0],
          (unsigned long long)busiest, (unsigned long long)fewest);
-  r.check(pool->most_validated[0] <= 2,
-          "at most two results of the carrier validated in one cycle (%llu)",
+  r.check(pool->most_validated[0] <= 4,
+          "at most four results of the carrier judged in one cycle (%llu)",
           (unsigned long long)pool->most_validated[0]);
   r.check(intervals >= kDeliveredTarget && lost == 0,
           "no floor slot lost while the flips stay within 2 per cycle (%llu of %llu intervals "
