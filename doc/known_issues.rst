@@ -22,8 +22,10 @@ Missed targets and weaknesses
 -----------------------------
 
 * kb_sched misses 400 MHz at full size by a wide margin: worst setup slack -8,985 ps at 2.5 ns on the ASAP7 slow corner, 386,414 cells, after global placement and buffering with an ideal clock (``make syn-sched``). The failing paths run in one cycle from the skip_off input through the per-lane ready scan, the carrier ranking and the grant into the issue, pointer, dirty and in-flight registers. The scan and the ranking must be split into pipeline stages, with the in-flight marking of a grant forwarded to the next scan, before the unit can be laid out.
-* kb_supd misses 400 MHz at full size: worst setup slack -1,315 ps under the same conditions, 515,524 cells (``make syn-supd``). The failing paths start at the window inputs (win_oldest, win_retire_ng) and the result queue read pointer and end in the apply registers of a carrier (position, crossing address and generation, toggle column, stale flag) and in the bank reservation registers.
-* kb_supd applies corrected results more slowly than the reference model that fixed the correction target. In the loaded blocks after lock, validation runs at about 0.7 results per cycle for one carrier, because the in-order head waits on flip bank and lane bank reservations about half the time, and the full result queue then holds back issue to 800 to 1,300 decodes per interval for that carrier. The model applies every result at a fixed latency within the floor budget of 2,550. With two priming blocks this difference alone left 2 residual bits in the first delivered block of ``test-top-correct`` (channel seed 201), which the model corrected, after a pair of miscorrections that both also make. With three priming blocks the three correction cases pass, but the design has less margin at the target than the model shows. The model does not yet include in-order validation, the bank reservations or the flip pool. These figures come from instrumented runs of ``test-top-correct`` and are not measured by a committed target. ``test-top-rate`` measures one carrier at 4.0e-3 with skipping off at 0.52 validated results per cycle, with credit_ok low in about two thirds of the cycles, and still at least 3,632 slots in every interval, and the isolation cases keep the floor of carrier 0 beside three aggressors.
+* The timing of the redesigned kb_supd at full size is not known. ``make syn-supd`` was started on the redesigned RTL and had not finished when this change landed, so there is no slack or cell count for it. The longest path expected is the judging cycle, from the candidate registers through the window checks, the bank room and the flip credit of four serial candidates, to the apply stage, the release registers and the change bits. The result queue holds 24 entries of 16 result slots per carrier in flops (about 17,000 bits per carrier), not in a RAM macro.
+* The flip budget of 8 per cycle is a rate. Each carrier banks up to 4 flips, so the four carriers together can apply up to 16 flips in one cycle, and at most 8 N + 16 in any N cycles.
+* The second release port of a lane is shared by the carriers in rotation. A carrier whose judged result still waits for its lane's port cannot judge the next result of that lane, so another carrier's releases can delay it by up to three cycles. This is the one coupling between carriers besides the flip budget, and the floor statement of the specification does not allow for it. No test has shown it to cost a floor slot.
+* kb_supd takes at most one result queue entry (one return cycle) per cycle. A backlog of entries with few results each therefore drains only in cycles in which the carrier has no new corrected result.
 * The first delivered block is the weakest block after lock. The model itself leaves residual errors in it at 4.0e-3 for 13 of 600 seeds with two priming blocks, and for seed 210 at some line offsets, through a miscorrection that ping-pongs with the crossing codewords until the row retires. With three priming blocks it leaves none of 600 seeds (``make ber``).
 
 Verification notes

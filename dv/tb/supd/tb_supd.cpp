@@ -1782,20 +1782,19 @@ std::vector<int> rows_in_lane(int lane, int count, std::set<int> avoid) {
   return out;
 }
 
-// three results of set 2, issued one cycle ahead, whose crossings land in `lane` of set 3, so
-// that a later write of that lane bank waits behind them in kb_supd
-void crossings_into(Directed& d, int lane, std::set<int> avoid_rows, std::set<int> avoid_cols) {
-  std::vector<int> cols = rows_in_lane(lane, 3, avoid_cols);
-  int used_lane = -1;
-  for (int i = 0, row = GUARD; i < 3 && row < ROWS; row++) {
-    if (avoid_rows.count(row) || lane_of(row) == lane_of(*avoid_rows.begin()) ||
-        lane_of(row) == used_lane || i >= int(cols.size()))
-      continue;
-    d.error(2, row, cols[i]);
-    d.force(2, row);
-    used_lane = lane_of(row);
-    i++;
+// three codewords of set 2 whose single errors cross into `lane` of set 3, so that their
+// results, issued one cycle ahead, put writes in that lane bank in front of a later one
+std::vector<int> crossings_into(Directed& d, int lane, int avoid_row, int avoid_col) {
+  std::vector<int> cols = rows_in_lane(lane, 3, {avoid_col});
+  std::vector<int> rows;
+  std::set<int> lanes = {lane_of(avoid_row)};
+  for (int row = GUARD; row < ROWS && rows.size() < cols.size(); row++) {
+    if (row == avoid_row || lanes.count(lane_of(row))) continue;
+    d.error(2, row, cols[rows.size()]);
+    rows.push_back(row);
+    lanes.insert(lane_of(row));
   }
+  return rows;
 }
 
 // murphi-change-own: with skipping off, X is issued again while its own delta still waits in
@@ -1804,6 +1803,7 @@ void case_change_own(int delay) {
   Directed d(131 + delay, 4);
   int r = ROWS / 2 + 3, col = 7;
   d.error(2, r, col);
+  std::vector<int> ahead = crossings_into(d, lane_of(r), r, col);
   d.blocks(4);
   Carrier& k = d.k();
   int index = d.slot(2) * ROWS + r;
@@ -1820,7 +1820,7 @@ void case_change_own(int delay) {
     }
   };
   // the crossings of three other results fill X's lane bank queue one cycle before X's delta
-  crossings_into(d, lane_of(r), {r}, {col});
+  for (int row : ahead) d.force(2, row);
   d.steps(1);
   d.force(2, r);
   d.steps(200);
@@ -1837,8 +1837,9 @@ void case_change_queued(int offset) {
   int r, col;
   pick_pair(true, r, col);
   d.error(2, r, col);
+  std::vector<int> ahead = crossings_into(d, lane_of(col), r, col);
   d.blocks(4);
-  crossings_into(d, lane_of(col), {r}, {col});
+  for (int row : ahead) d.force(2, row);
   d.steps(1);
   d.force(2, r);
   d.steps(ENGINE_LAT + offset);
