@@ -130,3 +130,8 @@ Checks
 ------
 
 ``kb_supd_chk`` is bound to every apply path. It recomputes the writes of each applied result from its positions and the window state, with its own h(j), and follows each to its port. It asserts that every write offered to kb_wmem was sent by a result of the same carrier and leaves within S_LAT, that no write is lost, that the writes held per bank equal those validated and not yet offered, that no bank ever holds more writes than credits, that no flip lands on a retired bit or twice on one bit in a cycle, that the flip credit is never overspent and holds a head for at most two cycles, and that the carrier loses credit_ok only after its own head was held or a return cycle brought more results than one cycle judges. ``kb_supd_top_chk`` asserts one decode in flight per codeword and one release per decode. The cover points of the specification (cov_flip_credit_hold, cov_stale_discard, cov_cross_forming, cov_cross_out, cov_same_bit, cov_flush_in_flight, cov_multi_validate) sit in ``kb_supd_chk``.
+
+Formal
+------
+
+``make formal-supd`` checks kb_supd at the proof size (two carriers, four lanes, 8 rows per set, 4 result queue entries) with every input free, except that kb_wmem returns a credit only for a write it holds (``dv/formal/supd``). A checker bound to each apply path asserts that every bank holds exactly the flips and deltas of the applied results that have not yet left on its port, one for one, that no bank holds more than 4 writes, that an apply stage never carries more than 4 flips, and that no bank is sent more writes than it has credits. The column table is replaced by a stand-in, because the proof counts writes and never reads a delta. The proof is a bounded model check of depth 6 cycles from reset (SymbiYosys, smtbmc with boolector), which takes about a minute. Depth 6 reaches the write queues but not a full queue, and the check of step 6 had not finished after 15 minutes, so deeper bounds are not part of the target. The same properties are concurrent assertions in ``kb_supd_chk``.

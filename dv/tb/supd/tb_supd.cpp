@@ -1882,6 +1882,31 @@ void case_same_cycle() {
   d.finish();
 }
 
+// top-level case routed to kb_supd: a carrier that takes every lane in every cycle with clean
+// results (skipping off, no errors) never loses credit_ok, because clean results take no
+// result queue entry and the issue cycles in flight fit the queue
+void case_clean_saturation(uint64_t seed) {
+  Bench bench(seed);
+  Runner runner(bench);
+  runner.wait_clear();
+  Carrier& k = bench.carriers[0];
+  k.skip_off_busy = true;
+  runner.prepare(0, 8, 0, true);
+  uint64_t low = 0, busy = 0;
+  bench.on_cycle = [&](Bench& b) {
+    if (!k.active || (k.arriving < 0 && k.retiring < 0)) return;
+    busy++;
+    if (!get(b.top->credit_ok, 0, 1)) low++;
+  };
+  runner.run(false);
+  bench.on_cycle = nullptr;
+  std::printf("  %llu cycles with active sets, credit_ok low in %llu\n",
+              static_cast<unsigned long long>(busy), static_cast<unsigned long long>(low));
+  if (!busy || low) fail("credit_ok low in %llu cycles of a clean saturated carrier",
+                         static_cast<unsigned long long>(low));
+  report(bench);
+}
+
 // a set that cannot be decoded leaves with nonzero syndromes and its slot forms again
 void case_stall(uint64_t seed) {
   Bench bench(seed);
@@ -2066,6 +2091,8 @@ int main(int argc, char** argv) {
         run_case("result of a set that left while in flight, offset " + std::to_string(offset),
                  [=] { case_left_set(offset); });
     if (LANES >= 16) run_case("validation rate of one carrier", [] { case_rate(); });
+    run_case("murphi-zz-top-credit-pool: clean results on every lane keep credit_ok",
+             [] { case_clean_saturation(23); });
     if (ROWS > 2 * GUARD) {
       for (int delay = 0; delay < 3; delay++)
         run_case("murphi-change-own, delay " + std::to_string(delay),
