@@ -25,6 +25,7 @@ Missed targets and weaknesses
 * The timing of the redesigned kb_supd at full size is not known. ``make syn-supd`` was started on the redesigned RTL and had not finished when this change landed, so there is no slack or cell count for it. The longest path expected is the judging cycle, from the candidate registers through the window checks, the bank room and the flip credit of four serial candidates, to the apply stage, the release registers and the change bits. The result queue holds 24 entries of 16 result slots per carrier in flops (about 17,000 bits per carrier), not in a RAM macro.
 * The flip budget of 8 per cycle is a rate. Each carrier banks up to 4 flips, so the four carriers together can apply up to 16 flips in one cycle, and at most 8 N + 16 in any N cycles.
 * The second release port of a lane is shared by the carriers in rotation. A carrier whose judged result still waits for its lane's port cannot judge the next result of that lane, so another carrier's releases can delay it by up to three cycles. This is the one coupling between carriers besides the flip budget, and the floor statement of the specification does not allow for it. No test has shown it to cost a floor slot.
+* The four-carrier case "result credits run out" of ``test-supd`` fails: credit_ok never falls. The result queue now counts issue cycles in flight and entries of corrected results, and the case's heavy errors give too few corrected results per cycle to fill 24 entries, so it no longer reaches the path it was written for. It needs traffic that holds a carrier's head by its flip credit for long stretches.
 * The kb_supd proof (``make formal-supd``) is bounded at 6 cycles from reset, which reaches the write queues but not a full queue. Step 6 of a deeper run did not finish within 15 minutes.
 * kb_supd takes at most one result queue entry (one return cycle) per cycle. A backlog of entries with few results each therefore drains only in cycles in which the carrier has no new corrected result.
 * The first delivered block is the weakest block after lock. The model itself leaves residual errors in it at 4.0e-3 for 13 of 600 seeds with two priming blocks, and for seed 210 at some line offsets, through a miscorrection that ping-pongs with the crossing codewords until the row retires. With three priming blocks it leaves none of 600 seeds (``make ber``).

@@ -1746,9 +1746,9 @@ void case_flip_starve(uint64_t seed) {
   bool forced = false, done = false;
   uint64_t returned = 0, longest = 0;
   bench.on_cycle = [&](Bench& b) {
-    // once the aggressors are decoding a full window, the victim's row is issued
-    if (!forced && v.set_active(slot) && bench.carriers[0].active != 0 &&
-        b.cycle > 6 * ROWS * 3) {
+    // once the victim's set is active and the aggressors decode their third block, the victim's
+    // row is issued
+    if (!forced && v.set_active(slot) && bench.carriers[0].arriving >= bench.carriers[0].lock_base + 3) {
       b.forced.push_back({victim, slot, r});
       forced = true;
       returned = b.cycle;
