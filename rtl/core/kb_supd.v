@@ -42,16 +42,16 @@ module kb_supd #(
     input wire [                        CARRIERS-1:0] win_leave,
 
     // syndrome deltas and flip toggles to kb_wmem
-    output wire [                      CARRIERS*LANES-1:0] sd_valid,
-    output wire [               CARRIERS*LANES*ADDR_W-1:0] sd_addr,
-    output wire [            CARRIERS*LANES*`KB_GEN_W-1:0] sd_gen,
-    output wire [            CARRIERS*LANES*`KB_SYN_W-1:0] sd_delta,
-    input  wire [                      CARRIERS*LANES-1:0] sd_credit,
-    output wire [               CARRIERS*`KB_FT_BANKS-1:0] ft_valid,
-    output wire [     CARRIERS*`KB_FT_BANKS*`KB_ROW_W-1:0] ft_row,
-    output wire [     CARRIERS*`KB_FT_BANKS*`KB_ROW_W-1:0] ft_col,
-    output wire [     CARRIERS*`KB_FT_BANKS*`KB_GEN_W-1:0] ft_gen,
-    input  wire [               CARRIERS*`KB_FT_BANKS-1:0] ft_credit,
+    output wire [                 CARRIERS*LANES-1:0] sd_valid,
+    output wire [          CARRIERS*LANES*ADDR_W-1:0] sd_addr,
+    output wire [       CARRIERS*LANES*`KB_GEN_W-1:0] sd_gen,
+    output wire [       CARRIERS*LANES*`KB_SYN_W-1:0] sd_delta,
+    input  wire [                 CARRIERS*LANES-1:0] sd_credit,
+    output wire [          CARRIERS*`KB_FT_BANKS-1:0] ft_valid,
+    output wire [CARRIERS*`KB_FT_BANKS*`KB_ROW_W-1:0] ft_row,
+    output wire [CARRIERS*`KB_FT_BANKS*`KB_ROW_W-1:0] ft_col,
+    output wire [CARRIERS*`KB_FT_BANKS*`KB_GEN_W-1:0] ft_gen,
+    input  wire [          CARRIERS*`KB_FT_BANKS-1:0] ft_credit,
 
     // releases to kb_sched, port 0 for results without a correction and port 1 for
     // judged results, port k of lane l in slice k LANES + l

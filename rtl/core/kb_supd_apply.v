@@ -11,30 +11,30 @@ module kb_supd_apply #(
     input wire flush,
 
     // results applied in this cycle
-    input wire [               JUDGE-1:0] applied,
-    input wire [        JUDGE*LANE_W-1:0] own_lane,
-    input wire [        JUDGE*ADDR_W-1:0] own_addr,
-    input wire [     JUDGE*`KB_GEN_W-1:0] own_gen,
-    input wire [             JUDGE*3-1:0] flip_valid,
-    input wire [   JUDGE*3*`KB_POS_W-1:0] pos,
-    input wire [   JUDGE*3*`KB_POS_W-1:0] cross_pos,
+    input wire [                JUDGE-1:0] applied,
+    input wire [         JUDGE*LANE_W-1:0] own_lane,
+    input wire [         JUDGE*ADDR_W-1:0] own_addr,
+    input wire [      JUDGE*`KB_GEN_W-1:0] own_gen,
+    input wire [              JUDGE*3-1:0] flip_valid,
+    input wire [    JUDGE*3*`KB_POS_W-1:0] pos,
+    input wire [    JUDGE*3*`KB_POS_W-1:0] cross_pos,
     input wire [JUDGE*3*`KB_FT_BANK_W-1:0] tog_bank,
-    input wire [   JUDGE*3*`KB_ROW_W-1:0] tog_row,
-    input wire [   JUDGE*3*`KB_ROW_W-1:0] tog_col,
-    input wire [   JUDGE*3*`KB_GEN_W-1:0] tog_gen,
-    input wire [             JUDGE*3-1:0] cross_valid,
-    input wire [      JUDGE*3*LANE_W-1:0] cross_lane,
-    input wire [      JUDGE*3*ADDR_W-1:0] cross_addr,
-    input wire [   JUDGE*3*`KB_GEN_W-1:0] cross_gen,
+    input wire [    JUDGE*3*`KB_ROW_W-1:0] tog_row,
+    input wire [    JUDGE*3*`KB_ROW_W-1:0] tog_col,
+    input wire [    JUDGE*3*`KB_GEN_W-1:0] tog_gen,
+    input wire [              JUDGE*3-1:0] cross_valid,
+    input wire [       JUDGE*3*LANE_W-1:0] cross_lane,
+    input wire [       JUDGE*3*ADDR_W-1:0] cross_addr,
+    input wire [    JUDGE*3*`KB_GEN_W-1:0] cross_gen,
 
     // syndrome deltas, own deltas first, then one crossing per flip
-    output wire [                                  JUDGE+FLIPS-1:0] sd_src_valid,
-    output wire [                           (JUDGE+FLIPS)*LANE_W-1:0] sd_src_lane,
+    output wire [                               JUDGE+FLIPS-1:0] sd_src_valid,
+    output wire [                      (JUDGE+FLIPS)*LANE_W-1:0] sd_src_lane,
     output wire [(JUDGE+FLIPS)*(ADDR_W+`KB_GEN_W+`KB_SYN_W)-1:0] sd_src_data,
 
     // toggles
-    output wire [                                  FLIPS-1:0] ft_src_valid,
-    output wire [                  FLIPS*`KB_FT_BANK_W-1:0] ft_src_bank,
+    output wire [                        FLIPS-1:0] ft_src_valid,
+    output wire [          FLIPS*`KB_FT_BANK_W-1:0] ft_src_bank,
     output wire [FLIPS*(`KB_GEN_W+2*`KB_ROW_W)-1:0] ft_src_data
 );
 
@@ -49,18 +49,18 @@ module kb_supd_apply #(
   localparam FT_W = GEN_W + 2 * ROW_W;
 
   // flip k of the i-th applied result takes flip lane start_i + k
-  reg [       FLIPS-1:0] lane_valid;
+  reg [        FLIPS-1:0] lane_valid;
   reg [FLIPS*OWNER_W-1:0] lane_owner;
-  reg [       FLIPS-1:0] lane_cross;
-  reg [ FLIPS*POS_W-1:0] lane_pos;
-  reg [ FLIPS*POS_W-1:0] lane_cross_pos;
-  reg [FLIPS*BANK_W-1:0] lane_bank;
-  reg [ FLIPS*ROW_W-1:0] lane_row;
-  reg [ FLIPS*ROW_W-1:0] lane_col;
-  reg [ FLIPS*GEN_W-1:0] lane_tog_gen;
-  reg [FLIPS*LANE_W-1:0] lane_cross_lane;
-  reg [FLIPS*ADDR_W-1:0] lane_cross_addr;
-  reg [ FLIPS*GEN_W-1:0] lane_cross_gen;
+  reg [        FLIPS-1:0] lane_cross;
+  reg [  FLIPS*POS_W-1:0] lane_pos;
+  reg [  FLIPS*POS_W-1:0] lane_cross_pos;
+  reg [ FLIPS*BANK_W-1:0] lane_bank;
+  reg [  FLIPS*ROW_W-1:0] lane_row;
+  reg [  FLIPS*ROW_W-1:0] lane_col;
+  reg [  FLIPS*GEN_W-1:0] lane_tog_gen;
+  reg [ FLIPS*LANE_W-1:0] lane_cross_lane;
+  reg [ FLIPS*ADDR_W-1:0] lane_cross_addr;
+  reg [  FLIPS*GEN_W-1:0] lane_cross_gen;
 
   always @(*) begin : lane_map
     integer index;

@@ -26,13 +26,13 @@ module kb_supd_carrier #(
     output wire                               flush,
 
     // corrected results of this carrier, one per lane
-    input wire [                LANES-1:0] push_valid,
-    input wire [            LANES*Q_W-1:0] push_q,
-    input wire [     LANES*`KB_SLOT_W-1:0] push_slot,
-    input wire [      LANES*`KB_GEN_W-1:0] push_gen,
-    input wire [              LANES*2-1:0] push_count,
-    input wire [    LANES*3*`KB_POS_W-1:0] push_pos,
-    input wire                             returned,
+    input wire [            LANES-1:0] push_valid,
+    input wire [        LANES*Q_W-1:0] push_q,
+    input wire [ LANES*`KB_SLOT_W-1:0] push_slot,
+    input wire [  LANES*`KB_GEN_W-1:0] push_gen,
+    input wire [          LANES*2-1:0] push_count,
+    input wire [LANES*3*`KB_POS_W-1:0] push_pos,
+    input wire                         returned,
 
     // issues of this carrier
     input  wire [       LANES-1:0] issue_valid,
@@ -189,9 +189,9 @@ module kb_supd_carrier #(
   generate
     for (head = 0; head < V; head = head + 1) begin : g_head
       kb_supd_derive #(
-          .ROWS  (ROWS),
-          .LANES (LANES),
-          .Q_W   (Q_W)
+          .ROWS (ROWS),
+          .LANES(LANES),
+          .Q_W  (Q_W)
       ) u_derive (
           .lane      (head_data[head*ENTRY_W+E_LANE+:LANE_W]),
           .q         (head_data[head*ENTRY_W+E_Q+:Q_W]),
@@ -256,11 +256,11 @@ module kb_supd_carrier #(
 
   // writes held per bank, read by the bound checkers, and room left in the write queues
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [FT_BANKS*ROOM_W-1:0] ft_held;
-  wire [   LANES*ROOM_W-1:0] sd_held;
+  wire [ FT_BANKS*ROOM_W-1:0] ft_held;
+  wire [    LANES*ROOM_W-1:0] sd_held;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [FT_BANKS*ROOM_W-1:0] ft_room;
-  wire [   LANES*ROOM_W-1:0] sd_room;
+  wire [ FT_BANKS*ROOM_W-1:0] ft_room;
+  wire [    LANES*ROOM_W-1:0] sd_room;
 
   // judgement
   wire [               V-1:0] judged;
@@ -319,12 +319,12 @@ module kb_supd_carrier #(
   );
 
   // apply stage and column lookups
-  wire [   SD_SOURCES-1:0] sd_src_valid;
+  wire [       SD_SOURCES-1:0] sd_src_valid;
   wire [SD_SOURCES*LANE_W-1:0] sd_src_lane;
-  wire [ SD_SOURCES*SD_W-1:0] sd_src_data;
-  wire [        FLIPS-1:0] ft_src_valid;
-  wire [ FLIPS*BANK_W-1:0] ft_src_bank;
-  wire [   FLIPS*FT_W-1:0] ft_src_data;
+  wire [  SD_SOURCES*SD_W-1:0] sd_src_data;
+  wire [            FLIPS-1:0] ft_src_valid;
+  wire [     FLIPS*BANK_W-1:0] ft_src_bank;
+  wire [       FLIPS*FT_W-1:0] ft_src_data;
 
   kb_supd_apply #(
       .LANE_W(LANE_W),
@@ -364,12 +364,12 @@ module kb_supd_carrier #(
   genvar b;
   generate
     for (b = 0; b < LANES; b = b + 1) begin : g_lane
-      reg  [SD_SOURCES-1:0] push;
-      reg  [   ROOM_W-1:0] incoming;
-      wire [   ROOM_W-1:0] used;
-      wire [     SD_W-1:0] out_data;
-      wire                 probe_hit;
-      reg                  staged_hit;
+      reg  [ SD_SOURCES-1:0] push;
+      reg  [     ROOM_W-1:0] incoming;
+      wire [     ROOM_W-1:0] used;
+      wire [       SD_W-1:0] out_data;
+      wire                   probe_hit;
+      reg                    staged_hit;
       reg  [SD_CREDIT_W-1:0] credit_reg;
 
       always @(*) begin : route
@@ -434,13 +434,13 @@ module kb_supd_carrier #(
     end
 
     for (b = 0; b < FT_BANKS; b = b + 1) begin : g_flip
-      reg  [     FLIPS-1:0] push;
-      reg  [    ROOM_W-1:0] incoming;
-      wire [    ROOM_W-1:0] used;
-      wire [      FT_W-1:0] out_data;
+      reg  [      FLIPS-1:0] push;
+      reg  [     ROOM_W-1:0] incoming;
+      wire [     ROOM_W-1:0] used;
+      wire [       FT_W-1:0] out_data;
       reg  [FT_CREDIT_W-1:0] credit_reg;
       /* verilator lint_off UNUSEDSIGNAL */
-      wire                  probe_unused;
+      wire                   probe_unused;
       /* verilator lint_on UNUSEDSIGNAL */
 
       always @(*) begin : route
@@ -533,9 +533,8 @@ module kb_supd_carrier #(
     for (index = 0; index < V; index = index + 1) begin
       lane = head_data[index*ENTRY_W+E_LANE+:LANE_W];
       addr = head_own_addr[index*ADDR_W+:ADDR_W];
-      head_stale[index] = change_reg[lane*BANK_DEPTH+addr] || crossed(
-          lane, addr, applied, cross_exists, cand_cross_lane_reg, cand_cross_addr_reg
-      );
+      head_stale[index] = change_reg[lane*BANK_DEPTH+addr] ||
+          crossed(lane, addr, applied, cross_exists, cand_cross_lane_reg, cand_cross_addr_reg);
     end
   end
 

@@ -32,23 +32,23 @@ module kb_supd_chk #(
     input wire [                `KB_ROW_W:0] win_retire_ng,
     input wire                               win_leave,
 
-    input wire [         `KB_JUDGE-1:0] cand_valid_reg,
-    input wire [ `KB_JUDGE*ENTRY_W-1:0] cand_entry_reg,
-    input wire [  `KB_JUDGE*ADDR_W-1:0] cand_own_addr_reg,
-    input wire [         `KB_JUDGE-1:0] judged,
-    input wire [         `KB_JUDGE-1:0] applied,
-    input wire [         `KB_JUDGE-1:0] in_window,
-    input wire [       `KB_JUDGE*3-1:0] cross_exists,
-    input wire [            FLIP_W-1:0] flip_credit,
-    input wire [            FLIP_W-1:0] flip_spend,
-    input wire                          flip_held,
-    input wire [      LANES*ROOM_W-1:0] sd_held,
+    input wire [          `KB_JUDGE-1:0] cand_valid_reg,
+    input wire [  `KB_JUDGE*ENTRY_W-1:0] cand_entry_reg,
+    input wire [   `KB_JUDGE*ADDR_W-1:0] cand_own_addr_reg,
+    input wire [          `KB_JUDGE-1:0] judged,
+    input wire [          `KB_JUDGE-1:0] applied,
+    input wire [          `KB_JUDGE-1:0] in_window,
+    input wire [        `KB_JUDGE*3-1:0] cross_exists,
+    input wire [             FLIP_W-1:0] flip_credit,
+    input wire [             FLIP_W-1:0] flip_spend,
+    input wire                           flip_held,
+    input wire [       LANES*ROOM_W-1:0] sd_held,
     input wire [`KB_FT_BANKS*ROOM_W-1:0] ft_held,
 
-    input wire [     COUNT_W-1:0] entry_count,
-    input wire [     COUNT_W-1:0] in_flight_reg,
-    input wire                    credit_ok,
-    input wire [       LANES-1:0] push_valid,
+    input wire [COUNT_W-1:0] entry_count,
+    input wire [COUNT_W-1:0] in_flight_reg,
+    input wire               credit_ok,
+    input wire [  LANES-1:0] push_valid,
 
     input wire [                 LANES-1:0] sd_valid,
     input wire [          LANES*ADDR_W-1:0] sd_addr,
@@ -150,24 +150,40 @@ module kb_supd_chk #(
       for (int l = 0; l < LANES; l++) begin
         sd_out[l] += int'(sd_valid[l]) - int'(sd_credit[l]);
         assert (sd_out[l] >= 0 && sd_out[l] <= SD_CREDITS)
-        else $error("kb_supd: lane bank %0d holds %0d writes for %0d credits", l, sd_out[l], SD_CREDITS);
+        else
+          $error(
+              "kb_supd: lane bank %0d holds %0d writes for %0d credits", l, sd_out[l], SD_CREDITS
+          );
       end
       for (int b = 0; b < FT_BANKS; b++) begin
         ft_out[b] += int'(ft_valid[b]) - int'(ft_credit[b]);
         assert (ft_out[b] >= 0 && ft_out[b] <= FT_CREDITS)
-        else $error("kb_supd: flip bank %0d holds %0d toggles for %0d credits", b, ft_out[b], FT_CREDITS);
+        else
+          $error(
+              "kb_supd: flip bank %0d holds %0d toggles for %0d credits", b, ft_out[b], FT_CREDITS
+          );
       end
 
       // every validated write is held in the apply stage or a queue of this unit until it
       // leaves, the head included in the cycle it is offered
       for (int l = 0; l < LANES; l++)
       assert (flush || deltas[l].size() == int'(sd_held[l*ROOM_W+:ROOM_W]))
-      else $error("kb_supd: lane bank %0d holds %0d writes, %0d validated", l,
-                  sd_held[l*ROOM_W+:ROOM_W], deltas[l].size());
+      else
+        $error(
+            "kb_supd: lane bank %0d holds %0d writes, %0d validated",
+            l,
+            sd_held[l*ROOM_W+:ROOM_W],
+            deltas[l].size()
+        );
       for (int b = 0; b < FT_BANKS; b++)
       assert (flush || toggles[b].size() == int'(ft_held[b*ROOM_W+:ROOM_W]))
-      else $error("kb_supd: flip bank %0d holds %0d toggles, %0d validated", b,
-                  ft_held[b*ROOM_W+:ROOM_W], toggles[b].size());
+      else
+        $error(
+            "kb_supd: flip bank %0d holds %0d toggles, %0d validated",
+            b,
+            ft_held[b*ROOM_W+:ROOM_W],
+            toggles[b].size()
+        );
 
       // writes offered now: each one validated by this carrier, within S_LAT
       for (int l = 0; l < LANES; l++) begin
@@ -187,12 +203,20 @@ module kb_supd_chk #(
             found = e;
           assert (found >= 0)
           else
-            $error("kb_supd: lane %0d delta %08x to address %0d that no judged result sent", l,
-                   delta, addr);
+            $error(
+                "kb_supd: lane %0d delta %08x to address %0d that no judged result sent",
+                l,
+                delta,
+                addr
+            );
           if (found >= 0) begin
             assert (cycle - deltas[l][found].due <= S_LAT)
-            else $error("kb_supd: lane %0d delta offered %0d cycles after validation", l,
-                        cycle - deltas[l][found].due);
+            else
+              $error(
+                  "kb_supd: lane %0d delta offered %0d cycles after validation",
+                  l,
+                  cycle - deltas[l][found].due
+              );
             deltas[l].delete(found);
           end
         end
@@ -213,11 +237,21 @@ module kb_supd_chk #(
               toggles[b][e].gen == gen)
             found = e;
           assert (found >= 0)
-          else $error("kb_supd: flip bank %0d toggle row %0d col %0d that no judged result sent", b, row, col);
+          else
+            $error(
+                "kb_supd: flip bank %0d toggle row %0d col %0d that no judged result sent",
+                b,
+                row,
+                col
+            );
           if (found >= 0) begin
             assert (cycle - toggles[b][found].due <= S_LAT)
-            else $error("kb_supd: flip bank %0d toggle offered %0d cycles after validation", b,
-                        cycle - toggles[b][found].due);
+            else
+              $error(
+                  "kb_supd: flip bank %0d toggle offered %0d cycles after validation",
+                  b,
+                  cycle - toggles[b][found].due
+              );
             toggles[b].delete(found);
           end
         end
@@ -303,14 +337,20 @@ module kb_supd_chk #(
           cross_pos = right ? 2 * ROWS - 1 - row : ROWS - 1 - row;
           crossing = right || (win_active[cross_slot] && !(leave_full && cross_slot == leave_slot));
           assert (crossing == cross_exists[index*3+flip])
-          else $error("kb_supd: crossing of flip %0d of result %0d is %0d, expected %0d", flip,
-                      index, cross_exists[index*3+flip], crossing);
+          else
+            $error(
+                "kb_supd: crossing of flip %0d of result %0d is %0d, expected %0d",
+                flip,
+                index,
+                cross_exists[index*3+flip],
+                crossing
+            );
           if (right && cross_slot == int'(win_forming)) cross_forming = 1;
           if (!crossing) cross_out = 1;
           if (crossing)
             deltas[cross_row%LANES].push_back('{cross_slot * RPL + cross_row / LANES,
-                                               int'(win_gen[cross_slot*GEN_W+:GEN_W]),
-                                               columns[cross_pos], cycle});
+                                              int'(win_gen[cross_slot*GEN_W+:GEN_W]),
+                                              columns[cross_pos], cycle});
         end
         deltas[lane].push_back('{addr, gen, own, cycle});
       end
@@ -371,8 +411,7 @@ module kb_supd_chk #(
 
   // a head held by the flip credit is admitted within two cycles, whatever the other
   // carriers do
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-      flip_held [* 2] |=> !flip_held);
+  assert property (@(posedge clk) disable iff (!rst_n || flush) flip_held [* 2] |=> !flip_held);
 
   // room in a bank never goes negative: what is held fits the queue and the credits
   for (genvar l = 0; l < LANES; l++) begin : g_lane
@@ -392,8 +431,8 @@ module kb_supd_chk #(
   // return cycle with more results than one cycle judges, and its own flush. Each cause counts
   // until the result queue has drained.
   logic cause_reg;
-  wire head_held = cand_valid_reg[0] && !judged[0];
-  wire wide_entry = ($countones(push_valid) > V);
+  wire  head_held = cand_valid_reg[0] && !judged[0];
+  wire  wide_entry = ($countones(push_valid) > V);
 
   always @(posedge clk) begin
     if (!rst_n) begin

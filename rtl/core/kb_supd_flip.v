@@ -68,12 +68,12 @@ module kb_supd_flip #(
     integer carrier;
     reg [SUM_W-1:0] total;
     if (!rst_n) begin
-      credit_reg  <= {CARRIERS * FLIP_W{1'b0}};
-      held_reg    <= {CARRIERS{1'b0}};
-      rotate_reg  <= {CARRIER_W{1'b0}};
+      credit_reg <= {CARRIERS * FLIP_W{1'b0}};
+      held_reg   <= {CARRIERS{1'b0}};
+      rotate_reg <= {CARRIER_W{1'b0}};
     end else begin
       rotate_reg <= (rotate_reg == LAST_CARRIER) ? {CARRIER_W{1'b0}} : rotate_reg + 1'b1;
-      held_reg <= held & ~flush;
+      held_reg   <= held & ~flush;
       for (carrier = 0; carrier < CARRIERS; carrier = carrier + 1) begin
         total = {{(SUM_W - FLIP_W) {1'b0}}, credit_reg[carrier*FLIP_W+:FLIP_W]} -
             {{(SUM_W - FLIP_W) {1'b0}}, spend[carrier*FLIP_W+:FLIP_W]} +

@@ -1,13 +1,13 @@
 `include "kb_defs.vh"
 
 module kb_supd_judge #(
-    parameter LANES   = `KB_LANES,
-    parameter LANE_W  = `KB_LANE_W,
-    parameter Q_W     = 5,
-    parameter ADDR_W  = 8,
-    parameter JUDGE   = `KB_JUDGE,
-    parameter ROOM_W  = 3,
-    parameter FLIP_W  = 3
+    parameter LANES  = `KB_LANES,
+    parameter LANE_W = `KB_LANE_W,
+    parameter Q_W    = 5,
+    parameter ADDR_W = 8,
+    parameter JUDGE  = `KB_JUDGE,
+    parameter ROOM_W = 3,
+    parameter FLIP_W = 3
 ) (
     input wire flush,
 
@@ -21,19 +21,19 @@ module kb_supd_judge #(
     input wire                               win_leave,
 
     // candidates in serial order
-    input wire [                 JUDGE-1:0] cand_valid,
-    input wire [                 JUDGE-1:0] cand_stale,
-    input wire [          JUDGE*LANE_W-1:0] cand_lane,
-    input wire [      JUDGE*`KB_SLOT_W-1:0] cand_slot,
-    input wire [       JUDGE*`KB_GEN_W-1:0] cand_gen,
-    input wire [               JUDGE*2-1:0] cand_count,
-    input wire [               JUDGE*3-1:0] cand_flip_valid,
-    input wire [               JUDGE*3-1:0] cand_flip_right,
+    input wire [                JUDGE-1:0] cand_valid,
+    input wire [                JUDGE-1:0] cand_stale,
+    input wire [         JUDGE*LANE_W-1:0] cand_lane,
+    input wire [     JUDGE*`KB_SLOT_W-1:0] cand_slot,
+    input wire [      JUDGE*`KB_GEN_W-1:0] cand_gen,
+    input wire [              JUDGE*2-1:0] cand_count,
+    input wire [              JUDGE*3-1:0] cand_flip_valid,
+    input wire [              JUDGE*3-1:0] cand_flip_right,
     input wire [JUDGE*3*`KB_FT_BANK_W-1:0] cand_tog_bank,
-    input wire [     JUDGE*3*`KB_ROW_W-1:0] cand_tog_row,
-    input wire [        JUDGE*3*LANE_W-1:0] cand_cross_lane,
-    input wire [        JUDGE*3*ADDR_W-1:0] cand_cross_addr,
-    input wire [          JUDGE*ADDR_W-1:0] cand_own_addr,
+    input wire [    JUDGE*3*`KB_ROW_W-1:0] cand_tog_row,
+    input wire [       JUDGE*3*LANE_W-1:0] cand_cross_lane,
+    input wire [       JUDGE*3*ADDR_W-1:0] cand_cross_addr,
+    input wire [         JUDGE*ADDR_W-1:0] cand_own_addr,
 
     // room in each bank, flip credit and release ports
     input wire [`KB_FT_BANKS*ROOM_W-1:0] ft_room,
@@ -42,16 +42,16 @@ module kb_supd_judge #(
     input wire [              LANES-1:0] release_valid,
     input wire [              LANES-1:0] release_grant,
 
-    output reg  [                  JUDGE-1:0] judged,
-    output reg  [                  JUDGE-1:0] applied,
-    output wire [                  JUDGE-1:0] in_window,
-    output wire [                JUDGE*3-1:0] cross_exists,
-    output wire [      JUDGE*3*`KB_GEN_W-1:0] cross_gen,
-    output wire [      JUDGE*3*`KB_GEN_W-1:0] tog_gen,
-    output reg  [$clog2(JUDGE+1)-1:0] judge_count,
-    output reg  [             FLIP_W-1:0] flip_spend,
-    output reg                            flip_held,
-    output wire                           flip_waiting
+    output reg  [            JUDGE-1:0] judged,
+    output reg  [            JUDGE-1:0] applied,
+    output wire [            JUDGE-1:0] in_window,
+    output wire [          JUDGE*3-1:0] cross_exists,
+    output wire [JUDGE*3*`KB_GEN_W-1:0] cross_gen,
+    output wire [JUDGE*3*`KB_GEN_W-1:0] tog_gen,
+    output reg  [  $clog2(JUDGE+1)-1:0] judge_count,
+    output reg  [           FLIP_W-1:0] flip_spend,
+    output reg                          flip_held,
+    output wire                         flip_waiting
 );
 
   localparam SLOT_W = `KB_SLOT_W;

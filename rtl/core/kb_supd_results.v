@@ -26,16 +26,16 @@ module kb_supd_results #(
   localparam ENTRY_W = LANES + LANES * WIDTH;
 
   // one entry per return cycle: slot mask and slots
-  wire                   push = |push_mask;
-  wire                   queued;
-  wire [    ENTRY_W-1:0] head_entry;
-  wire                   advance;
-  wire                   leave;
+  wire               push = |push_mask;
+  wire               queued;
+  wire [ENTRY_W-1:0] head_entry;
+  wire               advance;
+  wire               leave;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                   drop;
+  wire               drop;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [      LANES-1:0] taken_reg;
-  reg  [    COUNT_W-1:0] count_reg;
+  reg  [  LANES-1:0] taken_reg;
+  reg  [COUNT_W-1:0] count_reg;
 
   kb_credit_queue #(
       .WIDTH(ENTRY_W),

@@ -10,7 +10,7 @@ module kb_supd_wqueue #(
     input wire clear,
 
     // valid sources are appended in source order
-    input wire [        SOURCES-1:0] push_valid,
+    input wire [      SOURCES-1:0] push_valid,
     input wire [SOURCES*WIDTH-1:0] push_data,
 
     // the head leaves in every cycle it is valid
@@ -25,14 +25,14 @@ module kb_supd_wqueue #(
 
   localparam RANK_W = $clog2(SOURCES + 1);
 
-  reg [      DEPTH-1:0] entry_valid_reg;
-  reg [DEPTH*WIDTH-1:0] entry_data_reg;
-  reg [      PTR_W-1:0] write_ptr_reg;
-  reg [      PTR_W-1:0] read_ptr_reg;
+  reg [         DEPTH-1:0] entry_valid_reg;
+  reg [   DEPTH*WIDTH-1:0] entry_data_reg;
+  reg [         PTR_W-1:0] write_ptr_reg;
+  reg [         PTR_W-1:0] read_ptr_reg;
 
   // rank of each valid source
   reg [SOURCES*RANK_W-1:0] rank;
-  reg [      RANK_W-1:0] push_count;
+  reg [        RANK_W-1:0] push_count;
 
   always @(*) begin : rank_logic
     integer source;

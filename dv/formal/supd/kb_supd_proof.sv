@@ -46,22 +46,22 @@ module kb_supd_proof #(
   // reset in the first cycle only
   reg started_reg = 1'b0;
   always @(posedge clk) started_reg <= 1'b1;
-  wire rst_n = started_reg;
+  wire                                   rst_n = started_reg;
 
-  wire [                CARRIERS*LANES-1:0] sd_valid;
-  wire [         CARRIERS*LANES*ADDR_W-1:0] sd_addr;
-  wire [     CARRIERS*LANES*`KB_GEN_W-1:0] sd_gen;
-  wire [     CARRIERS*LANES*`KB_SYN_W-1:0] sd_delta;
-  wire [             CARRIERS*FT_BANKS-1:0] ft_valid;
-  wire [   CARRIERS*FT_BANKS*`KB_ROW_W-1:0] ft_row;
-  wire [   CARRIERS*FT_BANKS*`KB_ROW_W-1:0] ft_col;
-  wire [   CARRIERS*FT_BANKS*`KB_GEN_W-1:0] ft_gen;
-  wire [                      2*LANES-1:0] rel_valid;
-  wire [            2*LANES*CARRIER_W-1:0] rel_carrier;
-  wire [               2*LANES*ADDR_W-1:0] rel_addr;
-  wire [                      2*LANES-1:0] rel_dirty;
-  wire [                     CARRIERS-1:0] credit_ok;
-  wire [             CARRIERS*COUNT_W-1:0] rejected;
+  wire [             CARRIERS*LANES-1:0] sd_valid;
+  wire [      CARRIERS*LANES*ADDR_W-1:0] sd_addr;
+  wire [   CARRIERS*LANES*`KB_GEN_W-1:0] sd_gen;
+  wire [   CARRIERS*LANES*`KB_SYN_W-1:0] sd_delta;
+  wire [          CARRIERS*FT_BANKS-1:0] ft_valid;
+  wire [CARRIERS*FT_BANKS*`KB_ROW_W-1:0] ft_row;
+  wire [CARRIERS*FT_BANKS*`KB_ROW_W-1:0] ft_col;
+  wire [CARRIERS*FT_BANKS*`KB_GEN_W-1:0] ft_gen;
+  wire [                    2*LANES-1:0] rel_valid;
+  wire [          2*LANES*CARRIER_W-1:0] rel_carrier;
+  wire [             2*LANES*ADDR_W-1:0] rel_addr;
+  wire [                    2*LANES-1:0] rel_dirty;
+  wire [                   CARRIERS-1:0] credit_ok;
+  wire [           CARRIERS*COUNT_W-1:0] rejected;
 
   kb_supd #(
       .CARRIERS  (CARRIERS),

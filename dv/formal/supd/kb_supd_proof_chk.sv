@@ -11,13 +11,13 @@ module kb_supd_proof_chk #(
     input wire rst_n,
     input wire flush,
 
-    input wire [         `KB_JUDGE-1:0] applied,
-    input wire [       `KB_JUDGE*2-1:0] cand_count,
-    input wire [       `KB_JUDGE*3-1:0] cand_flip_valid_reg,
+    input wire [                `KB_JUDGE-1:0] applied,
+    input wire [              `KB_JUDGE*2-1:0] cand_count,
+    input wire [              `KB_JUDGE*3-1:0] cand_flip_valid_reg,
     input wire [`KB_JUDGE*3*`KB_FT_BANK_W-1:0] cand_tog_bank_reg,
-    input wire [       `KB_JUDGE*3-1:0] cross_exists,
-    input wire [`KB_JUDGE*3*LANE_W-1:0] cand_cross_lane_reg,
-    input wire [  `KB_JUDGE*LANE_W-1:0] cand_lane,
+    input wire [              `KB_JUDGE*3-1:0] cross_exists,
+    input wire [       `KB_JUDGE*3*LANE_W-1:0] cand_cross_lane_reg,
+    input wire [         `KB_JUDGE*LANE_W-1:0] cand_lane,
 
     input wire [       LANES*ROOM_W-1:0] sd_held,
     input wire [`KB_FT_BANKS*ROOM_W-1:0] ft_held,
@@ -61,8 +61,8 @@ module kb_supd_proof_chk #(
   end
 
   // what each bank must hold in the next cycle
-  reg [SUM_W-1:0] ft_expect_reg[0:FT_BANKS-1];
-  reg [SUM_W-1:0] sd_expect_reg[0:LANES-1];
+  reg [SUM_W-1:0] ft_expect_reg    [0:FT_BANKS-1];
+  reg [SUM_W-1:0] sd_expect_reg    [   0:LANES-1];
   reg             check_reg = 1'b0;
 
   always @(posedge clk) begin
