@@ -1,7 +1,7 @@
 Update network (kb_supd)
 ========================
 
-kb_supd applies the engine results of all carriers to their windows. Each carrier has its own apply path (``kb_supd_carrier``), and the paths share nothing except the flip budget (``kb_supd_flip``) and the second release port toward kb_sched. An apply path holds the carrier's corrected results in a result queue, judges up to four of them per cycle in the serial order, and puts every write of an applied result into a per-bank write queue in kb_supd, from which the writes leave for kb_wmem one per bank and cycle. Results without a correction release their codeword on port 0 in the cycle after they arrive.
+kb_supd applies the engine results of all carriers to their windows. Each carrier has its own apply path (``kb_supd_carrier``), and the paths share nothing except the flip budget (``kb_supd_flip``) and the second release port toward kb_sched. An apply path holds the carrier's corrected results in a result queue, judges up to four of them per cycle in the serial order, and puts every write of an applied result into a per-bank write queue in kb_supd, from which the writes leave for kb_wmem one per bank and cycle. Results without a correction release their codeword on port 0 two cycles after res_valid.
 
 Parameters and constants
 ------------------------
