@@ -29,6 +29,10 @@ public_flat_rd -module "kb_wmem_flipbank" -var "queue_*_reg"
 public_flat_rd -module "kb_wmem_flipbank" -var "modify_*_reg"
 public_flat_rd -module "kb_wmem_flipbank" -var "zero_valid_reg"
 
+// kb_supd writes on their way in
+public_flat_rd -module "kb_wmem" -var "sd_*"
+public_flat_rd -module "kb_wmem" -var "ft_*"
+
 // writes of validated results still in kb_supd
 public_flat_rd -module "kb_supd_apply" -var "own_*_reg"
 public_flat_rd -module "kb_supd_apply" -var "flip_*_reg"
