@@ -12,19 +12,19 @@ module kb_top #(
 
     // line side, carrier c in slice c
     input  wire [CARRIERS*`KB_LINE_W-1:0] s_line_data,
-    input  wire [             CARRIERS-1:0] s_line_valid,
+    input  wire [           CARRIERS-1:0] s_line_valid,
     output wire [CARRIERS*`KB_LINE_W-1:0] m_line_data,
-    output wire [             CARRIERS-1:0] m_line_valid,
+    output wire [           CARRIERS-1:0] m_line_valid,
 
     // client side
     input  wire [CARRIERS*`KB_CLIENT_W-1:0] s_axis_tdata,
-    input  wire [               CARRIERS-1:0] s_axis_tvalid,
-    output wire [               CARRIERS-1:0] s_axis_tready,
+    input  wire [             CARRIERS-1:0] s_axis_tvalid,
+    output wire [             CARRIERS-1:0] s_axis_tready,
     output wire [CARRIERS*`KB_CLIENT_W-1:0] m_axis_tdata,
-    output wire [               CARRIERS-1:0] m_axis_tvalid,
-    input  wire [               CARRIERS-1:0] m_axis_tready,
-    output wire [               CARRIERS-1:0] m_axis_tlast,
-    output wire [               CARRIERS-1:0] m_axis_tuser,
+    output wire [             CARRIERS-1:0] m_axis_tvalid,
+    input  wire [             CARRIERS-1:0] m_axis_tready,
+    output wire [             CARRIERS-1:0] m_axis_tlast,
+    output wire [             CARRIERS-1:0] m_axis_tuser,
 
     // registers
     input  wire                        s_apb_psel,
@@ -132,6 +132,7 @@ module kb_top #(
   wire [CARRIERS*FLIP_BANKS-1:0] ft_valid;
   wire [CARRIERS*FLIP_BANKS*ROW_W-1:0] ft_row;
   wire [CARRIERS*FLIP_BANKS*ROW_W-1:0] ft_col;
+  wire [CARRIERS*FLIP_BANKS*GEN_W-1:0] ft_gen;
   wire [CARRIERS*FLIP_BANKS-1:0] ft_credit;
 
   // engine requests, results, issues and releases
@@ -178,7 +179,6 @@ module kb_top #(
 
   genvar c;
   genvar l;
-  genvar ft_bank;
 
   // per-carrier datapath
   generate
@@ -285,18 +285,6 @@ module kb_top #(
           .syn_last   (syn_last)
       );
 
-      // kb_supd does not stamp its toggles yet, so the stamp is taken from the window state
-      wire [FLIP_BANKS*GEN_W-1:0] ft_gen;
-
-      for (ft_bank = 0; ft_bank < FLIP_BANKS; ft_bank = ft_bank + 1) begin : g_ft_gen
-        localparam integer FT_SLOT_VALUE = ft_bank / 4;
-        localparam [SLOT_W-1:0] FT_SLOT = FT_SLOT_VALUE[SLOT_W-1:0];
-        wire [GEN_W-1:0] slot_gen = win_gen[(c*SETS+FT_SLOT_VALUE)*GEN_W+:GEN_W];
-
-        assign ft_gen[ft_bank*GEN_W+:GEN_W] =
-            (win_forming[c*SLOT_W+:SLOT_W] == FT_SLOT) ? slot_gen - 1'b1 : slot_gen;
-      end
-
       kb_wmem #(
           .ROWS (ROWS),
           .LANES(LANES)
@@ -328,7 +316,7 @@ module kb_top #(
           .ft_valid       (ft_valid[c*FLIP_BANKS+:FLIP_BANKS]),
           .ft_row         (ft_row[c*FLIP_BANKS*ROW_W+:FLIP_BANKS*ROW_W]),
           .ft_col         (ft_col[c*FLIP_BANKS*ROW_W+:FLIP_BANKS*ROW_W]),
-          .ft_gen         (ft_gen),
+          .ft_gen         (ft_gen[c*FLIP_BANKS*GEN_W+:FLIP_BANKS*GEN_W]),
           .ft_credit      (ft_credit[c*FLIP_BANKS+:FLIP_BANKS]),
           .rd_valid       (rd_valid[c*LANES+:LANES]),
           .rd_addr        (rd_addr[c*LANES*ADDR_W+:LANES*ADDR_W]),
@@ -505,6 +493,7 @@ module kb_top #(
       .ft_valid       (ft_valid),
       .ft_row         (ft_row),
       .ft_col         (ft_col),
+      .ft_gen         (ft_gen),
       .ft_credit      (ft_credit),
       .rel_valid      (rel_valid),
       .rel_carrier    (rel_carrier),

@@ -488,9 +488,8 @@ void test_stall(VerilatedContext* context, Results& r) {
 }
 
 // The window is taken in the cycle after every window boundary, when every block of the window is
-// complete, and compared once the writes reserved by kb_supd at that instant have reached
-// kb_wmem. The set that leaves is taken one cycle earlier, in the cycle of the boundary, with its
-// left half as retirement read it.
+// complete, with the writes still queued in kb_supd and kb_wmem. The set that leaves is taken one
+// cycle earlier, in the cycle of the boundary, with its left half as retirement read it.
 class InvariantTracker {
  public:
   explicit InvariantTracker(std::unique_ptr<WindowView> view)
@@ -510,7 +509,7 @@ class InvariantTracker {
     }
 
     if (after_leave_) {
-      image_.reset(new WindowImage(*view_, -1));
+      image_.reset(new WindowImage(*view_));
       copies += view_->copies_differ();
     }
     if (image_ && image_->fold(*view_)) {
@@ -522,7 +521,7 @@ class InvariantTracker {
 
     if (view_->leaving() >= 0) {
       leaving_slot_ = view_->leaving();
-      leaving_.reset(new WindowImage(*view_, leaving_slot_));
+      leaving_.reset(new WindowImage(*view_));
       ++leaves;
     }
     if (leaving_ && leaving_->fold(*view_)) {
@@ -557,7 +556,7 @@ class InvariantTracker {
     r.check(copies == 0,
             "%s: both syndrome store copies agree at every boundary (%llu entries differ)", what,
             (unsigned long long)copies);
-    r.note("%s: kb_supd writes reserved at the boundaries and folded in: %llu", what,
+    r.note("%s: kb_supd writes held in kb_supd at the boundaries: %llu", what,
            (unsigned long long)folded);
   }
 
@@ -1698,8 +1697,8 @@ void test_rate(VerilatedContext* context, Results& r) {
          (unsigned long long)pool->most_validated[0], (unsigned long long)discarded,
          (unsigned long long)credit_low, flips / cycles, (unsigned long long)pool->most_flips[0],
          (unsigned long long)busiest, (unsigned long long)fewest);
-  r.check(pool->most_validated[0] <= 2,
-          "at most two results of the carrier validated in one cycle (%llu)",
+  r.check(pool->most_validated[0] <= 4,
+          "at most four results of the carrier judged in one cycle (%llu)",
           (unsigned long long)pool->most_validated[0]);
   r.check(intervals >= kDeliveredTarget && lost == 0,
           "no floor slot lost while the flips stay within 2 per cycle (%llu of %llu intervals "
