@@ -423,4 +423,4 @@ kb_supd receives each engine result. Clean and rejected results release the in-f
 Statistics and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every counted event reaches kb_stat as an increment per carrier and cycle: corrected ones and zeros from kb_out (per row), rejected decodes from kb_supd, nonzero codewords of a leaving set from kb_sched, slots from kb_sched, delivered and priming blocks and client drops from kb_out, fill words and justified blocks from kb_txfrm, and flushes from kb_rxsync. kb_txfrm delays the justified-block increment to the cycle after the line word that ends the header, and computes the line lag of kb_enc from the same parameters to find that word. kb_regs drives the applied settings of each carrier (rx_enable, skip_off, bp_limit, tx_enable, weight) and takes the boundary strobes that apply them: ``mark_valid`` for receive, ``tx_block_start`` for transmit and ``interval_start`` from kb_sched.
+Every counted event reaches kb_stat as an increment per carrier and cycle: corrected ones and zeros from kb_out (per row), rejected decodes from kb_supd, nonzero codewords of a leaving set from kb_sched, slots from kb_sched, delivered and priming blocks and client drops from kb_out, fill words and justified blocks from kb_txfrm, and flushes from kb_rxsync. kb_txfrm delays the justified-block increment to the cycle after the line word that ends the header, and finds that word from the line lag of kb_enc, which both units take from ``KB_LINE_LAG`` in kb_defs.vh. kb_regs drives the applied settings of each carrier (rx_enable, skip_off, bp_limit, tx_enable, weight) and takes the boundary strobes that apply them: ``mark_valid`` for receive, ``tx_block_start`` for transmit and ``interval_start`` from kb_sched.

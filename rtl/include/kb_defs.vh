@@ -69,6 +69,13 @@
 `define KB_PACE_SHORT 974
 `define KB_PACE_PERIOD 5
 
+// Line lag of kb_enc, which kb_txfrm also needs: cycles from a transmit block start to
+// the line word holding bit 0 of that block. A word that straddles two blocks delays the
+// later block by up to the second term, and the first covers the framer and encoder.
+`define KB_TX_PIPELINE 10
+`define KB_LINE_LAG(rows, pace_long) \
+  (`KB_TX_PIPELINE + (`KB_LINE_W * (pace_long) + (rows) * (rows) - 1) / ((rows) * (rows)))
+
 // scrambler x^31 + x^28 + 1
 `define KB_SCR_W 31
 `define KB_SCR_TAP 28

@@ -34,13 +34,9 @@ module kb_enc #(
   localparam PHASE_W = $clog2(PACE_PERIOD + 1);
   localparam RATE_W = $clog2(LINE_W * PACE_LONG + BLOCK_BITS) + 2;
 
-  // Cycles from a framer block start to the line word that would carry bit 0
-  // of that block. A word that straddles two blocks leaves up to WORD_SPAN
-  // cycles before the later block starts on the line, and the rest covers the
-  // framer and encoder pipeline. With CREDITS it keeps the framer idle at
-  // every block start while the gearbox never runs dry (12 at full size).
-  localparam WORD_SPAN = (LINE_W * PACE_LONG + BLOCK_BITS - 1) / BLOCK_BITS;
-  localparam LINE_LAG = 10 + WORD_SPAN;
+  // With CREDITS the line lag keeps the framer idle at every block start while
+  // the gearbox never runs dry (12 at full size).
+  localparam LINE_LAG = `KB_LINE_LAG(ROWS, PACE_LONG);
 
   localparam integer LAST_ROW_VALUE = ROWS - 1;
   localparam integer PHASE_LAST_VALUE = PACE_PERIOD - 1;

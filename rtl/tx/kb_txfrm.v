@@ -49,10 +49,8 @@ module kb_txfrm #(
   localparam BLOCK_BITS = ROWS * ROWS;
   localparam SKEW_W = $clog2(LINE_W);
 
-  // cycles from a block start to the line word holding bit 0 of the block,
-  // which must equal LINE_LAG of kb_enc
-  localparam WORD_SPAN = (LINE_W * PACE_LONG + BLOCK_BITS - 1) / BLOCK_BITS;
-  localparam HEADER_LAG = 10 + WORD_SPAN;
+  // cycles from a block start to the line word holding bit 0 of the block
+  localparam HEADER_LAG = `KB_LINE_LAG(ROWS, PACE_LONG);
 
   localparam integer LAST_STEP_VALUE = BLOCK_WORDS - 1;
   localparam integer ROW_FULL_VALUE = INFO_W - CLIENT_W;
