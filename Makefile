@@ -94,6 +94,11 @@ syn-sched:
 syn-supd:
 	sh syn/supd/run.sh $(BUILD)/syn/supd
 
+# the whole kb_top through the flow's synthesis, then timing at the slow corner
+.PHONY: synth
+synth:
+	sh syn/synth.sh $(BUILD)/synth
+
 # mutants of the units whose tests pass, each run on a copy of the tree
 MUTANT_UNITS ?= kb_bch,kb_syn,kb_wmem,kb_sched,kb_supd,kb_txfrm,kb_enc,kb_rxsync,kb_out,kb_regs,kb_stat
 MUTANT_JOBS ?= 4

@@ -1,4 +1,4 @@
-# timing reports of a linked, constrained design; syn/timing.tcl sources it
+# timing reports of a linked, constrained design; syn/timing.tcl and syn/synth_timing.tcl source it
 
 # Name each end of a path by the net its register drives, because the flops carry
 # generated names. Generated net names are skipped.
