@@ -13,9 +13,9 @@ Features not yet built
 
 * Four-carrier targets at the top (isolation, sharing by weight, latency on all carriers, relock while others run, weights changed in service) and the other planned cases of doc/test_plan.rst.
 * Coverage and formal targets.
-* The RAM wrappers hold only a behavioural model. The mapping of arrays over 4,096 bits to the ASAP7 macros is not written, so ``make synth`` and ``make pnr`` do not exist yet.
+* The RAM wrappers hold only a behavioural model. The mapping of arrays over 4,096 bits to the ASAP7 macros is not written, so ``make pnr`` does not exist yet.
 * kb_rxsync, kb_out and kb_txfrm do not build at the proof size (8 rows), and kb_txfrm not at 64 rows either. The gearbox completes at most one row per line word, a frame must hold whole client words, and a row needs 32 parity bits. The proof size is needed only for kb_sched and kb_supd.
-* kb_top has not been synthesized as a whole.
+* kb_top has not been synthesized as a whole. ``make synth`` runs end to end on single units (kb_bch, kb_rxsync, kb_txfrm, kb_out, kb_regs and kb_stat through ``syn/synth.sh`` with ``DESIGN_NAME`` set), but its first full run was stopped by the out-of-memory killer after 63 minutes, in the technology mapping of the fine synthesis pass, at a peak of 5.6 GB while other jobs held the rest of the 24 GB machine. The cells and area per unit at the top, the macro count and area, and the worst setup slack of the whole design are therefore not measured.
 
 Missed targets and weaknesses
 -----------------------------
@@ -23,6 +23,7 @@ Missed targets and weaknesses
 * kb_sched misses 400 MHz at full size by a wide margin: worst setup slack -8,985 ps at 2.5 ns on the ASAP7 slow corner, 386,414 cells, after global placement and buffering with an ideal clock (``make syn-sched``). The failing paths run in one cycle from the skip_off input through the per-lane ready scan, the carrier ranking and the grant into the issue, pointer, dirty and in-flight registers. The scan and the ranking must be split into pipeline stages, with the in-flight marking of a grant forwarded to the next scan, before the unit can be laid out.
 * kb_supd misses 400 MHz at full size: worst setup slack -1,315 ps under the same conditions, 515,524 cells (``make syn-supd``). The failing paths start at the window inputs (win_oldest, win_retire_ng) and the result queue read pointer and end in the apply registers of a carrier (position, crossing address and generation, toggle column, stale flag) and in the bank reservation registers.
 * kb_supd applies corrected results more slowly than the reference model that fixed the correction target. In the loaded blocks after lock, validation runs at about 0.7 results per cycle for one carrier, because the in-order head waits on flip bank and lane bank reservations about half the time, and the full result queue then holds back issue to 800 to 1,300 decodes per interval for that carrier. The model applies every result at a fixed latency within the floor budget of 2,550. With two priming blocks this difference alone left 2 residual bits in the first delivered block of ``test-top-correct`` (channel seed 201), which the model corrected, after a pair of miscorrections that both also make. With three priming blocks the three correction cases pass, but the design has less margin at the target than the model shows. The model does not yet include in-order validation, the bank reservations or the flip pool, and the isolation target, which counts slots per interval, is not yet measured at the top. These figures come from instrumented runs of ``test-top-correct`` and are not measured by a committed target.
+* The ingress buffer of kb_rxsync (8 rows of 520 bits, 4,160 bits) is an array above 4,096 bits that stays in flops. No 1R1W macro of 8 words exists, so ``syn/config.mk`` raises the flow's memory limit (``SYNTH_MEMORY_MAX_BITS``) to exactly that size, and any larger array still fails synthesis.
 * The first delivered block is the weakest block after lock. The model itself leaves residual errors in it at 4.0e-3 for 13 of 600 seeds with two priming blocks, and for seed 210 at some line offsets, through a miscorrection that ping-pongs with the crossing codewords until the row retires. With three priming blocks it leaves none of 600 seeds (``make ber``).
 
 Verification notes

@@ -41,6 +41,8 @@ All units are written and wired into kb_top (rtl/top) with its final ports for f
 | kb_syn at full size, ASAP7 slow corner, 2.5 ns, after global placement and buffering, ideal clock | 261,622 cells, worst slack +543 ps | make syn-syn |
 | kb_sched at full size, same conditions | 386,414 cells, worst slack -8,985 ps (misses 400 MHz) | make syn-sched |
 | kb_supd at full size, same conditions | 515,524 cells, worst slack -1,315 ps (misses 400 MHz) | make syn-supd |
+| kb_bch, kb_rxsync, kb_txfrm, kb_out, kb_regs and kb_stat, each alone through the flow's synthesis, ASAP7 slow corner, 2.5 ns, no wire load, ideal clock, 750 ps outside the block on each port | 15,202, 45,391, 33,147, 34,066 (12 macros), 3,616 and 17,148 cells, worst slack +1,155, +982, +837, +881, +808 and +1,371 ps | syn/synth.sh with DESIGN_NAME set to the unit |
+| kb_top at full size through the flow's synthesis | not measured, the first run was stopped by the out-of-memory killer | make synth |
 | marker word to first client word | 5,860 cycles (K_OUT = 10) at the kb_out ports | make test-rx |
 | spare slots against weights over 64 intervals, full size | within 0.5% | make test-sched |
 | Murphi models of the update protocol | 2,177,029 and 83,096 states, no error | make model |
@@ -58,4 +60,13 @@ make lint elab && make -j2 mutants test
 
 This is the command CI runs, with mutants and tests side by side. The mutants target applies each of the 30 deliberate one-line faults of dv/mutants/mutants.tsv to a copy of the tree and runs the unit test that must catch it. It needs Verilator 5, slang, Yosys with read_slang, g++ and Python 3 with the packages in dv/model/requirements.txt. Verilated C++ goes through ccache when it is installed. The test target ends with a line of the form `N passed, N failed`. Tests listed in dv/known_failures.txt run and are reported but do not fail the run.
 
-Other targets, outside CI: `make model` (Murphi, needs the rumur package), `make ber`, `make syn-bch`, `make syn-syn`, `make syn-sched` and `make syn-supd` (need the OpenROAD flow scripts in `$FLOW_HOME`).
+Other targets, outside CI: `make model` (Murphi, needs the rumur package), `make ber`, `make synth`, `make syn-bch`, `make syn-syn`, `make syn-sched` and `make syn-supd` (need the OpenROAD flow scripts in `$FLOW_HOME`).
+
+## Synthesis
+
+`make synth` takes the whole kb_top at full size (four carriers, sixteen engines, 510 rows) through the synthesis step of the OpenROAD flow scripts in `$FLOW_HOME` on ASAP7, with syn/config.mk and syn/constraints.sdc. The RAM wrappers map every array over 4,096 bits to the fakeram7 and fakeregfile macros named in rtl/ram/macros.txt, which the flow reads as LEF and Liberty views. read_slang gives every instance a module of its own, so syn/dedupe.py merges identical instances after elaboration and each unit is mapped once, as one kept module. OpenSTA then times the netlist at the slow corner against a 2.5 ns clock, with no wire load, an ideal clock and 30% of the cycle outside the block on every port, and syn/summary.py writes build/synth/summary.txt. The summary fails when a report, a section or a line of it is missing or does not parse.
+
+The synthesis step uses the flow's area script for ABC (ABC_AREA = 1), because the speed script took 2.4 times as long on kb_bch for 60 ps more slack.
+
+On this machine (8 cores and 24 GB, shared with other jobs) the first full run had not left the synthesis step after 63 minutes, when the out-of-memory killer stopped it at a peak of 5.6 GB (see doc/known_issues.rst). A single unit runs through the same scripts with `DESIGN_NAME`, `KB_FILELIST` and `SYNTH_KEEP_MODULES` set to it (for example `DESIGN_NAME=kb_out KB_FILELIST=rtl/rx/kb_out.f SYNTH_KEEP_MODULES=kb_out sh syn/synth.sh build/synth-out`) in 1 to 11 minutes and under 0.5 GB, measured with /usr/bin/time -v.
+
