@@ -2,8 +2,9 @@
 set clk_period 2500
 create_clock -name clk -period $clk_period [get_ports clk]
 
-# The neighbours (DSP, client and register host) launch and capture on the same clock.
-# They take up to 30% of the cycle outside the block and hold their inputs for 20 ps.
+# The neighbours (DSP, client and register host) launch and capture on the same clock
+# and take up to 30% of the cycle outside the block. Their outputs change no earlier
+# than 50 ps after the edge, and their inputs must hold for 20 ps after it.
 set port_max [expr {0.3 * $clk_period}]
 set input_min 50
 set output_min -20
