@@ -15,7 +15,7 @@ Features not yet built
 * Coverage and formal targets.
 * The RAM wrappers hold only a behavioural model. The mapping of arrays over 4,096 bits to the ASAP7 macros is not written, so ``make pnr`` does not exist yet.
 * kb_rxsync, kb_out and kb_txfrm do not build at the proof size (8 rows), and kb_txfrm not at 64 rows either. The gearbox completes at most one row per line word, a frame must hold whole client words, and a row needs 32 parity bits. The proof size is needed only for kb_sched and kb_supd.
-* kb_top has not been synthesized as a whole. ``make synth`` runs end to end on single units (kb_bch, kb_enc, kb_rxsync, kb_txfrm, kb_out, kb_regs and kb_stat through ``syn/synth.sh`` with ``DESIGN_NAME`` set), but its first full run was stopped by the out-of-memory killer after 63 minutes, in the technology mapping of the fine synthesis pass, at a peak of 5.6 GB while other jobs held the rest of the 24 GB machine. The cells and area per unit at the top, the macro count and area, and the worst setup slack of the whole design are therefore not measured.
+* kb_top has not been synthesized as a whole. ``make synth`` runs end to end on single units (kb_bch, kb_syn, kb_enc, kb_rxsync, kb_txfrm, kb_out, kb_regs and kb_stat through ``syn/synth.sh`` with ``DESIGN_NAME`` set), but its first full run was stopped by the out-of-memory killer after 63 minutes, in the technology mapping of the fine synthesis pass, at a peak of 5.6 GB while other jobs held the rest of the 24 GB machine. The cells and area per unit at the top, the macro count and area, and the worst setup slack of the whole design are therefore not measured.
 
 Missed targets and weaknesses
 -----------------------------

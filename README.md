@@ -41,7 +41,7 @@ All units are written and wired into kb_top (rtl/top) with its final ports for f
 | kb_syn at full size, ASAP7 slow corner, 2.5 ns, after global placement and buffering, ideal clock | 261,622 cells, worst slack +543 ps | make syn-syn |
 | kb_sched at full size, same conditions | 386,414 cells, worst slack -8,985 ps (misses 400 MHz) | make syn-sched |
 | kb_supd at full size, same conditions | 515,524 cells, worst slack -1,315 ps (misses 400 MHz) | make syn-supd |
-| kb_bch, kb_enc, kb_rxsync, kb_txfrm, kb_out, kb_regs and kb_stat, each alone through the flow's synthesis, ASAP7 slow corner, 2.5 ns, no wire load, ideal clock, 750 ps outside the block on each port | 15,202, 276,122, 45,391, 33,147, 34,066 (12 macros), 3,616 and 17,148 cells, worst slack +1,155, +778, +982, +837, +881, +808 and +1,371 ps | syn/synth.sh with DESIGN_NAME set to the unit |
+| kb_bch, kb_syn, kb_enc, kb_rxsync, kb_txfrm, kb_out, kb_regs and kb_stat, each alone through the flow's synthesis, ASAP7 slow corner, 2.5 ns, no wire load, ideal clock, 750 ps outside the block on each port | 15,202, 337,442, 276,122, 45,391, 33,147, 34,066 (12 macros), 3,616 and 17,148 cells, worst slack +1,155, +949, +778, +982, +837, +881, +808 and +1,371 ps | syn/synth.sh with DESIGN_NAME set to the unit |
 | kb_top at full size through the flow's synthesis | not measured, the first run was stopped by the out-of-memory killer | make synth |
 | marker word to first client word | 5,860 cycles (K_OUT = 10) at the kb_out ports | make test-rx |
 | spare slots against weights over 64 intervals, full size | within 0.5% | make test-sched |
@@ -68,5 +68,5 @@ Other targets, outside CI: `make model` (Murphi, needs the rumur package), `make
 
 The synthesis step uses the flow's area script for ABC (ABC_AREA = 1), because the speed script took 2.4 times as long on kb_bch for 60 ps more slack.
 
-On this machine (8 cores and 24 GB, shared with other jobs) the first full run had not left the synthesis step after 63 minutes, when the out-of-memory killer stopped it at a peak of 5.6 GB (see doc/known_issues.rst). kb_enc alone needs 3.0 GB in ABC, and kb_sched and kb_supd are larger, so the full run should be started while the machine is otherwise quiet. A single unit runs through the same scripts with `DESIGN_NAME`, `KB_FILELIST` and `SYNTH_KEEP_MODULES` set to it (for example `DESIGN_NAME=kb_out KB_FILELIST=rtl/rx/kb_out.f SYNTH_KEEP_MODULES=kb_out sh syn/synth.sh build/synth-out`) in 1 to 22 minutes and at most 3.0 GB (kb_enc), measured with /usr/bin/time -v.
+On this machine (8 cores and 24 GB, shared with other jobs) the first full run had not left the synthesis step after 63 minutes, when the out-of-memory killer stopped it at a peak of 5.6 GB (see doc/known_issues.rst). kb_enc alone needs 3.0 GB in ABC, and kb_sched and kb_supd are larger, so the full run should be started while the machine is otherwise quiet. A single unit runs through the same scripts with `DESIGN_NAME`, `KB_FILELIST` and `SYNTH_KEEP_MODULES` set to it (for example `DESIGN_NAME=kb_out KB_FILELIST=rtl/rx/kb_out.f SYNTH_KEEP_MODULES=kb_out sh syn/synth.sh build/synth-out`) in 1 to 23 minutes and at most 3.0 GB (kb_enc), measured with /usr/bin/time -v.
 
