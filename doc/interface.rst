@@ -206,20 +206,26 @@ A codeword is ready when it is in an active set, not in flight, and dirty. With 
 Scan order
 ~~~~~~~~~~
 
-For each carrier and lane the codewords are numbered p = 32 s + q, where s is the syndrome slot (0 to 5) and q = floor(r / 16) is the row within the lane, so row r = 16 q + lane. Positions whose row is 510 or more do not exist. Each carrier and lane keeps a pointer. When the lane issues for the carrier, it takes the first ready position at or after the pointer, wrapping from 191 to 0, and the pointer moves to the next position after it. The pointer is 0 after reset and after a flush.
+For each carrier and lane the codewords are numbered p = 32 s + q, where s is the syndrome slot (0 to 5) and q = floor(r / 16) is the row within the lane, so row r = 16 q + lane. Positions whose row is 510 or more do not exist. Codewords are found ahead of their grant and held as candidates, up to two per carrier and lane, in a queue. A held candidate is kept out of the scan until it leaves the queue, and a granted one until its release, so no codeword is queued or issued twice.
+
+Each carrier and lane keeps a pointer. A position is open in cycle t when it exists, is neither held nor in flight, is dirty or had SKIP_OFF set in cycle t - 1, and its set was active in cycle t - 1. In every cycle in which the queue holds fewer than two candidates at its start, the first open position at or after the pointer, wrapping from 191 to 0, is added to the queue, and the pointer moves to the next position after it. The candidate carries the epoch and the generation of its slot as they were in cycle t - 1. The pointer is 0 and the queue is empty after reset and after a flush.
+
+The head of a queue is granted only if, in the cycle of the grant, its epoch and generation still match the window, its set is active and it is still ready. In every cycle where its carrier is ranked, a head that fails this check is dropped from the queue and its position is open again from the next cycle. The result of a granted codeword carries the epoch and generation of the candidate.
 
 Ranking
 ~~~~~~~
 
-Each cycle the carriers are ranked:
+Carriers are ranked in every cycle from registered state, and the ranking formed in cycle t - 1 is used in cycle t:
 
 1. active carriers below their floor in the current interval, in a rotating order that advances by one carrier every cycle;
 2. the other active carriers with a nonzero weight, by their deficit, largest first, with ties broken by the lower carrier number;
 3. the other active carriers with weight 0, by carrier number.
 
-Each lane issues for the highest-ranked carrier that has a ready codeword in that lane. A carrier is not ranked while kb_supd holds fewer than 16 free result credits for it, so a carrier whose results are slow to apply throttles only itself. A slot counts toward the floor while the carrier's count for the interval is below 2,550 at the start of the cycle. Every other slot is a spare slot.
+Each lane grants the head of the highest-ranked carrier whose head passes the check above. A carrier is not ranked while kb_supd holds fewer than 16 free result credits for it, so a carrier whose results are slow to apply throttles only itself. A slot belongs to the interval in which its syndrome is read, one cycle after its grant. The count that decides the floor group covers the slots granted up to three cycles before the cycle in which the ranking is used, and it is taken as zero for the grants read in a new interval. A carrier therefore enters every interval in the floor group and can receive up to 47 slots past 2,550 before it leaves it.
 
-Each carrier has a 16-bit signed deficit that saturates at -32768. A spare slot issued for a carrier decrements its deficit by one. A carrier is eligible for a refill when it is active, credited, not being flushed, at or above its floor and has ready work. When every eligible carrier holds a deficit of zero or less, each of them adds M times its weight (WEIGHT, 0 to 255) to its deficit in the next cycle. M is the smallest power of two for which M times the sum of the eligible weights is at least 16, so that one refill covers at least one cycle of spare slots and the shares follow the weights even when the weights are small. A carrier with weight 0 receives spare slots only when no other carrier can use them. The deficit of an inactive carrier is zero.
+Each carrier has a 16-bit signed deficit that saturates at -32768. Every slot past the carrier's 2,550th of the interval is a spare slot and decrements its deficit by one, two cycles after its grant. A carrier is eligible for a refill when it is active, credited, not being flushed, outside the floor group and has ready work. When every carrier that was eligible in the previous cycle holds a deficit of zero or less, each of them adds M times its weight (WEIGHT, 0 to 255) to its deficit. M is the smallest power of two for which M times the sum of those eligible weights is at least 16, so that one refill covers at least one cycle of spare slots and the shares follow the weights even when the weights are small. A carrier with weight 0 receives spare slots only when no other carrier can use them, or as the floor-group slots above. The deficit of an inactive carrier is zero.
+
+An active carrier whose ready work keeps a checked candidate in every lane in every cycle of an interval receives at least 2,550 slots in it. The only condition that can hold such a carrier below its floor is the withdrawal of credit_ok by kb_supd, which happens when its own flips exceed its share of the flip budget, so it throttles only itself.
 
 Under saturation (all four carriers active with skipping off) each carrier receives 2,550 slots per interval plus 5,400 W_c / (W_0 + W_1 + W_2 + W_3), within 5% when counted over 64 intervals.
 
@@ -416,11 +422,11 @@ Every syndrome write is a read-modify-write through one pipeline per lane bank t
 Issue and results
 ~~~~~~~~~~~~~~~~~
 
-kb_sched issues at most one codeword per lane per cycle, for one carrier, as a read of that carrier's lane bank (``rd_valid``, ``rd_addr`` per lane). kb_wmem accepts every read and returns the syndrome exactly RD_LAT cycles later. The value returned includes every delta already accepted into the bank's queue or pipeline, so an issued codeword never decodes a syndrome that misses an accepted write. kb_sched forwards the syndrome to the lane's engine with the sideband {carrier, epoch, slot, generation, q, position limit}.
+kb_sched issues at most one codeword per lane per cycle, for one carrier, as a read of that carrier's lane bank (``rd_valid``, ``rd_addr`` per lane) in the cycle after the grant. kb_wmem accepts every read and returns the syndrome exactly RD_LAT cycles later. The value returned includes every delta already accepted into the bank's queue or pipeline, so an issued codeword never decodes a syndrome that misses an accepted write. kb_sched forwards the syndrome to the lane's engine with the sideband {carrier, epoch, slot, generation, q, position limit}, where the epoch and generation are the stamps of the granted candidate. The issue event to kb_supd (``iss_valid``, ``iss_carrier``, ``iss_addr`` per lane) leaves with the read, and credit_ok gates the grants of the cycle in which it is seen.
 
 kb_supd receives each engine result. Clean and rejected results release the in-flight bit at once (and set dirty under SKIP_OFF). Corrected results enter the carrier's queue, and release the in-flight bit when validated, setting dirty when discarded. kb_supd keeps the version tag of every codeword of its carriers as one change bit. Every delta that kb_supd accepts for the codeword sets it. An issue clears it, but only when kb_supd holds no delta for that codeword that has not yet been offered to kb_wmem on sd_valid, because the issue read would miss such a delta. A delta on sd_valid in the cycle of the issue is part of the read, and a set in the cycle of an issue wins over the clear. A result passes the tag check when the change bit of its own codeword is clear after every earlier result of the carrier has been taken into account. kb_supd offers kb_sched a per-carrier ``credit_ok`` while at least 16 result entries are free beyond those queued and in flight.
 
 Statistics and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every counted event reaches kb_stat as an increment per carrier and cycle: corrected ones and zeros from kb_out (per row), rejected decodes from kb_supd, nonzero codewords of a leaving set from kb_sched, slots from kb_sched, delivered and priming blocks and client drops from kb_out, fill words and justified blocks from kb_txfrm, and flushes from kb_rxsync. kb_txfrm delays the justified-block increment to the cycle after the line word that ends the header, and computes the line lag of kb_enc from the same parameters to find that word. kb_regs drives the applied settings of each carrier (rx_enable, skip_off, bp_limit, tx_enable, weight) and takes the boundary strobes that apply them: ``mark_valid`` for receive, ``tx_block_start`` for transmit and ``interval_start`` from kb_sched.
+Every counted event reaches kb_stat as an increment per carrier and cycle: corrected ones and zeros from kb_out (per row), rejected decodes from kb_supd, nonzero codewords of a leaving set from kb_sched, slots from kb_sched (two cycles after the grant, one after the read), delivered and priming blocks and client drops from kb_out, fill words and justified blocks from kb_txfrm, and flushes from kb_rxsync. kb_txfrm delays the justified-block increment to the cycle after the line word that ends the header, and computes the line lag of kb_enc from the same parameters to find that word. kb_regs drives the applied settings of each carrier (rx_enable, skip_off, bp_limit, tx_enable, weight) and takes the boundary strobes that apply them: ``mark_valid`` for receive, ``tx_block_start`` for transmit and ``interval_start`` from kb_sched.

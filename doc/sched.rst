@@ -4,90 +4,114 @@ Scheduler and syndrome calculator
 Scheduler (kb_sched)
 --------------------
 
-kb_sched is the one shared unit that decides, every cycle and for every lane, which codeword the lane's engine decodes. It keeps three bitmaps for each carrier and lane (dirty, in flight and nonzero), ranks the carriers once per cycle, lets each lane take the highest-ranked carrier with ready work in that lane, reads the chosen syndrome from the carrier's kb_wmem and hands it to the lane's kb_bch with its sideband. It also counts slots per interval and the nonzero codewords of each leaving set for kb_stat.
+kb_sched is the one shared unit that decides, every cycle and for every lane, which codeword the lane's engine decodes. For each carrier and lane it keeps four bitmaps (dirty, in flight, held and nonzero), a scan pointer and a short queue of held candidates. A scan finds the next ready position ahead of time and holds it as a candidate, stamped with the epoch and set generation it was found under. The ranking of the carriers is formed one cycle ahead from registered slot counts and deficits. Each lane then grants the candidate at the head of the highest-ranked carrier's queue, provided its stamps still match the window and it is still ready. The syndrome is read from the carrier's kb_wmem and handed to the lane's kb_bch with the candidate's stamps. The unit also counts slots per interval and the nonzero codewords of each leaving set for kb_stat.
 
-A lane can issue in every cycle. The bitmaps, the scan pointers and the slot counts are updated at the end of the cycle in which a decision is made, so a codeword issued in cycle t is in flight, and not ready, in cycle t + 1.
+A lane can grant in every cycle, and one carrier can take a lane in every cycle, because the scan adds one candidate per cycle while the queue has room.
 
 Parameters
 ~~~~~~~~~~
 
-==========  ==================  ================================================================
-name        default             meaning
-==========  ==================  ================================================================
-CARRIERS    KB_CARRIERS (4)     carriers, at least 2
-LANES       KB_LANES (16)       lanes and engines
-ROWS        KB_ROWS (510)       block dimension
-INTERVAL    KB_INTERVAL (975)   cycles per scheduling interval
-FLOOR       KB_FLOOR (2550)     floor per active carrier and interval
-RD_LAT      2                   cycles from rd_valid to rd_data, as kb_wmem gives it
-==========  ==================  ================================================================
+==========  =====================  ================================================================
+name        default                meaning
+==========  =====================  ================================================================
+CARRIERS    KB_CARRIERS (4)        carriers, at least 2
+LANES       KB_LANES (16)          lanes and engines
+ROWS        KB_ROWS (510)          block dimension
+INTERVAL    KB_INTERVAL (975)      cycles per scheduling interval, at least 3
+FLOOR       KB_FLOOR (2550)        floor per active carrier and interval
+RD_LAT      2                      cycles from rd_valid to rd_data, as kb_wmem gives it
+DEPTH       KB_SCHED_DEPTH (2)     held candidates per carrier and lane
+==========  =====================  ================================================================
 
-The derived widths are parameters too and must be left at their defaults: CARRIER_W = ceil(log2(CARRIERS)), ADDR_W = SLOT_W + Q_W with Q_W = ceil(log2(ceil(ROWS / LANES))), SIDE_W = CARRIER_W + EPOCH_W + GEN_W + ADDR_W, COUNT_W = ceil(log2(LANES INTERVAL + 1)), USED_W = ceil(log2(LANES + 1)) and NONZERO_W = ceil(log2(ROWS + 1)). The lane bank holds RPL = 2^Q_W positions per slot, the same address map as kb_wmem.
+The derived widths are parameters too and must be left at their defaults: CARRIER_W = ceil(log2(CARRIERS)), Q_W = ceil(log2(ceil(ROWS / LANES))), ADDR_W = SLOT_W + Q_W, SIDE_W = CARRIER_W + EPOCH_W + GEN_W + ADDR_W, COUNT_W = ceil(log2(LANES INTERVAL + 1)), USED_W = ceil(log2(LANES + 1)) and NONZERO_W = ceil(log2(ROWS + 1)). The lane bank holds RPL = 2^Q_W positions per slot, the same address map as kb_wmem. A legal setting keeps FLOOR <= LANES floor(INTERVAL / CARRIERS) (3,888 at full size, 48 at the proof size).
 
-Ready codewords and scan
-~~~~~~~~~~~~~~~~~~~~~~~~
+Ready codewords
+~~~~~~~~~~~~~~~
 
-Position p of a carrier and lane is the bank address {s, q}, so p = RPL s + q and the scan runs from 0 to 6 RPL - 1 before it wraps. At full size this is the numbering of the specification (p = 32 s + q, 192 positions). A position exists when its row 16 q + lane (LANES q + lane in general) is below ROWS. Position p is ready when it exists, its slot is active, it is not in flight, and it is dirty or the carrier has SKIP_OFF set.
+Position p of a carrier and lane is the bank address {s, q}, so p = RPL s + q, and positions run from 0 to 6 RPL - 1. At full size this is the numbering of the specification (p = 32 s + q, 192 positions). A position exists when its row LANES q + lane is below ROWS. Position p is ready when it exists, its slot is active, it is not in flight, and it is dirty or the carrier has SKIP_OFF set.
 
 A slot is active when its bit of win_active is set, except that the slot of win_oldest stops being active in the cycle of a leaving strobe. kb_wmem raises win_leave at every activation, so the oldest set leaves only when win_leave comes while five slots are active. In that cycle the leaving slot's dirty and nonzero bits are cleared.
 
 The bitmaps change at the end of each cycle as follows.
 
-========================================  =====================  ==========  ==============
-event in the cycle                        dirty                  in flight   nonzero
-========================================  =====================  ==========  ==============
-issue of p                                clear                  set         unchanged
-wr_valid for p, wr_nonzero high           set                    unchanged   set
-wr_valid for p, wr_nonzero low            clear                  unchanged   clear
-release of p                              unchanged              clear       unchanged
-release of p with rel_dirty, slot active  set                    clear       unchanged
-leaving strobe, p in the leaving slot     clear                  unchanged   clear
-flush of the carrier                      clear                  clear       clear
-========================================  =====================  ==========  ==============
+========================================  =====================  ==========  ==========  ==============
+event in the cycle                        dirty                  in flight   held        nonzero
+========================================  =====================  ==========  ==========  ==============
+scan takes p as a candidate               unchanged              unchanged   set         unchanged
+grant of the candidate p                  clear                  set         clear       unchanged
+drop of the candidate p                   unchanged              unchanged   clear       unchanged
+wr_valid for p, wr_nonzero high           set                    unchanged   unchanged   set
+wr_valid for p, wr_nonzero low            clear                  unchanged   unchanged   clear
+release of p                              unchanged              clear       unchanged   unchanged
+release of p with rel_dirty, slot active  set                    clear       unchanged   unchanged
+leaving strobe, p in the leaving slot     clear                  unchanged   unchanged   clear
+flush of the carrier                      clear                  clear       clear       clear
+========================================  =====================  ==========  ==========  ==============
 
-A set of a dirty bit beats a clear of it in the same cycle. A leaving slot or a flush beats every other event on the dirty and nonzero bits, because any report or release for the leaving slot in the strobe cycle belongs to the old generation. A release with rel_dirty for a slot that is not active does not set dirty, because its set has left the window. In-flight bits of a leaving set are kept until their releases arrive. A flush also returns the carrier's scan pointers to 0. Write reports of the old epoch can still arrive in the two cycles after a flush. They mark codewords of slots that are not active, and kb_syn writes every row of a forming set, which rewrites those bits before the set becomes active.
+A set of a dirty bit beats a clear of it in the same cycle. A leaving slot or a flush beats every other event on the dirty and nonzero bits, because any report or release for the leaving slot in the strobe cycle belongs to the old generation. A release with rel_dirty for a slot that is not active does not set dirty, because its set has left the window. In-flight bits of a leaving set are kept until their releases arrive, and held bits until their candidates leave the queue. A flush also empties the candidate queues and returns the scan pointers to 0. Write reports of the old epoch can still arrive in the two cycles after a flush. They mark codewords of slots that are not active, and kb_syn writes every row of a forming set, which rewrites those bits before the set becomes active.
 
-Each carrier and lane has a scan pointer. When the lane issues for the carrier, it takes the first ready position at or after the pointer, wrapping, and the pointer moves to the position after it.
+Scan
+~~~~
+
+A position is open to the scan in cycle t when it exists, is neither in flight nor held, is dirty or had SKIP_OFF set in cycle t - 1, and its slot was active in cycle t - 1 (after the leaving strobe of t - 1). The scan works from the window of the previous cycle so that no input of the cycle reaches the scan logic. In every cycle in which the carrier and lane's queue holds fewer than DEPTH candidates at the start of the cycle, the scan takes the first open position at or after the pointer, wrapping from 6 RPL - 1 to 0, appends it to the queue and moves the pointer to the position after it. The candidate is stamped with win_epoch and with the win_gen of its slot, both as they were in cycle t - 1. A position taken in cycle t is held from cycle t + 1, so no codeword is queued twice and none is queued while in flight.
+
+Grant
+~~~~~
+
+The head of a queue is checked in every cycle against the window of that cycle. It passes when:
+
+* its epoch stamp equals win_epoch and its generation stamp equals the win_gen of its slot;
+* its slot is active in this cycle;
+* it is dirty or SKIP_OFF is set in this cycle.
+
+A carrier is ranked in a cycle when rx_enable, rx_lock and credit_ok are high and flush is low. Each lane grants the head of the highest-ranked carrier whose head passes the check. The head of every other ranked carrier that fails the check is dropped in that cycle and leaves the queue, and its position becomes open again from the next cycle. A carrier that is not ranked keeps its queues unchanged. A head that is held while its carrier has no credit and whose set leaves and returns under a new generation is therefore dropped at the first cycle its carrier is ranked again, and never reaches an engine. Write reports, releases and leaving strobes of cycle t change the bitmaps at the end of t and never change the grants of t.
 
 Ranking
 ~~~~~~~
 
-A carrier is active while rx_enable and rx_lock are both high. It is ranked in a cycle when it is active, credit_ok is high and flush is low. Ranked carriers are ordered in two groups:
+The ranking used in cycle t is formed in cycle t - 1 from registers and inputs of t - 1. Carriers are placed in two groups:
 
-1. carriers whose slot count in the interval is below FLOOR at the start of the cycle, in a rotation that starts with carrier 0 after reset and moves on by one carrier every cycle;
-2. the other ranked carriers. Carriers with a nonzero weight come before carriers with weight 0, then the larger deficit comes first, and a tie goes to the lower carrier number.
+1. the floor group, carriers whose slot count of the interval is seen below FLOOR, in a rotation that starts with carrier 0 after reset and moves on by one carrier every cycle;
+2. the other carriers. Carriers with a nonzero weight come before carriers with weight 0, then the larger deficit comes first, and a tie goes to the lower carrier number.
 
-Each lane issues for the first carrier in this order that has a ready codeword in the lane. Putting weight-0 carriers last keeps them off spare slots that a weighted carrier can use, even when one cycle of sixteen spare slots has pushed a weighted carrier's deficit below the weight-0 carrier's.
+Slots are counted in the interval of their read, one cycle after the grant. The count seen by the ranking formed in cycle t - 1 covers the grants up to cycle t - 3. It is taken as zero when the grants of cycle t are read in a later interval than cycle t - 1 (in the last two cycles of an interval), so every active carrier starts an interval in the floor group. Because of this lag a carrier can be granted up to 3 LANES - 1 slots past FLOOR while it is still in the floor group.
 
-The deficit is a signed 16-bit value that saturates at -32768. A spare slot (one issued while the carrier's count was at or above FLOOR at the start of the cycle) subtracts one. A carrier is eligible for a refill when it is ranked, at or above its floor and has ready work in any lane. When every eligible carrier holds a deficit of zero or less, each eligible carrier adds M times its weight at the end of the cycle, together with that cycle's spare slots. M is the smallest power of two for which M times the sum of the eligible carriers' weights reaches LANES, and it is 1 whenever that sum is LANES or more. An inactive carrier's deficit is held at zero. An unranked carrier (no credit) neither blocks nor receives a refill, so a carrier without credit cannot stall the spare slots of the others.
+The deficit is a signed 16-bit value that saturates at -32768. Every slot past FLOOR in the interval is a spare slot and subtracts one from the deficit, whichever group granted it. A carrier is eligible for a refill in a cycle when it is ranked, outside the floor group and has a ready codeword in any lane. The eligibility and the refill amount M W_c are formed in cycle t - 1, where M is the smallest power of two for which M times the sum of the eligible carriers' weights reaches LANES (M is 1 when that sum is LANES or more). In cycle t every eligible carrier adds M W_c when every eligible carrier's deficit is zero or less at the start of t. The spare slots of the grants of cycle t are subtracted at the end of cycle t + 2. An inactive carrier's deficit is held at zero. An unranked carrier neither blocks nor receives a refill, so a carrier without credit cannot stall the spare slots of the others.
 
-The factor M matters only for small weights. A lane gives one carrier up to LANES spare slots in a cycle, so with a refill of less than LANES the refill condition holds in every cycle, every deficit falls by the shortfall each cycle, and the spare slots would go round evenly instead of by weight (weights 1, 2, 3 and 4 at full size would otherwise end with carrier 0 taking every spare slot once the deficits saturate). The first carrier to reach its floor in an interval is eligible alone for a while and takes one refill on its own, which is worth up to one cycle of spare slots in that interval (0.3% of the spare slots at full size).
+The factor M matters only for small weights. A lane gives one carrier up to LANES spare slots in a cycle, so with a refill of less than LANES the refill condition holds in every cycle, every deficit falls by the shortfall each cycle, and the spare slots would go round evenly instead of by weight.
+
+Floor
+~~~~~
+
+An active carrier with ready work gets FLOOR slots in every interval. Ready work means here that in every cycle of the interval every lane holds a candidate of the carrier that passes the check, which holds when each lane keeps at least DEPTH + 1 ready codewords that are not in flight. The only condition that may hold such a carrier below its floor is credit: kb_supd withholds credit_ok when the carrier's own flips exceed its share of the flip budget, and the carrier then throttles only itself. Flushes, leaving sets, write traffic, weights and the behaviour of the other carriers never do. A carrier in the floor group is first among that group at least once in every CARRIERS cycles, and then takes every lane, so it reaches FLOOR within an interval whenever FLOOR <= LANES floor(INTERVAL / CARRIERS).
 
 Slot counts and the interval
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The interval counter starts at reset. The first interval begins in the first cycle after reset, and interval_start is high in the first cycle of every later interval. In that cycle interval_slots holds each carrier's slot count of the interval that has just ended, and interval_active is high for a carrier that was active in every cycle of it (kb_stat takes SLOTS_MIN over those intervals). slots_used gives the slots of each carrier one cycle after they were decided, in the cycle of the reads.
+The interval counter starts at reset and counts read cycles. The first interval begins in the first cycle after reset, and interval_start is high in the first cycle of every later interval. In that cycle interval_slots holds each carrier's count of the reads of the interval that has just ended (grants of the cycles from one before its start to two before its end), and interval_active is high for a carrier that was active in every cycle of it (kb_stat takes SLOTS_MIN over those intervals). slots_used gives the slots of each carrier two cycles after they were granted, one cycle after the reads.
 
 Timing
 ~~~~~~
 
 =========================  ==========================================================================
-cycle                      what happens for a decision in cycle t
+cycle                      what happens for a grant in cycle t
 =========================  ==========================================================================
-t                          ranking, scan and grant from the registered state and the carrier inputs of t
-t + 1                      rd_valid and rd_addr to kb_wmem, iss_valid, iss_carrier and iss_addr to kb_supd, slots_used
+t - 1                      ranking formed; the candidate was taken by the scan in t - 1 or earlier
+t                          head check and grant from the queues, the ranking and the carrier inputs of t
+t + 1                      rd_valid and rd_addr to kb_wmem, iss_valid, iss_carrier and iss_addr to kb_supd
 t + 1 + RD_LAT             rd_data is taken, and the position limit is judged against win_retire_slot and win_retire_ng of this cycle
+t + 2                      slots_used
 t + 2 + RD_LAT             eng_valid, eng_syndrome, eng_limit and eng_side (t + 4 at RD_LAT 2)
 =========================  ==========================================================================
 
 A leaving strobe in cycle t gives the nonzero count of the leaving set on leave_nonzero in cycle t + 3, and leave_nonzero is zero in every other cycle. The count is taken from the nonzero bits at the start of cycle t. The first three sets that leave after reset or a flush are sets 1, 2 and 3, which hold a priming block, and their count is not given.
 
-Write reports, releases and leaving strobes of cycle t change the bitmaps at the end of t and never change the decisions of t. credit_ok of cycle t gates the decisions of t, whose issue events reach kb_supd in t + 1, so kb_supd must count as in flight every issue that can be decided before its credit_ok reflects it (up to LANES per cycle of that lag).
+credit_ok of cycle t gates the grants of t, whose issue events reach kb_supd in t + 1, so kb_supd must count as in flight every issue that can be granted before its credit_ok reflects it (up to LANES per cycle of that lag).
 
 Engine sideband
 ~~~~~~~~~~~~~~~
 
-eng_side packs {carrier, epoch, slot, generation, q}, with the fields below from the least significant bit. The epoch and generation are those of win_epoch and win_gen in the decision cycle. The position limit goes separately on eng_limit and follows from win_retire_slot (the block slot b of the retiring block) and NG = win_retire_ng of the cycle in which the syndrome returns:
+eng_side packs {carrier, epoch, slot, generation, q}, with the fields below from the least significant bit. The epoch and generation are the stamps of the granted candidate, which equal win_epoch and win_gen in the grant cycle. The position limit goes separately on eng_limit and follows from win_retire_slot (the block slot b of the retiring block) and NG = win_retire_ng of the cycle in which the syndrome returns:
 
 * 2 ROWS - NG for a codeword in syndrome slot b + 1 (modulo 6), whose left half is the retiring block;
 * 0 for a codeword in syndrome slot b whose row LANES q + lane is below NG, and ROWS for the other codewords of slot b, whose right half is the retiring block;
@@ -153,12 +177,12 @@ leave_nonzero    out    CARRIERS x NONZERO_W        nonzero codewords of a leavi
 Structure
 ~~~~~~~~~
 
-kb_sched_lane holds the bitmaps and the pointer of one carrier and lane and finds its candidate: the lowest ready position at or above the pointer, else the lowest ready position, found with a two's-complement isolate of the lowest set bit. kb_sched_arb holds the interval counter, the rotation, the slot counts and the deficits, and turns the ready flags of all carriers and lanes into grants through a pairwise order of the carriers. kb_sched registers the reads, carries the sideband for RD_LAT cycles, picks the returned syndrome of the issuing carrier and counts the nonzero bits of a leaving set in two pipelined adder stages.
+kb_sched_lane holds the bitmaps, the pointer and the candidate queue of one carrier and lane. Its scan takes the lowest open position at or above the pointer, else the lowest open position, each found with a parallel-prefix OR so that no carry chain runs across the 192 positions, and it checks the queue head against the window. kb_sched_arb forms the ranking (a registered pairwise order of the carriers) one cycle ahead, grants per lane from the checked heads, and keeps the interval counter, the rotation, the slot counts, the remaining floor and the deficits, all updated from the registered grants of the previous cycle. kb_sched registers the window state for the scan and the stamps, registers the reads, carries the sideband for RD_LAT cycles, picks the returned syndrome of the issuing carrier and counts the nonzero bits of a leaving set in two pipelined adder stages.
 
 Checker
 ~~~~~~~
 
-kb_sched_chk is bound to kb_sched and kb_sched_lane_chk to every kb_sched_lane, and both live in ``kb_sched_chk.sv``. The checkers keep their own record of dirty and in-flight codewords and of the slot counts, built from the ports. The lane checker reads only the unit's pointer and dirty bits.
+kb_sched_chk is bound to kb_sched and kb_sched_lane_chk to every kb_sched_lane, and both live in ``kb_sched_chk.sv``. The checkers keep their own record of dirty, in-flight and held codewords, built from the ports and the grant, drop and scan events.
 
 ============================  ===================================================================
 assertion                     property
@@ -167,20 +191,72 @@ a_one_issue_per_lane          at most one carrier reads in a lane per cycle
 a_issue_event(_fields)        the issue event matches the read
 a_single_in_flight            a read never targets a codeword that is in flight, by the checker's own record of reads, releases and flushes
 a_uncredited_never_issued     a grant goes only to an active, credited carrier that is not flushing
-a_floor_first                 a grant to a carrier at or above its floor never passes over a ranked carrier below its floor with ready work in the lane
-a_work_conserving             a lane with ready work for a ranked carrier issues
+a_grant_current               a grant names an active slot, the current generation of that slot and the current epoch
+a_grant_checked               a grant takes a head that passes the check
+a_drop_not_grant              a head is never granted and dropped in one cycle
+a_floor_first                 a grant outside the floor group never passes over a ranked carrier of the floor group with a checked head in the lane
+a_work_conserving             a lane with a checked head of a ranked carrier grants
 a_read_after_grant            rd_valid follows the grant by one cycle
-a_ready_matches               the lane's ready flag equals the checker's own model of dirty and in-flight bits
-a_issued_was_ready            the issued position is ready in that model
-a_scan_order                  no ready position lies between the pointer and the issued one
-a_pointer_moves_past          the pointer moves to the position after the issued one
+a_read_of_candidate           rd_addr is the address of the granted head
+a_interval_aligned            the checker's own interval ends with interval_start
+a_floor_met                   a carrier ranked with a checked head in every lane in every cycle of an interval gets at least FLOOR slots in it
+a_ready_matches               the lane's ready flag equals the checker's own model of the bitmaps
+a_taken_was_open              the scan takes only an open position
+a_push_needs_room             the scan adds a candidate only to a queue with room
+a_scan_order                  no open position lies between the pointer and the position taken
+a_scan_not_idle               the scan takes a position whenever one is open and the queue has room
+a_pointer_moves_past          the pointer moves to the position after the one taken
+a_head_held                   the head is held and not in flight in the checker's model
+a_granted_was_ready           a granted head is ready in the checker's model
 a_set_beats_clear             a set and a clear of one dirty bit in the same cycle leave it set
 ============================  ===================================================================
+
+==========================  ====================================================================
+cover point                 event
+==========================  ====================================================================
+cov_floor_grant             a slot granted to a carrier in the floor group
+cov_spare_grant             a slot granted to a carrier outside the floor group, by deficit
+cov_unranked_credit         an active carrier with ready work left unranked for lack of credit
+cov_candidate_dropped       a head dropped at a ranked cycle because its epoch or generation changed
+==========================  ====================================================================
+
+Formal
+~~~~~~
+
+``make formal-sched`` proves the floor with SymbiYosys at the proof size (2 carriers, 4 lanes, ROWS 8, interval 24, floor 40, the KB_PROOF_* values of ``kb_defs.vh``). The harness ``dv/formal/sched/kb_sched_floor.sv`` starts from an arbitrary state, holds reset for one cycle and leaves every input of the unit free except for these assumptions on the tested carrier:
+
+* it is enabled, locked and credited, and it is never flushed (credit held, no flush during the interval);
+* it has SKIP_OFF set and sees a full window (slots 1 to 5 active, slot 1 oldest) that never leaves and whose epoch and generations never change;
+* every codeword issued for any carrier is released on release port 0 six cycles after its issue event, and release port 1 is idle, and the tested carrier has no write reports (SKIP_OFF makes them irrelevant);
+* from the third cycle after reset, when the first candidates can reach the head of a queue, every lane holds a checked candidate of the tested carrier (readiness held, the definition of ready work in the floor above).
+
+The other carrier is left entirely free, including its flushes, credit, window and weights. The proof asserts that the tested carrier's interval_slots reaches FLOOR at every interval_start. Three lemmas are asserted on the way and help the solver: the carrier reads in every lane in one of any two consecutive cycles while it is in the floor group, and its count of the interval stays above a bound that grows by LANES every second cycle. The proof is a bounded model check of depth 28, which covers the first interval after reset and its pipeline (the first interval_start comes in step 26). A cover task shows that the assumptions admit a trace to that interval_start, so the bounded proof is not vacuous. Tasks floor0 and floor1 prove the floor for carrier 0 and carrier 1, and reach0 and reach1 are the cover tasks. A task that fails, times out or ends undecided fails the target. The four tasks take about three minutes on one core.
+
+Only the first interval after reset is covered by the proof. Later intervals start from registers that the proof does not constrain, and they are checked in simulation by a_floor_met.
 
 Verification
 ~~~~~~~~~~~~
 
-``make test-sched`` builds the unit at three sizes: the proof size (2 carriers, 4 lanes, ROWS 8, interval 24, floor 40), a middle size (4, 16, 64, 100, 320) and the full size. The testbench drives random write reports, releases after a random latency, credit drops, leaving strobes and flushes, and compares every output in every cycle with a cycle-level C++ model of this section written from the specification (``dv/tb/sched/sched_model.h``). Part of the traffic is aimed at the codewords issued in the same cycle to produce sets and clears that meet. The saturation cases (every carrier active with SKIP_OFF) check that each active carrier gets at least FLOOR slots in every whole interval, that a carrier that joins a saturated pool reaches its floor in its first whole interval, that a weight-0 carrier gets no spare slots, and, at four carriers, that each carrier's slots over 64 intervals are within 5% of FLOOR + (LANES INTERVAL - CARRIERS FLOOR) W_c / sum(W).
+``make test-sched`` builds the unit at three sizes: the proof size (2 carriers, 4 lanes, ROWS 8, interval 24, floor 40), a middle size (4, 16, 64, 100, 320) and the full size. The testbench drives random write reports, releases after a random latency, credit drops, leaving strobes and flushes, and compares every output in every cycle with a cycle-level C++ model of this section written from the specification (``dv/tb/sched/sched_model.h``), including the scan, the candidate queues, the head check and the ranking formed one cycle ahead. Part of the traffic is aimed at the codewords granted in the same cycle to produce sets and clears that meet. The testbench also fails a grant whose stamps differ from the window of the grant cycle.
+
+===============================================  ==========================================================================
+case                                             checks
+===============================================  ==========================================================================
+random traffic against the model                 every output against the model, with flushes and leaving sets
+set and clear in one cycle                       dense write reports and releases on the granted codewords
+floor met in every interval under contention     every carrier saturated with SKIP_OFF and moving windows, at least FLOOR in every whole interval
+floor within one interval of joining             a carrier that joins a saturated pool gets FLOOR in its first whole interval
+weight 0 gets only the floor under saturation    a weight-0 carrier gets fewer than FLOOR + 3 LANES slots
+candidate held across a set leave is dropped     candidates held without credit while their set leaves and returns under a new generation are dropped, never granted
+candidate held across a flush is never granted   candidates held without credit across a flush and relock never reach an engine
+weights within 5%                                at four carriers, each carrier's slots over 64 intervals within 5% of FLOOR + (LANES INTERVAL - CARRIERS FLOOR) W_c / sum(W), for weights 1:2:3:4 and 10:255:60:31
+===============================================  ==========================================================================
+
+Synthesis
+~~~~~~~~~
+
+``make syn-sched`` (``syn/sched/run.sh``) synthesizes kb_sched at full size with Yosys and ABC against the ASAP7 RVT slow-corner libraries and times it in OpenROAD at 2.5 ns after global placement and buffering, with an ideal clock. Decoders of a position are written as comparisons rather than shifts, so that the resource-sharing pass of Yosys has no shifters to pair up. Until the unit meets the clock, its figures are kept in doc/known_issues.rst.
+
 
 Syndrome calculator (kb_syn)
 ----------------------------

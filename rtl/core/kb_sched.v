@@ -7,9 +7,11 @@ module kb_sched #(
     parameter INTERVAL  = `KB_INTERVAL,
     parameter FLOOR     = `KB_FLOOR,
     parameter RD_LAT    = 2,
+    parameter DEPTH     = `KB_SCHED_DEPTH,
     // derived widths
     parameter CARRIER_W = (CARRIERS > 1) ? $clog2(CARRIERS) : 1,
-    parameter ADDR_W    = `KB_SLOT_W + $clog2((ROWS + LANES - 1) / LANES),
+    parameter Q_W       = $clog2((ROWS + LANES - 1) / LANES),
+    parameter ADDR_W    = `KB_SLOT_W + Q_W,
     parameter SIDE_W    = CARRIER_W + `KB_EPOCH_W + `KB_GEN_W + ADDR_W,
     parameter COUNT_W   = $clog2(LANES * INTERVAL + 1),
     parameter USED_W    = $clog2(LANES + 1),
@@ -76,7 +78,6 @@ module kb_sched #(
   localparam EPOCH_W = `KB_EPOCH_W;
   localparam POS_W = `KB_POS_W;
   localparam SYN_W = `KB_SYN_W;
-  localparam Q_W = ADDR_W - SLOT_W;
   localparam RPL = 1 << Q_W;
   localparam COLUMN_W = LANES * RPL;
   localparam LANE_SUM_W = Q_W + 1;
@@ -103,10 +104,38 @@ module kb_sched #(
   wire [CARRIERS-1:0] ranked = active & credit_ok & ~flush;
   wire [CARRIERS-1:0] leaving;
 
-  wire [CARRIERS*LANES-1:0] ready_any;
+  wire [CARRIERS*LANES-1:0] work;
+  wire [CARRIERS*LANES-1:0] head_valid;
+  wire [CARRIERS*LANES-1:0] head_ok;
+  wire [CARRIERS*LANES-1:0] head_drop;
   wire [CARRIERS*LANES-1:0] grant;
-  wire [CARRIERS*LANES*ADDR_W-1:0] pick_addr;
+  wire [CARRIERS-1:0] below;
+  wire [CARRIERS*LANES*ADDR_W-1:0] head_addr;
+  wire [CARRIERS*LANES*EPOCH_W-1:0] head_epoch;
+  wire [CARRIERS*LANES*GEN_W-1:0] head_gen;
   wire [CARRIERS*COLUMN_W-1:0] leave_column;
+
+  // window state of the previous cycle, for the scan and the candidate stamps
+  reg [CARRIERS*SLOTS-1:0] scan_active_reg;
+  reg [CARRIERS-1:0] scan_skip_reg;
+  reg [CARRIERS*EPOCH_W-1:0] stamp_epoch_reg;
+  reg [CARRIERS*SLOTS*GEN_W-1:0] stamp_gen_reg;
+  wire [CARRIERS*SLOTS-1:0] slot_active;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scan_active_reg <= {(CARRIERS * SLOTS) {1'b0}};
+      scan_skip_reg   <= {CARRIERS{1'b0}};
+    end else begin
+      scan_active_reg <= slot_active;
+      scan_skip_reg   <= skip_off;
+    end
+  end
+
+  always @(posedge clk) begin
+    stamp_epoch_reg <= win_epoch;
+    stamp_gen_reg   <= win_gen;
+  end
 
   genvar c;
   genvar l;
@@ -129,7 +158,15 @@ module kb_sched #(
       // ready in the cycle of the strobe
       assign leaving[c] = win_leave[c] & ~flush[c] & (window_count == `KB_ACTIVE_SETS);
 
-      wire [SLOTS-1:0] slot_active = window & ~(leaving[c] ? ({{(SLOTS - 1) {1'b0}}, 1'b1} << oldest) : {SLOTS{1'b0}});
+      reg [SLOTS-1:0] leave_mask;
+
+      always @(*) begin
+        for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+          leave_mask[slot] = leaving[c] && oldest == slot[SLOT_W-1:0];
+        end
+      end
+
+      assign slot_active[c*SLOTS+:SLOTS] = window & ~leave_mask;
 
       for (l = 0; l < LANES; l = l + 1) begin : g_lane
         localparam INDEX = c * LANES + l;
@@ -144,24 +181,38 @@ module kb_sched #(
             .LANE  (l),
             .LANES (LANES),
             .ROWS  (ROWS),
+            .DEPTH (DEPTH),
+            .Q_W   (Q_W),
             .ADDR_W(ADDR_W)
         ) u_lane (
             .clk          (clk),
             .rst_n        (rst_n),
             .flush        (flush[c]),
             .skip_off     (skip_off[c]),
-            .slot_active  (slot_active),
+            .slot_active  (slot_active[c*SLOTS+:SLOTS]),
             .leave        (leaving[c]),
             .leave_slot   (oldest),
+            .win_epoch    (win_epoch[c*EPOCH_W+:EPOCH_W]),
+            .win_gen      (win_gen[c*SLOTS*GEN_W+:SLOTS*GEN_W]),
+            .scan_skip    (scan_skip_reg[c]),
+            .scan_active  (scan_active_reg[c*SLOTS+:SLOTS]),
+            .stamp_epoch  (stamp_epoch_reg[c*EPOCH_W+:EPOCH_W]),
+            .stamp_gen    (stamp_gen_reg[c*SLOTS*GEN_W+:SLOTS*GEN_W]),
             .wr_valid     (wr_valid[INDEX]),
             .wr_addr      (wr_addr[INDEX*ADDR_W+:ADDR_W]),
             .wr_nonzero   (wr_nonzero[INDEX]),
             .rel_valid    (release_valid),
             .rel_addr     ({rel_addr[(LANES+l)*ADDR_W+:ADDR_W], rel_addr[l*ADDR_W+:ADDR_W]}),
             .rel_dirty    ({rel_dirty[LANES+l], rel_dirty[l]}),
+            .ranked       (ranked[c]),
             .grant        (grant[INDEX]),
-            .ready_any    (ready_any[INDEX]),
-            .pick_addr    (pick_addr[INDEX*ADDR_W+:ADDR_W]),
+            .head_valid   (head_valid[INDEX]),
+            .head_ok      (head_ok[INDEX]),
+            .head_drop    (head_drop[INDEX]),
+            .head_addr    (head_addr[INDEX*ADDR_W+:ADDR_W]),
+            .head_epoch   (head_epoch[INDEX*EPOCH_W+:EPOCH_W]),
+            .head_gen     (head_gen[INDEX*GEN_W+:GEN_W]),
+            .work         (work[INDEX]),
             .leave_nonzero(leave_column[c*COLUMN_W+l*RPL+:RPL])
         );
       end
@@ -182,13 +233,18 @@ module kb_sched #(
       .active         (active),
       .ranked         (ranked),
       .weight         (weight),
-      .ready_any      (ready_any),
+      .work           (work),
+      .head_ok        (head_ok),
       .grant          (grant),
+      .below          (below),
       .interval_start (interval_start),
       .interval_slots (interval_slots),
       .interval_active(interval_active),
       .slots_used     (slots_used)
   );
+
+  // seen only by the bound checker
+  wire unused_checker_view = ^{head_valid, head_drop, below};
 
   // issue stage
   reg [CARRIERS*LANES-1:0] rd_valid_reg;
@@ -203,13 +259,14 @@ module kb_sched #(
   end
 
   always @(posedge clk) begin
-    rd_addr_reg <= pick_addr;
+    rd_addr_reg <= head_addr;
   end
 
   assign rd_valid = rd_valid_reg;
   assign rd_addr  = rd_addr_reg;
 
-  // sideband of each lane's issue, carried until the syndrome returns
+  // sideband of each lane's issue, with the stamps of the candidate, carried
+  // until the syndrome returns
   reg [LANES-1:0] pipe_valid_reg[0:RD_LAT];
   reg [LANES*SIDE_W-1:0] pipe_side_reg[0:RD_LAT];
   reg [LANES*CARRIER_W-1:0] iss_carrier_reg;
@@ -221,7 +278,6 @@ module kb_sched #(
   reg [LANES*EPOCH_W-1:0] issue_epoch;
   reg [LANES*GEN_W-1:0] issue_gen;
   reg [LANES*SIDE_W-1:0] issue_side;
-  reg [SLOT_W-1:0] issue_slot;
   integer lane;
   integer carrier;
   integer stage;
@@ -234,13 +290,12 @@ module kb_sched #(
     issue_gen     = {(LANES * GEN_W) {1'b0}};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       for (carrier = 0; carrier < CARRIERS; carrier = carrier + 1) begin
-        issue_slot = pick_addr[(carrier*LANES+lane)*ADDR_W+Q_W+:SLOT_W];
         if (grant[carrier*LANES+lane]) begin
           issue_valid[lane] = 1'b1;
           issue_carrier[lane*CARRIER_W+:CARRIER_W] = carrier[CARRIER_W-1:0];
-          issue_addr[lane*ADDR_W+:ADDR_W] = pick_addr[(carrier*LANES+lane)*ADDR_W+:ADDR_W];
-          issue_epoch[lane*EPOCH_W+:EPOCH_W] = win_epoch[carrier*EPOCH_W+:EPOCH_W];
-          issue_gen[lane*GEN_W+:GEN_W] = win_gen[(carrier*SLOTS+{{(32 - SLOT_W) {1'b0}}, issue_slot})*GEN_W+:GEN_W];
+          issue_addr[lane*ADDR_W+:ADDR_W] = head_addr[(carrier*LANES+lane)*ADDR_W+:ADDR_W];
+          issue_epoch[lane*EPOCH_W+:EPOCH_W] = head_epoch[(carrier*LANES+lane)*EPOCH_W+:EPOCH_W];
+          issue_gen[lane*GEN_W+:GEN_W] = head_gen[(carrier*LANES+lane)*GEN_W+:GEN_W];
         end
       end
       issue_side[lane*SIDE_W+:SIDE_W] = {

@@ -7,7 +7,7 @@ module kb_sched_arb #(
     parameter FLOOR     = `KB_FLOOR,
     parameter COUNT_W   = $clog2(LANES * INTERVAL + 1),
     parameter USED_W    = $clog2(LANES + 1),
-    parameter DEFICIT_W = `KB_WEIGHT_W + 8
+    parameter DEFICIT_W = `KB_DEFICIT_W
 ) (
     input wire clk,
     input wire rst_n,
@@ -17,9 +17,13 @@ module kb_sched_arb #(
     input wire [             CARRIERS-1:0] ranked,
     input wire [CARRIERS*`KB_WEIGHT_W-1:0] weight,
 
-    // ready work per carrier and lane, slice c LANES + l
-    input  wire [CARRIERS*LANES-1:0] ready_any,
+    // work and checked head candidates per carrier and lane, slice c LANES + l
+    input  wire [CARRIERS*LANES-1:0] work,
+    input  wire [CARRIERS*LANES-1:0] head_ok,
     output wire [CARRIERS*LANES-1:0] grant,
+
+    // floor group of the ranking in use
+    output wire [CARRIERS-1:0] below,
 
     // accounting
     output wire                        interval_start,
@@ -36,16 +40,21 @@ module kb_sched_arb #(
   localparam SHIFT_W = $clog2(MAX_SHIFT + 1);
 
   localparam integer INTERVAL_END_VALUE = INTERVAL - 1;
+  localparam integer INTERVAL_FRESH_VALUE = INTERVAL - 2;
   localparam [CYCLE_W-1:0] INTERVAL_END = INTERVAL_END_VALUE[CYCLE_W-1:0];
+  localparam [CYCLE_W-1:0] INTERVAL_FRESH = INTERVAL_FRESH_VALUE[CYCLE_W-1:0];
   localparam [COUNT_W-1:0] FLOOR_COUNT = FLOOR[COUNT_W-1:0];
   localparam [SUM_W-1:0] DEFICIT_MIN = {{3{1'b1}}, {(DEFICIT_W - 1) {1'b0}}};
 
-  // interval timing and the one-hot start of the floor rotation
+  // interval timing in read cycles, and the one-hot start of the floor rotation
   reg  [ CYCLE_W-1:0] cycle_reg;
   reg                 interval_start_reg;
   reg  [CARRIERS-1:0] rotate_reg;
 
   wire                interval_end = (cycle_reg == INTERVAL_END);
+
+  // decisions of the next two cycles are read in the next interval
+  wire                fresh = (cycle_reg >= INTERVAL_FRESH);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -61,15 +70,22 @@ module kb_sched_arb #(
 
   // per-carrier state
   reg  [  CARRIERS*COUNT_W-1:0] count_reg;
-  reg  [          CARRIERS-1:0] floor_reg;
+  reg  [  CARRIERS*COUNT_W-1:0] floor_left_reg;
   reg  [CARRIERS*DEFICIT_W-1:0] deficit_reg;
+  reg  [   CARRIERS*USED_W-1:0] spare_reg;
   reg  [          CARRIERS-1:0] whole_reg;
   reg  [  CARRIERS*COUNT_W-1:0] interval_slots_reg;
   reg  [          CARRIERS-1:0] interval_active_reg;
   reg  [   CARRIERS*USED_W-1:0] slots_used_reg;
 
-  wire [          CARRIERS-1:0] below = ranked & floor_reg;
-  wire [          CARRIERS-1:0] has_ready;
+  // ranking registers, applied in the cycle after they are formed
+  reg  [ CARRIERS*CARRIERS-1:0] beats_reg;
+  reg  [          CARRIERS-1:0] below_reg;
+  reg  [          CARRIERS-1:0] eligible_reg;
+  reg  [    CARRIERS*SUM_W-1:0] refill_reg;
+  reg  [    CARRIERS*LANES-1:0] grant_reg;
+
+  wire [          CARRIERS-1:0] below_next;
   wire [          CARRIERS-1:0] nonpositive;
   wire [    CARRIERS*KEY_W-1:0] key;
 
@@ -80,7 +96,7 @@ module kb_sched_arb #(
     for (c = 0; c < CARRIERS; c = c + 1) begin : g_key
       wire [DEFICIT_W-1:0] deficit = deficit_reg[c*DEFICIT_W+:DEFICIT_W];
 
-      assign has_ready[c] = |ready_any[c*LANES+:LANES];
+      assign below_next[c] = fresh | (|floor_left_reg[c*COUNT_W+:COUNT_W]);
       assign nonpositive[c] = deficit[DEFICIT_W-1] | ~|deficit;
 
       // weight 0 sorts below every weighted carrier, then the deficit as offset binary
@@ -111,60 +127,29 @@ module kb_sched_arb #(
           wire [KEY_W-1:0] key_other = key[other*KEY_W+:KEY_W];
           wire heavier = (c < other) ? (key_self >= key_other) : (key_self > key_other);
 
-          assign beats[c*CARRIERS+other] = (below[c] & ~below[other])
-              | (below[c] & below[other] & rotation_first)
-              | (~below[c] & ~below[other] & heavier);
+          assign beats[c*CARRIERS+other] = (below_next[c] & ~below_next[other])
+              | (below_next[c] & below_next[other] & rotation_first)
+              | (~below_next[c] & ~below_next[other] & heavier);
         end
       end
     end
   endgenerate
 
-  // each lane takes the highest-ranked carrier with ready work in it
-  reg     [CARRIERS*LANES-1:0] candidate;
-  integer                      slice;
-
-  always @(*) begin
-    for (slice = 0; slice < CARRIERS * LANES; slice = slice + 1) begin
-      candidate[slice] = ready_any[slice] & ranked[slice/LANES];
-    end
-  end
-
-  generate
-    for (l = 0; l < LANES; l = l + 1) begin : g_lane
-      for (c = 0; c < CARRIERS; c = c + 1) begin : g_carrier
-        reg passed;
-        integer rival;
-
-        always @(*) begin
-          passed = 1'b0;
-          for (rival = 0; rival < CARRIERS; rival = rival + 1) begin
-            if (candidate[rival*LANES+l] && beats[rival*CARRIERS+c]) begin
-              passed = 1'b1;
-            end
-          end
-        end
-
-        assign grant[c*LANES+l] = candidate[c*LANES+l] & ~passed;
-      end
-    end
-  endgenerate
-
-  // slots, floor and deficit per carrier
-  wire [CARRIERS-1:0] eligible = ranked & ~floor_reg & has_ready;
-  wire replenish = &(~eligible | nonpositive);
-
-  // A refill adds the weights times the smallest power of two that makes it
-  // at least one cycle of slots. A smaller refill would let every deficit
-  // fall by the shortfall each cycle, and the spare slots would go round
-  // evenly instead of by weight.
+  // refill of the deficits, formed one cycle ahead
+  reg [CARRIERS-1:0] eligible;
   reg [WEIGHT_W+1:0] weight_sum;
   reg [SHIFT_W-1:0] refill_shift;
   integer summand;
   integer shift;
 
+  // A refill adds the weights times the smallest power of two that makes it
+  // at least one cycle of slots. A smaller refill would let every deficit
+  // fall by the shortfall each cycle, and the spare slots would go round
+  // evenly instead of by weight.
   always @(*) begin
     weight_sum = {(WEIGHT_W + 2) {1'b0}};
     for (summand = 0; summand < CARRIERS; summand = summand + 1) begin
+      eligible[summand] = ranked[summand] & ~below_next[summand] & (|work[summand*LANES+:LANES]);
       if (eligible[summand]) begin
         weight_sum = weight_sum + {2'b00, weight[summand*WEIGHT_W+:WEIGHT_W]};
       end
@@ -177,11 +162,57 @@ module kb_sched_arb #(
     end
   end
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beats_reg    <= {(CARRIERS * CARRIERS) {1'b0}};
+      below_reg    <= {CARRIERS{1'b0}};
+      eligible_reg <= {CARRIERS{1'b0}};
+      grant_reg    <= {(CARRIERS * LANES) {1'b0}};
+    end else begin
+      beats_reg    <= beats;
+      below_reg    <= below_next;
+      eligible_reg <= eligible;
+      grant_reg    <= grant;
+    end
+  end
+
+  generate
+    for (c = 0; c < CARRIERS; c = c + 1) begin : g_refill
+      always @(posedge clk) begin
+        refill_reg[c*SUM_W+:SUM_W] <= ({{(SUM_W - WEIGHT_W) {1'b0}}, weight[c*WEIGHT_W+:WEIGHT_W]} << refill_shift);
+      end
+    end
+  endgenerate
+
+  // each lane takes the highest-ranked carrier with a checked candidate in it
+  generate
+    for (l = 0; l < LANES; l = l + 1) begin : g_lane
+      for (c = 0; c < CARRIERS; c = c + 1) begin : g_carrier
+        reg passed;
+        integer rival;
+
+        always @(*) begin
+          passed = 1'b0;
+          for (rival = 0; rival < CARRIERS; rival = rival + 1) begin
+            if (head_ok[rival*LANES+l] && ranked[rival] && beats_reg[rival*CARRIERS+c]) begin
+              passed = 1'b1;
+            end
+          end
+        end
+
+        assign grant[c*LANES+l] = head_ok[c*LANES+l] & ranked[c] & ~passed;
+      end
+    end
+  endgenerate
+
+  // slots, floor and deficit per carrier, from the grants of the previous cycle
+  wire replenish = &(~eligible_reg | nonpositive);
+
   generate
     for (c = 0; c < CARRIERS; c = c + 1) begin : g_account
       wire    [  COUNT_W-1:0] count = count_reg[c*COUNT_W+:COUNT_W];
+      wire    [  COUNT_W-1:0] floor_left = floor_left_reg[c*COUNT_W+:COUNT_W];
       wire    [DEFICIT_W-1:0] deficit = deficit_reg[c*DEFICIT_W+:DEFICIT_W];
-      wire    [ WEIGHT_W-1:0] carrier_weight = weight[c*WEIGHT_W+:WEIGHT_W];
 
       reg     [   USED_W-1:0] issued;
       integer                 lane;
@@ -189,33 +220,41 @@ module kb_sched_arb #(
       always @(*) begin
         issued = {USED_W{1'b0}};
         for (lane = 0; lane < LANES; lane = lane + 1) begin
-          issued = issued + {{(USED_W - 1) {1'b0}}, grant[c*LANES+lane]};
+          issued = issued + {{(USED_W - 1) {1'b0}}, grant_reg[c*LANES+lane]};
         end
       end
 
-      wire [COUNT_W-1:0] count_total = count + {{(COUNT_W - USED_W) {1'b0}}, issued};
+      wire [COUNT_W-1:0] issued_count = {{(COUNT_W - USED_W) {1'b0}}, issued};
+      wire [COUNT_W-1:0] count_total = count + issued_count;
       wire [COUNT_W-1:0] count_next = interval_end ? {COUNT_W{1'b0}} : count_total;
 
-      // spare slots and the replenish add
-      wire [USED_W-1:0] spare = floor_reg[c] ? {USED_W{1'b0}} : issued;
-      wire [   SUM_W-1:0] refill = (replenish & eligible[c]) ? ({{(SUM_W - WEIGHT_W) {1'b0}}, carrier_weight} << refill_shift) : {SUM_W{1'b0}};
-      wire [   SUM_W-1:0] sum = {{2{deficit[DEFICIT_W-1]}}, deficit} + refill - {{(SUM_W - USED_W) {1'b0}}, spare};
+      // slots past the floor are spare, whatever group they were granted in
+      wire beyond = issued_count > floor_left;
+      wire [USED_W-1:0] spare_count = beyond ? issued - floor_left[USED_W-1:0] : {USED_W{1'b0}};
+      wire [COUNT_W-1:0] floor_left_next = interval_end ? FLOOR_COUNT
+          : (beyond ? {COUNT_W{1'b0}} : floor_left - issued_count);
+
+      wire [SUM_W-1:0] refill = (replenish & eligible_reg[c]) ? refill_reg[c*SUM_W+:SUM_W] : {SUM_W{1'b0}};
+      wire [SUM_W-1:0] sum = {{2{deficit[DEFICIT_W-1]}}, deficit} + refill
+          - {{(SUM_W - USED_W) {1'b0}}, spare_reg[c*USED_W+:USED_W]};
       wire underflow = sum[SUM_W-1] & ~(&sum[SUM_W-2:DEFICIT_W-1]);
       wire [DEFICIT_W-1:0] deficit_next = underflow ? DEFICIT_MIN[DEFICIT_W-1:0] : sum[DEFICIT_W-1:0];
 
       always @(posedge clk) begin
         if (!rst_n) begin
           count_reg[c*COUNT_W+:COUNT_W]          <= {COUNT_W{1'b0}};
-          floor_reg[c]                           <= 1'b1;
+          floor_left_reg[c*COUNT_W+:COUNT_W]     <= FLOOR_COUNT;
           deficit_reg[c*DEFICIT_W+:DEFICIT_W]    <= {DEFICIT_W{1'b0}};
+          spare_reg[c*USED_W+:USED_W]            <= {USED_W{1'b0}};
           whole_reg[c]                           <= 1'b1;
           interval_slots_reg[c*COUNT_W+:COUNT_W] <= {COUNT_W{1'b0}};
           interval_active_reg[c]                 <= 1'b0;
           slots_used_reg[c*USED_W+:USED_W]       <= {USED_W{1'b0}};
         end else begin
           count_reg[c*COUNT_W+:COUNT_W] <= count_next;
-          floor_reg[c] <= (count_next < FLOOR_COUNT);
+          floor_left_reg[c*COUNT_W+:COUNT_W] <= floor_left_next;
           deficit_reg[c*DEFICIT_W+:DEFICIT_W] <= active[c] ? deficit_next : {DEFICIT_W{1'b0}};
+          spare_reg[c*USED_W+:USED_W] <= spare_count;
           slots_used_reg[c*USED_W+:USED_W] <= issued;
           if (interval_end) begin
             whole_reg[c]                           <= 1'b1;
@@ -229,6 +268,7 @@ module kb_sched_arb #(
     end
   endgenerate
 
+  assign below           = below_reg;
   assign interval_start  = interval_start_reg;
   assign interval_slots  = interval_slots_reg;
   assign interval_active = interval_active_reg;

@@ -6,7 +6,8 @@ module kb_sched_chk #(
     parameter INTERVAL  = `KB_INTERVAL,
     parameter FLOOR     = `KB_FLOOR,
     parameter CARRIER_W = 2,
-    parameter ADDR_W    = 8
+    parameter ADDR_W    = 8,
+    parameter COUNT_W   = 14
 ) (
     input wire clk,
     input wire rst_n,
@@ -15,6 +16,10 @@ module kb_sched_chk #(
     input wire [CARRIERS-1:0] rx_enable,
     input wire [CARRIERS-1:0] rx_lock,
     input wire [CARRIERS-1:0] credit_ok,
+
+    input wire [            CARRIERS*`KB_EPOCH_W-1:0] win_epoch,
+    input wire [CARRIERS*`KB_SET_SLOTS*`KB_GEN_W-1:0] win_gen,
+    input wire [          CARRIERS*`KB_SET_SLOTS-1:0] slot_active,
 
     input wire [          2*LANES-1:0] rel_valid,
     input wire [2*LANES*CARRIER_W-1:0] rel_carrier,
@@ -27,53 +32,33 @@ module kb_sched_chk #(
     input wire [LANES*CARRIER_W-1:0] iss_carrier,
     input wire [   LANES*ADDR_W-1:0] iss_addr,
 
-    input wire [CARRIERS*LANES-1:0] ready_any,
-    input wire [CARRIERS*LANES-1:0] grant
+    input wire [            CARRIERS*LANES-1:0] work,
+    input wire [            CARRIERS*LANES-1:0] head_ok,
+    input wire [            CARRIERS*LANES-1:0] head_drop,
+    input wire [     CARRIERS*LANES*ADDR_W-1:0] head_addr,
+    input wire [CARRIERS*LANES*`KB_EPOCH_W-1:0] head_epoch,
+    input wire [  CARRIERS*LANES*`KB_GEN_W-1:0] head_gen,
+    input wire [            CARRIERS*LANES-1:0] grant,
+    input wire [                  CARRIERS-1:0] below,
+
+    input wire                        interval_start,
+    input wire [CARRIERS*COUNT_W-1:0] interval_slots
 );
 
+  localparam SLOTS = `KB_SET_SLOTS;
   localparam SLOT_W = `KB_SLOT_W;
+  localparam GEN_W = `KB_GEN_W;
+  localparam EPOCH_W = `KB_EPOCH_W;
   localparam Q_W = ADDR_W - SLOT_W;
   localparam RPL = 1 << Q_W;
-  localparam POSITIONS = `KB_SET_SLOTS * RPL;
+  localparam POSITIONS = SLOTS * RPL;
   localparam CYCLE_W = $clog2(INTERVAL);
-  localparam COUNT_W = $clog2(LANES * INTERVAL + 1);
   localparam integer INTERVAL_END_VALUE = INTERVAL - 1;
   localparam [CYCLE_W-1:0] INTERVAL_END = INTERVAL_END_VALUE[CYCLE_W-1:0];
   localparam [COUNT_W-1:0] FLOOR_COUNT = FLOOR[COUNT_W-1:0];
 
-  wire [CARRIERS-1:0] ranked = rx_enable & rx_lock & credit_ok & ~flush;
-
-  // own interval count of the decisions
-  reg [CYCLE_W-1:0] cycle_reg;
-  reg [COUNT_W-1:0] count_reg[0:CARRIERS-1];
-  reg [CARRIERS-1:0] below;
-  reg [COUNT_W-1:0] granted[0:CARRIERS-1];
-  integer carrier;
-  integer lane;
-
-  always @(*) begin
-    for (carrier = 0; carrier < CARRIERS; carrier = carrier + 1) begin
-      below[carrier]   = count_reg[carrier] < FLOOR_COUNT;
-      granted[carrier] = count_reg[carrier];
-      for (lane = 0; lane < LANES; lane = lane + 1) begin
-        granted[carrier] = granted[carrier] + {{(COUNT_W - 1) {1'b0}}, grant[carrier*LANES+lane]};
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cycle_reg <= {CYCLE_W{1'b0}};
-      for (carrier = 0; carrier < CARRIERS; carrier = carrier + 1) begin
-        count_reg[carrier] <= {COUNT_W{1'b0}};
-      end
-    end else begin
-      cycle_reg <= (cycle_reg == INTERVAL_END) ? {CYCLE_W{1'b0}} : cycle_reg + 1'b1;
-      for (carrier = 0; carrier < CARRIERS; carrier = carrier + 1) begin
-        count_reg[carrier] <= (cycle_reg == INTERVAL_END) ? {COUNT_W{1'b0}} : granted[carrier];
-      end
-    end
-  end
+  wire [CARRIERS-1:0] active = rx_enable & rx_lock;
+  wire [CARRIERS-1:0] ranked = active & credit_ok & ~flush;
 
   // own in-flight record, from the reads and the releases at the ports
   reg [POSITIONS-1:0] inflight_reg[0:CARRIERS*LANES-1];
@@ -105,19 +90,68 @@ module kb_sched_chk #(
     end
   end
 
+  // Floor within one interval: a carrier that is ranked and holds a checked
+  // candidate in every lane in every decision cycle of an interval gets at
+  // least FLOOR slots in it. Decisions are counted in the interval of their
+  // read, one cycle later, so the record runs one cycle behind the grants.
+  reg [CYCLE_W-1:0] cycle_reg;
+  reg [CARRIERS-1:0] supplied_reg;
+  reg [CARRIERS-1:0] floor_owed_reg;
+  reg [CARRIERS-1:0] floor_due_reg;
+  reg [CARRIERS-1:0] supplied;
+  integer carrier;
+
+  always @(*) begin
+    for (carrier = 0; carrier < CARRIERS; carrier = carrier + 1) begin
+      supplied[carrier] = ranked[carrier] & (&head_ok[carrier*LANES+:LANES]);
+    end
+  end
+
+  wire first_read = (cycle_reg == {CYCLE_W{1'b0}});
+  wire last_read = (cycle_reg == INTERVAL_END);
+  wire [CARRIERS-1:0] owed = (first_read ? {CARRIERS{1'b1}} : floor_owed_reg) & supplied_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle_reg      <= {CYCLE_W{1'b0}};
+      supplied_reg   <= {CARRIERS{1'b0}};
+      floor_owed_reg <= {CARRIERS{1'b0}};
+      floor_due_reg  <= {CARRIERS{1'b0}};
+    end else begin
+      cycle_reg      <= last_read ? {CYCLE_W{1'b0}} : cycle_reg + 1'b1;
+      supplied_reg   <= supplied;
+      floor_owed_reg <= owed;
+      floor_due_reg  <= last_read ? owed : {CARRIERS{1'b0}};
+    end
+  end
+
+  a_interval_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) interval_start == |floor_due_reg
+      || interval_start && floor_due_reg == {CARRIERS{1'b0}});
+
   genvar c;
   genvar l;
   genvar other;
   generate
+    for (c = 0; c < CARRIERS; c = c + 1) begin : g_floor
+      a_floor_met :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          floor_due_reg[c] |-> interval_start && interval_slots[c*COUNT_W+:COUNT_W] >= FLOOR_COUNT);
+
+      cov_unranked_credit :
+      cover property (@(posedge clk) disable iff (!rst_n)
+          active[c] && !flush[c] && !credit_ok[c] && |work[c*LANES+:LANES]);
+    end
+
     for (l = 0; l < LANES; l = l + 1) begin : g_lane
       reg [CARRIERS-1:0] lane_reads;
-      reg [CARRIERS-1:0] lane_grants;
+      reg [CARRIERS-1:0] lane_offers;
       integer index;
 
       always @(*) begin
         for (index = 0; index < CARRIERS; index = index + 1) begin
           lane_reads[index]  = rd_valid[index*LANES+l];
-          lane_grants[index] = grant[index*LANES+l];
+          lane_offers[index] = head_ok[index*LANES+l] & ranked[index];
         end
       end
 
@@ -127,14 +161,16 @@ module kb_sched_chk #(
       a_issue_event :
       assert property (@(posedge clk) disable iff (!rst_n) iss_valid[l] == |lane_reads);
 
-      // a lane with ready work for a ranked carrier always issues
+      // a lane with a checked candidate of a ranked carrier always grants
       a_work_conserving :
-      assert property (@(posedge clk) disable iff (!rst_n) |(lane_ready(
-          ready_any, l
-      ) & ranked) |-> |lane_grants);
+      assert property (@(posedge clk) disable iff (!rst_n) |lane_offers |-> |lane_grants(grant, l));
 
       for (c = 0; c < CARRIERS; c = c + 1) begin : g_carrier
         localparam INDEX = c * LANES + l;
+
+        wire [SLOT_W-1:0] slot = head_addr[INDEX*ADDR_W+Q_W+:SLOT_W];
+        wire current = head_epoch[INDEX*EPOCH_W+:EPOCH_W] == win_epoch[c*EPOCH_W+:EPOCH_W]
+            && head_gen[INDEX*GEN_W+:GEN_W] == win_gen[(c*SLOTS+slot)*GEN_W+:GEN_W];
 
         a_issue_event_fields :
         assert property (@(posedge clk) disable iff (!rst_n)
@@ -149,39 +185,62 @@ module kb_sched_chk #(
         assert property (@(posedge clk) disable iff (!rst_n)
             grant[INDEX] |-> credit_ok[c] && rx_enable[c] && rx_lock[c] && !flush[c]);
 
+        // no grant names an inactive slot, an old generation or an old epoch
+        a_grant_current :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            grant[INDEX] |-> slot_active[c*SLOTS+slot] && current);
+
+        a_grant_checked :
+        assert property (@(posedge clk) disable iff (!rst_n) grant[INDEX] |-> head_ok[INDEX]);
+
+        a_drop_not_grant :
+        assert property (@(posedge clk) disable iff (!rst_n) !(grant[INDEX] && head_drop[INDEX]));
+
         // registered copy, so that no sampled-value function sits inside the
         // generate loop
         reg grant_reg;
+        reg [ADDR_W-1:0] grant_addr_reg;
 
         always @(posedge clk) begin
-          grant_reg <= grant[INDEX];
+          grant_reg      <= grant[INDEX];
+          grant_addr_reg <= head_addr[INDEX*ADDR_W+:ADDR_W];
         end
 
         a_read_after_grant :
         assert property (@(posedge clk) disable iff (!rst_n) rd_valid[INDEX] == grant_reg);
 
-        a_granted_has_work :
-        assert property (@(posedge clk) disable iff (!rst_n) grant[INDEX] |-> ready_any[INDEX]);
+        a_read_of_candidate :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            rd_valid[INDEX] |-> rd_addr[INDEX*ADDR_W+:ADDR_W] == grant_addr_reg);
+
+        cov_floor_grant :
+        cover property (@(posedge clk) disable iff (!rst_n) grant[INDEX] && below[c]);
+
+        cov_spare_grant :
+        cover property (@(posedge clk) disable iff (!rst_n) grant[INDEX] && !below[c]);
+
+        cov_candidate_dropped :
+        cover property (@(posedge clk) disable iff (!rst_n) head_drop[INDEX] && !current);
 
         for (other = 0; other < CARRIERS; other = other + 1) begin : g_other
           if (other != c) begin : g_floor
             a_floor_first :
             assert property (@(posedge clk) disable iff (!rst_n)
                 grant[INDEX] && !below[c] |-> !(ranked[other] && below[other]
-                    && ready_any[other*LANES+l]));
+                    && head_ok[other*LANES+l]));
           end
         end
       end
     end
   endgenerate
 
-  function [CARRIERS-1:0] lane_ready;
-    input [CARRIERS*LANES-1:0] ready;
+  function [CARRIERS-1:0] lane_grants;
+    input [CARRIERS*LANES-1:0] grants;
     input integer lane_index;
     integer index;
     begin
       for (index = 0; index < CARRIERS; index = index + 1) begin
-        lane_ready[index] = ready[index*LANES+lane_index];
+        lane_grants[index] = grants[index*LANES+lane_index];
       end
     end
   endfunction
@@ -195,6 +254,7 @@ module kb_sched_lane_chk #(
     parameter LANE   = 0,
     parameter LANES  = `KB_LANES,
     parameter ROWS   = `KB_ROWS,
+    parameter DEPTH  = `KB_SCHED_DEPTH,
     parameter ADDR_W = 8
 ) (
     input wire clk,
@@ -205,6 +265,8 @@ module kb_sched_lane_chk #(
     input wire [`KB_SET_SLOTS-1:0] slot_active,
     input wire                     leave,
     input wire [   `KB_SLOT_W-1:0] leave_slot,
+    input wire                     scan_skip,
+    input wire [`KB_SET_SLOTS-1:0] scan_active,
 
     input wire                wr_valid,
     input wire [  ADDR_W-1:0] wr_addr,
@@ -213,9 +275,16 @@ module kb_sched_lane_chk #(
     input wire [2*ADDR_W-1:0] rel_addr,
     input wire [         1:0] rel_dirty,
 
-    input wire                                              grant,
-    input wire                                              ready_any,
-    input wire [                                ADDR_W-1:0] pick_addr,
+    input wire              grant,
+    input wire              head_valid,
+    input wire              head_ok,
+    input wire              head_drop,
+    input wire [ADDR_W-1:0] head_addr,
+    input wire              work,
+    input wire              push,
+    input wire [ADDR_W-1:0] found_addr,
+    input wire [ DEPTH-1:0] entry_valid_reg,
+
     input wire [                                ADDR_W-1:0] pointer_reg,
     input wire [`KB_SET_SLOTS*(1<<(ADDR_W-`KB_SLOT_W))-1:0] dirty_reg
 );
@@ -239,27 +308,36 @@ module kb_sched_lane_chk #(
 
   localparam [POSITIONS-1:0] EXISTS = row_exists(LANE);
 
-  // own record of dirty and in-flight codewords
+  // own record of dirty, in-flight and held codewords
   reg     [POSITIONS-1:0] dirty_model_reg;
   reg     [POSITIONS-1:0] inflight_model_reg;
+  reg     [POSITIONS-1:0] held_model_reg;
   reg     [POSITIONS-1:0] active_bits;
+  reg     [POSITIONS-1:0] scan_bits;
   reg     [POSITIONS-1:0] leave_bits;
   integer                 slot;
 
   always @(*) begin
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       active_bits[slot*RPL+:RPL] = {RPL{slot_active[slot]}};
+      scan_bits[slot*RPL+:RPL]   = {RPL{scan_active[slot]}};
       leave_bits[slot*RPL+:RPL]  = {RPL{leave && leave_slot == slot[`KB_SLOT_W-1:0]}};
     end
   end
 
+  wire pop = grant | head_drop;
   wire [POSITIONS-1:0] write_bits = wr_valid ? ONE << wr_addr : {POSITIONS{1'b0}};
-  wire [POSITIONS-1:0] issue_bits = grant ? ONE << pick_addr : {POSITIONS{1'b0}};
+  wire [POSITIONS-1:0] head_bits = head_valid ? ONE << head_addr : {POSITIONS{1'b0}};
+  wire [POSITIONS-1:0] issue_bits = grant ? head_bits : {POSITIONS{1'b0}};
+  wire [POSITIONS-1:0] pop_bits = pop ? head_bits : {POSITIONS{1'b0}};
+  wire [POSITIONS-1:0] push_bits = push ? ONE << found_addr : {POSITIONS{1'b0}};
   wire [POSITIONS-1:0] release0_bits = rel_valid[0] ? ONE << rel_addr[0+:ADDR_W] : {POSITIONS{1'b0}};
   wire [POSITIONS-1:0] release1_bits = rel_valid[1] ? ONE << rel_addr[ADDR_W+:ADDR_W] : {POSITIONS{1'b0}};
 
   wire [POSITIONS-1:0] ready_model = EXISTS & active_bits & ~inflight_model_reg
       & (dirty_model_reg | {POSITIONS{skip_off}});
+  wire [POSITIONS-1:0] open_model = EXISTS & scan_bits & ~inflight_model_reg & ~held_model_reg
+      & (dirty_model_reg | {POSITIONS{scan_skip}});
   wire [POSITIONS-1:0] drop_bits = {POSITIONS{flush}} | leave_bits;
   wire [POSITIONS-1:0] set_bits = (wr_nonzero ? write_bits : {POSITIONS{1'b0}})
       | (rel_dirty[0] ? release0_bits & active_bits : {POSITIONS{1'b0}})
@@ -270,32 +348,48 @@ module kb_sched_lane_chk #(
     if (!rst_n || flush) begin
       dirty_model_reg    <= {POSITIONS{1'b0}};
       inflight_model_reg <= {POSITIONS{1'b0}};
+      held_model_reg     <= {POSITIONS{1'b0}};
     end else begin
       dirty_model_reg <= ~drop_bits & (set_bits | (dirty_model_reg & ~clear_bits));
       inflight_model_reg <= (inflight_model_reg & ~release0_bits & ~release1_bits) | issue_bits;
+      held_model_reg <= (held_model_reg & ~pop_bits) | push_bits;
     end
   end
 
-  // no ready position between the pointer and the issued one
-  wire [2*POSITIONS-1:0] doubled = {ready_model, ready_model};
+  // no open position between the pointer and the one taken
+  wire [2*POSITIONS-1:0] doubled = {open_model, open_model};
   wire [POSITIONS-1:0] rotated = doubled[{1'b0, pointer_reg}+:POSITIONS];
-  wire [ADDR_W-1:0] distance = (pick_addr >= pointer_reg) ? pick_addr - pointer_reg
-      : pick_addr + POSITIONS[ADDR_W-1:0] - pointer_reg;
+  wire [ADDR_W-1:0] distance = (found_addr >= pointer_reg) ? found_addr - pointer_reg
+      : found_addr + POSITIONS[ADDR_W-1:0] - pointer_reg;
   wire skipped = |(rotated & ((ONE << distance) - 1'b1));
 
   a_ready_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) ready_any == |ready_model);
+  assert property (@(posedge clk) disable iff (!rst_n) work == |ready_model);
 
-  a_issued_was_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) grant |-> ready_model[pick_addr]);
+  // a position is taken once, and only while it is open
+  a_taken_was_open :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> open_model[found_addr]);
+
+  a_push_needs_room :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> !entry_valid_reg[DEPTH-1]);
 
   a_scan_order :
-  assert property (@(posedge clk) disable iff (!rst_n) grant |-> !skipped);
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> !skipped);
+
+  a_scan_not_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) |open_model && !entry_valid_reg[DEPTH-1] |-> push);
 
   a_pointer_moves_past :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) grant |=> pointer_reg == (($past(
-      pick_addr
+  assert property (@(posedge clk) disable iff (!rst_n || flush) push |=> pointer_reg == (($past(
+      found_addr
   ) + 1) % POSITIONS));
+
+  a_head_held :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> held_model_reg[head_addr]
+      && !inflight_model_reg[head_addr]);
+
+  a_granted_was_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) grant |-> ready_model[head_addr] && head_ok);
 
   a_set_beats_clear :
   assert property (@(posedge clk) disable iff (!rst_n) 1 |=> ((($past(
@@ -315,7 +409,8 @@ bind kb_sched kb_sched_chk #(
     .INTERVAL (INTERVAL),
     .FLOOR    (FLOOR),
     .CARRIER_W(CARRIER_W),
-    .ADDR_W   (ADDR_W)
+    .ADDR_W   (ADDR_W),
+    .COUNT_W  (COUNT_W)
 ) u_kb_sched_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -323,6 +418,9 @@ bind kb_sched kb_sched_chk #(
     .rx_enable(rx_enable),
     .rx_lock(rx_lock),
     .credit_ok(credit_ok),
+    .win_epoch(win_epoch),
+    .win_gen(win_gen),
+    .slot_active(slot_active),
     .rel_valid(rel_valid),
     .rel_carrier(rel_carrier),
     .rel_addr(rel_addr),
@@ -331,14 +429,23 @@ bind kb_sched kb_sched_chk #(
     .iss_valid(iss_valid),
     .iss_carrier(iss_carrier),
     .iss_addr(iss_addr),
-    .ready_any(ready_any),
-    .grant(grant)
+    .work(work),
+    .head_ok(head_ok),
+    .head_drop(head_drop),
+    .head_addr(head_addr),
+    .head_epoch(head_epoch),
+    .head_gen(head_gen),
+    .grant(grant),
+    .below(below),
+    .interval_start(interval_start),
+    .interval_slots(interval_slots)
 );
 
 bind kb_sched_lane kb_sched_lane_chk #(
     .LANE  (LANE),
     .LANES (LANES),
     .ROWS  (ROWS),
+    .DEPTH (DEPTH),
     .ADDR_W(ADDR_W)
 ) u_kb_sched_lane_chk (
     .clk(clk),
@@ -348,6 +455,8 @@ bind kb_sched_lane kb_sched_lane_chk #(
     .slot_active(slot_active),
     .leave(leave),
     .leave_slot(leave_slot),
+    .scan_skip(scan_skip),
+    .scan_active(scan_active),
     .wr_valid(wr_valid),
     .wr_addr(wr_addr),
     .wr_nonzero(wr_nonzero),
@@ -355,8 +464,14 @@ bind kb_sched_lane kb_sched_lane_chk #(
     .rel_addr(rel_addr),
     .rel_dirty(rel_dirty),
     .grant(grant),
-    .ready_any(ready_any),
-    .pick_addr(pick_addr),
+    .head_valid(head_valid),
+    .head_ok(head_ok),
+    .head_drop(head_drop),
+    .head_addr(head_addr),
+    .work(work),
+    .push(push),
+    .found_addr(found_addr),
+    .entry_valid_reg(entry_valid_reg),
     .pointer_reg(pointer_reg),
     .dirty_reg(dirty_reg)
 );

@@ -4,17 +4,27 @@ module kb_sched_lane #(
     parameter LANE   = 0,
     parameter LANES  = `KB_LANES,
     parameter ROWS   = `KB_ROWS,
-    parameter ADDR_W = `KB_SLOT_W + $clog2((ROWS + LANES - 1) / LANES)
+    parameter DEPTH  = `KB_SCHED_DEPTH,
+    parameter Q_W    = $clog2((ROWS + LANES - 1) / LANES),
+    parameter ADDR_W = `KB_SLOT_W + Q_W
 ) (
     input wire clk,
     input wire rst_n,
 
-    // carrier state
-    input wire                     flush,
-    input wire                     skip_off,
-    input wire [`KB_SET_SLOTS-1:0] slot_active,
-    input wire                     leave,
-    input wire [   `KB_SLOT_W-1:0] leave_slot,
+    // carrier state of this cycle
+    input wire                               flush,
+    input wire                               skip_off,
+    input wire [          `KB_SET_SLOTS-1:0] slot_active,
+    input wire                               leave,
+    input wire [             `KB_SLOT_W-1:0] leave_slot,
+    input wire [            `KB_EPOCH_W-1:0] win_epoch,
+    input wire [`KB_SET_SLOTS*`KB_GEN_W-1:0] win_gen,
+
+    // carrier state of the previous cycle, for the scan and the stamps
+    input wire                               scan_skip,
+    input wire [          `KB_SET_SLOTS-1:0] scan_active,
+    input wire [            `KB_EPOCH_W-1:0] stamp_epoch,
+    input wire [`KB_SET_SLOTS*`KB_GEN_W-1:0] stamp_gen,
 
     // write report of the lane bank
     input wire              wr_valid,
@@ -26,23 +36,35 @@ module kb_sched_lane #(
     input wire [2*ADDR_W-1:0] rel_addr,
     input wire [         1:0] rel_dirty,
 
-    // issue
-    input  wire              grant,
-    output wire              ready_any,
-    output wire [ADDR_W-1:0] pick_addr,
+    // head candidate and grant
+    input  wire                   ranked,
+    input  wire                   grant,
+    output wire                   head_valid,
+    output wire                   head_ok,
+    output wire                   head_drop,
+    output wire [     ADDR_W-1:0] head_addr,
+    output wire [`KB_EPOCH_W-1:0] head_epoch,
+    output wire [  `KB_GEN_W-1:0] head_gen,
+    output wire                   work,
 
     // nonzero codewords of leave_slot
-    output wire [(1 << (ADDR_W - `KB_SLOT_W))-1:0] leave_nonzero
+    output wire [(1 << Q_W)-1:0] leave_nonzero
 );
 
   localparam SLOTS = `KB_SET_SLOTS;
   localparam SLOT_W = `KB_SLOT_W;
-  localparam Q_W = ADDR_W - SLOT_W;
+  localparam GEN_W = `KB_GEN_W;
+  localparam EPOCH_W = `KB_EPOCH_W;
   localparam RPL = 1 << Q_W;
   localparam POSITIONS = SLOTS * RPL;
+  localparam ENTRY_W = ADDR_W + EPOCH_W + GEN_W;
   localparam integer LAST_VALUE = POSITIONS - 1;
   localparam [ADDR_W-1:0] LAST_POSITION = LAST_VALUE[ADDR_W-1:0];
-  localparam [POSITIONS-1:0] ONE = {{(POSITIONS - 1) {1'b0}}, 1'b1};
+
+  // candidate entry {addr, epoch, generation}
+  localparam ENTRY_GEN_LSB = 0;
+  localparam ENTRY_EPOCH_LSB = ENTRY_GEN_LSB + GEN_W;
+  localparam ENTRY_ADDR_LSB = ENTRY_EPOCH_LSB + EPOCH_W;
 
   // positions whose row lies inside the block
   function [POSITIONS-1:0] exists_mask;
@@ -68,51 +90,178 @@ module kb_sched_lane #(
     end
   endfunction
 
+  // lowest set bit through a parallel prefix, so no carry chain
+  function [POSITIONS-1:0] lowest;
+    input [POSITIONS-1:0] bits;
+    reg [POSITIONS-1:0] prefix;
+    integer span;
+    begin
+      prefix = bits;
+      for (span = 1; span < POSITIONS; span = span * 2) begin
+        prefix = prefix | (prefix << span);
+      end
+      lowest = bits & ~(prefix << 1);
+    end
+  endfunction
+
+  // one-hot decode of a position, with no shifter for synthesis to share
+  function [POSITIONS-1:0] decode;
+    input enable;
+    input [ADDR_W-1:0] addr;
+    integer position;
+    begin
+      for (position = 0; position < POSITIONS; position = position + 1) begin
+        decode[position] = enable && addr == position[ADDR_W-1:0];
+      end
+    end
+  endfunction
+
   localparam [POSITIONS-1:0] EXISTS = exists_mask(LANE);
 
-  reg     [POSITIONS-1:0] dirty_reg;
-  reg     [POSITIONS-1:0] inflight_reg;
-  reg     [POSITIONS-1:0] nonzero_reg;
-  reg     [   ADDR_W-1:0] pointer_reg;
+  reg [POSITIONS-1:0] dirty_reg;
+  reg [POSITIONS-1:0] inflight_reg;
+  reg [POSITIONS-1:0] held_reg;
+  reg [POSITIONS-1:0] nonzero_reg;
+  reg [ADDR_W-1:0] pointer_reg;
+  reg [DEPTH-1:0] entry_valid_reg;
+  reg [DEPTH*ENTRY_W-1:0] entry_reg;
 
   // slot masks
-  reg     [POSITIONS-1:0] active_bits;
-  reg     [POSITIONS-1:0] leave_bits;
-  integer                 slot;
+  reg [POSITIONS-1:0] active_bits;
+  reg [POSITIONS-1:0] scan_bits;
+  reg [POSITIONS-1:0] leave_bits;
+  reg [POSITIONS-1:0] from_pointer;
+  integer slot;
+  integer position;
 
   always @(*) begin
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       active_bits[slot*RPL+:RPL] = {RPL{slot_active[slot]}};
+      scan_bits[slot*RPL+:RPL]   = {RPL{scan_active[slot]}};
       leave_bits[slot*RPL+:RPL]  = {RPL{leave && leave_slot == slot[SLOT_W-1:0]}};
+    end
+    for (position = 0; position < POSITIONS; position = position + 1) begin
+      from_pointer[position] = position[ADDR_W-1:0] >= pointer_reg;
     end
   end
 
-  // ready codewords
+  // ready codewords, and those the scan may still take
   wire [POSITIONS-1:0] ready = EXISTS & active_bits & ~inflight_reg & (dirty_reg | {POSITIONS{skip_off}});
+  wire [POSITIONS-1:0] open = EXISTS & scan_bits & ~inflight_reg & ~held_reg & (dirty_reg | {POSITIONS{scan_skip}});
 
-  // first ready position at or after the pointer, wrapping
-  wire [POSITIONS-1:0] below_pointer = (ONE << pointer_reg) - 1'b1;
-  wire [POSITIONS-1:0] upper = ready & ~below_pointer;
-  wire [POSITIONS-1:0] candidates = (|upper) ? upper : ready;
+  // first open position at or after the pointer, wrapping
+  wire [POSITIONS-1:0] upper = open & from_pointer;
+  wire [POSITIONS-1:0] upper_first = lowest(upper);
+  wire [POSITIONS-1:0] wrapped_first = lowest(open);
+  wire [POSITIONS-1:0] found = (|upper) ? upper_first : wrapped_first;
+  wire found_any = |open;
 
-  // lowest set bit
-  wire [POSITIONS-1:0] first = candidates & (~candidates + 1'b1);
+  wire [ADDR_W-1:0] found_addr;
 
   genvar b;
   generate
     for (b = 0; b < ADDR_W; b = b + 1) begin : g_encode
       localparam [POSITIONS-1:0] MASK = address_mask(b);
-      assign pick_addr[b] = |(first & MASK);
+      assign found_addr[b] = |(found & MASK);
     end
   endgenerate
 
-  assign ready_any = |ready;
+  assign work = |ready;
+
+  // head check against the window of this cycle
+  wire [ENTRY_W-1:0] head = entry_reg[0+:ENTRY_W];
+  wire [ SLOT_W-1:0] head_slot = head[ENTRY_ADDR_LSB+Q_W+:SLOT_W];
+
+  assign head_valid = entry_valid_reg[0];
+  assign head_addr  = head[ENTRY_ADDR_LSB+:ADDR_W];
+  assign head_epoch = head[ENTRY_EPOCH_LSB+:EPOCH_W];
+  assign head_gen   = head[ENTRY_GEN_LSB+:GEN_W];
+
+  wire [POSITIONS-1:0] head_bits = decode(head_valid, head_addr);
+  wire [SLOT_W-1:0] found_slot = found_addr[ADDR_W-1-:SLOT_W];
+
+  // slot selects as plain multiplexers
+  reg [GEN_W-1:0] head_window_gen;
+  reg head_slot_active;
+  reg [GEN_W-1:0] found_gen;
+  reg [RPL-1:0] leave_column;
+
+  always @(*) begin
+    head_window_gen = {GEN_W{1'b0}};
+    head_slot_active = 1'b0;
+    found_gen = {GEN_W{1'b0}};
+    leave_column = {RPL{1'b0}};
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      if (head_slot == slot[SLOT_W-1:0]) begin
+        head_window_gen  = win_gen[slot*GEN_W+:GEN_W];
+        head_slot_active = slot_active[slot];
+      end
+      if (found_slot == slot[SLOT_W-1:0]) begin
+        found_gen = stamp_gen[slot*GEN_W+:GEN_W];
+      end
+      if (leave_slot == slot[SLOT_W-1:0]) begin
+        leave_column = nonzero_reg[slot*RPL+:RPL];
+      end
+    end
+  end
+
+  wire head_current = head_epoch == win_epoch && head_gen == head_window_gen;
+  wire head_ready = head_slot_active & (|(dirty_reg & head_bits) | skip_off);
+
+  assign head_ok   = head_valid & head_current & head_ready;
+  assign head_drop = head_valid & ranked & ~(head_current & head_ready);
+
+  // candidate queue
+  wire pop = grant | head_drop;
+  wire push = found_any & ~entry_valid_reg[DEPTH-1];
+  wire [ENTRY_W-1:0] stamp = {found_addr, stamp_epoch, found_gen};
+
+  reg [DEPTH-1:0] shifted_valid;
+  reg [DEPTH*ENTRY_W-1:0] shifted;
+  reg [DEPTH-1:0] entry_valid_next;
+  reg [DEPTH*ENTRY_W-1:0] entry_next;
+  reg placed;
+  integer entry;
+
+  always @(*) begin
+    if (pop) begin
+      shifted_valid = {1'b0, entry_valid_reg[DEPTH-1:1]};
+      shifted = {{ENTRY_W{1'b0}}, entry_reg[DEPTH*ENTRY_W-1:ENTRY_W]};
+    end else begin
+      shifted_valid = entry_valid_reg;
+      shifted = entry_reg;
+    end
+    entry_valid_next = shifted_valid;
+    entry_next = shifted;
+    placed = 1'b0;
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      if (push && !placed && !shifted_valid[entry]) begin
+        entry_valid_next[entry] = 1'b1;
+        entry_next[entry*ENTRY_W+:ENTRY_W] = stamp;
+        placed = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      entry_valid_reg <= {DEPTH{1'b0}};
+    end else begin
+      entry_valid_reg <= entry_valid_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    entry_reg <= entry_next;
+  end
 
   // decoded events
-  wire [POSITIONS-1:0] issue_bits = grant ? first : {POSITIONS{1'b0}};
-  wire [POSITIONS-1:0] write_bits = wr_valid ? (ONE << wr_addr) : {POSITIONS{1'b0}};
-  wire [POSITIONS-1:0] release0_bits = rel_valid[0] ? (ONE << rel_addr[0+:ADDR_W]) : {POSITIONS{1'b0}};
-  wire [POSITIONS-1:0] release1_bits = rel_valid[1] ? (ONE << rel_addr[ADDR_W+:ADDR_W]) : {POSITIONS{1'b0}};
+  wire [POSITIONS-1:0] issue_bits = grant ? head_bits : {POSITIONS{1'b0}};
+  wire [POSITIONS-1:0] pop_bits = pop ? head_bits : {POSITIONS{1'b0}};
+  wire [POSITIONS-1:0] push_bits = push ? found : {POSITIONS{1'b0}};
+  wire [POSITIONS-1:0] write_bits = decode(wr_valid, wr_addr);
+  wire [POSITIONS-1:0] release0_bits = decode(rel_valid[0], rel_addr[0+:ADDR_W]);
+  wire [POSITIONS-1:0] release1_bits = decode(rel_valid[1], rel_addr[ADDR_W+:ADDR_W]);
 
   // a discarded result marks its codeword dirty only while its set is active
   wire [POSITIONS-1:0] dirty_set = (write_bits & {POSITIONS{wr_nonzero}})
@@ -125,11 +274,13 @@ module kb_sched_lane #(
     if (!rst_n || flush) begin
       dirty_reg    <= {POSITIONS{1'b0}};
       inflight_reg <= {POSITIONS{1'b0}};
+      held_reg     <= {POSITIONS{1'b0}};
       nonzero_reg  <= {POSITIONS{1'b0}};
     end else begin
       dirty_reg <= ~leave_bits & (dirty_set | (dirty_reg & ~dirty_clear));
       inflight_reg <= issue_bits | (inflight_reg & ~release0_bits & ~release1_bits);
-      nonzero_reg  <= ~leave_bits & ((write_bits & {POSITIONS{wr_nonzero}}) | (nonzero_reg & ~write_bits));
+      held_reg <= push_bits | (held_reg & ~pop_bits);
+      nonzero_reg <= ~leave_bits & ((write_bits & {POSITIONS{wr_nonzero}}) | (nonzero_reg & ~write_bits));
     end
   end
 
@@ -137,11 +288,11 @@ module kb_sched_lane #(
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       pointer_reg <= {ADDR_W{1'b0}};
-    end else if (grant) begin
-      pointer_reg <= (pick_addr == LAST_POSITION) ? {ADDR_W{1'b0}} : pick_addr + 1'b1;
+    end else if (push) begin
+      pointer_reg <= (found_addr == LAST_POSITION) ? {ADDR_W{1'b0}} : found_addr + 1'b1;
     end
   end
 
-  assign leave_nonzero = nonzero_reg[leave_slot*RPL+:RPL];
+  assign leave_nonzero = leave_column;
 
 endmodule

@@ -42,6 +42,8 @@
 `define KB_RET_LAT 2
 `define KB_BCH_LATENCY 7
 `define KB_MARK_LAT 16
+`define KB_SCHED_DEPTH 2
+`define KB_DEFICIT_W 16
 
 // proof size
 `define KB_PROOF_CARRIERS 2

@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cstdint>
+#include <deque>
 #include <vector>
 
 // KB_PRIMING_BLOCKS
@@ -15,6 +16,7 @@ struct SchedConfig {
   int floor;
   int rpl;        // rows per lane bank, a power of two
   int positions;  // 6 rpl
+  int depth;      // held candidates per carrier and lane
   int deficit_min;
 };
 
@@ -25,6 +27,8 @@ struct SchedInputs {
   std::vector<int> win_active;  // bit mask of six slots
   std::vector<int> win_oldest;
   std::vector<uint8_t> win_leave;
+  std::vector<int> win_epoch;
+  std::vector<std::vector<int>> win_gen;  // [c][slot]
   // write reports [c][l]
   std::vector<std::vector<uint8_t>> wr_valid, wr_nonzero;
   std::vector<std::vector<int>> wr_addr;
@@ -43,6 +47,8 @@ struct SchedInputs {
     win_active.assign(c, 0);
     win_oldest.assign(c, 0);
     win_leave.assign(c, 0);
+    win_epoch.assign(c, 0);
+    win_gen.assign(c, std::vector<int>(6, 0));
     wr_valid.assign(c, std::vector<uint8_t>(l, 0));
     wr_nonzero.assign(c, std::vector<uint8_t>(l, 0));
     wr_addr.assign(c, std::vector<int>(l, 0));
@@ -53,15 +59,27 @@ struct SchedInputs {
   }
 };
 
-// what the scheduler decides in one cycle
+// a held candidate with the window stamps it was found under
+struct Candidate {
+  int addr;
+  int epoch;
+  int gen;
+};
+
+// what the scheduler decides in one cycle, and the accounting outputs that
+// leave in the next cycle
 struct SchedDecision {
   std::vector<int> carrier;  // per lane, -1 when the lane is idle
   std::vector<int> addr;
-  std::vector<int> issued;          // per carrier
+  std::vector<int> epoch;  // stamps of the granted candidate
+  std::vector<int> gen;
+  std::vector<int> used;  // per carrier, slots of the grants of the previous cycle
   bool interval_end = false;
   std::vector<int> interval_slots;  // per carrier, valid with interval_end
   std::vector<uint8_t> interval_active;
   std::vector<int> leave_nonzero;  // per carrier, nonzero codewords of the leaving set
+  int dropped_stale = 0;           // heads dropped for a changed epoch or generation
+  int dropped = 0;                 // heads dropped for any reason
 };
 
 class SchedModel {
@@ -72,12 +90,25 @@ class SchedModel {
     int c = k_.carriers, l = k_.lanes, p = k_.positions;
     dirty_.assign(c, std::vector<std::vector<uint8_t>>(l, std::vector<uint8_t>(p, 0)));
     inflight_ = dirty_;
+    held_ = dirty_;
     nonzero_ = dirty_;
     pointer_.assign(c, std::vector<int>(l, 0));
+    queue_.assign(c, std::vector<std::deque<Candidate>>(l));
+    scan_active_.assign(c, 0);
+    scan_skip_.assign(c, 0);
+    stamp_epoch_.assign(c, 0);
+    stamp_gen_.assign(c, std::vector<int>(6, 0));
     count_.assign(c, 0);
+    floor_left_.assign(c, k_.floor);
     deficit_.assign(c, 0);
+    spare_.assign(c, 0);
     whole_.assign(c, 1);
     left_sets_.assign(c, 0);
+    beats_.assign(c, std::vector<uint8_t>(c, 0));
+    below_.assign(c, 0);
+    eligible_.assign(c, 0);
+    refill_.assign(c, 0);
+    grant_.assign(c, std::vector<uint8_t>(l, 0));
     rotate_ = 0;
     cycle_ = 0;
   }
@@ -102,137 +133,199 @@ class SchedModel {
     return mask;
   }
 
+  bool active(const SchedInputs& in, int c) const { return in.enable[c] && in.lock[c]; }
+  bool ranked(const SchedInputs& in, int c) const {
+    return active(in, c) && in.credit_ok[c] && !in.flush[c];
+  }
+
+  // ready by the bitmaps and the window of this cycle
   bool ready(int mask, bool skip_off, int c, int l, int p) const {
     return exists(l, p) && ((mask >> (p / k_.rpl)) & 1) && !inflight_[c][l][p] &&
            (dirty_[c][l][p] || skip_off);
   }
 
-  // first ready position at or after the pointer, or -1
-  int scan(int mask, bool skip_off, int c, int l) const {
+  // open to the scan: ready by the window of the previous cycle and not held
+  bool open(int c, int l, int p) const {
+    return exists(l, p) && ((scan_active_[c] >> (p / k_.rpl)) & 1) && !inflight_[c][l][p] &&
+           !held_[c][l][p] && (dirty_[c][l][p] || scan_skip_[c]);
+  }
+
+  // first open position at or after the pointer, or -1
+  int scan(int c, int l) const {
     for (int step = 0; step < k_.positions; ++step) {
       int p = (pointer_[c][l] + step) % k_.positions;
-      if (ready(mask, skip_off, c, l, p)) return p;
+      if (open(c, l, p)) return p;
     }
     return -1;
   }
 
-  bool active(const SchedInputs& in, int c) const { return in.enable[c] && in.lock[c]; }
-  bool ranked(const SchedInputs& in, int c) const {
-    return active(in, c) && in.credit_ok[c] && !in.flush[c];
+  bool work(const SchedInputs& in, int c, int l) const {
+    int mask = slot_active(in, c);
+    for (int p = 0; p < k_.positions; ++p)
+      if (ready(mask, in.skip_off[c], c, l, p)) return true;
+    return false;
   }
-  bool below_floor(int c) const { return count_[c] < k_.floor; }
 
-  // the ranking of the cycle, best first; unranked carriers are left out
-  std::vector<int> ranking(const SchedInputs& in) const {
-    std::vector<int> floor_group, rest;
-    for (int i = 0; i < k_.carriers; ++i) {
-      int c = (rotate_ + i) % k_.carriers;
-      if (!ranked(in, c)) continue;
-      if (below_floor(c)) floor_group.push_back(c);
+  // head check: stamps still current, set active and codeword still ready
+  bool head_current(const SchedInputs& in, int c, int l) const {
+    const Candidate& head = queue_[c][l].front();
+    return head.epoch == in.win_epoch[c] && head.gen == in.win_gen[c][head.addr / k_.rpl];
+  }
+  bool head_ready(const SchedInputs& in, int c, int l) const {
+    const Candidate& head = queue_[c][l].front();
+    return ((slot_active(in, c) >> (head.addr / k_.rpl)) & 1) &&
+           (dirty_[c][l][head.addr] || in.skip_off[c]);
+  }
+  bool head_ok(const SchedInputs& in, int c, int l) const {
+    return !queue_[c][l].empty() && head_current(in, c, l) && head_ready(in, c, l);
+  }
+
+  // floor group of the ranking formed in this cycle for the next
+  bool below_next(int c) const {
+    return cycle_ >= k_.interval - 2 || floor_left_[c] != 0;
+  }
+
+  // pairwise order of the ranking formed in this cycle
+  std::vector<std::vector<uint8_t>> order(const SchedInputs& in) const {
+    int C = k_.carriers;
+    std::vector<std::vector<uint8_t>> beats(C, std::vector<uint8_t>(C, 0));
+    for (int a = 0; a < C; ++a) {
+      for (int b = 0; b < C; ++b) {
+        if (a == b) continue;
+        bool ba = below_next(a), bb = below_next(b);
+        if (ba != bb) {
+          beats[a][b] = ba;
+        } else if (ba) {
+          // position in the rotation that starts at rotate_
+          int ra = (a - rotate_ + C) % C, rb = (b - rotate_ + C) % C;
+          beats[a][b] = ra < rb;
+        } else {
+          bool wa = in.weight[a] != 0, wb = in.weight[b] != 0;
+          if (wa != wb)
+            beats[a][b] = wa;
+          else if (deficit_[a] != deficit_[b])
+            beats[a][b] = deficit_[a] > deficit_[b];
+          else
+            beats[a][b] = a < b;
+        }
+      }
     }
-    for (int c = 0; c < k_.carriers; ++c)
-      if (ranked(in, c) && !below_floor(c)) rest.push_back(c);
-    std::stable_sort(rest.begin(), rest.end(), [&](int a, int b) {
-      bool wa = in.weight[a] != 0, wb = in.weight[b] != 0;
-      if (wa != wb) return wa;
-      return deficit_[a] > deficit_[b];
-    });
-    floor_group.insert(floor_group.end(), rest.begin(), rest.end());
-    return floor_group;
+    return beats;
   }
 
-  // decisions of the cycle from the state at its start; write reports and
+  // grants of the cycle from the state at its start; write reports and
   // releases of the cycle play no part in them
-  SchedDecision decide(const SchedInputs& in, std::vector<std::vector<int>>* picks = nullptr) const {
+  SchedDecision decide(const SchedInputs& in) const {
     int C = k_.carriers, L = k_.lanes;
     SchedDecision d;
     d.carrier.assign(L, -1);
     d.addr.assign(L, 0);
-    d.issued.assign(C, 0);
+    d.epoch.assign(L, 0);
+    d.gen.assign(L, 0);
     d.leave_nonzero.assign(C, 0);
-
-    std::vector<std::vector<int>> pick(C, std::vector<int>(L, -1));
-    for (int c = 0; c < C; ++c) {
-      int mask = slot_active(in, c);
-      for (int l = 0; l < L; ++l) pick[c][l] = scan(mask, in.skip_off[c], c, l);
-    }
-
-    std::vector<int> order = ranking(in);
     for (int l = 0; l < L; ++l) {
-      for (int c : order) {
-        if (pick[c][l] >= 0) {
-          d.carrier[l] = c;
-          d.addr[l] = pick[c][l];
-          d.issued[c]++;
-          break;
-        }
+      for (int c = 0; c < C; ++c) {
+        if (!ranked(in, c) || !head_ok(in, c, l)) continue;
+        bool passed = false;
+        for (int o = 0; o < C; ++o)
+          if (o != c && ranked(in, o) && head_ok(in, o, l) && beats_[o][c]) passed = true;
+        if (passed) continue;
+        const Candidate& head = queue_[c][l].front();
+        d.carrier[l] = c;
+        d.addr[l] = head.addr;
+        d.epoch[l] = head.epoch;
+        d.gen[l] = head.gen;
       }
     }
-    if (picks) *picks = pick;
     return d;
   }
 
   // decisions of the cycle; the state moves to the next cycle
   SchedDecision step(const SchedInputs& in) {
     int C = k_.carriers, L = k_.lanes, P = k_.positions;
-    std::vector<std::vector<int>> pick;
-    SchedDecision d = decide(in, &pick);
+    SchedDecision d = decide(in);
     std::vector<int> masks(C, 0);
     for (int c = 0; c < C; ++c) masks[c] = slot_active(in, c);
 
-    // deficits, judged on the state at the start of the cycle
-    std::vector<uint8_t> eligible(C, 0);
-    bool replenish = true;
-    for (int c = 0; c < C; ++c) {
-      bool has_ready = false;
-      for (int l = 0; l < L; ++l) has_ready = has_ready || pick[c][l] >= 0;
-      eligible[c] = ranked(in, c) && !below_floor(c) && has_ready;
-      if (eligible[c] && deficit_[c] > 0) replenish = false;
-    }
-    // the refill is scaled by the smallest power of two that brings the
-    // eligible weights to at least one slot per lane
+    // ranking for the next cycle
+    std::vector<std::vector<uint8_t>> beats = order(in);
+    std::vector<uint8_t> below(C, 0), eligible(C, 0);
     int weight_sum = 0;
-    for (int c = 0; c < C; ++c)
+    for (int c = 0; c < C; ++c) {
+      below[c] = below_next(c);
+      bool has_work = false;
+      for (int l = 0; l < L; ++l) has_work = has_work || work(in, c, l);
+      eligible[c] = ranked(in, c) && !below[c] && has_work;
       if (eligible[c]) weight_sum += in.weight[c];
+    }
     int scale = 1;
     while (weight_sum > 0 && weight_sum * scale < L) scale *= 2;
-    for (int c = 0; c < C; ++c) {
-      if (!active(in, c)) {
-        deficit_[c] = 0;
-        continue;
-      }
-      int spare = below_floor(c) ? 0 : d.issued[c];
-      int next = deficit_[c] - spare + ((replenish && eligible[c]) ? in.weight[c] * scale : 0);
-      deficit_[c] = std::max(next, k_.deficit_min);
-    }
 
-    // interval accounting
+    // accounting of the previous cycle's grants
+    std::vector<int> issued(C, 0);
+    for (int c = 0; c < C; ++c)
+      for (int l = 0; l < L; ++l) issued[c] += grant_[c][l];
+    bool replenish = true;
+    for (int c = 0; c < C; ++c)
+      if (eligible_[c] && deficit_[c] > 0) replenish = false;
+    d.used = issued;
     d.interval_end = cycle_ == k_.interval - 1;
     d.interval_slots.assign(C, 0);
     d.interval_active.assign(C, 0);
     for (int c = 0; c < C; ++c) {
-      int total = count_[c] + d.issued[c];
+      int next = deficit_[c] - spare_[c] + ((replenish && eligible_[c]) ? refill_[c] : 0);
+      deficit_[c] = active(in, c) ? std::max(next, k_.deficit_min) : 0;
+      spare_[c] = issued[c] > floor_left_[c] ? issued[c] - floor_left_[c] : 0;
+      int total = count_[c] + issued[c];
       if (d.interval_end) {
         d.interval_slots[c] = total;
         d.interval_active[c] = whole_[c] && active(in, c);
         whole_[c] = 1;
         count_[c] = 0;
+        floor_left_[c] = k_.floor;
       } else {
         whole_[c] = whole_[c] && active(in, c);
         count_[c] = total;
+        floor_left_[c] = std::max(floor_left_[c] - issued[c], 0);
       }
     }
     cycle_ = d.interval_end ? 0 : cycle_ + 1;
     rotate_ = (rotate_ + 1) % C;
+    beats_ = beats;
+    below_ = below;
+    eligible_ = eligible;
+    for (int c = 0; c < C; ++c) refill_[c] = in.weight[c] * scale;
+    for (int c = 0; c < C; ++c)
+      for (int l = 0; l < L; ++l) grant_[c][l] = d.carrier[l] == c;
 
-    // bitmaps
+    // candidates, bitmaps and pointers
     for (int c = 0; c < C; ++c) {
+      bool rank = ranked(in, c);
+      std::vector<int> found(L, -1);
+      std::vector<int> head(L, -1);
+      std::vector<uint8_t> pop(L, 0);
+      for (int l = 0; l < L; ++l) {
+        if (!queue_[c][l].empty()) {
+          head[l] = queue_[c][l].front().addr;
+          bool granted = d.carrier[l] == c;
+          bool drop = rank && !head_ok(in, c, l);
+          if (drop) {
+            ++d.dropped;
+            if (!head_current(in, c, l)) ++d.dropped_stale;
+          }
+          pop[l] = granted || drop;
+        }
+        if (static_cast<int>(queue_[c][l].size()) < k_.depth) found[l] = scan(c, l);
+      }
+
       if (in.flush[c]) {
         left_sets_[c] = 0;
         for (int l = 0; l < L; ++l) {
           std::fill(dirty_[c][l].begin(), dirty_[c][l].end(), 0);
           std::fill(inflight_[c][l].begin(), inflight_[c][l].end(), 0);
+          std::fill(held_[c][l].begin(), held_[c][l].end(), 0);
           std::fill(nonzero_[c][l].begin(), nonzero_[c][l].end(), 0);
+          queue_[c][l].clear();
           pointer_[c][l] = 0;
         }
         continue;
@@ -261,8 +354,8 @@ class SchedModel {
           release[a] = 1;
           if (in.rel_dirty[port][l] && ((active_mask >> (a / k_.rpl)) & 1)) set[a] = 1;
         }
-        int issued = d.carrier[l] == c ? d.addr[l] : -1;
-        if (issued >= 0) clear[issued] = 1;
+        int issued_addr = d.carrier[l] == c ? d.addr[l] : -1;
+        if (issued_addr >= 0) clear[issued_addr] = 1;
         for (int p = 0; p < P; ++p) {
           if (set[p])
             dirty_[c][l][p] = 1;
@@ -274,11 +367,26 @@ class SchedModel {
             nonzero_[c][l][p] = 0;
           }
         }
-        if (issued >= 0) {
-          inflight_[c][l][issued] = 1;
-          pointer_[c][l] = (issued + 1) % P;
+        if (issued_addr >= 0) inflight_[c][l][issued_addr] = 1;
+        if (pop[l]) {
+          held_[c][l][head[l]] = 0;
+          queue_[c][l].pop_front();
+        }
+        if (found[l] >= 0) {
+          int p = found[l];
+          held_[c][l][p] = 1;
+          queue_[c][l].push_back({p, stamp_epoch_[c], stamp_gen_[c][p / k_.rpl]});
+          pointer_[c][l] = (p + 1) % P;
         }
       }
+    }
+
+    // window state for the next cycle's scan and stamps
+    for (int c = 0; c < C; ++c) {
+      scan_active_[c] = masks[c];
+      scan_skip_[c] = in.skip_off[c];
+      stamp_epoch_[c] = in.win_epoch[c];
+      stamp_gen_[c] = in.win_gen[c];
     }
     return d;
   }
@@ -287,16 +395,27 @@ class SchedModel {
   int count(int c) const { return count_[c]; }
   bool inflight(int c, int l, int p) const { return inflight_[c][l][p]; }
   bool dirty(int c, int l, int p) const { return dirty_[c][l][p]; }
+  bool held(int c, int l, int p) const { return held_[c][l][p]; }
+  int queued(int c, int l) const { return static_cast<int>(queue_[c][l].size()); }
   int pointer(int c, int l) const { return pointer_[c][l]; }
   const SchedConfig& config() const { return k_; }
 
  private:
   SchedConfig k_;
-  std::vector<std::vector<std::vector<uint8_t>>> dirty_, inflight_, nonzero_;
+  std::vector<std::vector<std::vector<uint8_t>>> dirty_, inflight_, held_, nonzero_;
   std::vector<std::vector<int>> pointer_;
-  std::vector<int> count_, deficit_;
+  std::vector<std::vector<std::deque<Candidate>>> queue_;
+  std::vector<int> scan_active_;
+  std::vector<uint8_t> scan_skip_;
+  std::vector<int> stamp_epoch_;
+  std::vector<std::vector<int>> stamp_gen_;
+  std::vector<int> count_, floor_left_, deficit_, spare_;
   std::vector<uint8_t> whole_;
   std::vector<int> left_sets_;
+  std::vector<std::vector<uint8_t>> beats_;
+  std::vector<uint8_t> below_, eligible_;
+  std::vector<int> refill_;
+  std::vector<std::vector<uint8_t>> grant_;
   int rotate_ = 0;
   int cycle_ = 0;
 };

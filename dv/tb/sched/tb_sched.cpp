@@ -25,6 +25,7 @@ constexpr int kRows = TB_ROWS;
 constexpr int kInterval = TB_INTERVAL;
 constexpr int kFloor = TB_FLOOR;
 constexpr int kReadLatency = 2;
+constexpr int kDepth = 2;
 constexpr int kSlots = 6;
 constexpr int kGenW = 4;
 constexpr int kEpochW = 4;
@@ -215,6 +216,14 @@ class Bench {
   }
 
   long errors() const { return errors_; }
+  long dropped() const { return dropped_; }
+  long dropped_stale() const { return dropped_stale_; }
+  using Hook = std::function<void(uint64_t, SchedInputs&, std::vector<Window>&)>;
+  using TrafficHook = std::function<void(uint64_t, SchedInputs&)>;
+  void set_hook(Hook hook) { hook_ = hook; }
+  void set_traffic_hook(TrafficHook hook) { traffic_hook_ = hook; }
+  const SchedModel& model() const { return model_; }
+  uint64_t now() const { return cycle_; }
   long issues() const { return issues_; }
   void clear_counts() {
     errors_ = 0;
@@ -265,6 +274,8 @@ class Bench {
       }
       in_.win_active[c] = w.active;
       in_.win_oldest[c] = w.oldest;
+      in_.win_epoch[c] = w.epoch;
+      for (int slot = 0; slot < kSlots; ++slot) in_.win_gen[c][slot] = w.gen[slot];
     }
   }
 
@@ -375,8 +386,16 @@ class Bench {
 
     // the decisions of a cycle depend only on state and carrier inputs, so
     // the traffic can be aimed at them
+    if (hook_) hook_(cycle_, in_, windows_);
+    for (int c = 0; c < kCarriers; ++c) {
+      in_.win_active[c] = windows_[c].active;
+      in_.win_oldest[c] = windows_[c].oldest;
+      in_.win_epoch[c] = windows_[c].epoch;
+      for (int slot = 0; slot < kSlots; ++slot) in_.win_gen[c][slot] = windows_[c].gen[slot];
+    }
     SchedDecision planned = model_.decide(in_);
     traffic_inputs(profile, planned.carrier, planned.addr);
+    if (traffic_hook_) traffic_hook_(cycle_, in_);
 
     drive();
     top_->clk = 0;
@@ -393,6 +412,8 @@ class Bench {
 
     SchedDecision d = model_.step(in_);
     if (d.carrier != planned.carrier || d.addr != planned.addr) fail("model decisions depend on traffic");
+    dropped_ += d.dropped;
+    dropped_stale_ += d.dropped_stale;
     expect(d);
 
     top_->clk = 1;
@@ -418,7 +439,7 @@ class Bench {
     Outputs next;
     next.read_carrier = d.carrier;
     next.read_addr = d.addr;
-    next.used = d.issued;
+    next.used = d.used;
     next.interval_start = d.interval_end;
     next.slots = d.interval_slots;
     next.whole = d.interval_active;
@@ -433,8 +454,11 @@ class Bench {
       r.lane = l;
       r.carrier = c;
       r.addr = d.addr[l];
-      r.epoch = windows_[c].epoch;
-      r.gen = windows_[c].gen[d.addr[l] / kRpl];
+      r.epoch = d.epoch[l];
+      r.gen = d.gen[l];
+      if (r.epoch != windows_[c].epoch || r.gen != windows_[c].gen[d.addr[l] / kRpl] ||
+          !((in_.win_active[c] >> (d.addr[l] / kRpl)) & 1))
+        fail("grant of a candidate from an old epoch, generation or set");
       expect_reads_.push_back(r);
       int latency = uniform(profile_latency_min_, profile_latency_max_);
       pending_.push_back({cycle_ + 1 + static_cast<uint64_t>(latency), c, l, d.addr[l],
@@ -599,6 +623,10 @@ class Bench {
   int waited_ = 0;
   long errors_ = 0;
   long issues_ = 0;
+  long dropped_ = 0;
+  long dropped_stale_ = 0;
+  Hook hook_;
+  TrafficHook traffic_hook_;
   int profile_latency_min_ = 3;
   int profile_latency_max_ = 20;
   int profile_dirty_pct_ = 20;
@@ -613,6 +641,7 @@ SchedConfig make_config() {
   k.floor = kFloor;
   k.rpl = kRpl;
   k.positions = kPositions;
+  k.depth = kDepth;
   k.deficit_min = kDeficitMin;
   return k;
 }
@@ -743,8 +772,105 @@ int main(int argc, char** argv) {
     bench.run(6 * kInterval, profile);
     int most = 0;
     for (int slots : bench.completed(0)) most = std::max(most, slots);
-    bool ok = bench.errors() == 0 && most >= kFloor && most < kFloor + kLanes;
-    report("weight 0 gets no spare slots under saturation", ok, "(most " + std::to_string(most) + ")");
+    // the floor group is left at most two cycles late
+    bool ok = bench.errors() == 0 && most >= kFloor && most < kFloor + 3 * kLanes;
+    report("weight 0 gets only the floor under saturation", ok, "(most " + std::to_string(most) + ")");
+  }
+
+  // A candidate is held while its carrier has no credit and its set leaves,
+  // its slot forms and becomes active again under a new generation. When the
+  // credit returns the candidate must be dropped, never granted.
+  {
+    Bench bench(seed + 6, config);
+    Profile profile;
+    profile.wr_pct = 0;
+    profile.leaves = false;
+    profile.credit_drop_pct = 0;
+    profile.credit_back_pct = 0;
+    profile.latency_min = 2;
+    profile.latency_max = 6;
+    bench.set_release(profile);
+    for (int c = 0; c < kCarriers; ++c) {
+      bench.bring_up(c, false, 3);
+      bench.fill_window(c);
+    }
+    const uint64_t kCreditOff = 4, kFirstLeave = 30, kSecondLeave = 60, kCreditOn = 90;
+    bench.set_hook([&](uint64_t cycle, SchedInputs& in, std::vector<Window>&) {
+      in.credit_ok[0] = cycle < kCreditOff || cycle >= kCreditOn;
+      in.win_leave[0] = cycle == kFirstLeave || cycle == kSecondLeave;
+    });
+    // dirty codewords of carrier 0 in the oldest slot only, once its credit is gone
+    bench.set_traffic_hook([&](uint64_t cycle, SchedInputs& in) {
+      for (int l = 0; l < kLanes; ++l) in.wr_valid[0][l] = 0;
+      if (cycle >= kCreditOff + 2 && cycle < kCreditOff + 2 + kRpl) {
+        int q = static_cast<int>(cycle - kCreditOff - 2);
+        for (int l = 0; l < kLanes; ++l) {
+          if (kLanes * q + l >= kRows) continue;
+          in.wr_valid[0][l] = 1;
+          in.wr_addr[0][l] = kRpl + q;
+          in.wr_nonzero[0][l] = 1;
+        }
+      }
+    });
+    bench.run(kCreditOn, profile);
+    long held = 0;
+    for (int l = 0; l < kLanes; ++l) held += bench.model().queued(0, l);
+    bench.run(40, profile);
+    bool ok = bench.errors() == 0 && held > 0 && bench.dropped_stale() >= held;
+    report("candidate held across a set leave is dropped", ok,
+           "(" + std::to_string(held) + " held, " + std::to_string(bench.dropped_stale()) +
+               " dropped for a new generation)");
+  }
+
+  // candidates held across a flush and relock never reach an engine
+  {
+    Bench bench(seed + 7, config);
+    Profile profile;
+    profile.wr_pct = 0;
+    profile.leaves = false;
+    profile.credit_drop_pct = 0;
+    profile.credit_back_pct = 0;
+    profile.latency_min = 2;
+    profile.latency_max = 6;
+    bench.set_release(profile);
+    for (int c = 0; c < kCarriers; ++c) {
+      bench.bring_up(c, false, 3);
+      bench.fill_window(c);
+    }
+    const uint64_t kCreditOff = 4, kFlush = 30, kRelock = 40, kCreditOn = 60;
+    bench.set_hook([&](uint64_t cycle, SchedInputs& in, std::vector<Window>& windows) {
+      in.credit_ok[0] = cycle < kCreditOff || cycle >= kCreditOn;
+      if (cycle == kFlush) {
+        in.flush[0] = 1;
+        in.lock[0] = 0;
+        windows[0].restart();
+      }
+      if (cycle == kRelock) {
+        in.lock[0] = 1;
+        windows[0].fill();
+      }
+    });
+    bench.set_traffic_hook([&](uint64_t cycle, SchedInputs& in) {
+      for (int l = 0; l < kLanes; ++l) in.wr_valid[0][l] = 0;
+      if (cycle >= kCreditOff + 2 && cycle < kCreditOff + 2 + kRpl) {
+        int q = static_cast<int>(cycle - kCreditOff - 2);
+        for (int l = 0; l < kLanes; ++l) {
+          if (kLanes * q + l >= kRows) continue;
+          in.wr_valid[0][l] = 1;
+          in.wr_addr[0][l] = 2 * kRpl + q;
+          in.wr_nonzero[0][l] = 1;
+        }
+      }
+    });
+    bench.run(kFlush, profile);
+    long held = 0;
+    for (int l = 0; l < kLanes; ++l) held += bench.model().queued(0, l);
+    bench.run(kCreditOn - kFlush + 40, profile);
+    long after = 0;
+    for (int l = 0; l < kLanes; ++l) after += bench.model().queued(0, l);
+    bool ok = bench.errors() == 0 && held > 0 && after == 0;
+    report("candidate held across a flush is never granted", ok,
+           "(" + std::to_string(held) + " held before the flush)");
   }
 
   // sharing of spare slots by weight over 64 intervals
