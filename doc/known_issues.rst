@@ -6,7 +6,7 @@ This list holds every failing test, missed target and feature not yet built, one
 Failing and blocked tests
 -------------------------
 
-None. ``dv/known_failures.txt`` is empty.
+* ``test-sched``: at the middle size (64 rows, interval 100, floor 320) the sharing case with weights 10:255:60:31 ends at -6.18% (weight 255) and +8.24% (weight 60) against the 5% limit. The ranking is formed one cycle ahead from counts two cycles old, so a carrier stays in the floor group for up to 47 slots past its floor. These slots are charged to its deficit, but at that size they are a seventh of the 320 spare slots of an interval, more than the fair share of a light carrier. The case with weights 1:2:3:4 passes at that size,, and at full size both cases are within 0.2%.
 
 Features not yet built
 ----------------------
@@ -31,6 +31,5 @@ Verification notes
 * Verilator 5.052 can evaluate ``$past``, ``$stable``, ``$rose``, ``$fell``, ``$changed`` and the antecedent of ``|=>`` with the first iteration's value when the operand is a wire or register declared inside a generate loop, and such a property can then miss a fault on any other iteration. Port bits indexed by the genvar and ``##N`` delays are evaluated correctly. Every bound checker was read for this pattern, none applies these operators to a signal declared inside a generate loop, and loop properties compare registered copies of each iteration under ``|->``.
 * The eqy configuration that proves mutant m32 equivalent has not yet been shown to reject a real fault of the same partition, and the waiver of m11 rests on reasoning rather than a proof.
 * The supd window-edge case runs only at 64 rows with one carrier.
-* The sharing test of kb_sched at the middle size (64 rows, interval 100) passed at +4.55% against a 5% limit before the scheduler was pipelined, because carrier 0 reaches its floor first in every interval of that size. The figure of the pipelined scheduler at that size is not yet recorded here.
 * ``make formal-sched`` is a bounded proof of depth 28. It covers the first interval after reset at the proof size and not the intervals after it, which only simulation checks (a_floor_met in kb_sched_chk).
 * Mutant rows m04 and m23 named lines of kb_sched that the pipelined scheduler no longer has, so they left ``dv/mutants/mutants.tsv`` by its rule. No rows were drawn in their place, so kb_sched has no mutant until the next draw, and the results table of doc/mutants.rst still lists them.
