@@ -230,7 +230,7 @@ Formal
 * every codeword issued for any carrier is released on release port 0 six cycles after its issue event, and release port 1 is idle, and the tested carrier has no write reports (SKIP_OFF makes them irrelevant);
 * from the third cycle after reset, when the first candidates can reach the head of a queue, every lane holds a checked candidate of the tested carrier (readiness held, the definition of ready work in the floor above).
 
-The other carrier is left entirely free, including its flushes, credit, window and weights. The proof asserts that the tested carrier's interval_slots reaches FLOOR at every interval_start. Three lemmas are asserted on the way and help the solver: the carrier reads in every lane in one of any two consecutive cycles while it is in the floor group, and its count of the interval stays above a bound that grows by LANES every second cycle. The proof is a bounded model check of depth 28, which covers the first interval after reset and its pipeline (the first interval_start comes in step 26). A cover task shows that the assumptions admit a trace to that interval_start, so the bounded proof is not vacuous. Tasks floor0 and floor1 prove the floor for carrier 0 and carrier 1, and reach0 and reach1 are the cover tasks. A task that fails, times out or ends undecided fails the target. The four tasks take about three minutes on one core.
+The other carrier is left entirely free, including its flushes, credit, window and weights. The proof asserts that the tested carrier's interval_slots reaches FLOOR at every interval_start. Three lemmas are asserted on the way and help the solver: the carrier reads in every lane in one of any two consecutive cycles while it is in the floor group, and its count of the interval stays above a bound that grows by LANES every second cycle. The proof is a bounded model check of depth 28, which covers the first interval after reset and its pipeline (the first interval_start comes in step 26). A cover task shows that the assumptions admit a trace to that interval_start, so the bounded proof is not vacuous. Tasks floor0 and floor1 prove the floor for carrier 0 and carrier 1, and reach0 and reach1 are the cover tasks. A task that fails, times out or ends undecided fails the target. The four tasks ran one after another in 5 minutes of wall time on a machine whose eight cores were all busy with other work, and in 15 minutes under a heavier load.
 
 Only the first interval after reset is covered by the proof. Later intervals start from registers that the proof does not constrain, and they are checked in simulation by a_floor_met.
 
