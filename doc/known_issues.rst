@@ -13,6 +13,7 @@ Failing and blocked tests
 * ``test-top-rx-reconfig``: an RX_CFG write while locked clears PENDING.RX_CFG 17 to 19 cycles after the line word that holds the marker of the next block (cycle 15,625, clear seen at 15,644), where the specification applies it at that marker. The case allows 8 cycles. The disable shows the same delay (marker at cycle 19,525, clear seen at 19,543). In the same run carrier 0 reads BLOCKS 23 in a snapshot taken in the middle of its 23rd delivered block, where carriers 2 and 3 read the number of whole blocks out on their client ports.
 * ``test-top-line-stop``: carrier 2 at 4.0e-3 (channel seed 1303, lock at block 2) keeps 6 residual bits in its first delivered block while the other three carriers run at 4.0e-3. The floor-budget model delivers that block clean, and so does the design when the other three carriers run on clean lines. Carrier 2 uses only 879 to 1,278 slots per interval after its first set is active, with credit_ok low in 68% of the cycles, where the model may spend up to 2,550. The line stop itself behaves as specified.
 * ``test-wmem-guard-carry``: toggles for rows 0 to 3 of the next block, chosen while the last 32 rows of the retiring block are read and offered 7 cycles later, are written after the retirement read of their row (kb_wmem_chk reports each one, and ret_flip misses them). The guard counts rows of the retiring block only (see below).
+* ``test-sched``: at the middle size (64 rows, interval 100, floor 320) the sharing case with weights 10:255:60:31 ends at -6.18% (weight 255) and +8.24% (weight 60) against the 5% limit. The ranking is formed one cycle ahead from counts two cycles old, so a carrier stays in the floor group for up to 47 slots past its floor. These slots are charged to its deficit, but at that size they are a seventh of the 320 spare slots of an interval, more than the fair share of a light carrier. The case with weights 1:2:3:4 passes at that size,, and at full size both cases are within 0.2%.
 
 Features not yet built
 ----------------------
@@ -21,6 +22,9 @@ Features not yet built
 * Coverage and formal targets.
 * The RAM wrappers map arrays over 4,096 bits to the ASAP7 fakeram7 and fakeregfile macros, but ``make synth`` and ``make pnr`` do not exist yet.
 * The RAM wrappers hold only a behavioural model. The mapping of arrays over 4,096 bits to the ASAP7 macros is not written, so ``make pnr`` does not exist yet.
+* Four-carrier targets at the top (isolation, sharing by weight, latency on all carriers, relock while others run, weights changed in service) and the other planned cases of doc/test_plan.rst.
+* Coverage, and the formal targets of every unit but kb_sched.
+* The RAM wrappers hold only a behavioural model. The mapping of arrays over 4,096 bits to the ASAP7 macros is not written, so ``make synth`` and ``make pnr`` do not exist yet.
 * kb_rxsync, kb_out and kb_txfrm do not build at the proof size (8 rows), and kb_txfrm not at 64 rows either. The gearbox completes at most one row per line word, a frame must hold whole client words, and a row needs 32 parity bits. The proof size is needed only for kb_sched and kb_supd.
 * kb_top has not been synthesized as a whole. ``make synth`` runs end to end on single units (kb_bch, kb_syn, kb_enc, kb_rxsync, kb_txfrm, kb_out, kb_regs and kb_stat through ``syn/synth.sh`` with ``DESIGN_NAME`` set), but its first full run was stopped by the out-of-memory killer after 63 minutes, in the technology mapping of the fine synthesis pass, at a peak of 5.6 GB while other jobs held the rest of the 24 GB machine. The cells and area per unit at the top, the macro count and area, and the worst setup slack of the whole design are therefore not measured.
 
@@ -34,6 +38,7 @@ Missed targets and weaknesses
 * The four-carrier case "result credits run out" of ``test-supd`` fails: credit_ok never falls. The result queue now counts issue cycles in flight and entries of corrected results, and the case's heavy errors give too few corrected results per cycle to fill 24 entries, so it no longer reaches the path it was written for. It needs traffic that holds a carrier's head by its flip credit for long stretches.
 * The kb_supd proof (``make formal-supd``) is bounded at 6 cycles from reset, which reaches the write queues but not a full queue. Step 6 of a deeper run did not finish within 15 minutes.
 * kb_supd takes at most one result queue entry (one return cycle) per cycle. A backlog of entries with few results each therefore drains only in cycles in which the carrier has no new corrected result.
+* The timing of the pipelined kb_sched at full size is not yet measured. The single-cycle scan, ranking and grant it replaces missed 2.5 ns by 8,985 ps (386,414 cells, ``make syn-sched``).
 * kb_supd misses 400 MHz at full size: worst setup slack -1,315 ps under the same conditions, 515,524 cells (``make syn-supd``). The failing paths start at the window inputs (win_oldest, win_retire_ng) and the result queue read pointer and end in the apply registers of a carrier (position, crossing address and generation, toggle column, stale flag) and in the bank reservation registers.
 * kb_supd applies corrected results more slowly than the reference model that fixed the correction target. In the loaded blocks after lock, validation runs at about 0.7 results per cycle for one carrier, because the in-order head waits on flip bank and lane bank reservations about half the time, and the full result queue then holds back issue to 800 to 1,300 decodes per interval for that carrier. The model applies every result at a fixed latency within the floor budget of 2,550. With two priming blocks this difference alone left 2 residual bits in the first delivered block of ``test-top-correct`` (channel seed 201), which the model corrected, after a pair of miscorrections that both also make. With three priming blocks the three correction cases pass, but the design has less margin at the target than the model shows. The model does not yet include in-order validation, the bank reservations or the flip pool, and the isolation target, which counts slots per interval, is not yet measured at the top. These figures come from instrumented runs of ``test-top-correct`` and are not measured by a committed target.
 * The ingress buffer of kb_rxsync (8 rows of 520 bits, 4,160 bits) is an array above 4,096 bits that stays in flops. No 1R1W macro of 8 words exists, so ``syn/config.mk`` raises the flow's memory limit (``SYNTH_MEMORY_MAX_BITS``) to exactly that size, and any larger array still fails synthesis.
@@ -47,4 +52,5 @@ Verification notes
 * Verilator 5.052 can evaluate ``$past``, ``$stable``, ``$rose``, ``$fell``, ``$changed`` and the antecedent of ``|=>`` with the first iteration's value when the operand is a wire or register declared inside a generate loop, and such a property can then miss a fault on any other iteration. Port bits indexed by the genvar and ``##N`` delays are evaluated correctly. Every bound checker was read for this pattern, none applies these operators to a signal declared inside a generate loop, and loop properties compare registered copies of each iteration under ``|->``.
 * The eqy configuration that proves mutant m32 equivalent has not yet been shown to reject a real fault of the same partition, and the waiver of m11 rests on reasoning rather than a proof.
 * The supd window-edge case runs only at 64 rows with one carrier.
-* The sharing test of kb_sched at the middle size (64 rows, interval 96) passes at +4.55% against a 5% limit, because carrier 0 reaches its floor first in every interval of that size. At full size the error is 0.3%.
+* ``make formal-sched`` is a bounded proof of depth 28. It covers the first interval after reset at the proof size and not the intervals after it, which only simulation checks (a_floor_met in kb_sched_chk).
+* Mutant rows m04 and m23 named lines of kb_sched that the pipelined scheduler no longer has, so they left ``dv/mutants/mutants.tsv`` by its rule. No rows were drawn in their place, so kb_sched has no mutant until the next draw, and the results table of doc/mutants.rst still lists them.
