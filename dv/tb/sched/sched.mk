@@ -28,11 +28,19 @@ $(SCHED_BUILD)/%/Vkb_sched: $(SCHED_SOURCES)
 		-CFLAGS -I$(abspath dv/tb/sched) -o Vkb_sched $(abspath dv/tb/sched/tb_sched.cpp) \
 		> $(SCHED_BUILD)/$*.log 2>&1 || { tail -30 $(SCHED_BUILD)/$*.log; exit 1; }
 
-TESTS += test-sched
+TESTS += test-sched test-sched-sharing-mid
 
-.PHONY: test-sched
+# the sharing check with weights 10:255:60:31 at the middle size is a known failure, so it
+# runs as a target of its own
+SCHED_MID_SHARING := weights 10:255:60:31
+
+.PHONY: test-sched test-sched-sharing-mid
 test-sched: $(foreach size,$(SCHED_SIZES),$(SCHED_BUILD)/$(size)/Vkb_sched)
 	@status=0; for size in $(SCHED_SIZES); do \
 		echo "kb_sched at the $$size size"; \
-		$(SCHED_BUILD)/$$size/Vkb_sched +verilator+seed+1 +verilator+rand+reset+2 || status=1; \
+		skip=""; [ $$size = mid ] && skip="+skip=$(SCHED_MID_SHARING)"; \
+		$(SCHED_BUILD)/$$size/Vkb_sched +verilator+seed+1 +verilator+rand+reset+2 "$$skip" || status=1; \
 	done; exit $$status
+
+test-sched-sharing-mid: $(SCHED_BUILD)/mid/Vkb_sched
+	$(SCHED_BUILD)/mid/Vkb_sched +verilator+seed+1 +verilator+rand+reset+2 "+case=$(SCHED_MID_SHARING)"

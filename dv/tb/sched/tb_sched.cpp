@@ -650,6 +650,14 @@ SchedConfig make_config() {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
+  // +case= runs only the sharing checks whose name holds it, +skip= leaves those out
+  std::string only;
+  std::string skip;
+  for (int i = 1; i < argc; ++i) {
+    std::string arg(argv[i]);
+    if (arg.rfind("+case=", 0) == 0) only = arg.substr(6);
+    if (arg.rfind("+skip=", 0) == 0) skip = arg.substr(6);
+  }
   int passed = 0;
   int failed = 0;
   auto report = [&](const std::string& name, bool ok, const std::string& note) {
@@ -661,6 +669,8 @@ int main(int argc, char** argv) {
   uint32_t seed = 20261220u + kCarriers * 1000 + kLanes * 100 + kRows;
   bool full = kRows > 100;
   uint64_t intervals = full ? 12 : 200;
+
+  if (!only.empty()) goto sharing;
 
   // random traffic with credits, flushes and leaving sets
   {
@@ -874,9 +884,17 @@ int main(int argc, char** argv) {
   }
 
   // sharing of spare slots by weight over 64 intervals
+sharing:
   if (kCarriers == 4) {
     int sets[2][4] = {{1, 2, 3, 4}, {10, 255, 60, 31}};
     for (auto& weights : sets) {
+      std::string name = "weights " + std::to_string(weights[0]) + ":" + std::to_string(weights[1]) +
+                         ":" + std::to_string(weights[2]) + ":" + std::to_string(weights[3]) +
+                         " within 5%";
+      if ((!only.empty() && name.find(only) == std::string::npos) ||
+          (!skip.empty() && name.find(skip) != std::string::npos)) {
+        continue;
+      }
       Bench bench(seed + 5 + weights[1], config);
       Profile profile;
       profile.saturate = true;
@@ -907,9 +925,7 @@ int main(int argc, char** argv) {
         note += part;
       }
       note += ")";
-      report("weights " + std::to_string(weights[0]) + ":" + std::to_string(weights[1]) + ":" +
-                 std::to_string(weights[2]) + ":" + std::to_string(weights[3]) + " within 5%",
-             ok, note);
+      report(name, ok, note);
     }
   }
 

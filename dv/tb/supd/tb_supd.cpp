@@ -1186,9 +1186,11 @@ struct CaseResult {
 
 std::vector<CaseResult> outcomes;
 std::string only;
+std::string skip;
 
 void run_case(const std::string& name, const std::function<void()>& body) {
   if (!only.empty() && name.find(only) == std::string::npos) return;
+  if (!skip.empty() && name.find(skip) != std::string::npos) return;
   case_name = name;
   case_errors = 0;
   try {
@@ -2047,8 +2049,10 @@ void case_continuous(uint64_t seed, int errors) {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
-  for (int i = 1; i < argc; i++)
+  for (int i = 1; i < argc; i++) {
     if (std::string(argv[i]).rfind("+case=", 0) == 0) only = std::string(argv[i]).substr(6);
+    if (std::string(argv[i]).rfind("+skip=", 0) == 0) skip = std::string(argv[i]).substr(6);
+  }
   columns.resize(1024);
   for (int j = 0; j < 1024; j++) columns[j] = column(j);
 
