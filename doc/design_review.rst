@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part in it. Each finding below was shown with a concrete failing case, and the architecture was changed to fix it. A second reading of the plan added findings 14 to 17. The last column names the test or run that covers each finding, or says that it is not yet written.
+The architecture was reviewed before design work by reviewers who had no part in it. Each finding below was shown with a concrete failing case, and the architecture was changed to fix it. A second reading of the plan added findings 14 to 17. Findings 18 to 22 come from a review of the later change to the update network, the scheduler pipeline and the memory macros, made after the first build measured one carrier at about 0.7 validated results per cycle and both units short of 400 MHz. The last column names the test or run that covers each finding, or says that it is not yet written.
 
 .. list-table::
    :header-rows: 1
@@ -61,7 +61,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - The floor proof at two carriers and four engines cannot hold at full size and would need a depth of 975 cycles.
      - high
      - Block dimension, lanes, interval and floor are parameters, and the proof runs at two carriers, four lanes, 8 rows, a 24-cycle interval and a floor of 40.
-     - kb_sched, kb_supd, kb_wmem, kb_syn and kb_bch build and pass their tests at the proof size. The proof itself (make formal) is not yet written.
+     - make formal-sched (the floor of each carrier at the proof size, bounded at depth 28, one interval plus the pipeline) and make formal-supd (no flip or delta lost or duplicated, bounded at depth 6). kb_sched, kb_supd, kb_wmem, kb_syn and kb_bch pass their tests at the proof size.
    * - 11
      - kb_syn, kb_enc and kb_sched are each over 100,000 cells at full size, and unit layout would need more than 30 GB.
      - high
@@ -97,3 +97,28 @@ The architecture was reviewed before design work by reviewers who had no part in
      - high
      - Transmit blocks start every 975, 975, 975, 975 and 974 cycles (100.005 Gb/s), and a justification bit lets a block carry one word less.
      - make test-tx (constant 100 Gb/s client with no underrun, slow client with justification), make test-tx-long (240 blocks at exactly 100 Gb/s)
+   * - 18
+     - A flip toggle on a one-port bank is a read and a write, and the bank also owes retirement reads and arrival clears, so eight queued toggles take about 40 cycles. A toggle validated just outside a guard sized for one write per cycle lands after its row was read and inverts a bit of the next block.
+     - high
+     - G is derived from the worst drain of a flip bank (read-modify-write beside retirement reads and arrival clears), toggles to one word are merged, and each queued toggle carries its block generation and is dropped, with an assertion, when its row has been rewritten.
+     - make test-wmem (guard_edge: one flip bank's queue filled with toggles into the rows just outside the guard while retirement reads run; stale_toggle: toggles into rewritten rows are dropped), kb_wmem_chk assertions that no toggle lands on a read or rewritten row and that ft_gen follows its definition, the derivation of G in doc/interface.rst. The carry of the guard into the next block is a known failure (test-wmem-guard-carry).
+   * - 19
+     - A syndrome bank on one 1R1W macro must serve the issue read and the read-modify-write read in one cycle, so with one carrier granted every cycle on a lane either its deltas never drain or a granted slot reaches the engine without a syndrome.
+     - high
+     - Each syndrome bank is two 1R1W macros written together, one read port for issue and one for the read-modify-write.
+     - make test-wmem (issue_drain: one lane bank read for issue in every cycle while its deltas drain), make test-ram (the macro models and tiling). The macro report of make synth has not yet been produced.
+   * - 20
+     - A held scheduler candidate outlives its set. The set leaves, its slot forms again, and the candidate is granted later, so an engine decodes a forming-set entry and its flips cross into an unrelated codeword. The same happens after a flush and relock.
+     - high
+     - Candidates carry the epoch and set generation they were found under, a grant takes one only if they still match, its set is active and it is still ready, and the result carries the stamped values.
+     - make test-sched (candidate held across a set leave is dropped, candidate held across a flush is never granted), kb_sched_chk assertions that no grant names an inactive slot, an old generation or an old epoch, cover point cov_candidate_dropped
+   * - 21
+     - X's result toggles bit b and its crossing delta into Y drains. Y's result, computed before that delta and still queued, is validated later and passes a tag check that only looks at queued writes, so it toggles b back.
+     - high
+     - Staleness is a changed-since-issue bit per codeword in flops, set when a delta is accepted and cleared by an issue only when no accepted delta for the codeword still waits to be written.
+     - make test-supd (stale result queued behind a burst while the crossing drains, the Murphi counterexamples change-own, change-queued and same-cycle), make model (a planted early clear flips a bit twice), make formal-supd (no flip duplicated, bounded at depth 6)
+   * - 22
+     - With a plain flip guarantee of 2 per cycle per carrier and three carriers always using their shares, a 3-flip result at the head of the fourth carrier is never admitted, its credits run out and it stops decoding.
+     - high
+     - A flip credit per carrier accrues 2 per cycle while flips wait and banks at least one whole result, and a carrier whose head is held by the flip budget is served first.
+     - make test-supd (three carriers stream 3-flip results and a 3-flip result waits at the head of the fourth), make model (a credit capped below one whole result holds the head past the bound), make test-top-isolation and test-top-isolation-random (carrier 0 keeps its floor beside three aggressors)

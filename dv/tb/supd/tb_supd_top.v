@@ -170,6 +170,7 @@ CARRIERS
           .ft_valid       (ft_valid[c*24+:24]),
           .ft_row         (ft_row[c*24*`KB_ROW_W+:24*`KB_ROW_W]),
           .ft_col         (ft_col[c*24*`KB_ROW_W+:24*`KB_ROW_W]),
+          .ft_gen         (ft_gen[c*24*`KB_GEN_W+:24*`KB_GEN_W]),
           .ft_credit      (ft_credit[c*24+:24]),
           .rd_valid       (rd_valid[c*LANES+:LANES]),
           .rd_addr        (rd_addr[c*LANES*ADDR_W+:LANES*ADDR_W]),
