@@ -31,14 +31,13 @@ Features not yet built
 Missed targets and weaknesses
 -----------------------------
 
-* kb_sched misses 400 MHz at full size by a wide margin: worst setup slack -8,985 ps at 2.5 ns on the ASAP7 slow corner, 386,414 cells, after global placement and buffering with an ideal clock (``make syn-sched``). The failing paths run in one cycle from the skip_off input through the per-lane ready scan, the carrier ranking and the grant into the issue, pointer, dirty and in-flight registers. The scan and the ranking must be split into pipeline stages, with the in-flight marking of a grant forwarded to the next scan, before the unit can be laid out.
 * The timing of the redesigned kb_supd at full size is not known. ``make syn-supd`` was started on the redesigned RTL and had not finished when this change landed, so there is no slack or cell count for it. The longest path expected is the judging cycle, from the candidate registers through the window checks, the bank room and the flip credit of four serial candidates, to the apply stage, the release registers and the change bits. The result queue holds 24 entries of 16 result slots per carrier in flops (about 17,000 bits per carrier), not in a RAM macro.
 * The flip budget of 8 per cycle is a rate. Each carrier banks up to 4 flips, so the four carriers together can apply up to 16 flips in one cycle, and at most 8 N + 16 in any N cycles.
 * The second release port of a lane is shared by the carriers in rotation. A carrier whose judged result still waits for its lane's port cannot judge the next result of that lane, so another carrier's releases can delay it by up to three cycles. This is the one coupling between carriers besides the flip budget, and the floor statement of the specification does not allow for it. No test has shown it to cost a floor slot.
 * The four-carrier case "result credits run out" of ``test-supd`` fails: credit_ok never falls. The result queue now counts issue cycles in flight and entries of corrected results, and the case's heavy errors give too few corrected results per cycle to fill 24 entries, so it no longer reaches the path it was written for. It needs traffic that holds a carrier's head by its flip credit for long stretches.
 * The kb_supd proof (``make formal-supd``) is bounded at 6 cycles from reset, which reaches the write queues but not a full queue. Step 6 of a deeper run did not finish within 15 minutes.
 * kb_supd takes at most one result queue entry (one return cycle) per cycle. A backlog of entries with few results each therefore drains only in cycles in which the carrier has no new corrected result.
-* The timing of the pipelined kb_sched at full size is not yet measured. The single-cycle scan, ranking and grant it replaces missed 2.5 ns by 8,985 ps (386,414 cells, ``make syn-sched``).
+* The pipelined kb_sched misses 400 MHz. ``make syn-sched`` at full size was stopped by the machine running out of memory during technology mapping, so there is no full-size figure. The same flow (``syn/unit.sh -nordff -place``) at 4 carriers, 4 lanes and 128 rows, which keeps the 192 positions of a lane and the four-carrier ranking, gives a worst setup slack of -1,930 ps at 2.5 ns with 126,776 cells. The grant, ranking and accounting paths meet the clock. The failing paths are the scan of one lane, from the registered SKIP_OFF and window through the 192-position search and its encoder into the candidate queue, the pointer and the held bits. The scan must be split into two stages (group flags, then the pick inside a group) before the unit can be laid out. The single-cycle design it replaces missed 2.5 ns by 8,985 ps at full size (386,414 cells).
 * kb_supd misses 400 MHz at full size: worst setup slack -1,315 ps under the same conditions, 515,524 cells (``make syn-supd``). The failing paths start at the window inputs (win_oldest, win_retire_ng) and the result queue read pointer and end in the apply registers of a carrier (position, crossing address and generation, toggle column, stale flag) and in the bank reservation registers.
 * kb_supd applies corrected results more slowly than the reference model that fixed the correction target. In the loaded blocks after lock, validation runs at about 0.7 results per cycle for one carrier, because the in-order head waits on flip bank and lane bank reservations about half the time, and the full result queue then holds back issue to 800 to 1,300 decodes per interval for that carrier. The model applies every result at a fixed latency within the floor budget of 2,550. With two priming blocks this difference alone left 2 residual bits in the first delivered block of ``test-top-correct`` (channel seed 201), which the model corrected, after a pair of miscorrections that both also make. With three priming blocks the three correction cases pass, but the design has less margin at the target than the model shows. The model does not yet include in-order validation, the bank reservations or the flip pool, and the isolation target, which counts slots per interval, is not yet measured at the top. These figures come from instrumented runs of ``test-top-correct`` and are not measured by a committed target.
 * The ingress buffer of kb_rxsync (8 rows of 520 bits, 4,160 bits) is an array above 4,096 bits that stays in flops. No 1R1W macro of 8 words exists, so ``syn/config.mk`` raises the flow's memory limit (``SYNTH_MEMORY_MAX_BITS``) to exactly that size, and any larger array still fails synthesis.
