@@ -117,24 +117,24 @@ In m32 the good count is cleared on the entry into CONFIRM and read only in CONF
 Results
 -------
 
-Five rows of the first draw (m05, m07, m08, m09 and m27) left the table because their lines were gone: they were drawn while kb_supd and kb_enc were still being written. Five rows were added by ``draw --add 5`` (m31 to m35), so the table held 14 control and 16 data mutants. Rows m06 and m31 (both control) left the table when the redesign of kb_supd removed kb_supd_arb.v and kb_supd_admit.v, so it holds 12 control and 16 data mutants until the next draw adds rows. Rows whose lines moved keep their text and follow the new line number.
+Five rows of the first draw (m05, m07, m08, m09 and m27) left the table because their lines were gone: they were drawn while kb_supd and kb_enc were still being written. Five rows were added by ``draw --add 5`` (m31 to m35). The redesign of kb_supd removed the lines of m06 and m31, and the pipelined kb_sched those of m04 and m23, so those four rows left the table and ``draw --add 4`` added m36 to m39. The table holds 14 control and 16 data mutants. Rows whose lines moved keep their text and follow the new line number.
 
 Each row was run once with ``python3 scripts/mutants.py run``, and ``make mutants`` runs them all in CI.
 
 ==========  =====================================  ===================================================
 unit        rows                                   outcome
 ==========  =====================================  ===================================================
-kb_bch      m01 m16 m17 m18 m34                    all killed
+kb_bch      m01 m16 m17 m18 m34 m38                all killed
 kb_syn      m19 m20 m35                            all killed
-kb_wmem     m02 m03 m21 m22                        all killed
-kb_sched    m04 m23                                all killed
+kb_wmem     m02 m03 m21 m22 m39                    all killed
+kb_sched    none
 kb_supd     none
 kb_txfrm    m24                                    killed
 kb_enc      m25 m26                                all killed
-kb_rxsync   m10 m11 m32                            m10 killed, m11 waived, m32 proved equivalent
-kb_out      m12 m13 m14 m15 m28 m29 m33            all killed
+kb_rxsync   m10 m11 m32 m36                        m10 and m36 killed, m11 waived, m32 proved equivalent
+kb_out      m12 m13 m14 m15 m28 m29 m33 m37        all killed
 kb_regs     m30                                    killed
 kb_stat     none
 ==========  =====================================  ===================================================
 
-A row that has a proof in ``dv/mutants/eqy`` runs only that proof in ``make mutants``, since no test can kill an equivalent mutant, and it counts as survived unless eqy proves it again. In all, 27 mutants are killed, 2 are proved equivalent and 1 is waived (``dv/mutants/waivers.tsv``). The waiver of m11 rests on reasoning and not on a proof: the marker countdown restarts from all ones instead of zero after a loss of lock, reaches its due value 30 cycles later, and a mark needs the LOCK state, which takes at least two block intervals to regain. The eqy configuration of m32 has not yet been shown to reject a real fault of the same partition.
+A row that has a proof in ``dv/mutants/eqy`` runs only that proof in ``make mutants``, since no test can kill an equivalent mutant, and it counts as survived unless eqy proves it again. In all, 28 mutants are killed, 1 is proved equivalent and 1 is waived (``dv/mutants/waivers.tsv``). The draw is random over the candidate lines of all units, and none of the four new rows fell in kb_sched or kb_supd, so the rebuilt units carry no mutant at present. The waiver of m11 rests on reasoning and not on a proof: the marker countdown restarts from all ones instead of zero after a loss of lock, reaches its due value 30 cycles later, and a mark needs the LOCK state, which takes at least two block intervals to regain. The eqy configuration of m32 has not yet been shown to reject a real fault of the same partition.

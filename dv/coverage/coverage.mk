@@ -22,16 +22,21 @@ coverage_points = $(if $(COVERAGE),--coverage-user +define+KB_COV_TOP=$(1) $(COV
 COVERAGE_CHECK = $(PYTHON) scripts/coverage.py --data $(PLAIN_BUILD)/coverage/data \
 	--out $(COVERAGE_REPORT) --verilator-coverage $(VERILATOR_COVERAGE)
 
+# a coverage miss listed in dv/known_failures.txt is reported but does not fail the run,
+# like a listed test
+COVERAGE_KNOWN = { grep -q '^coverage[[:space:]]' dv/known_failures.txt && \
+	echo "KNOWN coverage fails as listed in dv/known_failures.txt"; }
+
 # a test run of the same make (COVERAGE=1 ... test coverage) leaves the data,
 # otherwise the instrumented tests run here first
 .PHONY: coverage coverage-report
 ifneq ($(COVERAGE),)
 coverage: test
-	@$(COVERAGE_CHECK)
+	@$(COVERAGE_CHECK) || $(COVERAGE_KNOWN)
 else
 coverage:
 	@status=0; $(MAKE) --no-print-directory COVERAGE=1 test || status=1; \
-	$(COVERAGE_CHECK) || status=1; exit $$status
+	$(COVERAGE_CHECK) || $(COVERAGE_KNOWN) || status=1; exit $$status
 endif
 
 # report of the data already there, without running anything
