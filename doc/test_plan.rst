@@ -39,6 +39,18 @@ Unit tests
    * - test-supd
      - kb_supd with kb_wmem, syndromes against H times the bits, design review and protocol model cases, results of every set around a set boundary
      - passing
+   * - test-ram
+     - the RAM wrappers and the macro simulation models at every size the units use, against a behavioural array
+     - passing
+   * - test-sched-sharing-mid
+     - the sharing check of test-sched with weights 10:255:60:31 at the middle size, run alone
+     - fails, listed in ``dv/known_failures.txt``
+   * - test-supd-credit
+     - the four-carrier case of test-supd in which a carrier's result credits run out, run alone
+     - fails, listed in ``dv/known_failures.txt``
+   * - test-wmem-guard-carry
+     - toggles for the first rows of the next block chosen while the last rows of the retiring block are read, which must land before their retirement reads
+     - fails, listed in ``dv/known_failures.txt``
    * - test-tx
      - kb_txfrm and kb_enc against the model's transmitter bit for bit, justification, underrun, reset and disable, TX_JUSTIFY at disables from two cycles before to three after a justified block start and around the line word that ends its header, fill words of a block cut short
      - passing
@@ -82,13 +94,13 @@ The four-carrier cases give each carrier its own DSP and client models. A looped
      - runs
    * - line-stop
      - with the other three carriers at 4.0e-3, carrier 2 (4.0e-3, channel seed 1303) stops with 400 words of its fourth delivered block out: the cut block is a clean prefix closed by one zero word with tlast and tuser, LINE_STOP raises irq, STATUS returns to HUNT, LOCK_LOSS counts the stop and then the disable, nothing more is delivered, the disable applies at the next interval start (INTERVAL advances by one), and the other carriers deliver clean with exact corrected-bit counts
-     - fails, listed in ``dv/known_failures.txt``
+     - runs
    * - reset-relock
      - four carriers looped back at 4.0e-3 with clients always ready. Reset falls in the cycle in which the fourth set of carrier 0 becomes active (``win_leave``), and an RX_CFG write to carrier 0 starts in the first cycle after it and applies at the next interval start. The syndrome RAMs keep what the traffic and the random initial contents (``+verilator+rand+reset+2``) left in them. Every carrier relocks, and its first three delivered blocks are clean at the latency 5,850 + K_OUT with exact CORR_ONES and CORR_ZEROS and NONZERO 0
      - runs
    * - relock
      - carrier 0 at 4.0e-3 (skipping on) has 12 marker bits inverted in transmit blocks 11 to 14, so it loses lock at the fourth bad marker and relocks as the lock rules predict, while carriers 1 to 3 run looped back at 4.0e-3 with skipping off. Clients are always ready. Carrier 0 delivers clean blocks before the loss, at most one block cut by the flush, and after the relock three priming blocks and then three clean blocks, all at the latency 5,850 + K_OUT. LOCK_LOSS is 1, PRIMING 6, and LOL raises irq. Carriers 1 to 3 deliver 20 blocks clean at the same latency with exact corrected-bit counts and LOCK_LOSS 0, and have at least 2,550 slots in every completed interval while active
-     - fails, listed in ``dv/known_failures.txt``
+     - runs
    * - rate-100g
      - a client at exactly 100 Gb/s is never held back for long and every word reaches the far client
      - planned
@@ -124,7 +136,7 @@ The four-carrier cases give each carrier its own DSP and client models. A looped
      - fails, listed in ``dv/known_failures.txt``
    * - weights-in-service
      - four saturated carriers (skipping off, clean lines) with weights 1, 2, 5 and 8. WEIGHT of carrier 1 is written to 16 in the middle of an interval, is PENDING until the next interval start and clear within 8 cycles after it. Over 24 intervals before the change and 24 intervals from the interval after the apply (fewer than the 64 of the sharing target, to keep the run short), the spare slots of each carrier (from the SLOTS counters at snapshots taken in interval start cycles) are within 5% of 24 x 5,400 W_c / (W_0 + W_1 + W_2 + W_3) for the weights then applied, and every carrier meets its floor in every interval
-     - fails, listed in ``dv/known_failures.txt``
+     - runs
    * - miscorrection-retired
      - carrier 0 on a clean line with injected patterns. Row r of block 5 after lock holds five errors whose syndrome decodes to a pattern in rows 0 to 15 of block 4 (a delivered block) and a sixth error x that keeps the decode rejected. The five bits are held by a 5 x 3 stall with block 6, and x is freed by a three-level chain of four-error rows through blocks 6 to 8 that resolves only when set 9 becomes active, after block 4 has become the retiring block. The row is then decoded while block 4 retires (issues observed at kb_supd) and no corrected result of it leaves kb_supd. Block 4 is delivered clean, blocks 5 and 6 keep exactly the 5 and 15 stuck bits, CORR_ONES and CORR_ZEROS equal the corrected errors, and NONZERO equals the model (9). The model run of the same pattern gives the residual bits and NONZERO
      - fails, listed in ``dv/known_failures.txt``

@@ -19,14 +19,19 @@ The specification is doc/interface.rst. The window memory, the scheduler, the pr
 
 ## Status
 
-All units are written and wired into kb_top (rtl/top) with its final ports for four carriers. Every unit passes its own testbench, listed below. The top-level testbench (dv/tb/top) runs one carrier end to end through the whole pool, and all its cases pass: the transmit line matches the model's encoder bit for bit, three channel seeds at the recorded input error rate are delivered clean with exact corrected-bit counts, the 4 x 4 stall is counted without a hang, every syndrome equals H times the stored bits at each window boundary, reset in mid-traffic is followed by an access in the first cycle, and every block sees the same latency. Nothing is claimed yet for four carriers at the top: isolation, sharing and latency on all carriers are not yet tested there. kb_sched and kb_supd do not yet meet 400 MHz at full size (see doc/known_issues.rst).
+All units are written and wired into kb_top (rtl/top) with its final ports for four carriers. The update network (kb_supd) judges up to four corrected results per carrier and cycle against credits and a changed-since-issue bit per codeword, with per-bank write queues and a flip credit per carrier. The scheduler (kb_sched) is pipelined, with candidates held per carrier and lane and stamped with epoch and generation. The RAM wrappers map every array over 4,096 bits to the ASAP7 fakeram7 and fakeregfile macros, with simulation models in rtl/ram/models, and every test runs on them.
+
+The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP and client model, and an APB host. Four carriers at the recorded input error rate deliver clean blocks with exact corrected-bit counts, a carrier at that rate keeps its floor of 2,550 slots in every interval beside three aggressor carriers, spare slots divide by weight within 5%, and every block on every carrier sees the same latency. Six cases still fail and are listed in doc/known_issues.rst, one of them (the guard carry into the next block) a fault that can leave a corrected bit uncorrected. kb_sched misses 400 MHz, the timing of kb_supd is not measured, and the full design has not yet been synthesized (see doc/known_issues.rst).
 
 | unit | own test | what the test covers |
 | --- | --- | --- |
 | kb_bch | make test-bch | every galois vector of weight 0 to 5, every single and double error, random weights 0 to 4 at full and proof size |
-| kb_wmem | make test-wmem | syndrome store deltas, forwarding and merging, issue reads, flip toggles, retirement reads, row gating, flush and clear from random RAM contents |
-| kb_sched | make test-sched | scan order, ranking, floor, deficit and sharing against a cycle-level C++ model at three sizes |
+| kb_wmem | make test-wmem | syndrome store deltas, forwarding and merging, issue reads, flip toggles with their block generation, toggles at the guard, retirement reads, row gating, flush and clear from random RAM contents |
+| RAM wrappers | make test-ram | every wrapper size the units use, on the macro models, against a behavioural array |
+| kb_sched | make test-sched | scan order, ranking, floor, deficit, sharing and held candidates across a set leave and a flush, against a cycle-level C++ model at three sizes |
+| kb_supd | make test-supd | kb_supd with kb_wmem at four sizes: judging order, same-bit and double-crossing races, stale discards, the Murphi counterexamples, flip credit under three streaming carriers, validation rate |
 | kb_syn | make test-syn | row syndromes and column accumulator deltas against an independent C++ computation at three sizes |
+| kb_txfrm, kb_enc | make test-tx | the model's transmitter bit for bit, justification, underrun, reset and disable |
 | kb_rxsync, kb_out | make test-rx | marker search at every offset, lock rules, line stop, rate alarm, retirement schedule, descrambling, packing, justification, backpressure, drops and flush |
 | kb_regs, kb_stat | make test-regs | every register, PSLVERR, strobes, W1C, pending and apply, snapshot atomicity, counter wrap, reset in traffic |
 | reference model | make test-model | encoder and decoder against the galois vectors, stall, guard and budget cases |
@@ -37,20 +42,27 @@ All units are written and wired into kb_top (rtl/top) with its final ports for f
 | --- | --- | --- |
 | correction target of the floor-budget model | input BER 4.0e-3, 64 delivered blocks clean for 5 seeds | make ber |
 | seeds whose first delivered block keeps errors at 4.0e-3, with 1, 2 and 3 priming blocks, of 600 | 600, 13 and 0 | make ber |
+| four carriers at 4.0e-3, channel seeds 201 to 204 | 65 delivered blocks clean on each, CORR_ONES and CORR_ZEROS equal the errors received as 1 and as 0, NONZERO 0 | make test-top-correct4 |
+| carrier 0 at 4.0e-3 with skipping off beside a random-payload, a slipping and a stopped carrier | clean blocks, fewest slots in an interval 7,422 (70 intervals) | make test-top-isolation |
+| the same beside three random-payload carriers | clean blocks, fewest slots in an interval 6,528 | make test-top-isolation-random |
+| spare slots of four saturated carriers, weights 1, 2, 5 and 8, over 64 intervals | +1.80%, +1.76%, -0.16% and -0.57% of 5,400 W_c / (W_0 + W_1 + W_2 + W_3) | make test-top-sharing |
+| the same after a weight changes in service (1, 16, 5, 8), over 24 intervals | within 2.1% | make test-top-weights-in-service |
+| one carrier at 4.0e-3 with skipping off, 70 intervals | 0.536 judged results per cycle on average, at most 4 in a cycle, fewest slots in an interval 9,488, no floor slot lost | make test-top-rate |
+| marker word to first client word | 5,860 cycles (K_OUT = 10) for every delivered block on four carriers, clean and at 4.0e-3, and on carrier 0 in the isolation case | make test-top-latency4 |
+| syndromes against H times the stored bits, 12 window boundaries on each of four carriers | 50 active sets and 7 leaving sets per carrier, no row differs | make test-top-syndrome-invariant4 |
+| 4 x 4 stall at the top | stays uncorrected, NONZERO = UNCORR = 8, no hang | make test-top-stall |
+| relock of one carrier while three run at 4.0e-3 | three priming blocks, clean blocks, latency unchanged, the other three at least 4,068 slots in every interval | make test-top-relock |
+| spare slots against weights over 64 intervals, full size | within 0.2% | make test-sched |
+| floor at the proof size (two carriers, four lanes, 8 rows, interval 24, floor 40) | proved, bounded at depth 28 | make formal-sched |
+| no flip or syndrome delta lost or duplicated by kb_supd and its write queues, proof size | proved, bounded at depth 6 | make formal-supd |
+| Murphi models of the update protocol with queued writes, several results judged per cycle and the flip credit | 3,835,506 and 149,632 states, no error | make model |
 | kb_bch engine, ASAP7 slow corner, 2.5 ns, no wire parasitics | 11,300 cells, worst slack +1,187 ps, latency 7 cycles | make syn-bch |
 | kb_syn at full size, ASAP7 slow corner, 2.5 ns, after global placement and buffering, ideal clock | 261,622 cells, worst slack +543 ps | make syn-syn |
-| kb_sched at full size, same conditions | 386,414 cells, worst slack -8,985 ps (misses 400 MHz) | make syn-sched |
-| kb_supd at full size, same conditions | 515,524 cells, worst slack -1,315 ps (misses 400 MHz) | make syn-supd |
+| kb_sched at 4 carriers, 4 lanes and 128 rows, same conditions | 126,776 cells, worst slack -1,930 ps (misses 400 MHz) | syn/unit.sh -nordff -place |
 | kb_bch, kb_syn, kb_enc, kb_rxsync, kb_txfrm, kb_out, kb_regs and kb_stat, each alone through the flow's synthesis, ASAP7 slow corner, 2.5 ns, no wire load, ideal clock, 750 ps outside the block on each port | 15,202, 337,442, 276,122, 45,391, 33,147, 34,066 (12 macros), 3,616 and 17,148 cells, worst slack +1,155, +949, +778, +982, +837, +881, +808 and +1,371 ps | syn/synth.sh with DESIGN_NAME set to the unit |
-| kb_top at full size through the flow's synthesis | not measured, the first run was stopped by the out-of-memory killer | make synth |
-| marker word to first client word | 5,860 cycles (K_OUT = 10) at the kb_out ports | make test-rx |
-| spare slots against weights over 64 intervals, full size | within 0.5% | make test-sched |
-| Murphi models of the update protocol | 2,177,029 and 83,096 states, no error | make model |
-| 4 x 4 stall at the top | stays uncorrected, NONZERO = UNCORR = 8, no hang | make test-top-stall |
-| marker word to first client word at the top, clean and at 4.0e-3 | 5,860 cycles for every block | make test-top-latency |
-| one carrier at 4.0e-3, channel seeds 201, 202 and 203 | 65 delivered blocks clean each, CORR_ONES and CORR_ZEROS equal the errors received as 1 and as 0 | make test-top-correct, test-top-correct-202, test-top-correct-203 |
-| syndromes against H times the stored bits, 12 window boundaries | 50 active sets and 7 leaving sets, no row differs | make test-top-syndrome-invariant |
-| mutants | 27 killed, 2 proved equivalent with eqy, 1 waived, of 30 | make mutants |
+| macros of one carrier's window memory | 24 fakeram7_256x256 (data plane), 256 fakeregfile_128x64 (flip plane and two syndrome copies) | rtl/ram wrappers, make test-ram |
+| kb_top at full size through the flow's synthesis | not measured | make synth |
+| mutants | 28 killed, 1 proved equivalent with eqy, 1 waived, of 30 | make mutants |
 
 ## Test
 
@@ -58,7 +70,7 @@ All units are written and wired into kb_top (rtl/top) with its final ports for f
 make lint elab && make -j2 COVERAGE=1 mutants test formal coverage
 ```
 
-This is the command CI runs, with mutants and tests side by side. The mutants target applies each of the 30 deliberate one-line faults of dv/mutants/mutants.tsv to a copy of the tree and runs the unit test that must catch it. It needs Verilator 5, slang, Yosys with read_slang, g++ and Python 3 with the packages in dv/model/requirements.txt. Verilated C++ goes through ccache when it is installed. The test target ends with a line of the form `N passed, N failed`. Tests listed in dv/known_failures.txt run and are reported but do not fail the run.
+This is the command CI runs. The tests are built with coverage counters and run once, mutants run beside them on plain builds, and the proofs and the coverage report follow. Job counts follow the number of cores. The mutants target applies each of the 30 deliberate one-line faults of dv/mutants/mutants.tsv to a copy of the tree and runs the unit test that must catch it. It needs Verilator 5 with verilator_coverage, slang, Yosys with read_slang, SymbiYosys with yices and boolector, g++ and Python 3 with the packages in dv/model/requirements.txt. Verilated C++ goes through ccache when it is installed. The test target ends with a line of the form `N passed, N failed`. Tests listed in dv/known_failures.txt run and are reported but do not fail the run, and so does a coverage miss listed there.
 
 Other targets, outside CI: `make model` (Murphi, needs the rumur package), `make ber`, `make synth`, `make syn-bch`, `make syn-syn`, `make syn-sched` and `make syn-supd` (need the OpenROAD flow scripts in `$FLOW_HOME`).
 
