@@ -144,7 +144,7 @@ The four-carrier cases give each carrier its own DSP and client models. A looped
 Coverage
 --------
 
-``make coverage`` measures Verilator line and branch coverage of the shipped RTL over every unit and top-level test, and checks that the cover points below are hit. For this, every test model is built with ``--coverage-line --coverage-user`` into ``build/coverage``, and a module bound to its top writes the counters of the model from its final block. The models do not depend on the files in ``dv/coverage`` in make, so a change there needs a clean ``build/coverage``. ``scripts/coverage.py`` merges the files with ``verilator_coverage`` and prints line and branch figures per unit and in total. Shipped RTL is every file named in ``rtl/*/*.f``. Bound checkers, testbenches and models are not counted, and a file named in the lists of several units is reported as shared.
+``make coverage`` measures Verilator line and branch coverage of the shipped RTL over the unit tests, and checks that the cover points below are hit. For this, every unit test model is built with ``--coverage-line --coverage-user`` into ``build/coverage``, and the top-level model with ``--coverage-user`` alone, because its line-instrumented build takes several times as long as the plain one. Line and branch figures therefore come from the unit tests, and cover points from the unit and top-level tests. In each model a module bound to its top writes the counters of the model from its final block. The models do not depend on the files in ``dv/coverage`` in make, so a change there needs a clean ``build/coverage``. ``scripts/coverage.py`` merges the files with ``verilator_coverage`` and prints line and branch figures per unit and in total. Shipped RTL is every file named in ``rtl/*/*.f``. Bound checkers, testbenches and models are not counted, and a file named in the lists of several units is reported as shared.
 
 ``make coverage`` runs the instrumented tests itself. Given ``COVERAGE=1`` on the same command line as ``test`` (as in CI), it merges the data of that test run instead, so the tests are built and run once. ``make coverage-report`` reports the data already in ``build/coverage/data``. ``TEST_TARGETS`` limits a run to a list of test targets.
 
