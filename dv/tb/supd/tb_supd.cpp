@@ -277,6 +277,10 @@ struct SynDelta {
   bool last;
 };
 
+// the command line, for the plusargs that each model's own context reads
+int command_argc = 0;
+char** command_argv = nullptr;
+
 class Bench;
 
 struct Carrier {
@@ -422,6 +426,7 @@ class Bench {
 
   explicit Bench(uint64_t seed) : random(seed) {
     context = std::make_unique<VerilatedContext>();
+    context->commandArgs(command_argc, command_argv);
     context->randReset(2);
     top = std::make_unique<Vtb_supd_top>(context.get());
 #ifdef TB_TRACE
@@ -2049,6 +2054,8 @@ void case_continuous(uint64_t seed, int errors) {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
+  command_argc = argc;
+  command_argv = argv;
   for (int i = 1; i < argc; i++) {
     if (std::string(argv[i]).rfind("+case=", 0) == 0) only = std::string(argv[i]).substr(6);
     if (std::string(argv[i]).rfind("+skip=", 0) == 0) skip = std::string(argv[i]).substr(6);
