@@ -20,7 +20,7 @@ Features not yet built
 
 * ``make pnr``. No unit has been laid out.
 * The planned top-level case rate-100g of doc/test_plan.rst.
-* The full-design figures of ``make synth``, after two attempts. The first full run was stopped by the out-of-memory killer after 63 minutes at a peak of 5.6 GB while other jobs held the rest of the machine. The second spent more than 40 minutes in Yosys's SAT-based resource sharing (share) at 3.4 GB and was stopped unfinished. The pipelined kb_sched has stalled in the same pass when synthesized alone. The best figures are those of single units through the same flow (kb_bch, kb_syn, kb_enc, kb_rxsync, kb_txfrm, kb_out, kb_regs and kb_stat, all with positive slack, in the README). The cells and area per unit at the top, the macro count and area and the worst slack of the whole design are not measured.
+* The full-design figures of ``make synth``, after two attempts. The first full run was stopped by the out-of-memory killer after 63 minutes at a peak of 5.6 GB while other jobs held the rest of the machine. The second spent more than 20 minutes in Yosys's SAT-based resource sharing (share) at 3.4 GB and was stopped unfinished. The pipelined kb_sched has stalled in the same pass when synthesized alone. The best figures are those of single units through the same flow (kb_bch, kb_syn, kb_enc, kb_rxsync, kb_txfrm, kb_out, kb_regs and kb_stat, all with positive slack, in the README). The cells and area per unit at the top, the macro count and area and the worst slack of the whole design are not measured.
 * kb_rxsync, kb_out and kb_txfrm do not build at the proof size (8 rows), and kb_txfrm not at 64 rows either. The gearbox completes at most one row per line word, a frame must hold whole client words, and a row needs 32 parity bits. The proof size is needed only for kb_sched and kb_supd.
 
 Missed targets and weaknesses

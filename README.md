@@ -80,5 +80,5 @@ Other targets, outside CI: `make model` (Murphi, needs the rumur package), `make
 
 The synthesis step uses the flow's area script for ABC (ABC_AREA = 1), because the speed script took 2.4 times as long on kb_bch for 60 ps more slack.
 
-On this machine (8 cores and 24 GB) the full design has not yet been synthesized. The first run, on a machine shared with other jobs, had not left the synthesis step after 63 minutes, when the out-of-memory killer stopped it at a peak of 5.6 GB. The second, on a quieter machine, spent more than 40 minutes in Yosys's SAT-based resource sharing (share) at 3.4 GB and was stopped with the session (see doc/known_issues.rst). kb_enc alone needs 3.0 GB in ABC, and kb_sched and kb_supd are larger, so the full run should be started while the machine is otherwise quiet. A single unit runs through the same scripts with `DESIGN_NAME`, `KB_FILELIST` and `SYNTH_KEEP_MODULES` set to it (for example `DESIGN_NAME=kb_out KB_FILELIST=rtl/rx/kb_out.f SYNTH_KEEP_MODULES=kb_out sh syn/synth.sh build/synth-out`) in 1 to 23 minutes and at most 3.0 GB (kb_enc), measured with /usr/bin/time -v.
+On this machine (8 cores and 24 GB) the full design has not yet been synthesized. The first run, on a machine shared with other jobs, had not left the synthesis step after 63 minutes, when the out-of-memory killer stopped it at a peak of 5.6 GB. The second, on a quieter machine, spent more than 20 minutes in Yosys's SAT-based resource sharing (share) at 3.4 GB and was stopped with the session (see doc/known_issues.rst). kb_enc alone needs 3.0 GB in ABC, and kb_sched and kb_supd are larger, so the full run should be started while the machine is otherwise quiet. A single unit runs through the same scripts with `DESIGN_NAME`, `KB_FILELIST` and `SYNTH_KEEP_MODULES` set to it (for example `DESIGN_NAME=kb_out KB_FILELIST=rtl/rx/kb_out.f SYNTH_KEEP_MODULES=kb_out sh syn/synth.sh build/synth-out`) in 1 to 23 minutes and at most 3.0 GB (kb_enc), measured with /usr/bin/time -v.
 
