@@ -39,7 +39,7 @@ Missed targets and weaknesses
 * The ingress buffer of kb_rxsync (8 rows of 520 bits, 4,160 bits) is an array above 4,096 bits that stays in flops. No 1R1W macro of 8 words exists, so ``syn/config.mk`` raises the flow's memory limit (``SYNTH_MEMORY_MAX_BITS``) to exactly that size.
 * The first delivered block is the weakest block after lock. The model itself leaves residual errors in it at 4.0e-3 for 13 of 600 seeds with two priming blocks, and for seed 210 at some line offsets, through a miscorrection that ping-pongs with the crossing codewords until the row retires. With three priming blocks it leaves none of 600 seeds (``make ber``).
 * The mutant draw that restored the table to 30 rows placed no row in kb_sched or kb_supd, so the two rebuilt units carry no mutant at present.
-* CI time on a machine with two cores has not been measured.
+* CI time has not been measured end to end. The instrumented builds of test-supd took over 35 minutes on this machine while other builds shared it, so CI on eight cores is expected to exceed its thirty-minute aim, and CI on a machine with two cores has not been measured.
 
 Verification notes
 ------------------

@@ -63,6 +63,7 @@ The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP 
 | macros of one carrier's window memory | 24 fakeram7_256x256 (data plane), 256 fakeregfile_128x64 (flip plane and two syndrome copies) | rtl/ram wrappers, make test-ram |
 | kb_top at full size through the flow's synthesis | not measured | make synth |
 | mutants | 28 killed, 1 proved equivalent with eqy, 1 waived, of 30 | make mutants |
+| line and branch coverage of the shipped RTL over the unit tests (test-supd at its 64-row size only), and the 14 cover points over the unit and top-level tests | 93.9% of lines, 98.3% of branches, every cover point hit (cov_flush_in_flight only in the top-level cases) | scripts/coverage.py of make coverage, on the data of an instrumented test run |
 
 ## Test
 
