@@ -45,6 +45,6 @@ Verification notes
 ------------------
 
 * Verilator 5.052 can evaluate ``$past``, ``$stable``, ``$rose``, ``$fell``, ``$changed`` and the antecedent of ``|=>`` with the first iteration's value when the operand is a wire or register declared inside a generate loop, and such a property can then miss a fault on any other iteration. Port bits indexed by the genvar and ``##N`` delays are evaluated correctly. Every bound checker was read for this pattern when it was written, and loop properties compare registered copies of each iteration under ``|->``. The checkers of the rebuilt kb_sched and kb_supd have not been read again for it.
-* The eqy configuration that proves mutant m32 equivalent has not yet been shown to reject a real fault of the same partition, and the waiver of m11 rests on reasoning rather than a proof.
+* The waiver of m11 rests on reasoning rather than a proof.
 * The supd window-edge case runs only at 64 rows with one carrier.
 * The Murphi models judge up to two results per cycle (kb_supd judges four) and leave out the block generation of toggles, the epoch and the flush.

@@ -137,4 +137,4 @@ kb_regs     m30                                    killed
 kb_stat     none
 ==========  =====================================  ===================================================
 
-A row that has a proof in ``dv/mutants/eqy`` runs only that proof in ``make mutants``, since no test can kill an equivalent mutant, and it counts as survived unless eqy proves it again. In all, 28 mutants are killed, 1 is proved equivalent and 1 is waived (``dv/mutants/waivers.tsv``). The draw is random over the candidate lines of all units, and none of the four new rows fell in kb_sched or kb_supd, so the rebuilt units carry no mutant at present. The waiver of m11 rests on reasoning and not on a proof: the marker countdown restarts from all ones instead of zero after a loss of lock, reaches its due value 30 cycles later, and a mark needs the LOCK state, which takes at least two block intervals to regain. The eqy configuration of m32 has not yet been shown to reject a real fault of the same partition.
+A row that has a proof in ``dv/mutants/eqy`` runs only that proof in ``make mutants``, since no test can kill an equivalent mutant, and it counts as survived unless eqy proves it again. In all, 28 mutants are killed, 1 is proved equivalent and 1 is waived (``dv/mutants/waivers.tsv``). The draw is random over the candidate lines of all units, and none of the four new rows fell in kb_sched or kb_supd, so the rebuilt units carry no mutant at present. The waiver of m11 rests on reasoning and not on a proof: the marker countdown restarts from all ones instead of zero after a loss of lock, reaches its due value 30 cycles later, and a mark needs the LOCK state, which takes at least two block intervals to regain. The eqy configuration of m32 rejects a real fault of the same partition. ``dv/mutants/eqy/prove.sh --reject m32`` applies the deliberate test bug of ``dv/mutants/eqy/m32.reject`` (the good count starts from all ones instead of zero on the entry into CONFIRM, so lock takes more good compares) to the gate copy instead of the mutant and passes only when PDR finds the partition not equivalent. It did so for the partition of ``speculating_reg`` in about 10 minutes on a loaded machine, while every other partition was still proved equivalent. This check runs outside ``make mutants``.

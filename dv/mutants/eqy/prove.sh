@@ -1,6 +1,14 @@
 #!/bin/bash
-# usage: dv/mutants/eqy/prove.sh m32
+# usage: dv/mutants/eqy/prove.sh [--reject] m32
+# --reject applies the real fault of <id>.reject instead of the mutant, and passes
+# only when eqy finds the two designs not equivalent
 set -u
+
+reject=0
+if [ "${1:-}" = --reject ]; then
+  reject=1
+  shift
+fi
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 table="$root/dv/mutants/mutants.tsv"
@@ -19,8 +27,11 @@ status=0
 for id in "$@"; do
   config="$root/dv/mutants/eqy/$id.eqy"
   row=$(awk -F '\t' -v id="$id" '$1 == id' "$table")
+  if [ $reject -eq 1 ]; then
+    row=$(grep -v '^#' "$root/dv/mutants/eqy/$id.reject" 2> /dev/null | head -1)
+  fi
   if [ ! -f "$config" ] || [ -z "$row" ]; then
-    echo "$id: no table row or no $id.eqy" >&2
+    echo "$id: no table row, no $id.reject or no $id.eqy" >&2
     status=1
     continue
   fi
@@ -30,6 +41,7 @@ for id in "$@"; do
   new=$(printf '%s\n' "$row" | cut -f7)
 
   dir="$build/mutants-eqy/$id"
+  [ $reject -eq 1 ] && dir="$dir-reject"
   rm -rf "$dir"
   mkdir -p "$dir/gold" "$dir/gate"
   cp -r "$root/rtl" "$dir/gold/rtl"
@@ -58,6 +70,16 @@ for id in "$@"; do
   rc=$?
   seconds=$(( $(date +%s) - start ))
   result=$(grep -E 'DONE \(' "$dir/eqy.log" | tail -1)
+  if [ $reject -eq 1 ]; then
+    # only a counterexample counts as a rejection, never a crash or an undecided strategy
+    if [ $rc -ne 0 ] && grep -q "using strategy 'pdr': partitions not equivalent" "$dir/eqy.log"; then
+      echo "$id: real fault rejected, ${seconds} s: $(grep -E 'Failed to prove equivalence of partition' "$dir/eqy.log" | head -1)"
+    else
+      echo "$id: real fault not rejected (rc $rc), ${seconds} s: ${result:-no result}" >&2
+      status=1
+    fi
+    continue
+  fi
   if [ $rc -eq 0 ] && [ -f "$dir/work/PASS" ] && grep -q 'Successfully proved designs equivalent' "$dir/eqy.log"; then
     echo "$id: equivalent, ${seconds} s: $result"
   else
