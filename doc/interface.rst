@@ -177,14 +177,26 @@ Retirement
 
 Retirement runs on a timer per carrier and never waits for decoding. When the line word that holds bit 0 of a block's marker is taken (at cycle T), a timer is armed for that block. Row r of the block is read at cycle T + 5850 + floor(19 r / 10) + K_READ, where K_READ is a fixed pipeline constant of the design of at most 4 cycles. A larger constant would let arriving rows at the nominal rate pile up in the ingress buffer. Row 509 is read 967 cycles after row 0, so the reads of one block end before those of the next begin.
 
-The read of row r of a retiring block always comes before the write of row r of the block that arrives in the same slot. The retiring block of a carrier is the oldest block in its window that has not been read completely, and N is the number of its rows read so far. A bit is retired when its block has been read completely, or when it lies in the retiring block in a row below N + G, with the guard G = 16. A correction that would flip a retired bit is rejected whole. The first client word of block n is presented at T + 5850 + K_OUT for every block n >= 2, where K_OUT = 10 is a fixed constant of the design, as long as the client was ready for every word of the previous block. The constant is given in the README with the test that measured it.
+The block whose rows are being read is the retiring block. The read of row r of a retiring block always comes before the write of row r of the block that arrives in the same slot. The first client word of block n is presented at T + 5850 + K_OUT for every block n >= 2, where K_OUT = 10 is a fixed constant of the design, as long as the client was ready for every word of the previous block. The constant is given in the README with the test that measured it.
+
+A row counts as retired from a fixed number of cycles before its read. With t_r the read cycle of row r of a block, the row is retired in every cycle t >= t_r - L, with the guard L = 27 cycles given under Guard. This holds for every block whose timer is armed, so the retired rows keep moving through the cycles between the reads of two blocks (about 8 at the nominal rate, more when the DSP holds valid low), and the first rows of the next block become retired while the last rows of the retiring block are still being read. A correction that would flip a retired bit is rejected whole.
+
+Because the reads of one block end before those of the next begin, the retired bits of a carrier are the bits of every block older than one block, the guard block, and the rows of the guard block below a count NG. kb_wmem shows the guard block and NG on win_retire_slot and win_retire_ng, and kb_supd judges each result against the values of the cycle of the judgment. After reset and after a flush the guard block is block 0 with NG = 0, and no row is retired until block 0 comes within L cycles of its first read.
 
 Guard
 ~~~~~
 
-Every toggle of an applied result is written to the flip plane before the retirement read of its row. kb_supd judges a result against win_retire_ng, which counts the reads up to the cycle before, and offers each write of an applied result within S_LAT = 7 cycles of the cycle in which it is judged. kb_wmem writes a toggle within L_FT = 19 cycles of ft_valid, counting every cycle its flip bank spends on retirement reads, arrival clears and earlier toggles (9 cycles as built, see doc/wmem.rst). Reads can therefore happen in the 1 + 7 + 19 = 27 cycles from the judgment to the write. Reads of one block are 2 cycles apart except once in ten rows, so 27 cycles hold at most 15 reads. The reads then reach at most row N + 14 of the retiring block, while a toggle that passed the judgment is for row N + 16 or later, so G = 16 covers the path with one row to spare.
+Every toggle of an applied result is written to the flip plane before the retirement read of its row. The guard L is the longest time from the judgment of a result to the write of its toggles:
 
-The guard counts rows of the retiring block only. The reads of the next block begin about 8 cycles after the last read of the retiring block, and none of its rows is retired before that, so a toggle validated near the end of a block's reads for one of the first rows of the next block is not covered (see doc/known_issues.rst).
+====================================================  =======================
+step                                                  cycles
+====================================================  =======================
+the cycle of the judgment                             1
+kb_supd offers the toggle on ft_valid (S_LAT)         at most 7
+kb_wmem writes the toggle (L_FT)                      at most 19 (9 as built)
+====================================================  =======================
+
+A result judged in cycle t therefore has written its toggles by the end of cycle t + 26. A row that is not retired in cycle t is read in cycle t + L + 1 or later, so the write comes first with one cycle to spare. kb_wmem counts every cycle its flip bank spends on retirement reads, arrival clears and earlier toggles in L_FT (see doc/wmem.rst). The guard is stated in cycles, so it does not depend on the row pacing or on how many rows fall into L.
 
 Client output
 ~~~~~~~~~~~~~
@@ -239,11 +251,11 @@ Under saturation (all four carriers active with skipping off) each carrier recei
 Decode and update
 ~~~~~~~~~~~~~~~~~
 
-An issued codeword's syndrome is read from the store together with its version tag and decoded. The position limit sent with it follows from the retirement rule, with NG = min(ROWS, N + G):
+An issued codeword's syndrome is read from the store together with its version tag and decoded. The position limit sent with it follows from the retirement rule, with the guard block and NG of the cycle of the grant:
 
-* 2 ROWS - NG when the left half of the codeword's set is the retiring block;
-* 0 when the right half is the retiring block and the codeword's row is below NG, and ROWS for the other rows of that set (its left half has been read completely);
-* 2 ROWS otherwise. A result with a corrected outcome is validated before it is applied.
+* 2 ROWS - NG when the left half of the codeword's set is the guard block;
+* 0 when the right half is the guard block and the codeword's row is below NG, and ROWS for the other rows of that set (its left half is retired completely);
+* 2 ROWS otherwise. A result with a corrected outcome is validated before it is applied, and the judgment rejects any retired position that this limit lets through.
 
 Results of one carrier are judged in one serial order: the order in which they return from the engines, and lane order among results that return in the same cycle. Up to four results of a carrier are judged per cycle, each against the state left by every earlier result of the carrier in that order, including those judged in the same cycle and those whose writes still wait in a queue. A result is judged only when its carrier holds room for every write it can cause (a toggle and a crossing delta per flip, and its own delta) in the write queues of its banks, and flip credit for its flips. A result may wait for room or credit, but it never waits for a particular bank cycle, and nothing that follows judging waits. A judged result is applied when all of the following hold:
 
@@ -408,8 +420,8 @@ win_gen           6 x GEN_W           generation of each syndrome slot, incremen
 win_active        6                   syndrome slots holding active sets
 win_forming       SLOT_W              slot of the forming set
 win_oldest        SLOT_W              slot of the oldest active set
-win_retire_slot   SLOT_W              block slot of the retiring block
-win_retire_ng     ROW_W + 1           min(ROWS, N + G) for the retiring block
+win_retire_slot   SLOT_W              block slot of the guard block
+win_retire_ng     ROW_W + 1           NG, the rows of the guard block that count as retired (0 to ROWS)
 win_leave         1                   strobe: win_oldest leaves and the forming set becomes active
 win_clearing      1                   the syndrome store clear is running
 ================  ==================  ========================================================================
@@ -421,7 +433,7 @@ Rows and retirement
 
 kb_rxsync hands rows to kb_wmem and kb_syn with a valid and ready handshake (``row_valid``, ``row_ready``, ``row_data`` of ROWS bits with column C in bit C, ``row_index``, ``row_block0`` set for the rows of block 0 after lock). kb_wmem drives row_ready, and kb_syn takes every row that moves. kb_rxsync also sends ``mark_valid`` in the cycle the line word holding marker bit 0 of a block in LOCK is taken, with ``mark_block`` (block number after lock, saturating at 3), and ``flush`` with ``flush_cause``.
 
-kb_out reads rows of the retiring block from kb_wmem with ``ret_valid``, ``ret_slot`` and ``ret_row``. The data plane row and flip plane row return exactly RET_LAT cycles later on ``ret_data`` and ``ret_flip``. kb_wmem makes the arriving row wait until its row number has been read from the slot, and for one more cycle when a retirement read of the same slot and row parity is made in the cycle it is offered.
+kb_out reads rows of the retiring block from kb_wmem with ``ret_valid``, ``ret_slot`` and ``ret_row``. The data plane row and flip plane row return exactly RET_LAT cycles later on ``ret_data`` and ``ret_flip``. kb_out also names every row exactly L + 1 = 28 cycles before its read (``guard_valid``, ``guard_slot``, ``guard_row``), from the same timer and with the same row pacing, so the guard strobes of the next block can come while the current block is still read. kb_wmem sets win_retire_slot to guard_slot and win_retire_ng to guard_row + 1 in the cycle after each guard strobe, and keeps them otherwise, so a row counts as retired from L cycles before its read. kb_wmem makes the arriving row wait until its row number has been read from the slot, and for one more cycle when a retirement read of the same slot and row parity is made in the cycle it is offered.
 
 Syndrome deltas
 ~~~~~~~~~~~~~~~
