@@ -3,7 +3,6 @@
 module kb_wmem #(
     parameter ROWS       = `KB_ROWS,
     parameter LANES      = `KB_LANES,
-    parameter GUARD      = `KB_GUARD,
     parameter SD_CREDITS = `KB_SD_CREDITS,
     parameter FT_CREDITS = `KB_FT_CREDITS,
     parameter ADDR_W     = `KB_SLOT_W + $clog2((ROWS + LANES - 1) / LANES)
@@ -25,6 +24,11 @@ module kb_wmem #(
     input  wire [ `KB_ROW_W-1:0] ret_row,
     output wire [      ROWS-1:0] ret_data,
     output wire [      ROWS-1:0] ret_flip,
+
+    // guard strobes from kb_out, each LEAD cycles ahead of the read of its row
+    input wire                  guard_valid,
+    input wire [`KB_SLOT_W-1:0] guard_slot,
+    input wire [ `KB_ROW_W-1:0] guard_row,
 
     // deltas from kb_syn
     input wire                  syn_valid,
@@ -118,7 +122,6 @@ module kb_wmem #(
 
   kb_wmem_ctrl #(
       .ROWS(ROWS),
-      .GUARD(GUARD),
       .ADDR_W(ADDR_W),
       .CLEARS(CLEARS),
       .FLIP_ADDR_W(BANK_ADDR_W)
@@ -136,6 +139,9 @@ module kb_wmem #(
       .ret_valid      (ret_valid),
       .ret_slot       (ret_slot),
       .ret_row        (ret_row),
+      .guard_valid    (guard_valid),
+      .guard_slot     (guard_slot),
+      .guard_row      (guard_row),
       .clear_row_valid(clear_row_valid),
       .clear_row_slot (clear_row_slot),
       .clear_row_phase(clear_row_phase),

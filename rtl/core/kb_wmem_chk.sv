@@ -3,7 +3,7 @@
 module kb_wmem_chk #(
     parameter int ROWS       = `KB_ROWS,
     parameter int LANES      = `KB_LANES,
-    parameter int GUARD      = `KB_GUARD,
+    parameter int GUARD      = `KB_GUARD_CYCLES,
     parameter int SD_CREDITS = 4,
     parameter int FT_CREDITS = 4,
     parameter int ADDR_W     = 8
@@ -20,6 +20,10 @@ module kb_wmem_chk #(
     input logic                  ret_valid,
     input logic [`KB_SLOT_W-1:0] ret_slot,
     input logic [ `KB_ROW_W-1:0] ret_row,
+
+    input logic                  guard_valid,
+    input logic [`KB_SLOT_W-1:0] guard_slot,
+    input logic [ `KB_ROW_W-1:0] guard_row,
 
     input logic                  syn_valid,
     input logic [ `KB_ROW_W-1:0] syn_row,
@@ -360,15 +364,49 @@ module kb_wmem_chk #(
 
   assert property (row_move && row_block0 |-> !later_block);
 
-  // retiring block and its guard
-  function automatic int guard_of(input int rows_read);
-    return (rows_read + GUARD > ROWS) ? ROWS : rows_read + GUARD;
-  endfunction
+  // guard block and its rows, one cycle after each guard strobe
+  assert property (flush |=> win_retire_slot == '0 && win_retire_ng == '0);
+  assert property (guard_valid && !flush |=> win_retire_slot == $past(
+      guard_slot
+  ) && int'(win_retire_ng) == int'($past(
+      guard_row
+  )) + 1);
+  assert property (!guard_valid && !flush |=> $stable(win_retire_slot) && $stable(win_retire_ng));
+  assert property (guard_valid |-> (int'(guard_slot) < SLOTS) && (int'(guard_row) < ROWS));
 
-  assert property (int'(win_retire_ng) == guard_of(read_count[win_retire_slot]));
-  assert property (!flush && !(ret_valid && (int'(ret_row) == ROWS - 1)) |=> $stable(
-      win_retire_slot
-  ));
+  // every read finds its row retired since GUARD cycles before
+  logic [SLOT_W-1:0] guard_slot_history[GUARD];
+  logic [ROW_W:0] guard_ng_history[GUARD];
+  logic [SLOT_W-1:0] ret_next_slot;
+  logic [SLOT_W-1:0] ret_after_slot;
+
+  always_ff @(posedge clk) begin
+    guard_slot_history[0] <= win_retire_slot;
+    guard_ng_history[0]   <= win_retire_ng;
+    for (int stage = 1; stage < GUARD; stage++) begin
+      guard_slot_history[stage] <= guard_slot_history[stage-1];
+      guard_ng_history[stage]   <= guard_ng_history[stage-1];
+    end
+  end
+
+  assign ret_next_slot  = (ret_slot == SLOT_W'(SLOTS - 1)) ? '0 : ret_slot + 1'b1;
+  assign ret_after_slot = (ret_next_slot == SLOT_W'(SLOTS - 1)) ? '0 : ret_next_slot + 1'b1;
+
+  read_retired_in_time :
+  assert property (ret_valid |->
+                   (guard_slot_history[GUARD-1] == ret_slot &&
+                    int'(ret_row) < int'(guard_ng_history[GUARD-1])) ||
+                   guard_slot_history[GUARD-1] == ret_next_slot ||
+                   guard_slot_history[GUARD-1] == ret_after_slot)
+  else
+    $error(
+        "read of slot %0d row %0d: not retired %0d cycles before, guard slot %0d NG %0d",
+        ret_slot,
+        ret_row,
+        GUARD,
+        guard_slot_history[GUARD-1],
+        guard_ng_history[GUARD-1]
+    );
 
   // reads of one block come in row order
   assert property (ret_valid |-> int'(ret_row) >= read_count[ret_slot] || ret_row == '0);
@@ -414,6 +452,7 @@ module kb_wmem_chk #(
 
       cov_toggle_merged :
       cover property (toggle_written[2*bank+:2] == 2'd2);
+      toggle_before_read :
       assert property (toggle_write[bank] |-> write_row >= read_now[SLOT])
       else $error("flip bank %0d: toggle of row %0d after its retirement read", bank, write_row);
       assert property (toggle_write[bank] |-> !arriving_now[SLOT] || write_row >= arrived_now[SLOT])
@@ -491,7 +530,6 @@ endmodule
 bind kb_wmem kb_wmem_chk #(
     .ROWS      (ROWS),
     .LANES     (LANES),
-    .GUARD     (GUARD),
     .SD_CREDITS(SD_CREDITS),
     .FT_CREDITS(FT_CREDITS),
     .ADDR_W    (ADDR_W)
@@ -506,6 +544,9 @@ bind kb_wmem kb_wmem_chk #(
     .ret_valid      (ret_valid),
     .ret_slot       (ret_slot),
     .ret_row        (ret_row),
+    .guard_valid    (guard_valid),
+    .guard_slot     (guard_slot),
+    .guard_row      (guard_row),
     .syn_valid      (syn_valid),
     .syn_row        (syn_row),
     .syn_slot       (syn_slot),

@@ -2,7 +2,6 @@
 
 module kb_wmem_ctrl #(
     parameter ROWS = `KB_ROWS,
-    parameter GUARD = `KB_GUARD,
     parameter ADDR_W = 8,
     parameter CLEARS = 192,
     parameter FLIP_ADDR_W = 7
@@ -22,10 +21,13 @@ module kb_wmem_ctrl #(
     // rows of the forming slot that hold the arriving block
     output wire [`KB_ROW_W:0] forming_rows,
 
-    // retirement reads
+    // retirement reads and their guard strobes
     input wire                  ret_valid,
     input wire [`KB_SLOT_W-1:0] ret_slot,
     input wire [ `KB_ROW_W-1:0] ret_row,
+    input wire                  guard_valid,
+    input wire [`KB_SLOT_W-1:0] guard_slot,
+    input wire [ `KB_ROW_W-1:0] guard_row,
 
     // flip clear of the arriving row, one cycle after it moved
     output wire                   clear_row_valid,
@@ -65,12 +67,6 @@ module kb_wmem_ctrl #(
   localparam [ROW_W-1:0] LAST_ROW = LAST_ROW_VALUE[ROW_W-1:0];
   localparam integer LAST_CLEAR_VALUE = CLEARS - 1;
   localparam [ADDR_W-1:0] LAST_CLEAR = LAST_CLEAR_VALUE[ADDR_W-1:0];
-  localparam integer ROWS_VALUE = ROWS;
-  localparam integer GUARD_VALUE = GUARD;
-  localparam [COUNT_W-1:0] ROWS_COUNT = ROWS_VALUE[COUNT_W-1:0];
-  localparam [COUNT_W-1:0] GUARD_COUNT = GUARD_VALUE[COUNT_W-1:0];
-  localparam integer FIRST_NG_VALUE = (GUARD < ROWS) ? GUARD : ROWS;
-  localparam [COUNT_W-1:0] FIRST_NG = FIRST_NG_VALUE[COUNT_W-1:0];
 
   function automatic [SLOT_W-1:0] slot_inc;
     input [SLOT_W-1:0] slot;
@@ -85,9 +81,6 @@ module kb_wmem_ctrl #(
   reg [SLOT_W-1:0] forming_reg;
   reg [SLOT_W-1:0] oldest_reg;
   reg [SLOT_W-1:0] retire_slot_reg;
-  reg [SLOT_W-1:0] retire_slot_next;
-  reg [COUNT_W-1:0] retire_rows_next;
-  reg [COUNT_W-1:0] retire_ng_next;
   reg [COUNT_W-1:0] retire_ng_reg;
   reg clearing_reg;
   reg [ADDR_W-1:0] clear_addr_reg;
@@ -149,29 +142,6 @@ module kb_wmem_ctrl #(
     end
   end
 
-  // retiring block: reads come in order, so the last row moves it to the next slot
-  always @(*) begin
-    retire_slot_next = retire_slot_reg;
-    retire_rows_next = {COUNT_W{1'b0}};
-    retire_ng_next   = retire_ng_reg;
-    if (flush) begin
-      retire_slot_next = {SLOT_W{1'b0}};
-      retire_ng_next   = FIRST_NG;
-    end else if (ret_valid) begin
-      if (ret_row == LAST_ROW) begin
-        retire_slot_next = slot_inc(ret_slot);
-        retire_rows_next = {COUNT_W{1'b0}};
-      end else begin
-        retire_slot_next = ret_slot;
-        retire_rows_next = {1'b0, ret_row} + 1'b1;
-      end
-      retire_ng_next = retire_rows_next + GUARD_COUNT;
-      if (retire_ng_next > ROWS_COUNT) begin
-        retire_ng_next = ROWS_COUNT;
-      end
-    end
-  end
-
   // window state
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -181,7 +151,7 @@ module kb_wmem_ctrl #(
       forming_reg <= FIRST_SET_SLOT;
       oldest_reg <= FIRST_SET_SLOT;
       retire_slot_reg <= {SLOT_W{1'b0}};
-      retire_ng_reg <= FIRST_NG;
+      retire_ng_reg <= {COUNT_W{1'b0}};
       clearing_reg <= 1'b1;
       clear_addr_reg <= {ADDR_W{1'b0}};
       blocks_reg <= {SLOT_W{1'b0}};
@@ -191,9 +161,16 @@ module kb_wmem_ctrl #(
       read_count_reg <= {SLOTS * COUNT_W{1'b0}};
       forming_rows_reg <= {COUNT_W{1'b0}};
     end else begin
-      read_count_reg  <= read_count_next;
-      retire_slot_reg <= retire_slot_next;
-      retire_ng_reg   <= retire_ng_next;
+      read_count_reg <= read_count_next;
+
+      // guard block and its rows counted as retired, from the guard strobes of kb_out
+      if (flush) begin
+        retire_slot_reg <= {SLOT_W{1'b0}};
+        retire_ng_reg   <= {COUNT_W{1'b0}};
+      end else if (guard_valid) begin
+        retire_slot_reg <= guard_slot;
+        retire_ng_reg   <= {1'b0, guard_row} + 1'b1;
+      end
 
       if (flush) begin
         epoch_reg <= epoch_reg + 1'b1;

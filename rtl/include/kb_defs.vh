@@ -17,7 +17,6 @@
 `define KB_SLOT_W 3
 `define KB_ACTIVE_SETS 5
 `define KB_DELAY 5850
-`define KB_GUARD 16
 `define KB_ROW_TIMEOUT 64
 `define KB_PRIMING_BLOCKS 3
 `define KB_RETIRE_NUM 19
@@ -54,6 +53,10 @@
 `define KB_RESULT_ENTRIES 24
 `define KB_WRITE_DEPTH 4
 `define KB_S_LAT 7
+
+// guard in cycles: the judgment cycle, S_LAT and the longest toggle write time L_FT
+`define KB_L_FT 19
+`define KB_GUARD_CYCLES (1 + `KB_S_LAT + `KB_L_FT)
 
 // proof size
 `define KB_PROOF_CARRIERS 2

@@ -4,7 +4,8 @@ module kb_out #(
     parameter ROWS     = `KB_ROWS,
     parameter DELAY    = `KB_DELAY,
     parameter MARK_LAT = 16,
-    parameter RET_LAT  = 2
+    parameter RET_LAT  = 2,
+    parameter GUARD    = `KB_GUARD_CYCLES
 ) (
     input wire clk,
     input wire rst_n,
@@ -13,6 +14,10 @@ module kb_out #(
     input wire        mark_valid,
     input wire [ 1:0] mark_block,
     input wire [15:0] bp_limit,
+
+    output reg                   guard_valid,
+    output reg  [`KB_SLOT_W-1:0] guard_slot,
+    output reg  [ `KB_ROW_W-1:0] guard_row,
 
     output reg                   ret_valid,
     output reg  [`KB_SLOT_W-1:0] ret_slot,
@@ -44,12 +49,14 @@ module kb_out #(
   localparam COUNT_W = $clog2(ROWS + 1);
   localparam BUFFER_WORDS = `KB_CLIENT_BUFFER_WORDS;
 
-  // read of row 0 trails the marker word by DELAY + K_READ cycles
+  // read of row 0 trails the marker word by DELAY + K_READ cycles, and its guard strobe leads
+  // the read by LEAD cycles, because kb_wmem shows the guard one cycle after the strobe
   localparam K_READ = 0;
+  localparam LEAD = GUARD + 1;
   localparam TIMERS = 7;
   localparam TIME_W = $clog2(DELAY) + 1;
   localparam TIMER_W = TIME_W + SLOT_W + 1;
-  localparam [TIME_W-1:0] ARM_AHEAD = DELAY + K_READ - MARK_LAT - 1;
+  localparam [TIME_W-1:0] ARM_AHEAD = DELAY + K_READ - MARK_LAT - 1 - LEAD;
   localparam [1:0] FIRST_DELIVERED = `KB_PRIMING_BLOCKS;
 
   // row r is read floor(NUM r / DEN) cycles after row 0, with DEN <= NUM < 2 DEN
@@ -122,13 +129,13 @@ module kb_out #(
     end
   end
 
-  // read sequence
+  // guard sequence, LEAD cycles ahead of the reads
   reg active_reg;
   reg wait_reg;
   reg [ACC_W-1:0] acc_reg;
   reg [ROW_W-1:0] next_row_reg;
   reg [SLOT_W-1:0] slot_reg;
-  reg deliver_reg;
+  reg handoff_deliver_reg;
 
   assign fire_first = head_due && !active_reg && !flush;
   wire fire_next = active_reg && !wait_reg && !flush;
@@ -138,17 +145,17 @@ module kb_out #(
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      active_reg   <= 1'b0;
-      wait_reg     <= 1'b0;
-      acc_reg      <= {ACC_W{1'b0}};
-      next_row_reg <= {ROW_W{1'b0}};
-      slot_reg     <= {SLOT_W{1'b0}};
-      deliver_reg  <= 1'b0;
-      ret_valid    <= 1'b0;
-      ret_slot     <= {SLOT_W{1'b0}};
-      ret_row      <= {ROW_W{1'b0}};
+      active_reg          <= 1'b0;
+      wait_reg            <= 1'b0;
+      acc_reg             <= {ACC_W{1'b0}};
+      next_row_reg        <= {ROW_W{1'b0}};
+      slot_reg            <= {SLOT_W{1'b0}};
+      handoff_deliver_reg <= 1'b0;
+      guard_valid         <= 1'b0;
+      guard_slot          <= {SLOT_W{1'b0}};
+      guard_row           <= {ROW_W{1'b0}};
     end else begin
-      ret_valid <= fire_first || fire_next;
+      guard_valid <= fire_first || fire_next;
       if (fire_first || fire_next) begin
         wait_reg <= two_cycles;
         acc_reg  <= two_cycles ? acc_sum - ACC_WRAP : acc_sum;
@@ -156,17 +163,46 @@ module kb_out #(
         wait_reg <= 1'b0;
       end
       if (fire_first) begin
-        active_reg   <= 1'b1;
-        next_row_reg <= {{(ROW_W - 1) {1'b0}}, 1'b1};
-        slot_reg     <= head_slot;
-        deliver_reg  <= head_deliver;
-        ret_slot     <= head_slot;
-        ret_row      <= {ROW_W{1'b0}};
+        active_reg          <= 1'b1;
+        next_row_reg        <= {{(ROW_W - 1) {1'b0}}, 1'b1};
+        slot_reg            <= head_slot;
+        handoff_deliver_reg <= head_deliver;
+        guard_slot          <= head_slot;
+        guard_row           <= {ROW_W{1'b0}};
       end else if (fire_next) begin
         active_reg   <= next_row_reg != LAST_ROW;
         next_row_reg <= next_row_reg + 1'b1;
-        ret_slot     <= slot_reg;
-        ret_row      <= next_row_reg;
+        guard_slot   <= slot_reg;
+        guard_row    <= next_row_reg;
+      end
+    end
+  end
+
+  // read sequence: the guard strobes delayed by LEAD cycles. The slot and delivery of a block
+  // wait in the handoff registers, which the next block's first strobe overwrites at least
+  // 968 cycles later.
+  reg [LEAD-2:0] lead_valid_reg;
+  reg [LEAD-2:0] lead_first_reg;
+  reg deliver_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      lead_valid_reg <= {(LEAD - 1) {1'b0}};
+      lead_first_reg <= {(LEAD - 1) {1'b0}};
+      deliver_reg    <= 1'b0;
+      ret_valid      <= 1'b0;
+      ret_slot       <= {SLOT_W{1'b0}};
+      ret_row        <= {ROW_W{1'b0}};
+    end else begin
+      lead_valid_reg <= {lead_valid_reg[LEAD-3:0], guard_valid};
+      lead_first_reg <= {lead_first_reg[LEAD-3:0], guard_valid && (guard_row == {ROW_W{1'b0}})};
+      ret_valid      <= lead_valid_reg[LEAD-2];
+      if (lead_first_reg[LEAD-2]) begin
+        deliver_reg <= handoff_deliver_reg;
+        ret_slot    <= slot_reg;
+        ret_row     <= {ROW_W{1'b0}};
+      end else if (lead_valid_reg[LEAD-2]) begin
+        ret_row <= ret_row + 1'b1;
       end
     end
   end

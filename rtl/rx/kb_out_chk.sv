@@ -7,13 +7,17 @@ module kb_out_chk #(
     parameter LEVEL_W  = 7,
     parameter WORDS    = 64,
     parameter NUM      = 19,
-    parameter DEN      = 10
+    parameter DEN      = 10,
+    parameter LEAD     = 28
 ) (
     input wire                clk,
     input wire                rst_n,
     input wire                flush,
     input wire                mark_valid,
     input wire                timer_full,
+    input wire                guard_valid,
+    input wire [  SLOT_W-1:0] guard_slot,
+    input wire [   ROW_W-1:0] guard_row,
     input wire                ret_valid,
     input wire [  SLOT_W-1:0] ret_slot,
     input wire [   ROW_W-1:0] ret_row,
@@ -108,7 +112,32 @@ module kb_out_chk #(
   else $error("kb_out: row %0d read %0d cycles after row 0", ret_row, since_reg);
 
   no_read_after_flush :
-  assert property (disable iff (!rst_n) flush |=> !ret_valid);
+  assert property (disable iff (!rst_n) flush |=> !ret_valid && !guard_valid);
+
+  // every read repeats the guard strobe of its row exactly LEAD cycles later
+  reg [LEAD-1:0] strobe_valid_reg;
+  reg [SLOT_W-1:0] strobe_slot_reg[LEAD];
+  reg [ROW_W-1:0] strobe_row_reg[LEAD];
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      strobe_valid_reg <= '0;
+    end else begin
+      strobe_valid_reg <= {strobe_valid_reg[LEAD-2:0], guard_valid};
+    end
+    strobe_slot_reg[0] <= guard_slot;
+    strobe_row_reg[0]  <= guard_row;
+    for (int stage = 1; stage < LEAD; stage++) begin
+      strobe_slot_reg[stage] <= strobe_slot_reg[stage-1];
+      strobe_row_reg[stage]  <= strobe_row_reg[stage-1];
+    end
+  end
+
+  reads_follow_guard :
+  assert property (disable iff (!rst_n) ret_valid == strobe_valid_reg[LEAD-1] &&
+                   (!ret_valid || (ret_slot == strobe_slot_reg[LEAD-1] &&
+                                   ret_row == strobe_row_reg[LEAD-1])))
+  else $error("kb_out: read of slot %0d row %0d does not follow its guard strobe", ret_slot, ret_row);
 
 endmodule
 
@@ -121,13 +150,17 @@ bind kb_out kb_out_chk #(
     .LEVEL_W ($clog2(BUFFER_WORDS + 1)),
     .WORDS   (BUFFER_WORDS),
     .NUM     (NUM),
-    .DEN     (DEN)
+    .DEN     (DEN),
+    .LEAD    (LEAD)
 ) u_kb_out_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .flush        (flush),
     .mark_valid   (mark_valid),
     .timer_full   (timer_full),
+    .guard_valid  (guard_valid),
+    .guard_slot   (guard_slot),
+    .guard_row    (guard_row),
     .ret_valid    (ret_valid),
     .ret_slot     (ret_slot),
     .ret_row      (ret_row),

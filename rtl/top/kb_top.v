@@ -193,6 +193,9 @@ module kb_top #(
       wire [ROW_W-1:0] row_index;
       wire row_block0;
       wire [1:0] mark_block;
+      wire guard_valid;
+      wire [SLOT_W-1:0] guard_slot;
+      wire [ROW_W-1:0] guard_row;
       wire ret_valid;
       wire [SLOT_W-1:0] ret_slot;
       wire [ROW_W-1:0] ret_row;
@@ -302,6 +305,9 @@ module kb_top #(
           .ret_row        (ret_row),
           .ret_data       (ret_data),
           .ret_flip       (ret_flip),
+          .guard_valid    (guard_valid),
+          .guard_slot     (guard_slot),
+          .guard_row      (guard_row),
           .syn_valid      (syn_valid),
           .syn_row        (syn_row),
           .syn_slot       (syn_slot),
@@ -346,6 +352,9 @@ module kb_top #(
           .mark_valid     (mark_valid[c]),
           .mark_block     (mark_block),
           .bp_limit       (bp_limit[c*BP_LIMIT_W+:BP_LIMIT_W]),
+          .guard_valid    (guard_valid),
+          .guard_slot     (guard_slot),
+          .guard_row      (guard_row),
           .ret_valid      (ret_valid),
           .ret_slot       (ret_slot),
           .ret_row        (ret_row),
