@@ -495,19 +495,35 @@ bool Window::set_in_window(uint64_t set) const {
   return ss.set == set && (ss.active || ss.forming);
 }
 
-bool Window::is_retired(uint64_t block, int r) const {
-  if (block < next_retire_) return true;
-  if (block > next_retire_) return false;
+// rows of a block retired in cycle t: row r counts from guard cycles before its read
+int Window::guard_rows(uint64_t block, uint64_t t) const {
+  if (block < next_retire_) return config_.rows;
   const Stored& s = blocks_[block % blocks_.size()];
-  return r < std::min(config_.rows, s.read + config_.guard);
+  uint64_t start = s.marker + config_.delay + config_.k_read;
+  if (t + config_.guard < start) return 0;
+  uint64_t ahead = t + config_.guard - start;
+  uint64_t r = (ahead * config_.retire_den + config_.retire_den - 1) / config_.retire_num;
+  return int(std::min<uint64_t>(config_.rows, r + 1));
 }
 
-int Window::limit_for(uint64_t set) const {
-  const int length = 2 * config_.rows;
-  uint64_t oldest = newest_active_ >= 5 ? newest_active_ - 4 : 1;
-  if (set != oldest) return length;
-  const Stored& left = blocks_[(set - 1) % blocks_.size()];
-  return length - std::min(config_.rows, left.read + config_.guard);
+bool Window::is_retired(uint64_t block, int r, uint64_t t) const {
+  return r < guard_rows(block, t);
+}
+
+// the position limit of kb_sched, from the guard block (the newest block with a retired row,
+// or the oldest one not read completely) and its retired rows
+int Window::limit_for(uint64_t set, int r, uint64_t t) const {
+  const int rows = config_.rows;
+  uint64_t guard_block = next_retire_;
+  while (guard_block + 1 < next_marker_ && guard_rows(guard_block + 1, t) > 0) ++guard_block;
+  int ng = guard_rows(guard_block, t);
+  if (ng == 0 && guard_block > 0) {
+    --guard_block;
+    ng = rows;
+  }
+  if (set == guard_block + 1) return 2 * rows - ng;
+  if (set == guard_block) return r < ng ? 0 : rows;
+  return 2 * rows;
 }
 
 void Window::syndrome_write(int slot, int r, uint32_t delta) {
@@ -680,9 +696,9 @@ void Window::validate(uint64_t t) {
     for (int i = 0; i < res.decode.count; ++i) {
       int j = res.decode.pos[i];
       if (j < rows) {
-        retired |= is_retired(res.set, res.row);
+        retired |= is_retired(res.set, res.row, t);
       } else {
-        retired |= is_retired(res.set - 1, 2 * rows - 1 - j);
+        retired |= is_retired(res.set - 1, 2 * rows - 1 - j, t);
       }
     }
     if (retired) {
@@ -821,7 +837,7 @@ void Window::issue(uint64_t t) {
     res.set = ss.set;
     res.gen = ss.gen;
     res.row = r;
-    res.limit = limit_for(ss.set);
+    res.limit = limit_for(ss.set, r, t);
     res.decode = code_.decode(ss.syndrome[r], res.limit);
     results_.push_back(res);
 

@@ -208,7 +208,7 @@ struct WindowConfig {
   int interval = 975;
   int floor = 2550;
   int delay = 5850;
-  int guard = 16;
+  int guard = 27;  // cycles before its read from which a row counts as retired
   int retire_num = 19;
   int retire_den = 10;
   int k_read = 0;
@@ -338,8 +338,9 @@ class Window {
   bool set_in_window(uint64_t set) const;
   int slot_of(uint64_t set) const { return int(set % kSlots); }
   uint64_t read_cycle(uint64_t block, int r) const;
-  bool is_retired(uint64_t block, int r) const;
-  int limit_for(uint64_t set) const;
+  int guard_rows(uint64_t block, uint64_t t) const;
+  bool is_retired(uint64_t block, int r, uint64_t t) const;
+  int limit_for(uint64_t set, int r, uint64_t t) const;
   void syndrome_write(int slot, int r, uint32_t delta);
   void set_bit(std::array<uint64_t, 4>* map, int p, bool v);
   bool get_bit(const std::array<uint64_t, 4>& map, int p) const;

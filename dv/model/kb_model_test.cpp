@@ -462,28 +462,67 @@ void test_single_block(const Code& code) {
         block_summary(r));
 }
 
-void test_guard(const Code& code) {
-  // block 0 is only in set 1, which is the oldest set from its activation
-  for (int row : {5, 40}) {
-    LinkConfig c;
-    c.window = small_config();
-    c.lock = 1;
-    c.delivered = 2;
-    c.inject = [&](uint64_t k, Block* b) {
-      if (k == c.lock) b->flip(row, 100);
-    };
-    LinkResult r = run_link(code, c);
-    bool guarded = row < 16;
-    int set1 = -1;
-    for (const auto& leave : r.stats.leaves) {
-      if (leave.set == 1) set1 = leave.nonzero;
+// one error in row r, column 100 of block 0 after lock, decoded with the given latency
+struct GuardRun {
+  uint64_t validated = 0;
+  bool applied = false;
+  bool retired = false;
+  uint64_t flips = 0;
+};
+
+GuardRun guard_run(const Code& code, int row, int latency) {
+  WindowConfig w = small_config();
+  w.decode_latency = latency;
+  Window window(code, w);
+  GuardRun out;
+  window.set_trace([&](const TraceEvent& e) {
+    if (e.set != 1 || e.row != 100 || out.validated) return;
+    if (e.kind != TraceEvent::kApplied && e.kind != TraceEvent::kRetired) return;
+    out.validated = e.cycle;
+    out.applied = e.kind == TraceEvent::kApplied;
+    out.retired = e.kind == TraceEvent::kRetired;
+  });
+  Block zero(kRows);
+  Block first(kRows);
+  first.flip(row, 100);
+  for (uint64_t k = 0; k < 8; ++k) {
+    uint64_t base = (k + 1) * uint64_t(kBlockBits);
+    window.marker(Pacing::bit_cycle(base));
+    for (int r = 0; r < kRows; ++r) {
+      window.row(Pacing::bit_cycle(base + uint64_t(kRows) * (r + 1) - 1),
+                 (k == 0 ? first : zero).row(r));
     }
-    bool ok = guarded ? (r.stats.flips == 0 && set1 == 1 && r.stats.rejected == 1)
-                      : (r.stats.flips == 1 && set1 == 0);
-    check(ok && r.clean(),
-          format("error in row %d of the block next to retire is %s", row,
-                 guarded ? "held by the guard" : "corrected"),
-          format("flips %llu set 1 nonzero %d", (unsigned long long)r.stats.flips, set1));
+  }
+  uint64_t read_end = Pacing::bit_cycle(uint64_t(kBlockBits)) + w.delay +
+                      uint64_t(w.retire_num) * (kRows - 1) / w.retire_den + w.k_read;
+  window.run_until(read_end + 8);
+  out.flips = window.stats().flips;
+  return out;
+}
+
+void test_guard(const Code& code) {
+  // a row is retired from guard cycles before its read: a result validated one cycle earlier
+  // is applied, one validated in that cycle is held
+  const WindowConfig w = small_config();
+  const uint64_t marker = Pacing::bit_cycle(uint64_t(kBlockBits));
+  for (int row : {0, 5, 40}) {
+    GuardRun probe = guard_run(code, row, w.decode_latency);
+    uint64_t issue = probe.validated - w.decode_latency;
+    uint64_t read = marker + w.delay + uint64_t(w.retire_num) * row / w.retire_den + w.k_read;
+    int latency = int(read - w.guard - issue);
+    GuardRun before = guard_run(code, row, latency - 1);
+    GuardRun at = guard_run(code, row, latency);
+    bool ok = probe.applied && probe.flips == 1 && before.applied && before.flips == 1 &&
+              before.validated + w.guard + 1 == read && at.retired && at.flips == 0 &&
+              at.validated + w.guard == read;
+    check(ok,
+          format("error in row %d of block 0 is corrected until %d cycles before its read, "
+                 "then held by the guard",
+                 row, w.guard),
+          format("read %llu, validated %llu and %llu, flips %llu and %llu",
+                 (unsigned long long)read, (unsigned long long)before.validated,
+                 (unsigned long long)at.validated, (unsigned long long)before.flips,
+                 (unsigned long long)at.flips));
   }
 }
 

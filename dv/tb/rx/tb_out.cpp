@@ -40,6 +40,8 @@ constexpr uint64_t kMarkLat = 16;
 constexpr uint64_t kRetLat = 2;
 constexpr uint64_t kReadLat = 0;
 constexpr uint64_t kOutLat = 10;
+// guard strobes lead the reads by the guard of 27 cycles plus the cycle kb_wmem registers them
+constexpr uint64_t kLead = 28;
 
 int passed = 0;
 int failed = 0;
@@ -192,6 +194,7 @@ class OutBench {
     marks_.push_back({t + kMarkLat, int(std::min<uint64_t>(after_lock, 3))});
     for (int r = 0; r < kRows; ++r) {
       reads_.push_back({t + kDelay + read_offset(r) + kReadLat, n, r, int(after_lock % kSlots)});
+      guards_.push_back({t + kDelay + read_offset(r) + kReadLat - kLead, n, r, int(after_lock % kSlots)});
     }
   }
 
@@ -221,6 +224,7 @@ class OutBench {
       flush_cycles_.push_back(cycle);
       // reads not yet issued are cancelled
       while (!reads_.empty() && reads_.back().cycle > cycle) reads_.pop_back();
+      while (!guards_.empty() && guards_.back().cycle > cycle) guards_.pop_back();
       marks_.clear();
     }
     t.flush = flush;
@@ -265,6 +269,7 @@ class OutBench {
     for (int k = 0; k < cycles; ++k) step();
     reset = false;
     reads_.clear();
+    guards_.clear();
     returns_.clear();
     marks_.clear();
   }
@@ -297,6 +302,25 @@ class OutBench {
   }
 
   void sample(Vkb_out& t, bool take) {
+    // guard strobes, kLead cycles ahead of the same schedule
+    if (t.guard_valid) {
+      bool ok = !guards_.empty() && guards_.front().cycle == cycle &&
+                t.guard_row == unsigned(guards_.front().row) &&
+                t.guard_slot == unsigned(guards_.front().slot);
+      if (!ok && bad_reads_++ < 4) {
+        printf("  [%s] guard strobe at %" PRIu64 " slot %u row %u, expected %" PRIu64 " row %d\n",
+               log.test.c_str(), cycle, unsigned(t.guard_slot), unsigned(t.guard_row),
+               guards_.empty() ? 0 : guards_.front().cycle, guards_.empty() ? -1 : guards_.front().row);
+      }
+      if (!guards_.empty()) guards_.pop_front();
+    } else if (!guards_.empty() && guards_.front().cycle == cycle) {
+      if (bad_reads_++ < 4) {
+        printf("  [%s] no guard strobe at %" PRIu64 " of row %d\n", log.test.c_str(), cycle,
+               guards_.front().row);
+      }
+      guards_.pop_front();
+    }
+
     // retirement reads against the schedule
     if (t.ret_valid) {
       bool ok = !reads_.empty() && reads_.front().cycle == cycle &&
@@ -343,6 +367,7 @@ class OutBench {
   kb::Transmitter tx_;
   std::deque<Mark> marks_;
   std::deque<Read> reads_;
+  std::deque<Read> guards_;
   std::deque<Read> returns_;
   std::vector<uint64_t> flushes_;
   std::vector<uint64_t> flush_cycles_;

@@ -24,9 +24,6 @@
 #ifndef T_FT_CREDITS
 #define T_FT_CREDITS 4
 #endif
-#ifndef T_GUARD
-#define T_GUARD 16
-#endif
 #ifndef T_SCALE
 #define T_SCALE 1
 #endif
@@ -37,7 +34,6 @@ constexpr int kRows = T_ROWS;
 constexpr int kLanes = T_LANES;
 constexpr int kSdCredits = T_SD_CREDITS;
 constexpr int kFtCredits = T_FT_CREDITS;
-constexpr int kGuard = T_GUARD;
 constexpr int kSlots = 6;
 constexpr int kFlipBanks = 24;
 constexpr int kSlotW = 3;
@@ -64,11 +60,14 @@ constexpr int kRdLat = 2;
 constexpr int kLft = 2 * kFtCredits + 1 + kFtCredits % 2;
 // kb_supd offers a validated toggle at most this many cycles after validation
 constexpr int kSLat = 7;
+// a row counts as retired from kGuard cycles before its read, one cycle after its guard strobe
+constexpr int kGuard = 1 + kSLat + 19;
+constexpr int kLead = kGuard + 1;
+// toggles of the guard carry case aim at these rows of the next block
+constexpr int kCarryRows = 26;
 
 // mock kb_syn latency from row move to delta
 constexpr int kSynLat = 3;
-// rows kept between a toggle and the next retirement read of its block
-constexpr int kMargin = kLft + 2;
 
 // bit access on verilated ports of any width
 template <typename T>
@@ -144,6 +143,7 @@ struct Knobs {
   double p_leave_delta = 0.0;   // deltas to the leaving slot in the cycle of the leave
   int retire_delay = 4;         // cycles from the completion of block b + 5 to the reads of block b
   int retire_pace = 0;          // 0: floor(19 r / 10), 1: random 1 to 3 cycles, 2: every cycle
+  std::vector<int> read_gaps;   // idle cycles between the reads of two blocks, in turn
   std::vector<long> flushes;    // cycles of a flush
   double p_flush = 0.0;         // random flush per cycle
   bool zero_reads = false;      // no deltas at all, every read returns zero
@@ -151,6 +151,7 @@ struct Knobs {
   int quiet_length = 24;
   bool guard_fill = false;      // one flip bank kept full of toggles just outside the guard
   bool next_block_fill = false;  // toggles of the first rows of the next block near the end of a block's reads
+                                 // and through the read gap
   int drain_lane = -1;          // lane read every cycle and sent a delta whenever it has credit
   double p_stale_toggle = 0.0;  // toggles into rewritten rows, which kb_wmem must drop
   bool explicit_only = false;   // run only when named with +test=
@@ -184,6 +185,12 @@ struct RetExpect {
   long cycle;
   Row data;
   Row flip;
+};
+
+struct ReadEvent {
+  long cycle;
+  int block;
+  int row;
 };
 
 class Bench {
@@ -231,13 +238,23 @@ class Bench {
   std::map<int, long> done_cycle_;
   std::map<int, int> reads_;
 
-  // retirement reader
+  // guard sequence of kb_out, and the reads that follow it kLead cycles later
   int ret_block_ = 0;
   int ret_row_ = 0;
   long ret_next_ = -1;
   long ret_start_ = -1;
+  long guard_last_ = -1;
+  int gap_index_ = 0;
+  int guard_strobe_block_ = -1;
+  int guard_strobe_row_ = 0;
+  int guard_block_ = 0;
+  int guard_ng_ = 0;
+  std::deque<ReadEvent> read_plan_;
   int ret_read_block_ = -1;
   int ret_read_rows_ = 0;
+  std::map<int, int> gap_seen_;
+  long carry_cycles_ = 0;
+  long carry_idle_ = 0;
 
   // planes
   std::vector<Row> data_[kSlots];
@@ -297,6 +314,10 @@ class Bench {
   int block_gen(int slot) const {
     return slot == slot_of_set(forming_set_) ? (gen_[slot] + 15) % 16 : gen_[slot];
   }
+  // the guard as kb_wmem shows it in this cycle
+  bool retired(int block, int row) const {
+    return block < guard_block_ || (block == guard_block_ && row < guard_ng_);
+  }
   int reads_of(int block) const {
     auto found = reads_.find(block);
     return found == reads_.end() ? 0 : found->second;
@@ -340,6 +361,11 @@ void Bench::reset_model() {
   ret_row_ = 0;
   ret_next_ = -1;
   ret_start_ = -1;
+  guard_last_ = -1;
+  gap_index_ = 0;
+  guard_block_ = 0;
+  guard_ng_ = 0;
+  read_plan_.clear();
   for (int slot = 0; slot < kSlots; slot++) {
     data_[slot].assign(kRows, zero_row());
     flip_[slot].assign(kRows, zero_row());
@@ -377,6 +403,7 @@ void Bench::reset_dut() {
   top_->flush = 0;
   top_->row_valid = 0;
   top_->ret_valid = 0;
+  top_->guard_valid = 0;
   top_->syn_valid = 0;
   put_bits(top_->sd_valid, 0, kLanes, 0);
   put_bits(top_->ft_valid, 0, kFlipBanks, 0);
@@ -403,28 +430,39 @@ void Bench::drive_rows() {
 }
 
 void Bench::drive_retirement() {
-  top_->ret_valid = 0;
-  ret_read_block_ = -1;
+  // guard strobes
+  top_->guard_valid = 0;
+  guard_strobe_block_ = -1;
   if (ret_next_ < 0) {
     auto found = done_cycle_.find(ret_block_ + 5);
+    bool gapped = !knobs_.read_gaps.empty() && guard_last_ >= 0;
+    if (gapped) found = done_cycle_.find(ret_block_ + 4);
     if (found != done_cycle_.end()) {
       ret_start_ = std::max(found->second + knobs_.retire_delay, cycle_);
+      if (gapped) {
+        int gap = knobs_.read_gaps[gap_index_ % knobs_.read_gaps.size()];
+        ret_start_ = std::max(ret_start_, guard_last_ + 1 + gap);
+      }
       ret_next_ = ret_start_;
       ret_row_ = 0;
     }
   }
   if (ret_next_ >= 0 && cycle_ >= ret_next_) {
-    int slot = ret_block_ % kSlots;
-    top_->ret_valid = 1;
-    top_->ret_slot = slot;
-    top_->ret_row = ret_row_;
-    ret_expect_.push_back({cycle_ + kRetLat, data_[slot][ret_row_], flip_[slot][ret_row_]});
-    ret_read_block_ = ret_block_;
-    ret_read_rows_ = ret_row_ + 1;
+    if (ret_row_ == 0 && guard_last_ >= 0) {
+      gap_seen_[static_cast<int>(cycle_ - guard_last_ - 1)]++;
+      gap_index_++;
+    }
+    top_->guard_valid = 1;
+    top_->guard_slot = ret_block_ % kSlots;
+    top_->guard_row = ret_row_;
+    guard_strobe_block_ = ret_block_;
+    guard_strobe_row_ = ret_row_;
+    read_plan_.push_back({cycle_ + kLead, ret_block_, ret_row_});
     ret_row_++;
     if (ret_row_ == kRows) {
       ret_block_++;
       ret_next_ = -1;
+      guard_last_ = cycle_;
     } else if (knobs_.retire_pace == 0) {
       ret_next_ = ret_start_ + (19L * ret_row_) / 10;
     } else if (knobs_.retire_pace == 1) {
@@ -432,6 +470,21 @@ void Bench::drive_retirement() {
     } else {
       ret_next_ = cycle_ + 1;
     }
+  }
+
+  // reads
+  top_->ret_valid = 0;
+  ret_read_block_ = -1;
+  if (!read_plan_.empty() && read_plan_.front().cycle == cycle_) {
+    ReadEvent read = read_plan_.front();
+    read_plan_.pop_front();
+    int slot = read.block % kSlots;
+    top_->ret_valid = 1;
+    top_->ret_slot = slot;
+    top_->ret_row = read.row;
+    ret_expect_.push_back({cycle_ + kRetLat, data_[slot][read.row], flip_[slot][read.row]});
+    ret_read_block_ = read.block;
+    ret_read_rows_ = read.row + 1;
   }
 }
 
@@ -522,13 +575,12 @@ void Bench::drive_toggles() {
   }
   put_bits(top_->ft_valid, 0, kFlipBanks, 0);
 
-  // blocks of active sets; a block whose retirement may start keeps a margin ahead of its reads
+  // blocks of active sets, in rows the guard has not reached
   int first = std::max(1, forming_set_ - 5) - 1;
   int arriving = forming_set_;
   auto legal_row = [&](int block, int row) {
     if (forming_set_ < 2 || block < first || block >= arriving || row >= kRows) return false;
-    if (block + 5 <= last_complete_ + 1 && row < reads_of(block) + kMargin) return false;
-    return true;
+    return !retired(block, row);
   };
 
   auto send = [&](int block, int row) {
@@ -582,30 +634,49 @@ void Bench::drive_toggles() {
     guard_toggles_++;
   }
 
-  // one bank of the retiring block filled with toggles of the first rows past the guard
-  if (knobs_.guard_fill && ret_next_ >= 0) {
-    int block = ret_block_;
+  // one bank of the guard block filled with toggles of the first rows past the guard
+  if (knobs_.guard_fill && ret_next_ >= 0 && guard_block_ == ret_block_) {
+    int block = guard_block_;
     int slot = block % kSlots;
-    int guarded = std::min(kRows, reads_of(block) + kGuard);
     int bank = slot * 4 + (block / kSlots) % 4;
-    int row = guarded + ((bank % 4) - guarded % 4 + 4) % 4;
+    int row = guard_ng_ + ((bank % 4) - guard_ng_ % 4 + 4) % 4;
     if (row < kRows && ft_credits_[bank] > 0) {
       ft_credits_[bank]--;
       guard_queue_.push_back({cycle_ + kSLat, bank, row, pick(kRows), block_gen(slot)});
     }
   }
 
-  // the first rows of the next block count as retired only once the retiring block is read out
-  if (knobs_.next_block_fill && ret_next_ >= 0 && reads_of(ret_block_) + 2 * kGuard >= kRows &&
-      ret_block_ + 1 < forming_set_) {
-    int block = ret_block_ + 1;
-    int slot = block % kSlots;
-    int row = pick(4);
-    int bank = slot * 4 + row;
-    if (ft_credits_[bank] > 0) {
-      ft_credits_[bank]--;
-      guard_queue_.push_back({cycle_ + kSLat, bank, row, pick(kRows), block_gen(slot)});
+  // the first rows of the next block, validated in every cycle from the last rows of a block's
+  // reads through the read gap until the guard has passed them
+  int next = guard_ng_ < kCarryRows ? guard_block_ : guard_block_ + 1;
+  bool carry_window = knobs_.next_block_fill && next >= 1 && next < arriving &&
+                      reads_of(next - 1) + 34 >= kRows && !retired(next, kCarryRows - 1);
+  if (carry_window) {
+    int slot = next % kSlots;
+    int edge[4];
+    for (int phase = 0; phase < 4; phase++) {
+      int row = (guard_block_ == next ? guard_ng_ : 0);
+      row += (phase - row % 4 + 4) % 4;
+      edge[phase] = row < kCarryRows ? row : -1;
     }
+    // the lowest open row first, then any other bank with room to spare
+    int sent = 0;
+    for (int pass = 0; pass < 2; pass++) {
+      int best = -1;
+      for (int phase = 0; phase < 4; phase++) {
+        int bank = slot * 4 + phase;
+        if (edge[phase] < 0 || ft_credits_[bank] <= (pass ? 2 : 0)) continue;
+        if (best < 0 || edge[phase] < edge[best]) best = phase;
+      }
+      if (best < 0) continue;
+      int bank = slot * 4 + best;
+      ft_credits_[bank]--;
+      guard_queue_.push_back({cycle_ + kSLat, bank, edge[best], pick(kRows), block_gen(slot)});
+      edge[best] = -1;
+      sent++;
+    }
+    carry_cycles_++;
+    if (sent == 0) carry_idle_++;
   }
 
   // toggles stamped for the retiring block into rows the arriving block has rewritten
@@ -693,14 +764,11 @@ void Bench::check_outputs(bool flush) {
     fail("win_oldest", top_->win_oldest, oldest_set());
   }
   if (top_->win_clearing != clearing()) fail("win_clearing", top_->win_clearing, clear_left_);
-  // the retiring block is the oldest block not read completely
-  int retiring = 0;
-  while (reads_of(retiring) == kRows) retiring++;
-  int guarded = std::min(kRows, reads_of(retiring) + kGuard);
-  if (top_->win_retire_slot != static_cast<unsigned>(retiring % kSlots)) {
-    fail("win_retire_slot", top_->win_retire_slot, retiring);
+  // the guard block and its rows counted as retired, from the strobes up to the cycle before
+  if (top_->win_retire_slot != static_cast<unsigned>(guard_block_ % kSlots)) {
+    fail("win_retire_slot", top_->win_retire_slot, guard_block_);
   }
-  if (top_->win_retire_ng != static_cast<unsigned>(guarded)) fail("win_retire_ng", top_->win_retire_ng, guarded);
+  if (top_->win_retire_ng != static_cast<unsigned>(guard_ng_)) fail("win_retire_ng", top_->win_retire_ng, guard_ng_);
   bool leave = expect_leave_ == cycle_ && !flush;
   if (top_->win_leave != leave) fail("win_leave", top_->win_leave, leave);
 
@@ -804,8 +872,12 @@ void Bench::step() {
     }
   }
 
-  // reads count from the next cycle
+  // reads and guard strobes count from the next cycle
   if (ret_read_block_ >= 0) reads_[ret_read_block_] = ret_read_rows_;
+  if (guard_strobe_block_ >= 0) {
+    guard_block_ = guard_strobe_block_;
+    guard_ng_ = guard_strobe_row_ + 1;
+  }
 
   // arriving row
   if (pending_ && top_->row_ready) {
@@ -857,6 +929,10 @@ void Bench::step() {
     reads_.clear();
     ret_block_ = 0;
     ret_next_ = -1;
+    guard_last_ = -1;
+    guard_block_ = 0;
+    guard_ng_ = 0;
+    read_plan_.clear();
     run_left_ = 0;
     for (const PendingToggle& toggle : guard_queue_) ft_credits_[toggle.bank]++;
     guard_queue_.clear();
@@ -882,6 +958,8 @@ bool Bench::run(const Knobs& knobs) {
   errors_ = 0;
   moves_ = deltas_ = reads_checked_ = rets_checked_ = toggles_ = quiet_checks_ = leaves_ = flushes_ = 0;
   guard_toggles_ = stale_toggles_ = drain_deltas_ = drain_cycles_ = 0;
+  carry_cycles_ = carry_idle_ = 0;
+  gap_seen_.clear();
   last_move_ = 0;
   last_delta_ = 0;
   int assertions = context_->errorCount();
@@ -906,6 +984,13 @@ bool Bench::run(const Knobs& knobs) {
     fail("too few toggles at the guard", guard_toggles_);
   }
   if (knobs_.p_stale_toggle > 0 && stale_toggles_ < kRows) fail("too few stale toggles", stale_toggles_);
+  // every gap asked for, several times, and a toggle validated in every cycle around it
+  for (int gap : knobs_.read_gaps) {
+    if (gap_seen_[gap] < 3) fail("read gap not seen three times", gap, gap_seen_[gap]);
+  }
+  if (knobs_.next_block_fill && (carry_cycles_ < 3L * kGuard || carry_idle_ > 0)) {
+    fail("cycles of the carry window without a toggle", carry_idle_, carry_cycles_);
+  }
   // the lane read every cycle must still take about one delta a cycle
   if (knobs_.drain_lane >= 0 && 10 * drain_deltas_ < 9 * drain_cycles_) {
     fail("deltas of the lane read every cycle did not drain", drain_deltas_, drain_cycles_);
@@ -917,6 +1002,11 @@ bool Bench::run(const Knobs& knobs) {
               knobs_.name, errors_ ? "FAIL" : "pass", moves_, deltas_, reads_checked_, rets_checked_, toggles_,
               leaves_, flushes_, quiet_checks_);
   if (knobs_.guard_fill || knobs_.next_block_fill) std::printf(", at the guard %ld", guard_toggles_);
+  if (knobs_.next_block_fill) std::printf(", carry cycles %ld", carry_cycles_);
+  if (!knobs_.read_gaps.empty()) {
+    std::printf(", gaps");
+    for (const auto& seen : gap_seen_) std::printf(" %d:%d", seen.first, seen.second);
+  }
   if (knobs_.p_stale_toggle > 0) std::printf(", stale %ld", stale_toggles_);
   if (knobs_.drain_lane >= 0) std::printf(", drained %ld of %ld cycles", drain_deltas_, drain_cycles_);
   std::printf("\n");
@@ -1051,8 +1141,8 @@ int main(int argc, char** argv) {
     tests.push_back(knobs);
   }
 
-  if (kRows > kGuard + 4) {
-    // one flip bank of the retiring block kept full of toggles just outside the guard
+  {
+    // one flip bank of the guard block kept full of toggles just outside the guard
     Knobs knobs;
     knobs.name = "guard_edge";
     knobs.seed = 21;
@@ -1075,14 +1165,15 @@ int main(int argc, char** argv) {
     tests.push_back(knobs);
   }
   {
-    // a known failure: the guard does not reach into the next block
+    // rows 0 to 25 of the next block through read gaps of 0, 20 and 200 cycles
     Knobs knobs;
     knobs.name = "guard_carry";
     knobs.seed = 24;
     knobs.next_block_fill = true;
+    knobs.read_gaps = {0, 20, 200};
     knobs.p_ft = 0.3;
     knobs.p_row = 1.0;
-    knobs.cycles = 14 * block * T_SCALE;
+    knobs.cycles = 24 * block * T_SCALE;
     knobs.explicit_only = true;
     tests.push_back(knobs);
   }
