@@ -11,7 +11,6 @@ name             default             meaning
 ===============  ==================  ===========================================================
 ROWS             KB_ROWS (510)       block dimension
 LANES            KB_LANES (16)       lane banks of the syndrome store, a power of two
-GUARD            KB_GUARD (16)       rows ahead of the next retirement read that count as retired
 SD_CREDITS       KB_SD_CREDITS (4)   queue entries per lane bank for kb_supd deltas
 FT_CREDITS       KB_FT_CREDITS (4)   queue entries per flip bank for kb_supd toggles
 ADDR_W           derived             SLOT_W + Q_W, must not be overridden
@@ -51,6 +50,9 @@ ret_slot         in     SLOT_W               block slot of the read
 ret_row          in     ROW_W                row of the read
 ret_data         out    ROWS                 data plane row, RET_LAT cycles after ret_valid
 ret_flip         out    ROWS                 flip plane row, RET_LAT cycles after ret_valid
+guard_valid      in     1                    kb_out names a row to the guard, L + 1 cycles before its read
+guard_slot       in     SLOT_W               block slot of the named row
+guard_row        in     ROW_W                the named row
 syn_valid        in     1                    kb_syn delta
 syn_row          in     ROW_W                row of the delta
 syn_slot         in     SLOT_W               syndrome slot (win_forming when the row moved)
@@ -78,8 +80,8 @@ win_gen          out    6 x GEN_W            generation of each syndrome slot
 win_active       out    6                    syndrome slots holding active sets
 win_forming      out    SLOT_W               slot of the forming set
 win_oldest       out    SLOT_W               slot of the oldest active set
-win_retire_slot  out    SLOT_W               block slot of the retiring block
-win_retire_ng    out    ROW_W + 1            min(ROWS, N + GUARD) for the retiring block
+win_retire_slot  out    SLOT_W               block slot of the guard block
+win_retire_ng    out    ROW_W + 1            rows of the guard block that count as retired (NG)
 win_leave        out    1                    win_forming becomes active and, when five sets are active, win_oldest leaves
 win_clearing     out    1                    the syndrome store clear is running
 ===============  =====  ===================  ======================================================================
@@ -97,7 +99,7 @@ From the move of the last row of a block (other than block 0) until the activati
 
 Each block slot keeps the number of rows read by retirement (ret_row + 1 of the last read of that slot). The count is cleared when the set whose right half is the next block of that slot becomes active, which falls after the last read of the previous block of the slot and before the first read of the new one. An arriving row r of block n (n of 6 or more) waits until the count of its slot exceeds r, so the read of row r happens at least one cycle before the write.
 
-The retiring block is the oldest block of the window that has not been read completely. kb_wmem follows it from the reads: a read of row r of slot s makes s the retiring slot with N = r + 1 rows read, and a read of row ROWS - 1 moves the retiring slot on to s + 1 modulo 6 with N = 0. After reset and after a flush the retiring slot is 0 with N = 0. win_retire_slot and win_retire_ng = min(ROWS, N + GUARD) are registers and reflect the reads made up to the cycle before.
+The guard follows the guard strobes of kb_out, not the reads. A strobe for row r of slot s sets win_retire_slot to s and win_retire_ng to r + 1 in the next cycle, and both hold their values between strobes, so the guard stays at the end of a block (NG = ROWS) through a read gap until the first strobe of the next block. After reset and after a flush the guard slot is 0 with NG = 0. The strobes run L + 1 = 28 cycles ahead of the reads with the same pacing, so a row counts as retired from L cycles before its read.
 
 Data plane
 ----------
@@ -127,19 +129,17 @@ Rows of one block are read in order and arrive in order, at most one per cycle, 
 Guard
 -----
 
-A bit of the retiring block counts as retired once its row is less than G = 16 rows ahead of the read count N, so every toggle of an applied result must be written before the read of its row. The time from the judgment of a result to the write of its toggle is made up as follows.
+A row counts as retired from L = 27 cycles before its retirement read, so every toggle of a result judged before that must be written before the read. The time from the judgment of a result to the write of its toggle is made up as follows.
 
 =============================================================  =======================
 step                                                           cycles
 =============================================================  =======================
-judgment against win_retire_ng (reads up to the cycle before)  1
+the cycle of the judgment                                      1
 kb_supd offers the toggle on ft_valid (S_LAT)                  at most 7
 kb_wmem writes the toggle (L_FT)                               at most 19 (9 as built)
 =============================================================  =======================
 
-Reads may therefore happen in 27 consecutive cycles from the judgment to the write. Row r is read floor(19 r / 10) cycles after row 0, so reads are 2 cycles apart except once in ten rows, and 27 cycles hold at most 15 reads. The reads then reach at most row N + 14, and the toggled row is N + 16 or later. As built the window is 17 cycles with at most 10 reads.
-
-The guard covers the retiring block only. The reads of the next block in the slot order begin about 8 cycles after the last read of the retiring block, and until that read the next block has no retired rows. A toggle validated in the last 27 cycles of a block's reads for one of the first rows of the next block can therefore be written after the read of its row (see doc/known_issues.rst).
+A result judged in cycle t has its toggles written by cycle t + 26, and a row that is not retired in cycle t is read in cycle t + 28 or later. The guard is counted in cycles, so it holds across the end of a block and through a read gap of any length. The constants are ``KB_S_LAT``, ``KB_L_FT`` and ``KB_GUARD_CYCLES`` in kb_defs.vh, and kb_out takes its lead of L + 1 cycles from them.
 
 Memories
 --------
@@ -266,9 +266,9 @@ Every set is therefore compared in the cycle after each boundary from the one th
 Verification
 ------------
 
-The bound checker ``kb_wmem_chk`` asserts that credits never go negative or above their start, that every accepted delta is written or dropped (a per-bank count that must be zero whenever the bank is idle), that no toggle is written to a row already read by retirement or written by the arriving block, that no toggle is dropped for a rewritten row and that every ft_gen names the block of its slot (both waived by the plusarg ``+stale_toggles`` of the stale_toggle case), that every toggle is written within L_FT cycles of ft_valid, that a data plane bank never sees a read and a write in one cycle, that addresses stay within the carrier's store, that the clear lasts CLEAR cycles, that win_retire_ng follows the read count of the retiring slot, and that every issue read of an active slot returns exactly RD_LAT cycles later the XOR of all deltas accepted for the entry, from a shadow model of the store.
+The bound checker ``kb_wmem_chk`` asserts that credits never go negative or above their start, that every accepted delta is written or dropped (a per-bank count that must be zero whenever the bank is idle), that no toggle is written to a row already read by retirement (``toggle_before_read``) or written by the arriving block, that no toggle is dropped for a rewritten row and that every ft_gen names the block of its slot (both waived by the plusarg ``+stale_toggles`` of the stale_toggle case), that every toggle is written within L_FT cycles of ft_valid, that a data plane bank never sees a read and a write in one cycle, that addresses stay within the carrier's store, that the clear lasts CLEAR cycles, that win_retire_slot and win_retire_ng follow the guard strobes, that every retirement read finds its row retired since L cycles before (``read_retired_in_time``), and that every issue read of an active slot returns exactly RD_LAT cycles later the XOR of all deltas accepted for the entry, from a shadow model of the store.
 
-The testbench in ``dv/tb/wmem`` drives the unit with a C++ model of its specified behaviour: window state, syndrome entries with their generations, data plane and flip plane. It checks every output in every cycle, every issue read and retirement read against the model, and at quiet points the last write report of every entry against the model syndrome. It runs from random RAM contents at three sizes: ROWS 64 with 16 lanes (all cases), ROWS 510 with 16 lanes (flush, toggle_run, guard_edge and issue_drain) and ROWS 8 with 4 lanes (all cases but guard_edge, which needs more rows than the guard). The stale_toggle and guard_carry cases run on their own at ROWS 64. The cases are listed below.
+The testbench in ``dv/tb/wmem`` drives the unit with a C++ model of its specified behaviour: window state, syndrome entries with their generations, data plane and flip plane. It checks every output in every cycle, every issue read and retirement read against the model, and at quiet points the last write report of every entry against the model syndrome. It runs from random RAM contents at three sizes: ROWS 64 with 16 lanes (all cases), ROWS 510 with 16 lanes (flush, toggle_run, guard_edge and issue_drain) and ROWS 8 with 4 lanes (all cases). The stale_toggle and guard_carry cases run on their own at ROWS 64. The testbench sends a guard strobe for every row 28 cycles before its read, and it sends random toggles only into rows the guard has not reached. The cases are listed below.
 
 ==============  ==========================================================================================
 case            stimulus
@@ -283,8 +283,8 @@ arrival_race    toggles in the bank of the next arriving row, rows every cycle
 gating          retirement far behind arrival, so rows wait for their reads
 flush           flushes under full traffic, one during the clear
 random          all of the above at lower rates with random flushes
-guard_edge      one flip bank of the retiring block kept full of toggles for the first row past the guard, each offered 7 cycles after it was chosen, retirement at the specified rate
+guard_edge      one flip bank of the guard block kept full of toggles for the first row past the guard, each offered 7 cycles after it was chosen, retirement at the specified rate
 issue_drain     lane 0 read for issue in every cycle and sent a delta whenever it has a credit, at least nine deltas in ten cycles required
 stale_toggle    toggles stamped for the retiring block into rows the arriving block has written, all of which must be dropped
-guard_carry     toggles for rows 0 to 3 of the next block while the last 2 G rows of the retiring block are read, offered 7 cycles after they were chosen (target test-wmem-guard-carry, a known failure)
+guard_carry     toggles for the lowest open rows of rows 0 to 25 of the next block, chosen in every cycle from the last 34 rows of a block's reads through read gaps of 0, 20 and 200 cycles until the guard has passed row 25, and offered 7 cycles later (target test-wmem-guard-carry)
 ==============  ==========================================================================================

@@ -52,6 +52,8 @@ constexpr int SYN_LAT = 3;
 constexpr int ENGINE_LAT = 10;  // issue to result at kb_supd, as kb_sched and kb_bch
 constexpr int QUIET = 48;
 constexpr int GUARD = 16;
+// kb_out names each row to the guard LEAD cycles before its read
+constexpr int LEAD = 28;
 constexpr uint64_t WATCHDOG = 400000;
 
 constexpr int clog2(int v) {
@@ -268,6 +270,12 @@ struct RetireBack {
   std::vector<uint8_t> flips;
 };
 
+struct RetireRead {
+  uint64_t cycle;
+  int block;
+  int row;
+};
+
 struct SynDelta {
   uint64_t due;
   int row;
@@ -324,6 +332,9 @@ struct Carrier {
   uint64_t retire_next = 0;
   int retire_pace = 2;
   std::deque<RetireBack> retire_queue;
+  std::deque<RetireRead> read_plan;
+  int guard_done = -1;  // last block whose guard strobes are all sent
+  int read_gap = -1;    // when set, the next block's strobes follow this many idle cycles
 
   // scheduler
   Mode mode = Mode::automatic;
@@ -474,6 +485,9 @@ class Bench {
     clear_port(top->row_data);
     clear_port(top->row_index);
     clear_port(top->row_block0);
+    clear_port(top->guard_valid);
+    clear_port(top->guard_slot);
+    clear_port(top->guard_row);
     clear_port(top->ret_valid);
     clear_port(top->ret_slot);
     clear_port(top->ret_row);
@@ -851,22 +865,39 @@ class Bench {
     k.forming_rows++;
   }
 
-  // kb_out: read the retiring block row by row and check its flips and bits
+  // kb_out: guard strobes of the retiring block row by row, each read LEAD cycles later with
+  // its flips and bits checked
   void drive_retire(int c) {
     Carrier& k = carriers[c];
-    if (k.retiring < 0 || cycle < k.retire_next) return;
-    int slot = (k.retiring - k.lock_base) % SLOTS;
-    put(top->ret_valid, c, 1, 1);
-    put(top->ret_slot, c * SLOT_W, SLOT_W, slot);
-    put(top->ret_row, c * ROW_W, ROW_W, k.retire_row);
-    std::vector<uint8_t> row_flips(k.flips[slot].begin() + k.retire_row * ROWS,
-                                   k.flips[slot].begin() + (k.retire_row + 1) * ROWS);
-    k.retire_queue.push_back({cycle + RET_LAT, slot, k.retire_row, k.retiring, row_flips});
-    k.retire_next = cycle + k.retire_pace;
-    k.retire_row++;
-    if (k.retire_row == ROWS) {
-      k.retiring = -1;
-      k.retire_row = 0;
+    if (k.retiring >= 0 && cycle >= k.retire_next) {
+      int slot = (k.retiring - k.lock_base) % SLOTS;
+      put(top->guard_valid, c, 1, 1);
+      put(top->guard_slot, c * SLOT_W, SLOT_W, slot);
+      put(top->guard_row, c * ROW_W, ROW_W, k.retire_row);
+      k.read_plan.push_back({cycle + LEAD, k.retiring, k.retire_row});
+      k.retire_next = cycle + k.retire_pace;
+      k.retire_row++;
+      if (k.retire_row == ROWS) {
+        k.guard_done = k.retiring;
+        k.retiring = -1;
+        k.retire_row = 0;
+        if (k.read_gap >= 0 && k.blocks.count(k.guard_done + 1)) {
+          k.retiring = k.guard_done + 1;
+          k.retire_next = cycle + 1 + k.read_gap;
+          k.read_gap = -1;
+        }
+      }
+    }
+    if (!k.read_plan.empty() && k.read_plan.front().cycle == cycle) {
+      RetireRead read = k.read_plan.front();
+      k.read_plan.pop_front();
+      int slot = (read.block - k.lock_base) % SLOTS;
+      put(top->ret_valid, c, 1, 1);
+      put(top->ret_slot, c * SLOT_W, SLOT_W, slot);
+      put(top->ret_row, c * ROW_W, ROW_W, read.row);
+      std::vector<uint8_t> row_flips(k.flips[slot].begin() + read.row * ROWS,
+                                     k.flips[slot].begin() + (read.row + 1) * ROWS);
+      k.retire_queue.push_back({cycle + RET_LAT, slot, read.row, read.block, row_flips});
     }
   }
 
@@ -946,6 +977,9 @@ class Bench {
     Carrier& k = carriers[c];
     k.syn_queue.clear();
     k.retire_queue.clear();
+    k.read_plan.clear();
+    k.guard_done = -1;
+    k.read_gap = -1;
     k.arriving = -1;
     k.next_row = 0;
     k.retiring = -1;
@@ -973,7 +1007,8 @@ class Bench {
       if (item.carrier == c) return false;
     for (auto& item : decided)
       if (item.carrier == c) return false;
-    if (k.arriving >= 0 || k.retiring >= 0 || !k.syn_queue.empty() || !k.retire_queue.empty())
+    if (k.arriving >= 0 || k.retiring >= 0 || !k.syn_queue.empty() || !k.retire_queue.empty() ||
+        !k.read_plan.empty())
       return false;
     for (size_t i = 0; i < k.in_flight.size(); i++)
       if (k.in_flight[i]) return false;
@@ -1040,7 +1075,7 @@ void add_errors(Bench& bench, Carrier& k, Block& block, int count, bool correcta
     tries++;
     int r = bench.rnd(ROWS), col = bench.rnd(ROWS);
     if (block.rx[r * ROWS + col] != block.tx[r * ROWS + col]) continue;
-    // block 0 is the retiring block from the start, so its guard rows count as retired
+    // the first rows of block 0 are left clean
     if (correctable && block.number == k.lock_base && r < GUARD) continue;
     auto row_cw = std::make_pair(block.number, r);
     auto col_cw = std::make_pair(block.number + 1, col);
@@ -1079,7 +1114,8 @@ struct Runner {
     k.arriving = n;
     k.next_row = 0;
     int reuse = n - 6;
-    if (reuse >= k.lock_base && k.blocks.count(reuse)) {
+    if (reuse >= k.lock_base && k.blocks.count(reuse) && reuse > k.guard_done &&
+        k.retiring < reuse) {
       k.retiring = reuse;
       k.retire_row = 0;
       k.retire_next = bench.cycle + 2;
@@ -1642,6 +1678,117 @@ void case_window_edge(int rounds) {
   report(d.bench);
 }
 
+// row 23 of the review: corrections into rows 0 to CARRY_ROWS - 1 of block 1, validated in
+// every cycle from the last guard strobes of block 0 through a read gap of the given length
+// until the guard has passed them. Each result is a left-half flip of its own codeword of
+// set 2, issued while its row is not retired, and it must be applied exactly when its row is
+// still not retired in the cycle of its validation.
+void case_guard_carry(int gap) {
+  constexpr int CARRY_ROWS = 26;
+  constexpr int GUARD_CYCLES = LEAD - 1;
+  Directed d(131 + gap, 9);
+  Carrier& k = d.k();
+  const int pace = k.retire_pace;
+
+  // calibration codeword: row cal_row of set 3, error in its right half
+  const int cal_row = ROWS - 5, cal_col = 3;
+  d.error(3, cal_row, cal_col);
+  d.blocks(6);
+  uint64_t forced_at = d.bench.cycle;
+  int lag = -1;
+  d.bench.on_cycle = [&](Bench& bench) {
+    if (lag < 0 && released(bench, d.c, d.slot(3), cal_row))
+      lag = static_cast<int>(bench.cycle - forced_at);
+  };
+  d.force(3, cal_row);
+  d.runner.settle(d.c);
+  if (lag < 0) {
+    fail("calibration result never released");
+    return;
+  }
+
+  // guard strobes of block 0 start two cycles after block 6 starts, those of block 1 follow
+  // the last one of block 0 after the gap; win_retire counts a strobe from the next cycle
+  uint64_t start = d.bench.cycle;
+  uint64_t strobe0 = start + 2;
+  uint64_t last0 = strobe0 + static_cast<uint64_t>(pace) * (ROWS - 1);
+  uint64_t strobe1 = last0 + 1 + gap;
+  auto retired1 = [&](uint64_t t, int row) {
+    return t > strobe1 + static_cast<uint64_t>(pace) * row;
+  };
+  uint64_t first = last0 - GUARD_CYCLES;
+  uint64_t end = strobe1 + static_cast<uint64_t>(pace) * (CARRY_ROWS - 1) + 1;
+
+  // one result per validation cycle, each on its own column codeword of set 2
+  struct Planned {
+    uint64_t validate;
+    int row, col;
+    bool applied;
+    uint64_t release = 0;
+    bool dirty = false;
+  };
+  std::vector<Planned> plan;
+  int col = 0;
+  for (uint64_t t = first; t < end && col < ROWS; t++, col++) {
+    uint64_t issue = t + 2 - lag;
+    int open = 0;
+    while (open < CARRY_ROWS && retired1(issue, open)) open++;
+    int edge = 0;
+    while (edge < CARRY_ROWS && retired1(t, edge)) edge++;
+    if (open >= CARRY_ROWS) break;
+    // alternately the first row still open at validation and the last one retired since issue
+    int row = edge < CARRY_ROWS ? edge : CARRY_ROWS - 1;
+    if ((t & 1) && edge > open) row = edge - 1;
+    d.error(1, row, col);
+    k.stall_bits.insert(Carrier::bit_key(1, row, col));
+    plan.push_back({t, row, col, !retired1(t, row)});
+  }
+  if (plan.empty() || plan.back().validate + 1 < end)
+    fail("gap %d: %zu results do not reach cycle %llu", gap, plan.size(),
+         static_cast<unsigned long long>(end));
+
+  k.read_gap = gap;
+  size_t next_issue = 0;
+  d.bench.on_cycle = [&](Bench& bench) {
+    while (next_issue < plan.size() && plan[next_issue].validate + 2 - lag == bench.cycle) {
+      bench.forced.push_back({d.c, d.slot(2), plan[next_issue].col});
+      next_issue++;
+    }
+    for (auto& p : plan) {
+      if (p.release || !released(bench, d.c, d.slot(2), p.col)) continue;
+      p.release = bench.cycle;
+      p.dirty = get(bench.top->rel_dirty, LANES + lane_of(p.col), 1);
+    }
+  };
+  d.runner.run_block(d.c);
+  d.runner.run_block(d.c);
+  d.runner.settle(d.c);
+  d.bench.on_cycle = nullptr;
+
+  int applied = 0, held = 0;
+  for (auto& p : plan) {
+    int toggled = d.toggles(1, p.row, p.col);
+    if (p.release != p.validate + 2)
+      fail("gap %d: result for row %d col %d validated in cycle %llu, planned %llu", gap, p.row,
+           p.col, static_cast<unsigned long long>(p.release - 2),
+           static_cast<unsigned long long>(p.validate));
+    else if (p.applied != !p.dirty || toggled != (p.applied ? 1 : 0))
+      fail("gap %d: row %d col %d validated %lld cycles from the guard strobe of its row: "
+           "%s, toggled %d times",
+           gap, p.row, p.col,
+           static_cast<long long>(p.validate) -
+               static_cast<long long>(strobe1 + static_cast<uint64_t>(pace) * p.row),
+           p.dirty ? "discarded" : "applied", toggled);
+    (p.applied ? applied : held)++;
+  }
+  std::printf("  gap %d: %zu results from cycle %llu to %llu, %d applied, %d held by the guard\n",
+              gap, plan.size(), static_cast<unsigned long long>(first - start),
+              static_cast<unsigned long long>(end - start), applied, held);
+  if (!applied || !held) fail("gap %d: the results did not meet both sides of the guard", gap);
+  d.finish();
+  report(d.bench);
+}
+
 // row 21 of the review: X (row r of set 2) corrects bit b and its crossing into Y (row col of
 // set 3) drains to kb_wmem while Y's result, decoded before that delta, waits behind a burst of
 // results issued with X. Y must be judged stale from its change bit, so b flips once.
@@ -2123,6 +2270,9 @@ int main(int argc, char** argv) {
   } else {
     run_case("full size smoke", [] { case_random(21, 4, ROWS / 4, 10, 100, 2); });
     run_case("full size same bit", [] { case_same_bit(true, 0); });
+    for (int gap : {0, 20, 200})
+      run_case("guard carry into the next block, read gap " + std::to_string(gap),
+               [=] { case_guard_carry(gap); });
   }
 
   int passed = 0, failed = 0;
