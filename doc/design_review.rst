@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part in it. Each finding below was shown with a concrete failing case, and the architecture was changed to fix it. A second reading of the plan added findings 14 to 17. Findings 18 to 22 come from a review of the later change to the update network, the scheduler pipeline and the memory macros, made after the first build measured one carrier at about 0.7 validated results per cycle and both units short of 400 MHz. The last column names the test or run that covers each finding, or says that it is not yet written.
+The architecture was reviewed before design work by reviewers who had no part in it. Each finding below was shown with a concrete failing case, and the architecture was changed to fix it. A second reading of the plan added findings 14 to 17. Findings 18 to 22 come from a review of the later change to the update network, the scheduler pipeline and the memory macros, made after the first build measured one carrier at about 0.7 validated results per cycle and both units short of 400 MHz. Finding 23 comes from a review of the change that states the guard in cycles. The last column names the test or run that covers each finding, or says that it is not yet written.
 
 .. list-table::
    :header-rows: 1
@@ -40,8 +40,8 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - 6
      - A flip validated just ahead of retirement lands after the arriving row has been written and inverts a bit of the new block. Old flips were also never cleared.
      - high
-     - The arriving row write clears its flip row, the guard G covers the fixed apply latency, and a toggle into a retired row is an assertion failure.
-     - make test-wmem (arrival_race, toggle_run, kb_wmem_chk assertion that no toggle reaches a read or rewritten row), make test-model (guard holds rows 0 to 15 of the next block to retire)
+     - The arriving row write clears its flip row, the guard covers the longest time from validation to the flip plane, and a toggle into a retired row is an assertion failure.
+     - make test-wmem (arrival_race, toggle_run, kb_wmem_chk assertion that no toggle reaches a read or rewritten row), make test-model (a result validated one cycle before the guard reaches its row is applied, one validated in that cycle is held)
    * - 7
      - A disabled or unlocked carrier has no block boundaries, so shadowed settings never apply and the carrier cannot be brought up.
      - high
@@ -101,7 +101,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A flip toggle on a one-port bank is a read and a write, and the bank also owes retirement reads and arrival clears, so eight queued toggles take about 40 cycles. A toggle validated just outside a guard sized for one write per cycle lands after its row was read and inverts a bit of the next block.
      - high
      - G is derived from the worst drain of a flip bank (read-modify-write beside retirement reads and arrival clears), toggles to one word are merged, and each queued toggle carries its block generation and is dropped, with an assertion, when its row has been rewritten.
-     - make test-wmem (guard_edge: one flip bank's queue filled with toggles into the rows just outside the guard while retirement reads run; stale_toggle: toggles into rewritten rows are dropped), kb_wmem_chk assertions that no toggle lands on a read or rewritten row and that ft_gen follows its definition, the derivation of G in doc/interface.rst. The carry of the guard into the next block is a known failure (test-wmem-guard-carry).
+     - make test-wmem (guard_edge: one flip bank's queue filled with toggles into the rows just outside the guard while retirement reads run; stale_toggle: toggles into rewritten rows are dropped), kb_wmem_chk assertions that no toggle lands on a read or rewritten row and that ft_gen follows its definition, the derivation of the guard L in doc/interface.rst
    * - 19
      - A syndrome bank on one 1R1W macro must serve the issue read and the read-modify-write read in one cycle, so with one carrier granted every cycle on a lane either its deltas never drain or a granted slot reaches the engine without a syndrome.
      - high
@@ -122,3 +122,8 @@ The architecture was reviewed before design work by reviewers who had no part in
      - high
      - A flip credit per carrier accrues 2 per cycle while flips wait and banks at least one whole result, and a carrier whose head is held by the flip budget is served first.
      - make test-supd (three carriers stream 3-flip results and a 3-flip result waits at the head of the fourth), make model (a credit capped below one whole result holds the head past the bound), make test-top-isolation and test-top-isolation-random (carrier 0 keeps its floor beside three aggressors)
+   * - 23
+     - A guard counted in rows from the read position stands still in the gap between two blocks' reads, so a result validated in the gap for an early row of the next block lands after that row's read. A gap longer than the guard leaves the first rows of the next block unprotected.
+     - high
+     - The guard is stated in cycles. Row r of a block counts as retired from L = 27 cycles before its scheduled read, for every block whose timer is armed, so it moves through read gaps and across the block boundary. kb_out sends a guard strobe for each row L + 1 cycles before its read, kb_wmem shows the guard block and its retired rows from the strobes, and the model uses the same rule.
+     - make test-wmem-guard-carry (toggles for rows 0 to 25 of the next block validated in every cycle from the last rows of a block's reads through read gaps of 0, 20 and 200 cycles), make test-supd at full size (guard carry cases: results for rows 0 to 25 of the next block validated in every cycle of read gaps of 0, 20 and 200 cycles, each applied exactly when its row is not yet retired), the kb_wmem_chk assertions toggle_before_read and read_retired_in_time in every test that binds the checker, the kb_out_chk assertion reads_follow_guard, make test-model (guard cases). The top-level case with errors packed at block boundaries is not yet written.

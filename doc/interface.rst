@@ -181,7 +181,7 @@ The block whose rows are being read is the retiring block. The read of row r of 
 
 A row counts as retired from a fixed number of cycles before its read. With t_r the read cycle of row r of a block, the row is retired in every cycle t >= t_r - L, with the guard L = 27 cycles given under Guard. This holds for every block whose timer is armed, so the retired rows keep moving through the cycles between the reads of two blocks (about 8 at the nominal rate, more when the DSP holds valid low), and the first rows of the next block become retired while the last rows of the retiring block are still being read. A correction that would flip a retired bit is rejected whole.
 
-Because the reads of one block end before those of the next begin, the retired bits of a carrier are the bits of every block older than one block, the guard block, and the rows of the guard block below a count NG. kb_wmem shows the guard block and NG on win_retire_slot and win_retire_ng, and kb_supd judges each result against the values of the cycle of the judgment. After reset and after a flush the guard block is block 0 with NG = 0, and no row is retired until block 0 comes within L cycles of its first read.
+Because the reads of one block end before those of the next begin, the retired bits of a carrier are the bits of every block older than the guard block, which is the oldest block with a row not yet retired, and the rows of the guard block below a count NG. When the last row of a block is retired, the guard block becomes the next block with NG = 0, also while a read gap follows. kb_wmem shows the guard block and NG on win_retire_slot and win_retire_ng, and kb_supd judges each result against the values of the cycle of the judgment. After reset and after a flush the guard block is block 0 with NG = 0, and no row is retired until block 0 comes within L cycles of its first read.
 
 Guard
 ~~~~~
@@ -421,7 +421,7 @@ win_active        6                   syndrome slots holding active sets
 win_forming       SLOT_W              slot of the forming set
 win_oldest        SLOT_W              slot of the oldest active set
 win_retire_slot   SLOT_W              block slot of the guard block
-win_retire_ng     ROW_W + 1           NG, the rows of the guard block that count as retired (0 to ROWS)
+win_retire_ng     ROW_W + 1           NG, the rows of the guard block that count as retired (0 to ROWS - 1)
 win_leave         1                   strobe: win_oldest leaves and the forming set becomes active
 win_clearing      1                   the syndrome store clear is running
 ================  ==================  ========================================================================
@@ -433,7 +433,7 @@ Rows and retirement
 
 kb_rxsync hands rows to kb_wmem and kb_syn with a valid and ready handshake (``row_valid``, ``row_ready``, ``row_data`` of ROWS bits with column C in bit C, ``row_index``, ``row_block0`` set for the rows of block 0 after lock). kb_wmem drives row_ready, and kb_syn takes every row that moves. kb_rxsync also sends ``mark_valid`` in the cycle the line word holding marker bit 0 of a block in LOCK is taken, with ``mark_block`` (block number after lock, saturating at 3), and ``flush`` with ``flush_cause``.
 
-kb_out reads rows of the retiring block from kb_wmem with ``ret_valid``, ``ret_slot`` and ``ret_row``. The data plane row and flip plane row return exactly RET_LAT cycles later on ``ret_data`` and ``ret_flip``. kb_out also names every row exactly L + 1 = 28 cycles before its read (``guard_valid``, ``guard_slot``, ``guard_row``), from the same timer and with the same row pacing, so the guard strobes of the next block can come while the current block is still read. kb_wmem sets win_retire_slot to guard_slot and win_retire_ng to guard_row + 1 in the cycle after each guard strobe, and keeps them otherwise, so a row counts as retired from L cycles before its read. kb_wmem makes the arriving row wait until its row number has been read from the slot, and for one more cycle when a retirement read of the same slot and row parity is made in the cycle it is offered.
+kb_out reads rows of the retiring block from kb_wmem with ``ret_valid``, ``ret_slot`` and ``ret_row``. The data plane row and flip plane row return exactly RET_LAT cycles later on ``ret_data`` and ``ret_flip``. kb_out also names every row exactly L + 1 = 28 cycles before its read (``guard_valid``, ``guard_slot``, ``guard_row``), from the same timer and with the same row pacing, so the guard strobes of the next block can come while the current block is still read. kb_wmem sets win_retire_slot to guard_slot and win_retire_ng to guard_row + 1 in the cycle after each guard strobe, or to the next slot and 0 after the strobe of row ROWS - 1, and keeps them otherwise, so a row counts as retired from L cycles before its read. kb_wmem makes the arriving row wait until its row number has been read from the slot, and for one more cycle when a retirement read of the same slot and row parity is made in the cycle it is offered.
 
 Syndrome deltas
 ~~~~~~~~~~~~~~~

@@ -81,7 +81,7 @@ win_active       out    6                    syndrome slots holding active sets
 win_forming      out    SLOT_W               slot of the forming set
 win_oldest       out    SLOT_W               slot of the oldest active set
 win_retire_slot  out    SLOT_W               block slot of the guard block
-win_retire_ng    out    ROW_W + 1            rows of the guard block that count as retired (NG)
+win_retire_ng    out    ROW_W + 1            rows of the guard block that count as retired (NG, below ROWS)
 win_leave        out    1                    win_forming becomes active and, when five sets are active, win_oldest leaves
 win_clearing     out    1                    the syndrome store clear is running
 ===============  =====  ===================  ======================================================================
@@ -99,7 +99,7 @@ From the move of the last row of a block (other than block 0) until the activati
 
 Each block slot keeps the number of rows read by retirement (ret_row + 1 of the last read of that slot). The count is cleared when the set whose right half is the next block of that slot becomes active, which falls after the last read of the previous block of the slot and before the first read of the new one. An arriving row r of block n (n of 6 or more) waits until the count of its slot exceeds r, so the read of row r happens at least one cycle before the write.
 
-The guard follows the guard strobes of kb_out, not the reads. A strobe for row r of slot s sets win_retire_slot to s and win_retire_ng to r + 1 in the next cycle, and both hold their values between strobes, so the guard stays at the end of a block (NG = ROWS) through a read gap until the first strobe of the next block. After reset and after a flush the guard slot is 0 with NG = 0. The strobes run L + 1 = 28 cycles ahead of the reads with the same pacing, so a row counts as retired from L cycles before its read.
+The guard follows the guard strobes of kb_out, not the reads. A strobe for row r of slot s sets win_retire_slot to s and win_retire_ng to r + 1 in the next cycle, and the strobe of row ROWS - 1 sets them to s + 1 modulo 6 and 0. Both hold their values between strobes. Through a read gap the guard block is therefore the next block with NG = 0, and it never falls behind the oldest block of the window, which the activation that follows the last read of a block moves on. After reset and after a flush the guard slot is 0 with NG = 0. The strobes run L + 1 = 28 cycles ahead of the reads with the same pacing, so a row counts as retired from L cycles before its read.
 
 Data plane
 ----------

@@ -510,17 +510,13 @@ bool Window::is_retired(uint64_t block, int r, uint64_t t) const {
   return r < guard_rows(block, t);
 }
 
-// the position limit of kb_sched, from the guard block (the newest block with a retired row,
-// or the oldest one not read completely) and its retired rows
+// the position limit of kb_sched, from the guard block (the oldest block with a row not yet
+// retired) and its retired rows
 int Window::limit_for(uint64_t set, int r, uint64_t t) const {
   const int rows = config_.rows;
   uint64_t guard_block = next_retire_;
-  while (guard_block + 1 < next_marker_ && guard_rows(guard_block + 1, t) > 0) ++guard_block;
-  int ng = guard_rows(guard_block, t);
-  if (ng == 0 && guard_block > 0) {
-    --guard_block;
-    ng = rows;
-  }
+  while (guard_block < next_marker_ && guard_rows(guard_block, t) == rows) ++guard_block;
+  int ng = guard_block < next_marker_ ? guard_rows(guard_block, t) : 0;
   if (set == guard_block + 1) return 2 * rows - ng;
   if (set == guard_block) return r < ng ? 0 : rows;
   return 2 * rows;

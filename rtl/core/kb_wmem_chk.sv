@@ -366,11 +366,17 @@ module kb_wmem_chk #(
 
   // guard block and its rows, one cycle after each guard strobe
   assert property (flush |=> win_retire_slot == '0 && win_retire_ng == '0);
-  assert property (guard_valid && !flush |=> win_retire_slot == $past(
+  assert property (guard_valid && !flush && int'(guard_row) < ROWS - 1 |=> win_retire_slot == $past(
       guard_slot
   ) && int'(win_retire_ng) == int'($past(
       guard_row
   )) + 1);
+  assert property (guard_valid && !flush && int'(guard_row) == ROWS - 1 |=>
+                   win_retire_ng == '0 && win_retire_slot == (($past(
+      guard_slot
+  ) == SLOT_W'(SLOTS - 1)) ? '0 : $past(
+      guard_slot
+  ) + 1'b1));
   assert property (!guard_valid && !flush |=> $stable(win_retire_slot) && $stable(win_retire_ng));
   assert property (guard_valid |-> (int'(guard_slot) < SLOTS) && (int'(guard_row) < ROWS));
 

@@ -163,9 +163,14 @@ module kb_wmem_ctrl #(
     end else begin
       read_count_reg <= read_count_next;
 
-      // guard block and its rows counted as retired, from the guard strobes of kb_out
+      // guard block and its rows counted as retired, from the guard strobes of kb_out. The
+      // strobe of the last row moves the guard on to the next block, so that the guard block
+      // never falls behind the oldest block of the window during a long read gap.
       if (flush) begin
         retire_slot_reg <= {SLOT_W{1'b0}};
+        retire_ng_reg   <= {COUNT_W{1'b0}};
+      end else if (guard_valid && (guard_row == LAST_ROW)) begin
+        retire_slot_reg <= slot_inc(guard_slot);
         retire_ng_reg   <= {COUNT_W{1'b0}};
       end else if (guard_valid) begin
         retire_slot_reg <= guard_slot;

@@ -877,6 +877,10 @@ void Bench::step() {
   if (guard_strobe_block_ >= 0) {
     guard_block_ = guard_strobe_block_;
     guard_ng_ = guard_strobe_row_ + 1;
+    if (guard_ng_ == kRows) {
+      guard_block_++;
+      guard_ng_ = 0;
+    }
   }
 
   // arriving row
