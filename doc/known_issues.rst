@@ -1,14 +1,13 @@
 Known issues
 ============
 
-This list holds every failing test, missed target and feature not yet built, one line and reason each. A release has none of them that corrupts data or hangs. The guard carry below can leave a corrected bit uncorrected at the output, so the block is not ready for release while it stands.
+This list holds every failing test, missed target and feature not yet built, one line and reason each. A release has none of them that corrupts data or hangs.
 
 Failing and blocked tests
 -------------------------
 
 Each target below runs in CI, is listed in ``dv/known_failures.txt`` and does not fail the run.
 
-* ``test-wmem-guard-carry``: toggles for rows 0 to 3 of the next block, chosen while the last 32 rows of the retiring block are read and offered 7 cycles later, are written after the retirement read of their row (kb_wmem_chk reports each one, and ret_flip misses them). The guard counts rows of the retiring block only, as the specification states it. See the guard carry under weaknesses.
 * ``test-top-miscorrection-retired``: the row of set 5 after lock whose decode points into rows 0 to 15 of block 4 is decoded while block 4 retires, no corrected result of it leaves kb_supd, and block 4 is delivered clean, as specified. The design however flips 3 more bits of block 6 than the model (CORR_ONES 18 against 15, 3 residual bits in that block), where the model leaves exactly the 15 stall bits. The codeword that makes these flips has not been found.
 * ``test-top-rx-reconfig``: an RX_CFG write while locked clears PENDING.RX_CFG 17 to 19 cycles after the line word that holds the marker of the next block, and the case allows 8. The specification applies receive settings at the marker but does not give the cycle, and kb_rxsync raises mark_valid a fixed number of cycles after the marker word (KB_MARK_LAT), so the specification or the case must state that delay. In the same run carrier 0 reads BLOCKS 23 in a snapshot taken in the middle of its 23rd delivered block, where carriers 2 and 3 read the number of whole blocks out on their client ports.
 * ``test-top-sharing-extreme``: with all four carriers saturated and weights 0, 255, 8 and 32, the carriers with weights 255, 8 and 32 are within 5% of their shares, but the carrier with weight 0 receives 1,294 spare slots in 64 intervals where its share is none. The pipelined ranking lets a carrier take up to 47 floor-group slots past its floor in an interval (doc/sched.rst), and these count as spare slots.
@@ -26,7 +25,8 @@ Features not yet built
 Missed targets and weaknesses
 -----------------------------
 
-* Guard carry. The guard G covers the rows of the retiring block only. The reads of the next block begin about 8 cycles after the last read of the retiring block, and until then none of its rows counts as retired, so a toggle validated in the last 27 cycles of a block's reads for one of the first rows (up to about 10) of the next block can reach the flip plane after the read of its row. The bit then leaves uncorrected and uncounted (``test-wmem-guard-carry``). The fix carries the guard into the next block (a limit of N + G - ROWS rows in it) in the specification, kb_wmem, kb_sched, kb_supd and the model.
+* The top-level case with errors packed at block boundaries, which design review finding 23 asks for beside the unit cases of the guard in cycles, is not yet written.
+* The correction target table of the specification was produced by ``make ber`` with the earlier guard, which counted 16 rows ahead of the read position and held rows 0 to 15 of block 0 from lock. The model now retires rows by cycle, and the grid has not been run again with it.
 * kb_sched misses 400 MHz. ``make syn-sched`` at full size was tried twice on the pipelined design and stopped both times (a SAT pass of Yosys that did not finish, then the out-of-memory killer during technology mapping), so there is no full-size figure. The same flow (``syn/unit.sh -nordff -place``) at 4 carriers, 4 lanes and 128 rows, which keeps the 192 positions of a lane and the four-carrier ranking, gives a worst setup slack of -1,930 ps at 2.5 ns with 126,776 cells. The grant, ranking and accounting paths meet the clock. The failing paths are the scan of one lane, from the registered SKIP_OFF and window through the 192-position search into the candidate queue, the pointer and the held bits, which must be split into two stages. The single-cycle design it replaced missed by 8,985 ps at full size.
 * The timing of the redesigned kb_supd is not known. ``make syn-supd`` was started twice on the redesigned RTL, and both ended in Yosys (the first was killed after 40 minutes, the second was stopped after 35 minutes to free the shared machine), so there is no slack or cell count. The longest path expected is the judging cycle, from the candidate registers through the window checks, the bank room and the flip credit of four serial candidates to the apply stage, the release registers and the change bits. The design it replaced missed by 1,315 ps with 515,524 cells.
 * The result queue of kb_supd holds 24 entries of 16 result slots per carrier in flops (about 17,000 bits per carrier), not in a RAM macro, and takes at most one entry (one return cycle) per cycle. A backlog of entries with few results each therefore drains only in cycles in which the carrier has no new corrected result.

@@ -37,7 +37,7 @@ Unit tests
      - kb_sched against a cycle-level C++ model, floor in every interval, sharing by weight
      - passing
    * - test-supd
-     - kb_supd with kb_wmem, syndromes against H times the bits, design review and protocol model cases, results of every set around a set boundary
+     - kb_supd with kb_wmem, syndromes against H times the bits, design review and protocol model cases, results of every set around a set boundary, and at full size results for rows 0 to 25 of the next block validated in every cycle of read gaps of 0, 20 and 200 cycles
      - passing
    * - test-ram
      - the RAM wrappers and the macro simulation models at every size the units use, against a behavioural array
@@ -49,8 +49,8 @@ Unit tests
      - the four-carrier case of test-supd in which a carrier's result credits run out, run alone
      - fails, listed in ``dv/known_failures.txt``
    * - test-wmem-guard-carry
-     - toggles for the first rows of the next block chosen while the last rows of the retiring block are read, which must land before their retirement reads
-     - fails, listed in ``dv/known_failures.txt``
+     - toggles for rows 0 to 25 of the next block chosen in every cycle from the last rows of a block's reads through read gaps of 0, 20 and 200 cycles, each offered 7 cycles later, which must land before their retirement reads
+     - passing
    * - test-tx
      - kb_txfrm and kb_enc against the model's transmitter bit for bit, justification, underrun, reset and disable, TX_JUSTIFY at disables from two cycles before to three after a justified block start and around the line word that ends its header, fill words of a block cut short
      - passing

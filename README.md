@@ -21,7 +21,7 @@ The specification is doc/interface.rst. The window memory, the scheduler, the pr
 
 All units are written and wired into kb_top (rtl/top) with its final ports for four carriers. The update network (kb_supd) judges up to four corrected results per carrier and cycle against credits and a changed-since-issue bit per codeword, with per-bank write queues and a flip credit per carrier. The scheduler (kb_sched) is pipelined, with candidates held per carrier and lane and stamped with epoch and generation. The RAM wrappers map every array over 4,096 bits to the ASAP7 fakeram7 and fakeregfile macros, with simulation models in rtl/ram/models, and every test runs on them.
 
-The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP and client model, and an APB host. Four carriers at the recorded input error rate deliver clean blocks with exact corrected-bit counts, a carrier at that rate keeps its floor of 2,550 slots in every interval beside three aggressor carriers, spare slots divide by weight within 5%, and every block on every carrier sees the same latency. Six cases still fail and are listed in doc/known_issues.rst, one of them (the guard carry into the next block) a fault that can leave a corrected bit uncorrected. kb_sched misses 400 MHz, the timing of kb_supd is not measured, and the full design has not yet been synthesized (see doc/known_issues.rst).
+The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP and client model, and an APB host. Four carriers at the recorded input error rate deliver clean blocks with exact corrected-bit counts, a carrier at that rate keeps its floor of 2,550 slots in every interval beside three aggressor carriers, spare slots divide by weight within 5%, and every block on every carrier sees the same latency. Five cases still fail and are listed in doc/known_issues.rst. kb_sched misses 400 MHz, the timing of kb_supd is not measured, and the full design has not yet been synthesized (see doc/known_issues.rst).
 
 | unit | own test | what the test covers |
 | --- | --- | --- |
