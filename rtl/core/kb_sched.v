@@ -352,7 +352,7 @@ module kb_sched #(
       wire [Q_W-1:0] q = side[SIDE_Q_LSB+:Q_W];
       wire [SYN_W-1:0] syndrome = rd_data[(owner*LANES+l)*SYN_W+:SYN_W];
 
-      // The set in the syndrome slot after the retiring block has it as its
+      // The set in the syndrome slot after the guard block has it as its
       // left half, and the set in the same slot as its right half.
       wire [SLOT_W-1:0] retire_slot = win_retire_slot[owner*SLOT_W+:SLOT_W];
       wire [NG_W-1:0] retire_ng = win_retire_ng[owner*NG_W+:NG_W];

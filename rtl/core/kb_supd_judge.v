@@ -118,7 +118,7 @@ module kb_supd_judge #(
         wire [SLOT_W-1:0] cross_slot = cand_cross_addr[(i*3+k)*ADDR_W+Q_W+:SLOT_W];
         wire [ GEN_W-1:0] block_gen = win_gen[block*GEN_W+:GEN_W];
 
-        // a bit is retired in a block read completely or below the guard of the retiring block
+        // a bit is retired in a block older than the guard block or below NG in the guard block
         assign retired[k] = cand_flip_valid[i*3+k] && ((block_age(
             block, eldest_block
         ) < retire_age) || ((block == win_retire_slot) && ({1'b0, row} < win_retire_ng)));
