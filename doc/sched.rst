@@ -113,8 +113,8 @@ Engine sideband
 
 eng_side packs {carrier, epoch, slot, generation, q}, with the fields below from the least significant bit. The epoch and generation are the stamps of the granted candidate, which equal win_epoch and win_gen in the grant cycle. The position limit goes separately on eng_limit and follows from win_retire_slot (the block slot b of the retiring block) and NG = win_retire_ng of the cycle in which the syndrome returns:
 
-* 2 ROWS - NG for a codeword in syndrome slot b + 1 (modulo 6), whose left half is the retiring block;
-* 0 for a codeword in syndrome slot b whose row LANES q + lane is below NG, and ROWS for the other codewords of slot b, whose right half is the retiring block;
+* 2 ROWS - NG for a codeword in syndrome slot b + 1 (modulo 6), whose left half is the guard block;
+* 0 for a codeword in syndrome slot b whose row LANES q + lane is below NG, and ROWS for the other codewords of slot b, whose right half is the guard block;
 * 2 ROWS for every other codeword.
 
 ===========  ==================================  ===========  ==============
