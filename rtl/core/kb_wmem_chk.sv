@@ -380,6 +380,17 @@ module kb_wmem_chk #(
   assert property (!guard_valid && !flush |=> $stable(win_retire_slot) && $stable(win_retire_ng));
   assert property (guard_valid |-> (int'(guard_slot) < SLOTS) && (int'(guard_row) < ROWS));
 
+  // the guard block is never behind the left half of the oldest set, nor far ahead of it
+  logic [SLOT_W-1:0] eldest_block;
+  int guard_age;
+
+  assign eldest_block = (win_oldest == '0) ? SLOT_W'(SLOTS - 1) : win_oldest - 1'b1;
+  assign guard_age = (int'(win_retire_slot) - int'(eldest_block) + SLOTS) % SLOTS;
+
+  guard_in_window :
+  assert property (guard_age <= 2)
+  else $error("guard slot %0d is %0d blocks from the oldest block", win_retire_slot, guard_age);
+
   // every read finds its row retired since GUARD cycles before
   logic [SLOT_W-1:0] guard_slot_history[GUARD];
   logic [ROW_W:0] guard_ng_history[GUARD];
