@@ -26,6 +26,7 @@ Missed targets and weaknesses
 -----------------------------
 
 * The top-level case with errors packed at block boundaries, which design review finding 23 asks for beside the unit cases of the guard in cycles, is not yet written.
+* The kb_out figures of the README (cells and slack through the flow's synthesis) were measured before kb_out gained its guard strobes, the lead shift registers and the handoff registers (about 60 flops), and have not been measured again.
 * The correction target table of the specification was produced by ``make ber`` with the earlier guard, which counted 16 rows ahead of the read position and held rows 0 to 15 of block 0 from lock. The model now retires rows by cycle, and the grid has not been run again with it.
 * kb_sched misses 400 MHz. ``make syn-sched`` at full size was tried twice on the pipelined design and stopped both times (a SAT pass of Yosys that did not finish, then the out-of-memory killer during technology mapping), so there is no full-size figure. The same flow (``syn/unit.sh -nordff -place``) at 4 carriers, 4 lanes and 128 rows, which keeps the 192 positions of a lane and the four-carrier ranking, gives a worst setup slack of -1,930 ps at 2.5 ns with 126,776 cells. The grant, ranking and accounting paths meet the clock. The failing paths are the scan of one lane, from the registered SKIP_OFF and window through the 192-position search into the candidate queue, the pointer and the held bits, which must be split into two stages. The single-cycle design it replaced missed by 8,985 ps at full size.
 * The timing of the redesigned kb_supd is not known. ``make syn-supd`` was started twice on the redesigned RTL, and both ended in Yosys (the first was killed after 40 minutes, the second was stopped after 35 minutes to free the shared machine), so there is no slack or cell count. The longest path expected is the judging cycle, from the candidate registers through the window checks, the bank room and the flip credit of four serial candidates to the apply stage, the release registers and the change bits. The design it replaced missed by 1,315 ps with 515,524 cells.
