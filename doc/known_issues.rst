@@ -45,6 +45,8 @@ Missed targets and weaknesses
 Verification notes
 ------------------
 
+* ``test-top-contention`` plants a miscorrection into rows 0 to 15 of block 0 and checks that every decode of it before set 2 is active is rejected, because the earlier guard counted those rows as retired from lock. With the guard in cycles they count as retired only from 27 cycles before their reads, so that check no longer follows from the specification. The case has not been run since the change.
+
 * Verilator 5.052 can evaluate ``$past``, ``$stable``, ``$rose``, ``$fell``, ``$changed`` and the antecedent of ``|=>`` with the first iteration's value when the operand is a wire or register declared inside a generate loop, and such a property can then miss a fault on any other iteration. Port bits indexed by the genvar and ``##N`` delays are evaluated correctly. Every bound checker was read for this pattern when it was written, and loop properties compare registered copies of each iteration under ``|->``. The checkers of the rebuilt kb_sched and kb_supd have not been read again for it.
 * The eqy configuration that proves mutant m32 equivalent has not yet been shown to reject a real fault of the same partition, and the waiver of m11 rests on reasoning rather than a proof.
 * The supd window-edge case runs only at 64 rows with one carrier.
