@@ -1690,6 +1690,16 @@ void case_guard_carry(int gap) {
   Carrier& k = d.k();
   const int pace = k.retire_pace;
 
+  // a pool of single errors in rows 0 to CARRY_ROWS - 1 of block 1, one per column codeword of
+  // set 2; those never forced stay as received
+  std::vector<std::vector<int>> pool(CARRY_ROWS);
+  for (int col = ROWS - 1; col >= 0; col--) {
+    int row = col % CARRY_ROWS;
+    d.error(1, row, col);
+    k.stall_bits.insert(Carrier::bit_key(1, row, col));
+    pool[row].push_back(col);
+  }
+
   // calibration codeword: row cal_row of set 3, error in its right half
   const int cal_row = ROWS - 5, cal_col = 3;
   d.error(3, cal_row, cal_col);
@@ -1719,7 +1729,9 @@ void case_guard_carry(int gap) {
   uint64_t first = last0 - GUARD_CYCLES;
   uint64_t end = strobe1 + static_cast<uint64_t>(pace) * (CARRY_ROWS - 1) + 1;
 
-  // one result per validation cycle, each on its own column codeword of set 2
+  // one result per validation cycle, each on its own column codeword of set 2, issued while
+  // its row is open: in the gap the rows in turn, at the guard alternately the first row
+  // still open at validation and the last one retired since the issue
   struct Planned {
     uint64_t validate;
     int row, col;
@@ -1728,24 +1740,29 @@ void case_guard_carry(int gap) {
     bool dirty = false;
   };
   std::vector<Planned> plan;
-  int col = 0;
-  for (uint64_t t = first; t < end && col < ROWS; t++, col++) {
+  for (uint64_t t = first; t < end; t++) {
     uint64_t issue = t + 2 - lag;
     int open = 0;
     while (open < CARRY_ROWS && retired1(issue, open)) open++;
     int edge = 0;
     while (edge < CARRY_ROWS && retired1(t, edge)) edge++;
-    if (open >= CARRY_ROWS) break;
-    // alternately the first row still open at validation and the last one retired since issue
-    int row = edge < CARRY_ROWS ? edge : CARRY_ROWS - 1;
-    if ((t & 1) && edge > open) row = edge - 1;
-    d.error(1, row, col);
-    k.stall_bits.insert(Carrier::bit_key(1, row, col));
+    int want = edge == 0 ? static_cast<int>(t % CARRY_ROWS) : edge;
+    if ((t & 1) && edge > open) want = edge - 1;
+    int row = -1;
+    for (int step = 0; step < CARRY_ROWS && row < 0; step++) {
+      int up = want + step, down = want - step;
+      if (up < CARRY_ROWS && !pool[up].empty()) row = up;
+      else if (down >= open && down < CARRY_ROWS && !pool[down].empty()) row = down;
+    }
+    if (row < 0) {
+      fail("gap %d: no open row with an error left for cycle %llu", gap,
+           static_cast<unsigned long long>(t - start));
+      break;
+    }
+    int col = pool[row].back();
+    pool[row].pop_back();
     plan.push_back({t, row, col, !retired1(t, row)});
   }
-  if (plan.empty() || plan.back().validate + 1 < end)
-    fail("gap %d: %zu results do not reach cycle %llu", gap, plan.size(),
-         static_cast<unsigned long long>(end));
 
   k.read_gap = gap;
   size_t next_issue = 0;
@@ -1769,9 +1786,9 @@ void case_guard_carry(int gap) {
   for (auto& p : plan) {
     int toggled = d.toggles(1, p.row, p.col);
     if (p.release != p.validate + 2)
-      fail("gap %d: result for row %d col %d validated in cycle %llu, planned %llu", gap, p.row,
-           p.col, static_cast<unsigned long long>(p.release - 2),
-           static_cast<unsigned long long>(p.validate));
+      fail("gap %d: result for row %d col %d validated in cycle %lld, planned %llu", gap, p.row,
+           p.col, static_cast<long long>(p.release) - 2 - static_cast<long long>(start),
+           static_cast<unsigned long long>(p.validate - start));
     else if (p.applied != !p.dirty || toggled != (p.applied ? 1 : 0))
       fail("gap %d: row %d col %d validated %lld cycles from the guard strobe of its row: "
            "%s, toggled %d times",
@@ -1781,10 +1798,12 @@ void case_guard_carry(int gap) {
            p.dirty ? "discarded" : "applied", toggled);
     (p.applied ? applied : held)++;
   }
-  std::printf("  gap %d: %zu results from cycle %llu to %llu, %d applied, %d held by the guard\n",
+  std::printf("  gap %d: %zu results validated from cycle %llu to %llu, %d applied, %d held by "
+              "the guard\n",
               gap, plan.size(), static_cast<unsigned long long>(first - start),
-              static_cast<unsigned long long>(end - start), applied, held);
-  if (!applied || !held) fail("gap %d: the results did not meet both sides of the guard", gap);
+              static_cast<unsigned long long>(end - 1 - start), applied, held);
+  if (plan.size() != end - first || !applied || !held)
+    fail("gap %d: the results do not cover every cycle and both sides of the guard", gap);
   d.finish();
   report(d.bench);
 }
