@@ -251,7 +251,7 @@ Under saturation (all four carriers active with skipping off) each carrier recei
 Decode and update
 ~~~~~~~~~~~~~~~~~
 
-An issued codeword's syndrome is read from the store together with its version tag and decoded. The position limit sent with it follows from the retirement rule, with the guard block and NG of the cycle of the grant:
+An issued codeword's syndrome is read from the store together with its version tag and decoded. The position limit sent with it follows from the retirement rule, with the guard block and NG of the cycle in which kb_sched forwards the syndrome:
 
 * 2 ROWS - NG when the left half of the codeword's set is the guard block;
 * 0 when the right half is the guard block and the codeword's row is below NG, and ROWS for the other rows of that set (its left half is retired completely);
