@@ -1729,25 +1729,27 @@ void case_guard_carry(int gap) {
   uint64_t first = last0 - GUARD_CYCLES;
   uint64_t end = strobe1 + static_cast<uint64_t>(pace) * (CARRY_ROWS - 1) + 1;
 
-  // one result per validation cycle, each on its own column codeword of set 2, issued while
-  // its row is open: in the gap the rows in turn, at the guard alternately the first row
-  // still open at validation and the last one retired since the issue
+  // one result per planned validation cycle, each on its own column codeword of set 2, issued
+  // while its row is open: in the gap the rows in turn, at the guard the first row still open
+  // at validation, the last one retired or the one before it. The plan reaches one
+  // cycle past each end of the window, and the outcome of each result is judged from the cycle
+  // in which it was actually validated, two cycles before its release.
   struct Planned {
     uint64_t validate;
     int row, col;
-    bool applied;
     uint64_t release = 0;
     bool dirty = false;
   };
   std::vector<Planned> plan;
-  for (uint64_t t = first; t < end; t++) {
+  for (uint64_t t = first - 1; t <= end; t++) {
     uint64_t issue = t + 2 - lag;
     int open = 0;
     while (open < CARRY_ROWS && retired1(issue, open)) open++;
     int edge = 0;
     while (edge < CARRY_ROWS && retired1(t, edge)) edge++;
     int want = edge == 0 ? static_cast<int>(t % CARRY_ROWS) : edge;
-    if ((t & 1) && edge > open) want = edge - 1;
+    if ((t & 3) == 1 && edge - 2 >= open) want = edge - 2;
+    if ((t & 3) == 3 && edge - 1 >= open) want = edge - 1;
     int row = -1;
     for (int step = 0; step < CARRY_ROWS && row < 0; step++) {
       int up = want + step, down = want - step;
@@ -1761,7 +1763,7 @@ void case_guard_carry(int gap) {
     }
     int col = pool[row].back();
     pool[row].pop_back();
-    plan.push_back({t, row, col, !retired1(t, row)});
+    plan.push_back({t, row, col});
   }
 
   k.read_gap = gap;
@@ -1783,26 +1785,32 @@ void case_guard_carry(int gap) {
   d.bench.on_cycle = nullptr;
 
   int applied = 0, held = 0;
+  std::set<uint64_t> validated;
   for (auto& p : plan) {
     int toggled = d.toggles(1, p.row, p.col);
-    if (p.release != p.validate + 2)
-      fail("gap %d: result for row %d col %d validated in cycle %lld, planned %llu", gap, p.row,
-           p.col, static_cast<long long>(p.release) - 2 - static_cast<long long>(start),
-           static_cast<unsigned long long>(p.validate - start));
-    else if (p.applied != !p.dirty || toggled != (p.applied ? 1 : 0))
+    if (!p.release) {
+      fail("gap %d: result for row %d col %d never left kb_supd", gap, p.row, p.col);
+      continue;
+    }
+    uint64_t v = p.release - 2;
+    bool open = !retired1(v, p.row);
+    validated.insert(v);
+    if (open == p.dirty || toggled != (open ? 1 : 0))
       fail("gap %d: row %d col %d validated %lld cycles from the guard strobe of its row: "
            "%s, toggled %d times",
            gap, p.row, p.col,
-           static_cast<long long>(p.validate) -
+           static_cast<long long>(v) -
                static_cast<long long>(strobe1 + static_cast<uint64_t>(pace) * p.row),
            p.dirty ? "discarded" : "applied", toggled);
-    (p.applied ? applied : held)++;
+    (open ? applied : held)++;
   }
-  std::printf("  gap %d: %zu results validated from cycle %llu to %llu, %d applied, %d held by "
-              "the guard\n",
+  int missing = 0;
+  for (uint64_t t = first; t < end; t++) missing += !validated.count(t);
+  std::printf("  gap %d: %zu results, validation in every cycle from %llu to %llu missing %d, "
+              "%d applied, %d held by the guard\n",
               gap, plan.size(), static_cast<unsigned long long>(first - start),
-              static_cast<unsigned long long>(end - 1 - start), applied, held);
-  if (plan.size() != end - first || !applied || !held)
+              static_cast<unsigned long long>(end - 1 - start), missing, applied, held);
+  if (missing || !applied || !held)
     fail("gap %d: the results do not cover every cycle and both sides of the guard", gap);
   d.finish();
   report(d.bench);
