@@ -179,8 +179,8 @@ module kb_out #(
   end
 
   // read sequence: the guard strobes delayed by LEAD cycles. The slot and delivery of a block
-  // wait in the handoff registers, which the next block's first strobe overwrites at least
-  // 968 cycles later.
+  // wait in the handoff registers, which the next block's first strobe overwrites only after
+  // a whole block of strobes, longer than LEAD.
   reg [LEAD-2:0] lead_valid_reg;
   reg [LEAD-2:0] lead_first_reg;
   reg deliver_reg;
