@@ -12,16 +12,13 @@ endif
 endif
 PLAIN_BUILD := $(patsubst %/coverage,%,$(BUILD))
 
-# job counts follow the cores: tests and mutants each get half of them, and
-# each test target builds up to three sizes at once with two jobs per model
+# job counts follow the cores: the tests, mutants and proofs share one pool of
+# JOBS cores, and a model built alone outside the pool takes two
 NPROC := $(shell nproc 2> /dev/null || echo 1)
-HALF_JOBS := $(shell n=$$(( $(NPROC) / 2 )); echo $$(( n > 0 ? n : 1 )))
-TEST_JOBS ?= $(HALF_JOBS)
-MUTANT_JOBS ?= $(HALF_JOBS)
-TARGET_JOBS ?= $(shell echo $$(( $(HALF_JOBS) < 3 ? $(HALF_JOBS) : 3 )))
+JOBS ?= $(NPROC)
 VERILATOR_JOBS ?= $(shell echo $$(( $(NPROC) < 2 ? $(NPROC) : 2 )))
-TOP_JOBS ?= $(shell echo $$(( $(HALF_JOBS) > 2 ? $(HALF_JOBS) : 2 )))
-export TEST_JOBS MUTANT_JOBS TARGET_JOBS VERILATOR_JOBS TOP_JOBS
+export VERILATOR_JOBS
+POOL = $(PYTHON) scripts/pool.py --jobs $(JOBS)
 
 INCDIRS := +incdir+rtl/include
 export BUILD PYTHON
@@ -50,7 +47,7 @@ FORMAL_TARGETS :=
 -include $(sort $(wildcard dv/tb/*/*.mk))
 -include $(sort $(wildcard dv/formal/*/formal.mk))
 
-.PHONY: all lint test elab formal coverage tables-check vectors-check list-tests model ber help
+.PHONY: all lint test elab formal coverage ci tables-check vectors-check list-tests list-formal model ber help
 
 all: lint test elab
 
@@ -60,11 +57,16 @@ help:
 	@echo "make elab     yosys elaboration checks of every shipped file list"
 	@echo "make formal   every proof listed in FORMAL_TARGETS"
 	@echo "make coverage line, branch and cover-point coverage of the tests (COVERAGE=1 reuses a test run)"
+	@echo "make mutants  the one-line faults of dv/mutants/mutants.tsv, each against its unit test"
+	@echo "make ci       mutants, instrumented tests and proofs in one pool, then coverage"
 	@echo "make model    Murphi models (outside CI)"
 	@echo "make ber      correction BER sweep of the reference model (outside CI)"
 
 list-tests:
 	@echo tables-check vectors-check $(TESTS)
+
+list-formal:
+	@echo $(FORMAL_TARGETS)
 
 tables-check:
 	$(PYTHON) rtl/tables/gen_tables.py --check
@@ -91,12 +93,12 @@ elab:
 	done
 
 test:
-	@bash scripts/run_tests.sh
+	@$(POOL) test
 
 # every proof must pass; a target with no proofs is a failure, not a pass
 formal:
 	@test -n "$(FORMAL_TARGETS)" || { echo "formal: no proofs found"; exit 1; }
-	@$(MAKE) --no-print-directory $(FORMAL_TARGETS)
+	@$(POOL) formal
 
 # unit synthesis at full size on ASAP7, outside CI
 .PHONY: syn-bch syn-syn syn-sched syn-supd mutants
@@ -117,8 +119,17 @@ syn-supd:
 synth:
 	sh syn/synth.sh $(BUILD)/synth
 
-# mutants of the units whose tests pass, each run on a copy of the tree
+# mutants of the units whose tests pass, each run on a plain build of a copy of the tree
 MUTANT_UNITS ?= kb_bch,kb_syn,kb_wmem,kb_sched,kb_supd,kb_txfrm,kb_enc,kb_rxsync,kb_out,kb_regs,kb_stat
 mutants:
-	env -u COVERAGE -u KB_COVERAGE_DIR BUILD=$(PLAIN_BUILD) \
-	  $(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --jobs $(MUTANT_JOBS)
+	@$(POOL) mutants --units $(MUTANT_UNITS) --mutant-build $(PLAIN_BUILD)
+
+# what CI runs after lint and elab: the instrumented tests, the mutants and the proofs
+# share one pool, longest first, and the coverage check follows the tests
+ifneq ($(COVERAGE),)
+ci:
+	@$(POOL) test mutants formal coverage --units $(MUTANT_UNITS) --mutant-build $(PLAIN_BUILD)
+else
+ci:
+	@$(MAKE) --no-print-directory COVERAGE=1 ci
+endif

@@ -468,10 +468,8 @@ def draw(arguments):
     return 0
 
 
-# relative cost of the test targets that build several sizes; the rest count as 1
-SLOW_TARGETS = {"test-supd": 8, "test-sched": 4, "test-wmem": 2}
-# builds of one test target that may run at once
-TARGET_JOBS = int(os.environ.get("TARGET_JOBS", "4"))
+# relative cost of the test targets of the mutants, measured in cpu seconds of a plain build and run
+TARGET_COSTS = {"test-wmem": 5, "test-tx": 3, "test-bch": 2, "test-rx": 2}
 
 # what a testbench prints once it runs: summaries, checks, assertions, the cycle watchdog
 TEST_OUTPUT = re.compile(r"\d+ passed, \d+ failed|\b(PASS|FAIL)\b|Assertion failed|[Ww]atchdog|\$stop|\$fatal")
@@ -509,7 +507,7 @@ def run_logged(command, cwd, log_path, timeout, environment=None):
         return code, log.read()
 
 
-def run_one(row, build, timeout):
+def run_one(row, build, timeout, jobs=1, environment=None):
     folder = os.path.join(build, "mutants", row["id"])
     if os.path.exists(folder):
         shutil.rmtree(folder)
@@ -541,8 +539,11 @@ def run_one(row, build, timeout):
 
     start = time.time()
     # a fresh make, so a caller's jobserver and level do not leak into the copy
-    command = ["make", "-s", "-j%d" % TARGET_JOBS, row["target"], "BUILD=" + os.path.join(folder, "build")]
-    environment = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    command = ["make", "-s", "-j%d" % jobs, row["target"], "BUILD=" + os.path.join(folder, "build"),
+               "VERILATOR_JOBS=%d" % jobs]
+    if environment is None:
+        environment = {key: value for key, value in os.environ.items()
+                       if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
     code, log = run_logged(command, folder, os.path.join(folder, "run.log"), timeout, environment)
     if code is None:
         return "timeout", time.time() - start
@@ -559,7 +560,8 @@ def prove(row, folder, timeout):
     return "equivalent" if code == 0 else "survived (equivalence proof failed)"
 
 
-def run(arguments):
+def select(units, ids):
+    """Rows of the table to run and the waivers, checked."""
     table = os.path.join(ROOT, TABLE)
     if not os.path.exists(table):
         sys.exit("run: no table %s" % TABLE)
@@ -573,22 +575,20 @@ def run(arguments):
             waivers[row["id"]] = row.get("reason", "")
     if len(waivers) > MAX_WAIVERS:
         sys.exit("run: %d waivers, at most %d are allowed" % (len(waivers), MAX_WAIVERS))
-    if arguments.units:
-        units = arguments.units.split(",")
+    if units:
+        units = units.split(",")
         unknown = [unit for unit in units if unit not in UNITS]
         if unknown:
             sys.exit("run: unknown unit %s" % ",".join(unknown))
         rows = [row for row in rows if row["unit"] in units]
-    if arguments.ids:
-        rows = [row for row in rows if row["id"] in arguments.ids]
+    if ids:
+        rows = [row for row in rows if row["id"] in ids]
     if not rows:
         sys.exit("run: no mutants selected")
-    build = os.path.abspath(os.path.join(ROOT, os.environ.get("BUILD", "build")))
-    # the slowest tests start first, so the pool does not end on one long build
-    order = sorted(rows, key=lambda row: -SLOW_TARGETS.get(row["target"], 1))
-    with ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
-        done = dict(zip([row["id"] for row in order], pool.map(lambda row: run_one(row, build, arguments.timeout), order)))
-    results = [done[row["id"]] for row in rows]
+    return rows, waivers
+
+
+def report(rows, results, waivers):
     tally, failing = {}, 0
     for row, (result, seconds) in zip(rows, results):
         status, _, note = result.partition(" (")
@@ -600,6 +600,16 @@ def run(arguments):
         print("%-4s %-9s %-9s %s:%s (%ds) %s" % (row["id"], row["unit"], status, row["file"], row["line"], seconds, note))
     print("mutants: " + ", ".join("%d %s" % (tally[key], key) for key in sorted(tally)))
     return 1 if failing else 0
+
+
+def run(arguments):
+    rows, waivers = select(arguments.units, arguments.ids)
+    build = os.path.abspath(os.path.join(ROOT, os.environ.get("BUILD", "build")))
+    # the slowest tests start first, so the pool does not end on one long build
+    order = sorted(rows, key=lambda row: -TARGET_COSTS.get(row["target"], 1))
+    with ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
+        done = dict(zip([row["id"] for row in order], pool.map(lambda row: run_one(row, build, arguments.timeout), order)))
+    return report(rows, [done[row["id"]] for row in rows], waivers)
 
 
 def main():
