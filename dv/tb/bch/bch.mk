@@ -23,9 +23,9 @@ BCH_RTL := \
 BCH_CHK := rtl/core/kb_bch_chk.sv rtl/tables/kb_rom_h.v
 BCH_TB := dv/tb/bch/tb_bch.cpp
 
-BCH_FLAGS := --cc --exe --build -O2 --assert -Wall \
+BCH_FLAGS := --cc --exe --build -O2 $(VERILATOR_CFLAGS) --assert -Wall \
   --x-assign unique --x-initial unique \
-  -Irtl/include --top-module kb_bch -CFLAGS -O2
+  -Irtl/include --top-module kb_bch
 
 TESTS += test-bch
 

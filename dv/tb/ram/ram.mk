@@ -4,7 +4,7 @@ VERILATOR_JOBS ?= 2
 RAM_TB := dv/tb/ram
 RAM_BUILD := $(BUILD)/ram
 RAM_SOURCES := $(wildcard rtl/ram/*.v rtl/ram/models/*.v)
-RAM_VERILATOR := verilator --cc --exe --build --assert -Wall -O2 -CFLAGS -O2 \
+RAM_VERILATOR := verilator --cc --exe --build --assert -Wall -O2 $(VERILATOR_CFLAGS) \
 	--x-assign unique --x-initial unique -j $(VERILATOR_JOBS)
 
 # $(1) build name, $(2) wrapper, $(3) one port, $(4) depth, $(5) width, $(6) address bits

@@ -30,7 +30,7 @@ regs_defines = -CFLAGS "-DTB_CARRIERS=$(call regs_size,$(1),1) -DTB_LANES=$(call
 	-DTB_COUNTER_W=$(call regs_size,$(1),5) -DTB_SLOTS_W=$(call regs_size,$(1),6)"
 
 REGS_VERILATE := verilator --cc --exe --build -j $(VERILATOR_JOBS) -Wall --assert --x-assign unique --x-initial unique \
-	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2" -CFLAGS -O2 +incdir+rtl/include \
+	$(VERILATOR_CFLAGS) +incdir+rtl/include \
 	-CFLAGS -I$(abspath $(REGS_TB)) -CFLAGS -I$(abspath sw) --top-module kb_regs_tb
 
 # random initial state, then reset

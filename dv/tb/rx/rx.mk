@@ -4,7 +4,7 @@ VERILATOR_JOBS ?= 2
 RX_TB := dv/tb/rx
 RX_BUILD := $(BUILD)/rx
 RX_FLAGS := --cc --exe --build -j $(VERILATOR_JOBS) -Wall --assert --x-assign unique --x-initial unique \
-	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2" -CFLAGS "-O2 -std=c++17" \
+	$(VERILATOR_CFLAGS) -CFLAGS -std=c++17 \
 	+incdir+rtl/include
 
 RXSYNC_SOURCES := $(shell sed -n 's/^rtl/rtl/p' rtl/rx/kb_rxsync.f) rtl/common/kb_fifo_chk.sv \

@@ -19,7 +19,7 @@ sched_defines = -CFLAGS "-DTB_CARRIERS=$(call sched_size,$(1),1) -DTB_LANES=$(ca
 	-DTB_ROWS=$(call sched_size,$(1),3) -DTB_INTERVAL=$(call sched_size,$(1),4) -DTB_FLOOR=$(call sched_size,$(1),5)"
 
 SCHED_VERILATE := $(VERILATOR) --cc --exe --build -j $(VERILATOR_JOBS) -O2 -Wall --assert --x-assign unique --x-initial unique \
-	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2" -CFLAGS -O2 \
+	$(VERILATOR_CFLAGS) \
 	dv/tb/sched/sched.vlt -f rtl/core/kb_sched.f rtl/core/kb_sched_chk.sv --top-module kb_sched
 
 $(SCHED_BUILD)/%/Vkb_sched: $(SCHED_SOURCES)

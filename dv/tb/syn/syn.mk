@@ -7,7 +7,7 @@ SYN_SIZES := 510 64 8
 SYN_SOURCES := $(filter rtl/%,$(shell cat rtl/core/kb_syn.f)) rtl/core/kb_syn_chk.sv rtl/include/kb_defs.vh \
 	dv/tb/syn/tb_syn.cpp
 SYN_VERILATE := $(VERILATOR) --cc --exe --build -j $(VERILATOR_JOBS) -O2 -Wall --assert --x-assign unique --x-initial unique \
-	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2" -CFLAGS -O2 \
+	$(VERILATOR_CFLAGS) \
 	-f rtl/core/kb_syn.f rtl/core/kb_syn_chk.sv --top-module kb_syn
 
 $(SYN_BUILD)/rows%/Vkb_syn: $(SYN_SOURCES)

@@ -25,7 +25,7 @@ TOP_CASES := tx-match correct correct-202 correct-203 stall syndrome-invariant r
 TOP_LIB := $(TOP_BUILD)/design
 TOP_VERILATE := $(VERILATOR) --cc --build -j $(TOP_JOBS) -Wall --assert --vpi \
 	--x-assign unique --x-initial unique -O2 \
-	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2" -CFLAGS -O2 +incdir+rtl/include
+	$(VERILATOR_CFLAGS) +incdir+rtl/include
 TOP_ROOT = $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
 TOP_CXXFLAGS = -O2 -std=c++17 -faligned-new -DVM_COVERAGE=$(if $(COVERAGE),1,0) -DVM_SC=0 -DVM_TRACE=0 \
 	-I$(TOP_LIB) -I$(TOP_ROOT)/include -I$(TOP_ROOT)/include/vltstd \

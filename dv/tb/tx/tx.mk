@@ -9,7 +9,7 @@ TX_CHECKERS := rtl/common/kb_fifo_chk.sv rtl/tx/kb_txfrm_chk.sv rtl/tx/kb_enc_ch
 TX_MODEL := dv/model/kb_model.cpp dv/model/kb_model.h rtl/include/kb_defs.vh
 TX_ENC_ROWS := 64
 TX_VERILATE := $(VERILATOR) --cc --exe --build -j $(VERILATOR_JOBS) -Wall --assert --x-assign unique --x-initial unique \
-	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2" -CFLAGS "-O2 -std=c++17" \
+	$(VERILATOR_CFLAGS) -CFLAGS -std=c++17 \
 	-CFLAGS -I$(abspath dv/model) +incdir+rtl/include
 
 # framer and encoder at full size
