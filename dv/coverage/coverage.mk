@@ -15,9 +15,10 @@ endif
 # --exe builds, coverage_lib for a library linked by the testbench make file
 coverage_exe = $(if $(COVERAGE),$(COVERAGE_FLAGS) +define+KB_COV_TOP=$(1) $(COVERAGE_SV) $(COVERAGE_CPP))
 coverage_lib = $(if $(COVERAGE),$(COVERAGE_FLAGS) +define+KB_COV_TOP=$(1) $(COVERAGE_SV))
-# the top-level model counts cover points only, because its line-instrumented build
-# takes several times the plain one and would not fit the CI time
+# the top-level model and the large sizes of a unit count cover points only, because a
+# line-instrumented build takes several times the plain one; coverage_points_exe is for --exe builds
 coverage_points = $(if $(COVERAGE),--coverage-user +define+KB_COV_TOP=$(1) $(COVERAGE_SV))
+coverage_points_exe = $(if $(COVERAGE),--coverage-user +define+KB_COV_TOP=$(1) $(COVERAGE_SV) $(COVERAGE_CPP))
 
 COVERAGE_CHECK = $(PYTHON) scripts/coverage.py --data $(PLAIN_BUILD)/coverage/data \
 	--out $(COVERAGE_REPORT) --verilator-coverage $(VERILATOR_COVERAGE)

@@ -4,25 +4,26 @@ SUPD_RTL := $(shell cat rtl/core/kb_supd.f rtl/core/kb_wmem.f | grep -v '^+incdi
 SUPD_CHK := rtl/core/kb_supd_chk.sv rtl/core/kb_wmem_chk.sv rtl/common/kb_credit_queue_chk.sv
 SUPD_TB := dv/tb/supd/supd.vlt dv/tb/supd/tb_supd_top.v dv/tb/supd/tb_supd.cpp
 SUPD_VFLAGS := --cc --exe --build -j $(VERILATOR_JOBS) -O2 --assert -Wall --x-initial unique \
-	-CFLAGS "-O2 -std=c++17" +incdir+rtl/include --top-module tb_supd_top
+	$(VERILATOR_CFLAGS) -CFLAGS -std=c++17 +incdir+rtl/include --top-module tb_supd_top
 
 BUILD ?= build
 VERILATOR_JOBS ?= 2
 
-# name, ROWS, LANES, CARRIERS, suite, result queue entries per carrier
+# name, ROWS, LANES, CARRIERS, suite, result queue entries per carrier, coverage kind
+# (lines and cover points at two carriers of 64 and 8 rows, cover points only at the large sizes)
 define SUPD_BUILD
 $(SUPD_DIR)/$(1)/Vtb_supd_top: $(SUPD_RTL) $(SUPD_CHK) $(SUPD_TB) dv/tb/supd/supd.mk
 	@mkdir -p $(SUPD_DIR)/$(1)
-	verilator $(SUPD_VFLAGS) $(call coverage_exe,tb_supd_top) -Mdir $(SUPD_DIR)/$(1) -GROWS=$(2) -GLANES=$(3) -GCARRIERS=$(4) -GENTRIES=$(6) \
+	verilator $(SUPD_VFLAGS) $(call coverage_$(7),tb_supd_top) -Mdir $(SUPD_DIR)/$(1) -GROWS=$(2) -GLANES=$(3) -GCARRIERS=$(4) -GENTRIES=$(6) \
 		-CFLAGS "-DTB_ROWS=$(2) -DTB_LANES=$(3) -DTB_CARRIERS=$(4) -DTB_SUITE=$(5)" \
 		$(SUPD_RTL) $(SUPD_CHK) $(SUPD_TB) > $(SUPD_DIR)/$(1).log 2>&1 || \
 		(tail -40 $(SUPD_DIR)/$(1).log; exit 1)
 endef
 
-$(eval $(call SUPD_BUILD,reduced,64,16,2,0,24))
-$(eval $(call SUPD_BUILD,proof,8,4,2,0,24))
-$(eval $(call SUPD_BUILD,four,64,16,4,2,24))
-$(eval $(call SUPD_BUILD,full,510,16,2,1,24))
+$(eval $(call SUPD_BUILD,reduced,64,16,2,0,24,exe))
+$(eval $(call SUPD_BUILD,proof,8,4,2,0,24,exe))
+$(eval $(call SUPD_BUILD,four,64,16,4,2,24,points_exe))
+$(eval $(call SUPD_BUILD,full,510,16,2,1,24,points_exe))
 
 TESTS += test-supd test-supd-credit
 
