@@ -18,21 +18,23 @@ ROOT = mutants.ROOT
 KNOWN = "dv/known_failures.txt"
 GB = 1 << 30
 
-# cpu seconds and peak memory of a job, measured with /usr/bin/time -v; the first match wins.
-# A job that matches nothing counts as a short one.
+# cpu seconds and peak memory in GB per compile job, as measured where a measurement was
+# made and estimated elsewhere; they only order the pool and bound its memory, and the
+# first pattern that matches a job wins
 COSTS = [
-    ("build */top/Vkb_top", 1500, 2.5),
-    ("build */supd/*", 700, 2.5),
+    ("build */top/Vkb_top", 1500, 2.0),
+    ("build */supd/*", 700, 2.0),
     ("build */sched/full/*", 400, 2.0),
     ("build *", 150, 1.5),
     ("test-top-*", 300, 0.5),
     ("test-supd", 300, 0.5),
     ("test-sched", 200, 0.5),
     ("test-*", 60, 0.5),
-    ("mutant test-wmem", 500, 1.5),
-    ("mutant test-tx", 300, 1.5),
+    ("mutant test-rx", 50, 0.5),
+    ("mutant test-regs", 100, 0.5),
     ("mutant *", 200, 1.5),
-    ("formal-*", 300, 1.0),
+    ("formal-sched", 150, 1.0),
+    ("formal-*", 70, 1.0),
 ]
 DEFAULT_COST = (30, 0.5)
 
@@ -171,8 +173,9 @@ def formal_jobs(arguments, environment, logs):
     return jobs
 
 
-def rank(jobs):
-    """Cost of the longest chain from each job to the end, the priority of the pool."""
+def rank(jobs, slots):
+    """Longest chain of work from each job to the end, plus the work it frees for the other
+    cores, so the top-level build goes ahead of jobs as long as itself."""
     after = {id(job): [] for job in jobs}
     for job in jobs:
         for before in job.after:
@@ -185,7 +188,7 @@ def rank(jobs):
         return done[id(job)]
 
     for job in jobs:
-        job.rank = chain(job)
+        job.rank = chain(job) + sum(next_job.cost for next_job in after[id(job)]) / slots
 
 
 def memory_available():
@@ -201,7 +204,7 @@ def memory_available():
 
 def schedule(jobs, slots, builds, memory):
     """Starts the ready job of highest rank whenever its cores, a build place and its memory are free."""
-    rank(jobs)
+    rank(jobs, slots)
     waiting = sorted(jobs, key=lambda job: -job.rank)
     finished = queue.Queue()
     used = {"slots": 0, "builds": 0, "memory": 0}
