@@ -78,23 +78,27 @@ tables-check:
 vectors-check:
 	$(PYTHON) dv/model/gen_vectors.py --check
 
-lint:
-	@test -n "$(FILELISTS)" || { echo "lint: no file lists found"; exit 1; }
-	@set -e; for f in $(FILELISTS); do \
-	  top=$$(basename $$f .f); \
-	  echo "lint $$top"; \
-	  $(VERILATOR) --lint-only -Wall $(INCDIRS) --top-module $$top -f $$f; \
-	  $(SLANG) -q $(INCDIRS:+incdir+%=-I %) --top $$top -f $$f; \
-	done
+# one lint and one elab target per unit, so make -j runs them side by side
+LINT_UNITS := $(addprefix lint-,$(UNITS))
+ELAB_UNITS := $(addprefix elab-,$(UNITS))
+.PHONY: $(LINT_UNITS) $(ELAB_UNITS)
 
-elab:
+lint: $(LINT_UNITS)
+	@test -n "$(FILELISTS)" || { echo "lint: no file lists found"; exit 1; }
+
+$(LINT_UNITS): lint-%:
+	@echo "lint $*"
+	@$(VERILATOR) --lint-only -Wall $(INCDIRS) --top-module $* -f $(filter %/$*.f,$(FILELISTS))
+	@$(SLANG) -q $(INCDIRS:+incdir+%=-I %) --top $* -f $(filter %/$*.f,$(FILELISTS))
+
+elab: $(ELAB_UNITS)
 	@test -n "$(FILELISTS)" || { echo "elab: no file lists found"; exit 1; }
+
+$(ELAB_UNITS): elab-%:
 	@mkdir -p $(BUILD)/elab
-	@set -e; for f in $(FILELISTS); do \
-	  top=$$(basename $$f .f); \
-	  echo "elab $$top"; \
-	  sh scripts/elab.sh $$f $$top $(BUILD)/elab > $(BUILD)/elab/$$top.log 2>&1 || { tail -40 $(BUILD)/elab/$$top.log; exit 1; }; \
-	done
+	@echo "elab $*"
+	@sh scripts/elab.sh $(filter %/$*.f,$(FILELISTS)) $* $(BUILD)/elab > $(BUILD)/elab/$*.log 2>&1 \
+	  || { tail -40 $(BUILD)/elab/$*.log; exit 1; }
 
 test:
 	@$(POOL) test
