@@ -34,12 +34,12 @@ Missed targets and weaknesses
 * The second release port of a lane is shared by the carriers in rotation. A carrier whose judged result still waits for its lane's port cannot judge the next result of that lane, so another carrier's releases can delay it by up to three cycles. This is the one coupling between carriers besides the flip budget, and the floor statement of the specification does not allow for it. No test has shown it to cost a floor slot.
 * With skipping on, a loaded carrier at 4.0e-3 has credit_ok low in about half of its cycles in its first blocks after lock (``test-top-line-stop``: 914 to 1,644 slots per interval, credit_ok low in 3,859 cycles of 8 intervals; ``test-top-relock``: 0 to 1,700 slots per interval after the relock). Those carriers deliver clean blocks, and with skipping off the rate case loses no floor slot (``test-top-rate``), but no test measures whether a carrier with skipping on is held below its floor while it has ready work.
 * ``make formal-supd`` is bounded at 6 cycles from reset, which reaches the write queues but not a full queue. Step 6 of a deeper run did not finish within 15 minutes. ``make formal-sched`` is bounded at depth 28, which covers the first interval after reset at the proof size with two helper lemmas and the readiness of every lane assumed at the candidate level. Later intervals are checked only in simulation (a_floor_met in kb_sched_chk).
-* Coverage. The top-level model counts cover points only, because its line-instrumented build took over an hour on this machine, so the line and branch figures of ``make coverage`` come from the unit tests alone.
+* Coverage. The top-level model counts cover points only, because its line-instrumented build took over an hour on this machine, so the line and branch figures of ``make coverage`` come from the unit tests alone. The four-carrier and full-size kb_supd models count cover points only as well, because their line-instrumented builds were the longest of the unit tests.
 * The sharing check of test-sched compares each carrier's total slots (floor and spare) with its expected total, which is looser than comparing the spare slots alone. The top-level sharing cases compare the spare slots alone.
 * The ingress buffer of kb_rxsync (8 rows of 520 bits, 4,160 bits) is an array above 4,096 bits that stays in flops. No 1R1W macro of 8 words exists, so ``syn/config.mk`` raises the flow's memory limit (``SYNTH_MEMORY_MAX_BITS``) to exactly that size.
 * The first delivered block is the weakest block after lock. The model itself leaves residual errors in it at 4.0e-3 for 13 of 600 seeds with two priming blocks, and for seed 210 at some line offsets, through a miscorrection that ping-pongs with the crossing codewords until the row retires. With three priming blocks it leaves none of 600 seeds (``make ber``).
 * The mutant draw that restored the table to 30 rows placed no row in kb_sched or kb_supd, so the two rebuilt units carry no mutant at present.
-* CI time has not been measured end to end. The instrumented builds of test-supd took over 35 minutes on this machine while other builds shared it, so CI on eight cores is expected to exceed its thirty-minute aim, and CI on a machine with two cores has not been measured.
+* CI time has not been measured end to end, and neither has the cost of most test runs and unit builds, because the shared machine ran at a load of 20 to 40 while the pool of ``make ci`` was written. The estimate rests on what was measured in CPU seconds (lint, the proofs, the mutants, and lower bounds for the builds of the top-level model and of kb_supd) and on the last CI run of the serial flow, whose 23 top-level cases ran one after another within 67 to 76 minutes. On that basis CI is expected to take about 35 minutes on eight cores, above its thirty-minute aim, and about 2 hours 20 minutes on two cores, above the 120-minute limit, because the pool is then bound by the total CPU time of about 280 minutes and not by its longest chain (about 17 minutes). The ten top-level cases being added raise this by about a tenth.
 
 Verification notes
 ------------------

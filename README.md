@@ -68,10 +68,16 @@ The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP 
 ## Test
 
 ```
-make lint elab && make -j2 COVERAGE=1 mutants test formal coverage
+make -j"$(nproc)" lint elab && make ci
 ```
 
-This is the command CI runs. The tests are built with coverage counters and run once, mutants run beside them on plain builds, and the proofs and the coverage report follow. Job counts follow the number of cores. The mutants target applies each of the 30 deliberate one-line faults of dv/mutants/mutants.tsv to a copy of the tree and runs the unit test that must catch it. It needs Verilator 5 with verilator_coverage, slang, Yosys with read_slang, SymbiYosys with yices and boolector, g++ and Python 3 with the packages in dv/model/requirements.txt. Verilated C++ goes through ccache when it is installed. The test target ends with a line of the form `N passed, N failed`. Tests listed in dv/known_failures.txt run and are reported but do not fail the run, and so does a coverage miss listed there.
+This is the command CI runs. Lint and elab check one unit per job. `make ci` runs the tests on instrumented builds, the mutants and the proofs as one pool of jobs, then checks coverage. The pool (scripts/pool.py) keeps as many jobs running as there are cores (nproc, or `JOBS=n`). Each Verilator build, each test target, each top-level case, each mutant and each proof is a job of its own, and of the jobs that are ready, the one with the longest chain of work behind it starts first. The top-level model therefore builds first, with up to four compile jobs, and its cases then run side by side as processes of the one model. A build starts only while the memory it is expected to take is free. `make test`, `make mutants` and `make formal` run their part alone through the same pool.
+
+The mutants target applies each of the 30 deliberate one-line faults of dv/mutants/mutants.tsv to a copy of the tree and runs the unit test that must catch it, on a plain build. Verilated C++ goes through ccache when it is installed, so a mutant recompiles only the models that its line changes. The models compile the code that runs every cycle at -O2 and leave the constructors and coverage tables, which run once, unoptimized. The four-carrier and full-size kb_supd models and the top-level model count cover points only, so the line and branch figures come from the other unit models.
+
+The checks need Verilator 5 with verilator_coverage, slang, Yosys with read_slang, SymbiYosys with yices and boolector, g++ and Python 3 with the packages in dv/model/requirements.txt. The test part ends with a line of the form `N passed, N failed`. Tests listed in dv/known_failures.txt run and are reported but do not fail the run, and so does a coverage miss listed there.
+
+CI time has not been measured end to end. doc/known_issues.rst gives the expected time on eight and on two cores and its basis.
 
 Other targets, outside CI: `make model` (Murphi, needs the rumur package), `make ber`, `make synth`, `make syn-bch`, `make syn-syn`, `make syn-sched` and `make syn-supd` (need the OpenROAD flow scripts in `$FLOW_HOME`).
 
