@@ -22,7 +22,7 @@ POOL = $(PYTHON) scripts/pool.py --jobs $(JOBS)
 
 # verilated C++: the code run every cycle at -O2, and the constructors and coverage
 # tables, which run once, unoptimized because they are about a third of the code
-VERILATOR_CFLAGS := -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
+VERILATOR_CFLAGS ?= -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
 
 INCDIRS := +incdir+rtl/include
 export BUILD PYTHON
@@ -51,7 +51,7 @@ FORMAL_TARGETS :=
 -include $(sort $(wildcard dv/tb/*/*.mk))
 -include $(sort $(wildcard dv/formal/*/formal.mk))
 
-.PHONY: all lint test elab formal coverage ci tables-check vectors-check list-tests list-formal model ber help
+.PHONY: all lint test elab formal coverage ci tables-check vectors-check list-tests list-formal list-checks model ber help
 
 all: lint test elab
 
@@ -62,7 +62,7 @@ help:
 	@echo "make formal   every proof listed in FORMAL_TARGETS"
 	@echo "make coverage line, branch and cover-point coverage of the tests (COVERAGE=1 reuses a test run)"
 	@echo "make mutants  the one-line faults of dv/mutants/mutants.tsv, each against its unit test"
-	@echo "make ci       mutants, instrumented tests and proofs in one pool, then coverage"
+	@echo "make ci       lint, elab, mutants, instrumented tests and proofs in one pool, then coverage"
 	@echo "make model    Murphi models (outside CI)"
 	@echo "make ber      correction BER sweep of the reference model (outside CI)"
 
@@ -71,6 +71,9 @@ list-tests:
 
 list-formal:
 	@echo $(FORMAL_TARGETS)
+
+list-checks:
+	@echo $(LINT_UNITS) $(ELAB_UNITS)
 
 tables-check:
 	$(PYTHON) rtl/tables/gen_tables.py --check
@@ -132,11 +135,11 @@ MUTANT_UNITS ?= kb_bch,kb_syn,kb_wmem,kb_sched,kb_supd,kb_txfrm,kb_enc,kb_rxsync
 mutants:
 	@$(POOL) mutants --units $(MUTANT_UNITS) --mutant-build $(PLAIN_BUILD)
 
-# what CI runs after lint and elab: the instrumented tests, the mutants and the proofs
-# share one pool, longest first, and the coverage check follows the tests
+# what CI runs: lint and elab of every unit, the instrumented tests, the mutants and the
+# proofs share one pool, longest first, and the coverage check follows the tests
 ifneq ($(COVERAGE),)
 ci:
-	@$(POOL) test mutants formal coverage --units $(MUTANT_UNITS) --mutant-build $(PLAIN_BUILD)
+	@$(POOL) checks test mutants formal coverage --units $(MUTANT_UNITS) --mutant-build $(PLAIN_BUILD)
 else
 ci:
 	@$(MAKE) --no-print-directory COVERAGE=1 ci

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run the test targets, the mutants and the proofs as one pool of jobs, longest first."""
+"""Run lint and elab, the test targets, the mutants and the proofs as one pool of jobs, longest first."""
 
 import argparse
 import fnmatch
@@ -22,11 +22,11 @@ GB = 1 << 30
 # made and estimated elsewhere; they only order the pool and bound its memory, and the
 # first pattern that matches a job wins
 COSTS = [
-    ("build */top/Vkb_top", 1500, 2.0),
+    ("build */top/Vkb_top", 2100, 2.0),
     ("build */supd/*", 700, 2.0),
     ("build */sched/full/*", 400, 2.0),
     ("build *", 150, 1.5),
-    ("test-top-*", 300, 0.5),
+    ("test-top-*", 160, 0.5),
     ("test-supd", 300, 0.5),
     ("test-sched", 200, 0.5),
     ("test-*", 60, 0.5),
@@ -35,6 +35,10 @@ COSTS = [
     ("mutant *", 200, 1.5),
     ("formal-sched", 150, 1.0),
     ("formal-*", 70, 1.0),
+    ("elab-kb_top", 400, 5.0),
+    ("elab-kb_s*", 90, 1.5),
+    ("elab-*", 15, 0.5),
+    ("lint-*", 10, 0.5),
 ]
 DEFAULT_COST = (30, 0.5)
 
@@ -159,10 +163,11 @@ def mutant_jobs(arguments):
     return jobs, rows, waivers
 
 
-def formal_jobs(arguments, environment, logs):
-    targets = make_list("list-formal", environment)
+def target_jobs(arguments, environment, logs, listing):
+    """One job per make target of a listing, such as the proofs or the lint and elab checks."""
+    targets = make_list(listing, environment)
     if not targets:
-        sys.exit("pool: no proofs found")
+        sys.exit("pool: make %s names no targets" % listing)
     jobs = []
     for target in targets:
         log = os.path.join(logs, target + ".log")
@@ -304,7 +309,7 @@ def report_tests(jobs, known):
     return failed == 0
 
 
-def report_formal(jobs):
+def report_targets(jobs):
     good = True
     for job in jobs:
         for line in tail(job.log):
@@ -330,7 +335,7 @@ def coverage(known):
 def main():
     os.chdir(ROOT)
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("parts", nargs="+", choices=["test", "mutants", "formal", "coverage"])
+    parser.add_argument("parts", nargs="+", choices=["checks", "test", "mutants", "formal", "coverage"])
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)),
                         help="cores the pool keeps busy, the cores this process may use by default")
     parser.add_argument("--builds", type=int, default=0,
@@ -355,18 +360,22 @@ def main():
 
     tests = test_jobs(arguments, environment, logs) if "test" in parts else []
     mutant_list, rows, waivers = mutant_jobs(arguments) if "mutants" in parts else ([], [], {})
-    proofs = formal_jobs(arguments, environment, logs) if "formal" in parts else []
+    proofs = target_jobs(arguments, environment, logs, "list-formal") if "formal" in parts else []
+    checks = target_jobs(arguments, environment, logs, "list-checks") if "checks" in parts else []
 
     # memory for builds is what is free now, less a margin for the runs beside them
     memory = int(memory_available() * 0.8)
     builds = arguments.builds or max(1, min(arguments.jobs, memory // int(2.5 * GB)))
     print("pool: %d cores, %d builds at once, %.1f GB" % (arguments.jobs, builds, memory / GB), flush=True)
-    schedule(tests + mutant_list + proofs, arguments.jobs, builds, memory)
+    schedule(checks + tests + mutant_list + proofs, arguments.jobs, builds, memory)
 
     good = True
+    if checks:
+        print("\nlint and elab")
+        good &= report_targets(checks)
     if proofs:
         print("\nformal")
-        good &= report_formal(proofs)
+        good &= report_targets(proofs)
     if mutant_list:
         print("\nmutants")
         results = {job.row["id"]: job.result if isinstance(job.result, tuple) else (str(job.result), job.seconds)
