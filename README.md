@@ -68,10 +68,10 @@ The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP 
 ## Test
 
 ```
-make -j"$(nproc)" lint elab && make ci
+make ci
 ```
 
-This is the command CI runs. Lint and elab check one unit per job. `make ci` runs the tests on instrumented builds, the mutants and the proofs as one pool of jobs, then checks coverage. The pool (scripts/pool.py) keeps as many jobs running as there are cores (nproc, or `JOBS=n`). Each Verilator build, each test target, each top-level case, each mutant and each proof is a job of its own, and of the jobs that are ready, the one with the longest chain of work behind it starts first. The top-level model therefore builds first, with up to four compile jobs, and its cases then run side by side as processes of the one model. A build starts only while the memory it is expected to take is free. `make test`, `make mutants` and `make formal` run their part alone through the same pool.
+This is the command CI runs. It runs lint and elab, the tests on instrumented builds, the mutants and the proofs as one pool of jobs, then checks coverage. The pool (scripts/pool.py) keeps as many jobs running as there are cores (nproc, or `JOBS=n`). The lint and the elab of each unit, each Verilator build, each test target, each top-level case, each mutant and each proof is a job of its own, and of the jobs that are ready, the one with the longest chain of work behind it starts first. The top-level model therefore builds first, with up to four compile jobs, and its cases then run side by side as processes of the one model. A build starts only while the memory it is expected to take is free. `make test`, `make mutants` and `make formal` run their part alone through the same pool, and `make -j lint elab` runs the checks alone.
 
 The mutants target applies each of the 30 deliberate one-line faults of dv/mutants/mutants.tsv to a copy of the tree and runs the unit test that must catch it, on a plain build. Verilated C++ goes through ccache when it is installed, so a mutant recompiles only the models that its line changes. The models compile the code that runs every cycle at -O2 and leave the constructors and coverage tables, which run once, unoptimized. The four-carrier and full-size kb_supd models and the top-level model count cover points only, so the line and branch figures come from the other unit models.
 
