@@ -22,7 +22,7 @@ GB = 1 << 30
 # made and estimated elsewhere; they only order the pool and bound its memory, and the
 # first pattern that matches a job wins
 COSTS = [
-    ("build */top/Vkb_top", 2100, 2.0),
+    ("build */top/Vkb_top", 2700, 2.0),
     ("build */supd/*", 700, 2.0),
     ("build */sched/full/*", 400, 2.0),
     ("build *", 150, 1.5),
