@@ -10,6 +10,7 @@ TOP_CPP := dv/tb/top/tb_top.cpp dv/tb/top/top_bench.cpp dv/model/kb_model.cpp dv
 TOP_HDR := dv/tb/top/top_bench.h dv/tb/top/window_view.h dv/model/kb_model.h dv/model/kb_link.h sw/kb_regs.h
 # signals of the testbench view, read through VPI
 TOP_VLT := dv/tb/top/top.vlt
+TOP_CPP += dv/tb/top/tb_top_ctrl.cpp
 VERILATOR_JOBS ?= 2
 # the top build is the longest single step of the test run, so it gets more jobs
 TOP_JOBS ?= 4
@@ -52,6 +53,10 @@ $(TOP_BUILD)/obj/%.o: dv/coverage/%.cpp $(TOP_LIB)/libVkb_top.a
 
 $(TOP_BUILD)/Vkb_top: $(TOP_OBJ) $(TOP_LIB)/libVkb_top.a
 	$(CXX) $(TOP_OBJ) $(TOP_LIB)/libVkb_top.a $(TOP_LIB)/libverilated.a -pthread -latomic -ldl -o $@
+
+# control and client cases
+TOP_CASES += bp-limit tx-underrun uncorr-irq snapshot tx-disable rate-100g reset-traffic \
+	carrier-disable
 
 define top_case
 .PHONY: test-top-$(1)

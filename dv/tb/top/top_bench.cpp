@@ -257,6 +257,7 @@ void ClientSink::configure(const SinkConfig& config, uint64_t seed) {
 }
 
 bool ClientSink::ready(uint64_t cycle) {
+  if (cycle >= hold_first_ && cycle < hold_end_) return false;
   uint64_t window = cycle / config_.period;
   if (window != window_) {
     window_ = window;

@@ -224,9 +224,16 @@ class ClientSink {
  public:
   void configure(const SinkConfig& config, uint64_t seed);
   bool ready(uint64_t cycle);
+  // not ready in the cycles from first to before end
+  void hold(uint64_t first, uint64_t end) {
+    hold_first_ = first;
+    hold_end_ = end;
+  }
 
  private:
   SinkConfig config_;
+  uint64_t hold_first_ = kNever;
+  uint64_t hold_end_ = 0;
   std::mt19937_64 rng_{1};
   uint64_t window_ = kNever;
   uint64_t used_ = 0;
@@ -275,6 +282,7 @@ class TxMonitor {
   uint64_t bits_checked() const { return checked_; }
   uint64_t justified() const { return justified_; }
   uint64_t headers() const { return headers_.size(); }
+  const std::vector<uint32_t>& header_values() const { return headers_; }
   // blocks where a word taken in the cycle of the block start decides JUSTIFY, by the count the
   // design followed
   uint64_t start_word_left_out() const { return left_out_; }
@@ -389,6 +397,16 @@ uint64_t predict_lock(const std::function<int(uint64_t)>& marker_errors, uint64_
                       uint64_t last);
 
 uint64_t bit_errors(const std::vector<Word256>& a, const std::vector<Word256>& b);
+
+// control and client cases of tb_top_ctrl.cpp
+void test_bp_limit(VerilatedContext* context, Results& r);
+void test_tx_underrun(VerilatedContext* context, Results& r);
+void test_uncorr_irq(VerilatedContext* context, Results& r);
+void test_snapshot(VerilatedContext* context, Results& r);
+void test_tx_disable(VerilatedContext* context, Results& r);
+void test_rate_100g(VerilatedContext* context, Results& r);
+void test_reset_traffic(VerilatedContext* context, Results& r);
+void test_carrier_disable(VerilatedContext* context, Results& r);
 
 }  // namespace top
 
