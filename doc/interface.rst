@@ -177,7 +177,7 @@ Retirement
 
 Retirement runs on a timer per carrier and never waits for decoding. When the line word that holds bit 0 of a block's marker is taken (at cycle T), a timer is armed for that block. Row r of the block is read at cycle T + 5850 + floor(19 r / 10) + K_READ, where K_READ is a fixed pipeline constant of the design of at most 4 cycles. A larger constant would let arriving rows at the nominal rate pile up in the ingress buffer. Row 509 is read 967 cycles after row 0, so the reads of one block end before those of the next begin.
 
-The read of row r of a retiring block always comes before the write of row r of the block that arrives in the same slot. The retiring block of a carrier is the oldest block in its window that has not been read completely, and N is the number of its rows read so far. A bit is retired when its block has been read completely, or when it lies in the retiring block in a row below N + G, with the guard G = 16. A correction that would flip a retired bit is rejected whole. The first client word of block n is presented at T + 5850 + K_OUT for every block n >= 2, where K_OUT = 10 is a fixed constant of the design, as long as the client was ready for every word of the previous block. The constant is given in the README with the test that measured it.
+The read of row r of a retiring block always comes before the write of row r of the block that arrives in the same slot. The retiring block of a carrier is the oldest block in its window that has not been read completely, and N is the number of its rows read so far. A bit is retired when its block has been read completely, or when it lies in the retiring block in a row below N + G, with the guard G = 16. A correction that would flip a retired bit is rejected whole. The first client word of block n is presented at T + 5850 + K_OUT for every block n >= 2, where K_OUT = 10 is a fixed constant of the design, as long as the client buffer holds no word of an earlier block when that word is due. After backpressure the buffer drains by 23 words per block interval (975 - 952) with the client always ready, so a full buffer delays at most the three blocks that follow. The constant is given in the README with the test that measured it.
 
 Guard
 ~~~~~
@@ -379,14 +379,34 @@ offset   name            access  fields
 0x50     LOCK_LOSS       RO      snapshot: flushes of the receive side
 =======  ==============  ======  ===================================================================
 
-Counters are 32 bits (SLOTS 48 bits) and wrap. SLOTS_MIN starts at all ones and is reset by SNAP_CLEAR. CORR_ONES and CORR_ZEROS count every delivered bit of a block, including its marker, header and parity bits, so on a block whose errors were all corrected they sum to the number of errors received in that block. A priming block's bits are not counted.
+Counters are 32 bits (SLOTS 48 bits) and wrap. SLOTS_MIN starts at all ones and is reset by SNAP_CLEAR. CORR_ONES and CORR_ZEROS count every delivered bit of a block, including its marker, header and parity bits, so on a block whose errors were all corrected they sum to the number of errors received in that block. A priming block's bits are not counted. A block is counted in BLOCKS or PRIMING after the retirement read of its row 509 and before the first client word of the next block is presented, so a snapshot taken while a block's words are being delivered does not yet count that block.
 
 A snapshot copies every counter of every carrier in one cycle, the cycle after the write to CTRL. An event in that cycle is counted in the snapshot. With SNAP_CLEAR the live counters restart from zero in the next cycle, so no event is lost or counted twice. A read of a counter register returns its value at the last snapshot.
 
 Reset
 -----
 
-rst_n is sampled on the rising edge of clk and must be held low for at least 2 cycles. While it is low, s_axis_tready, m_axis_tvalid, m_line_valid, s_apb_pready and irq are low and line words are ignored. Every register returns to its reset value, every counter to zero, every carrier to HUNT with both directions disabled, and the scheduling interval restarts. RAM contents are not reset. From the first cycle after rst_n rises every port works, and an APB transfer in that cycle completes normally.
+rst_n is sampled on the rising edge of clk and must be held low for at least 2 cycles. While it is low, s_axis_tready, m_axis_tvalid, m_line_valid, s_apb_pready and irq are low and line words are ignored. Every register returns to its reset value, every counter to zero (SLOTS_MIN to all ones), every carrier to HUNT with both directions disabled, and the scheduling interval restarts. RAM contents are not reset. From the first cycle after rst_n rises every port works, and an APB transfer in that cycle completes normally.
+
+The block has one clock, so rst_n is the only reset of a whole clock domain. Each carrier also has two resets of its own, the receive flush (see Errors, flush and reconfiguration) and the transmit disable (TX_CFG.ENABLE cleared). A carrier reset touches only the ports of its carrier, and the register file is never reset by it, so an APB transfer to any register completes normally in every cycle, including the first cycle after the carrier reset applies. The table gives what each reset does at the ports of carrier c.
+
+===================  ========================================  =========================================  ========================================
+port                 rst_n low                                 receive flush of carrier c                 transmit disable of carrier c
+===================  ========================================  =========================================  ========================================
+s_line_*             ignored                                   marker search restarts in HUNT, rows wait  no change
+                                                               for the syndrome store clear
+m_line_valid         low                                       no change                                  low from the cycle after the block start
+                                                                                                          at which the disable applies, so the
+                                                                                                          words still due are not sent
+s_axis_tready        low                                       no change                                  low from the same cycle, FIFO dropped
+m_axis_*             tvalid low, buffer emptied                the block in delivery is closed by one     no change
+                                                               zero word with tlast and tuser
+irq, IRQ_STATUS      low, cleared                              the alarm of its cause (LOL, RATE or       no change
+                                                               LINE_STOP), none for a disable
+counters             zero                                      LOCK_LOSS counts the flush                 no change
+===================  ========================================  =========================================  ========================================
+
+A block that was being delivered when rst_n fell is never closed by tlast, so the client must discard a partial block when it sees the reset. No client word is taken while a transmitter is disabled or in reset, so a word on offer then is the first one taken when it runs again.
 
 Every carrier's syndrome store is cleared in the 192 cycles after reset and after each flush, and the carrier takes no row before its clear is complete. This matters because the entries carry only a few bits of epoch and generation, and old or random contents could otherwise match them.
 
