@@ -427,6 +427,12 @@ uint64_t block_start(const TxMonitor& t, uint64_t k) {
   return t.first_cycle() - kLineDelay + kb::Pacing::block_start(k);
 }
 
+size_t first_block_after(const RxMonitor& rx, uint64_t cycle) {
+  size_t index = 0;
+  while (index < rx.blocks().size() && rx.blocks()[index].first_cycle < cycle) ++index;
+  return index;
+}
+
 // a delivered block whose middle words were dropped: the words kept are a prefix and a suffix of
 // the block in order
 struct Gap {
@@ -933,7 +939,9 @@ void test_snapshot(VerilatedContext* context, Results& r) {
   // interval start
   auto quiet_cycle = [&](size_t block) {
     Impairment* im = b.line[0]->impairment();
-    uint64_t marker = im->marker_cycle(lock[0] + kPriming + block);
+    const uint64_t k = lock[0] + kPriming + block;
+    b.run_until([&] { return im->marker_cycle(k) != kNever; }, (k + 4) * kPace, "marker");
+    uint64_t marker = im->marker_cycle(k);
     uint64_t at = marker + kDelay + (kRowRead[0] * 470) / kRowRead[1];
     while (probe.next_start(at - 12) <= at + 12) at -= 25;
     return at;
@@ -1060,23 +1068,21 @@ void test_tx_disable(VerilatedContext* context, Results& r) {
 
   // a fresh line toward the receiver and a fresh transmitter model for the restart
   std::unique_ptr<LineSource> old_line = std::move(b.line[moved]);
-  std::vector<RxBlock> old_blocks = rx.blocks();
   Impairment* old_im = old_line->impairment();
   ImpairConfig fresh = target_channel(seed + 70);
   const uint64_t relock = predicted_lock(fresh);
   fresh.error_last = relock + kPriming + after - 1;
   b.line[moved].reset(new LoopbackSource(fresh));
-  std::vector<Word256> old_accepted = tx.accepted_words();
   std::vector<std::vector<Word256>> old_framed;
   for (uint64_t j = 0; j < tx.blocks_framed(); ++j) old_framed.push_back(tx.block_words(j));
   tx.restart();
 
   // the enable applies at the next interval start, the first block 16 cycles later
   const uint64_t interval = probe.next_start(b.cycle());
+  quiet_until = interval;
   if (!b.run_until([&] { return tx.active(); }, 3 * kInterval, "first line word after enable")) {
     return;
   }
-  quiet_until = interval;
   const int64_t first_word = int64_t(tx.first_cycle()) - int64_t(interval);
   r.check(first_word == int64_t(kStartLag + kLineDelay),
           "carrier 3: first line word %lld cycles after the interval start at %llu (expect 28)",
@@ -1090,13 +1096,16 @@ void test_tx_disable(VerilatedContext* context, Results& r) {
           "after the enable");
 
   // the receiver of carrier 3 loses the line, then relocks on the new transmission
-  if (!b.run_until([&] { return rx.blocks().size() >= old_blocks.size() + after; },
+  if (!b.run_until(
+          [&] {
+            return rx.blocks().size() >= first_block_after(rx, interval) + after &&
+                   rx.words_in_current() >= kb::kClientWords / 2;
+          },
                    (relock + kPriming + after + 8) * kPace + kDelay,
                    "delivered blocks after the restart")) {
     return;
   }
-  size_t index = old_blocks.size();
-  while (index < rx.blocks().size() && rx.blocks()[index].user) ++index;
+  const size_t index = first_block_after(rx, interval);
   b.write(KB_REG_CTRL, KB_CTRL_SNAP);
   Counters n = read_counters(b, moved);
   uint32_t irq_status = b.read(KB_REG_IRQ_STATUS);
@@ -1152,14 +1161,10 @@ void test_rate_100g(VerilatedContext* context, Results& r) {
   const size_t delivered = 30;
   Bench b(context, &r, seed, 60000);
   std::array<uint64_t, kCarriers> lock = loop_all(b, seed, delivered);
-  for (int c = 0; c < kCarriers; ++c) b.source[c].configure(SourceConfig(), seed + 40 + c);
   b.reset(kResetCycles);
   if (!bring_up(b, kAllEnabled, 0xF)) return;
 
-  // 125 words in 128 cycles is 100 Gb/s, started once the transmitters run
-  SourceConfig rate;
-  rate.mode = SourceConfig::kRate;
-  for (int c = 0; c < kCarriers; ++c) b.source[c].configure(rate, seed + 50 + c);
+  // 125 words in 128 cycles is 100 Gb/s, counted once the transmitters run
   std::array<uint64_t, kCarriers> produced{};
   std::array<uint64_t, kCarriers> accumulated{};
   std::array<int64_t, kCarriers> most_behind{};
@@ -1419,7 +1424,6 @@ void test_carrier_disable(VerilatedContext* context, Results& r) {
   r.check(delay >= 0 && flush1 < im->marker_cycle(block + 1),
           "carrier 1: the first disable flushes %lld cycles after the marker of block %llu",
           (long long)delay, (unsigned long long)block);
-  const size_t first_end = rx.blocks().size();
   b.write(KB_CARRIER_REG(moved, KB_REG_RX_CFG), KB_RX_CFG_ENABLE);
   uint64_t relock1 = 0;
   uint64_t applied = 0;
@@ -1445,7 +1449,6 @@ void test_carrier_disable(VerilatedContext* context, Results& r) {
   r.check((state & KB_STATUS_RX_STATE_MASK) == KB_RX_STATE_HUNT && !(state & KB_STATUS_ACTIVE) &&
               (state & KB_STATUS_CLEARING),
           "carrier 1: STATUS 0x%x after the flush shows HUNT, inactive and clearing", state);
-  const size_t second_end = rx.blocks().size();
   uint64_t relock2 = 0;
   if (!relock_after(flush2 == kNever ? b.cycle() : flush2, after, &relock2, &applied)) return;
   b.write(KB_REG_CTRL, KB_CTRL_SNAP);
@@ -1458,6 +1461,8 @@ void test_carrier_disable(VerilatedContext* context, Results& r) {
     size_t to;
     uint64_t first;
   };
+  const size_t first_end = first_block_after(rx, flush1);
+  const size_t second_end = first_block_after(rx, flush2);
   std::vector<Span> spans = {{0, first_end, lock[moved] + kPriming},
                              {first_end, second_end, relock1 + kPriming},
                              {second_end, rx.blocks().size(), relock2 + kPriming}};
