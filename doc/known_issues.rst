@@ -15,11 +15,13 @@ Each target below runs in CI, is listed in ``dv/known_failures.txt`` and does no
 * ``test-sched-sharing-mid``: at the middle size of test-sched (64 rows, interval 100, floor 320) the sharing check with weights 10:255:60:31 ends at -6.18% (weight 255) and +8.24% (weight 60) against the 5% limit. The same floor-group overshoot of up to 47 slots is a seventh of the 320 spare slots of an interval at that size. At full size both weight sets are within 0.2%, and the case with weights 1:2:3:4 passes at every size.
 * ``test-supd-credit``: the four-carrier case "result credits run out" of test-supd no longer reaches the path it was written for. The result queue of kb_supd now counts issue cycles in flight and entries of corrected results, and the case's heavy errors give too few corrected results per cycle to fill 24 entries, so credit_ok never falls. It needs traffic that holds a carrier's head by its flip credit for long stretches.
 
+* ``test-top-bp-limit``: the client of carrier 1 stalls for 250 cycles (below a BP_LIMIT of 300) in its third delivered block and for 600 cycles in its seventh, and is always ready otherwise. Expected: the words that arrive while the 64-word buffer is full are dropped, so the kept words of each block are one prefix and one suffix in order. Seen: one more word is dropped one word after the first word admitted once the client returned (kept words 0-363, 550 and 552-951 of the first block, 0-113, 643 and 645-951 of the second), although the buffer drains one word per cycle by then. CLIENT_DROP (717) equals the words missing, BACKPRESSURE and DROP behave as specified, and the line never stalls.
+* ``test-top-tx-disable``: TX_CFG of carrier 3 is cleared in service and set again in the first cycle after the disable applies, which is while the transmitter is disabled. Expected: the enable applies at the next interval start and the first line word leaves 16 + 12 = 28 cycles after it. Seen: PENDING clears at that interval start, and the first line word leaves 29 cycles after the cycle in which kb_sched raises interval_start, with the right pacing, SEQUENCE 0 and data. The specification does not say whether a setting applied at an interval start takes effect in that cycle or the next (the transmit disable takes effect in the cycle after a block start), so the specification must fix the cycle before the case or the design is changed.
+
 Features not yet built
 ----------------------
 
 * ``make pnr``. No unit has been laid out.
-* The planned top-level case rate-100g of doc/test_plan.rst.
 * The full-design figures of ``make synth``, after two attempts. The first full run was stopped by the out-of-memory killer after 63 minutes at a peak of 5.6 GB while other jobs held the rest of the machine. The second spent more than 20 minutes in Yosys's SAT-based resource sharing (share) at 3.4 GB and was stopped unfinished. The pipelined kb_sched has stalled in the same pass when synthesized alone. The best figures are those of single units through the same flow (kb_bch, kb_syn, kb_enc, kb_rxsync, kb_txfrm, kb_out, kb_regs and kb_stat, all with positive slack, in the README). The cells and area per unit at the top, the macro count and area and the worst slack of the whole design are not measured.
 * kb_rxsync, kb_out and kb_txfrm do not build at the proof size (8 rows), and kb_txfrm not at 64 rows either. The gearbox completes at most one row per line word, a frame must hold whole client words, and a row needs 32 parity bits. The proof size is needed only for kb_sched and kb_supd.
 

@@ -94,25 +94,25 @@ The four-carrier cases give each carrier its own DSP and client models. A looped
      - runs
    * - bp-limit
      - four carriers looped back at 4.0e-3, BP_LIMIT of carrier 1 written to 300 before its enable (PENDING until it applies with RX_CFG). The client of carrier 1 stalls 250 cycles in its third delivered block (words dropped, no BACKPRESSURE, DROP set, irq low) and 600 cycles in its seventh (ALARM.BACKPRESSURE clear before the limit, set past it and clear after the client returns, irq enabled for BACKPRESSURE rises no earlier than the cycle after m_axis_tvalid has waited 300 cycles, W1C drops it). Each stalled block is a prefix and a suffix of its words in order, and CLIENT_DROP equals the words missing. The line never stalls (no LOL, RATE or LINE_STOP, exact CORR_ONES and CORR_ZEROS), the other blocks of carrier 1 are clean, the latency is 5,850 + K_OUT before the stalls and again within four blocks after the long one, and the other carriers deliver 16 blocks clean at that latency with exact counts
-     - written, not yet run
+     - fails, listed in ``dv/known_failures.txt``
    * - tx-underrun
      - four carriers looped back at 4.0e-3. The client of carrier 2 stops for 300 cycles centred on a transmit block start and then offers a word in every cycle. The far client receives every accepted word in order with zero fill words between, TX_UNDERRUN equals the fill words, the block that starts in the gap is justified (951 words), TX_JUSTIFY equals the justified headers sent, UNDERRUN raises irq, the receive side of carrier 2 keeps its latency and exact counts, and the others deliver 16 blocks clean
-     - written, not yet run
+     - runs
    * - uncorr-irq
      - the 4 x 4 stall of the stall case on carrier 0 (blocks 4 and 5 after lock) beside three carriers looped back at 4.0e-3. UNCORR of carrier 0 is set in IRQ_STATUS when set 4 leaves (its 9th set activation) and not before, with irq low while IRQ_ENABLE is clear. Enabling raises irq, a W1C of the other bits keeps UNCORR, a W1C of UNCORR clears it and irq. Sets 5 and 6 raise it again, clearing IRQ_ENABLE drops irq and keeps IRQ_STATUS. NONZERO after each set leaves and UNCORR equal the model, the stall blocks are delivered as received, and the others deliver 14 blocks clean
-     - written, not yet run
+     - runs
    * - snapshot
-     - four carriers looped back at 4.0e-3 with channel errors in rows 0 to 399 only, so that no counted correction retires within about 100 cycles of a snapshot taken while rows 450 to 490 of a block are read. Four snapshots are written to land in chosen cycles (the second with SNAP_CLEAR). Every counter of every carrier is checked: CORR_ONES, CORR_ZEROS, BLOCKS, PRIMING and TX_JUSTIFY against the channel and the transmit headers by the retirement and header timing of the specification, SLOTS and UNCORR against the increments that kb_sched and kb_supd hand to kb_stat (read through VPI) up to and including the snapshot cycle, SLOTS_MIN against the fewest slots of an active interval, the rest zero. After SNAP_CLEAR the counts start from the cycle after the snapshot, and a later snapshot without it does not clear
-     - written, not yet run
+     - four carriers looped back at 4.0e-3 with channel errors in rows 0 to 399 only, so that no counted correction retires within about 100 cycles of a snapshot taken while rows 450 to 490 of a block are read. Four snapshots are written to land in chosen cycles (the second with SNAP_CLEAR). Every counter of every carrier is checked (no transmit block of the run is justified, so TX_JUSTIFY stays 0): CORR_ONES, CORR_ZEROS, BLOCKS, PRIMING and TX_JUSTIFY against the channel and the transmit headers by the retirement and header timing of the specification, SLOTS and UNCORR against the increments that kb_sched and kb_supd hand to kb_stat (read through VPI) up to and including the snapshot cycle, SLOTS_MIN against the fewest slots of an active interval, the rest zero. After SNAP_CLEAR the counts start from the cycle after the snapshot, and a later snapshot without it does not clear
+     - runs
    * - tx-disable
      - four carriers looped back at 4.0e-3. TX_CFG of carrier 3 is cleared in service: it is PENDING until the next transmit block start, and from the cycle after it m_line_valid and s_axis_tready stay low and that block sends no header. An enable written in that first cycle applies at the next interval start, the first line word leaves 28 cycles after it with SEQUENCE 0 and equals the model, and the client word waiting since the disable is the first taken. The receiver of carrier 3 raises LINE_STOP, relocks and delivers clean at the same latency, TX_JUSTIFY counts only the headers sent, and the others deliver 20 blocks clean
-     - written, not yet run
+     - fails, listed in ``dv/known_failures.txt``
    * - reset-traffic
      - four carriers looped back at 4.0e-3, rst_n low for 6 cycles at a random point of the fourth delivered block with an APB access held on the bus. Every output required low is low in reset. In the first cycle after it an APB read of ID completes and every carrier offers a client word with m_axis_tready high. Every register of every carrier reads its reset value, every counter zero after a snapshot (SLOTS_MIN all ones), and after the bring-up each carrier takes the word offered in that first cycle first and delivers 3 blocks clean at the latency 5,850 + K_OUT with exact counts
-     - written, not yet run
+     - runs
    * - carrier-disable
      - four carriers looped back at 4.0e-3. RX_CFG of carrier 1 is cleared twice in service. The first disable gives the delay from the marker to the flush (the epoch of kb_wmem read through VPI), and the second is followed by an RX_CFG enable whose setup phase falls in the first cycle of its flush. That write is taken and pending, STATUS shows HUNT, inactive and clearing, the enable applies at the next interval start, and carrier 1 relocks. Each flush closes the block in delivery with a zero word with tlast and tuser, the whole blocks are clean at the latency 5,850 + K_OUT, LOCK_LOSS is 2, PRIMING 9, the transmitter of carrier 1 never changes, and the others deliver 30 blocks clean
-     - written, not yet run
+     - runs
    * - line-stop
      - with the other three carriers at 4.0e-3, carrier 2 (4.0e-3, channel seed 1303) stops with 400 words of its fourth delivered block out: the cut block is a clean prefix closed by one zero word with tlast and tuser, LINE_STOP raises irq, STATUS returns to HUNT, LOCK_LOSS counts the stop and then the disable, nothing more is delivered, the disable applies at the next interval start (INTERVAL advances by one), and the other carriers deliver clean with exact corrected-bit counts
      - runs
@@ -123,8 +123,8 @@ The four-carrier cases give each carrier its own DSP and client models. A looped
      - carrier 0 at 4.0e-3 (skipping on) has 12 marker bits inverted in transmit blocks 11 to 14, so it loses lock at the fourth bad marker and relocks as the lock rules predict, while carriers 1 to 3 run looped back at 4.0e-3 with skipping off. Clients are always ready. Carrier 0 delivers clean blocks before the loss, at most one block cut by the flush, and after the relock three priming blocks and then three clean blocks, all at the latency 5,850 + K_OUT. LOCK_LOSS is 1, PRIMING 6, and LOL raises irq. Carriers 1 to 3 deliver 20 blocks clean at the same latency with exact corrected-bit counts and LOCK_LOSS 0, and have at least 2,550 slots in every completed interval while active
      - runs
    * - rate-100g
-     - four carriers looped back at 4.0e-3 with clients sending exactly 125 words in 128 cycles (100 Gb/s). No client falls more than 16 words (its own queue) behind that rate once its transmitter runs, the transmit line equals the model with JUSTIFY exactly when fewer than 8 words wait, and 30 delivered blocks per carrier equal the words taken, clean at the latency 5,850 + K_OUT with exact corrected-bit counts
-     - written, not yet run
+     - four carriers looped back at 4.0e-3 with clients sending exactly 125 words in 128 cycles (100 Gb/s). No client falls more than 16 words (its own queue) behind that rate once its transmitter runs, the transmit line equals the model with JUSTIFY exactly when fewer than 8 words wait, and 30 delivered blocks per carrier equal the words taken, clean at the latency 5,850 + K_OUT with exact corrected-bit counts. The clients start with a full queue, so no block of the 42 sent needs justification in this run
+     - runs
    * - correct4
      - all four carriers looped back at 4.0e-3 on channel seeds 201 to 204 deliver 65 blocks each after their priming blocks with no residual error, and on every carrier CORR_ONES and CORR_ZEROS equal the errors received as 1 and as 0 and NONZERO is 0
      - runs

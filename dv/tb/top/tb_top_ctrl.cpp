@@ -2,6 +2,7 @@
 #include <array>
 #include <cstdio>
 #include <functional>
+#include <map>
 #include <memory>
 #include <string>
 #include <vector>
@@ -439,7 +440,35 @@ struct Gap {
   bool ok = false;
   size_t at = 0;
   size_t dropped = 0;
+  std::string runs;
 };
+
+// the words of a block that were kept, as runs of word numbers
+std::string kept_runs(const RxBlock& got, const std::vector<Word256>& want) {
+  std::map<uint64_t, size_t> index;
+  for (size_t i = 0; i < want.size(); ++i) index[want[i].w[0]] = i;
+  std::string text;
+  int64_t start = -2;
+  int64_t last = -2;
+  auto close = [&] {
+    if (start < 0) return;
+    text += (text.empty() ? "" : ", ") + std::to_string(start) + "-" + std::to_string(last);
+  };
+  for (const Word256& w : got.words) {
+    auto found = index.find(w.w[0]);
+    int64_t i = found == index.end() ? -1 : int64_t(found->second);
+    if (i >= 0 && i == last + 1) {
+      last = i;
+      continue;
+    }
+    close();
+    start = i;
+    last = i;
+    if (i < 0) text += (text.empty() ? "" : ", ") + std::string("foreign");
+  }
+  close();
+  return text;
+}
 
 Gap find_gap(const RxBlock& got, const std::vector<Word256>& want) {
   Gap g;
@@ -448,6 +477,7 @@ Gap find_gap(const RxBlock& got, const std::vector<Word256>& want) {
   while (g.at < got.words.size() && got.words[g.at] == want[g.at]) ++g.at;
   g.ok = true;
   for (size_t i = g.at; i < got.words.size(); ++i) g.ok &= got.words[i] == want[i + g.dropped];
+  g.runs = kept_runs(got, want);
   return g;
 }
 
@@ -563,8 +593,9 @@ void test_bp_limit(VerilatedContext* context, Results& r) {
   for (size_t j : {short_block, long_block}) {
     Gap g = find_gap(rx.blocks()[j], sent(first + j));
     r.check(g.ok && g.dropped > 0 && !rx.blocks()[j].user,
-            "delivered block %zu: words 0 to %zu and the last %zu in order, %zu dropped between",
-            j, g.at, rx.blocks()[j].words.size() - g.at, g.dropped);
+            "delivered block %zu: %zu words kept as one prefix and one suffix in order, %zu "
+            "dropped between (words kept: %s)",
+            j, rx.blocks()[j].words.size(), g.dropped, g.runs.c_str());
     total += g.dropped;
   }
   r.check(n.client_drop == total, "CLIENT_DROP %u equals the words missing on the client port (%zu)",
