@@ -33,6 +33,7 @@ LinkResult run_link(const Code& code, const LinkConfig& config) {
   WindowConfig window_config = wc;
   window_config.keep_client_words = true;
   Window window(code, window_config);
+  if (config.trace) window.set_trace(config.trace);
   Channel channel(config.crossover, config.channel_seed);
   std::vector<uint64_t> injected(total, 0);
   std::vector<uint64_t> ones(total, 0);

@@ -20,6 +20,8 @@ struct LinkConfig {
   WindowConfig window;
   std::function<bool(uint64_t)> justify;
   std::function<void(uint64_t, Block*)> inject;
+  // result and activation events of the window, off when empty
+  std::function<void(const TraceEvent&)> trace;
 };
 
 struct LinkBlock {

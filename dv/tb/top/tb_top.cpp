@@ -2627,6 +2627,175 @@ bool retired_pattern(uint64_t seed, RetiredPattern* p) {
   return true;
 }
 
+// engine results, judging and flip toggles of one carrier, printed with +trace; cycles are
+// given from the marker word of the first block after lock, and blocks are numbered after lock
+class ResultTrace {
+ public:
+  ResultTrace(Vkb_top* top, int carrier, std::string* missing) : carrier_(carrier) {
+    std::string base = std::string(top->name()) + ".kb_top.";
+    std::string supd = base + "u_supd.";
+    std::string path = supd + "g_carrier[" + std::to_string(carrier) + "].u_carrier.";
+    std::string wmem = base + "g_carrier[" + std::to_string(carrier) + "].u_wmem.";
+    res_valid_ = Signal(supd + "res_valid", missing);
+    res_status_ = Signal(supd + "res_status", missing);
+    res_count_ = Signal(supd + "res_count", missing);
+    res_pos_[0] = Signal(supd + "res_pos0", missing);
+    res_pos_[1] = Signal(supd + "res_pos1", missing);
+    res_pos_[2] = Signal(supd + "res_pos2", missing);
+    res_side_ = Signal(supd + "res_side", missing);
+    iss_valid_ = Signal(supd + "iss_valid", missing);
+    iss_carrier_ = Signal(supd + "iss_carrier", missing);
+    iss_addr_ = Signal(supd + "iss_addr", missing);
+    judged_ = Signal(path + "judged", missing);
+    applied_ = Signal(path + "applied", missing);
+    in_window_ = Signal(path + "in_window", missing);
+    cand_valid_ = Signal(path + "cand_valid_reg", missing);
+    cand_stale_ = Signal(path + "cand_stale_reg", missing);
+    cand_entry_ = Signal(path + "cand_entry_reg", missing);
+    ft_valid_ = Signal(wmem + "ft_valid", missing);
+    ft_row_ = Signal(wmem + "ft_row", missing);
+    ft_col_ = Signal(wmem + "ft_col", missing);
+    ft_gen_ = Signal(wmem + "ft_gen", missing);
+    win_gen_ = Signal(wmem + "win_gen", missing);
+    win_forming_ = Signal(wmem + "win_forming", missing);
+    win_retire_slot_ = Signal(wmem + "win_retire_slot", missing);
+    win_retire_ng_ = Signal(wmem + "win_retire_ng", missing);
+    ret_valid_ = Signal(wmem + "ret_valid", missing);
+    ret_slot_ = Signal(wmem + "ret_slot", missing);
+    ret_row_ = Signal(wmem + "ret_row", missing);
+    if (!missing->empty()) return;
+    side_w_ = res_side_.width() / kLanes;
+    carrier_w_ = iss_carrier_.width() / kLanes;
+    addr_w_ = iss_addr_.width() / kLanes;
+    entry_w_ = cand_entry_.width() / kb_judge;
+  }
+
+  // block number after lock in a block slot at a cycle, from the marker cycles
+  std::function<int64_t(int, uint64_t)> block_of;
+  // cycle from which times are printed
+  uint64_t origin = 0;
+  // retirement reads of these blocks after lock are printed for rows below the given count
+  std::map<int64_t, int> reads;
+
+  void sample(uint64_t cycle) {
+    int64_t t = int64_t(cycle) - int64_t(origin);
+    uint64_t forming = win_forming_.value();
+    std::vector<uint64_t> gens = win_gen_.read();
+
+    uint64_t issued = iss_valid_.value();
+    if (issued) {
+      std::vector<uint64_t> carriers = iss_carrier_.read();
+      std::vector<uint64_t> addrs = iss_addr_.read();
+      for (int l = 0; l < kLanes; ++l) {
+        if (!((issued >> l) & 1)) continue;
+        if (int(Signal::field(carriers, l * carrier_w_, carrier_w_)) != carrier_) continue;
+        uint32_t addr = uint32_t(Signal::field(addrs, l * addr_w_, addr_w_));
+        int slot = int(addr / kRowsPerLane);
+        std::printf("trace t=%lld issue set %lld row %d (slot %d gen %llu)\n", (long long)t,
+                    (long long)block_of(slot, cycle), int(addr % kRowsPerLane) * kLanes + l,
+                    slot, (unsigned long long)Signal::field(gens, slot * 4, 4));
+      }
+    }
+
+    uint64_t valid = res_valid_.value();
+    if (valid) {
+      std::vector<uint64_t> status = res_status_.read();
+      std::vector<uint64_t> count = res_count_.read();
+      std::vector<uint64_t> side = res_side_.read();
+      std::array<std::vector<uint64_t>, 3> pos;
+      for (int k = 0; k < 3; ++k) pos[k] = res_pos_[k].read();
+      for (int l = 0; l < kLanes; ++l) {
+        if (!((valid >> l) & 1)) continue;
+        uint64_t v = Signal::field(side, l * side_w_, side_w_);
+        int q = int(v & 31);
+        int gen = int((v >> 5) & 15);
+        int slot = int((v >> 9) & 7);
+        int c = int(v >> 16);
+        int st = int(Signal::field(status, 2 * l, 2));
+        if (c != carrier_ || st == 0) continue;
+        int n = int(Signal::field(count, 2 * l, 2));
+        std::printf("trace t=%lld result set %lld row %d (slot %d gen %d) %s", (long long)t,
+                    (long long)block_of(slot, cycle), q * kLanes + l, slot, gen,
+                    st == 1 ? "corrected at" : "rejected");
+        for (int k = 0; k < n && st == 1; ++k) {
+          std::printf(" %llu", (unsigned long long)Signal::field(pos[k], l * 10, 10));
+        }
+        std::printf("\n");
+      }
+    }
+
+    uint64_t judged = judged_.value();
+    if (judged) {
+      uint64_t applied = applied_.value();
+      uint64_t window = in_window_.value();
+      uint64_t stale = cand_stale_.value();
+      std::vector<uint64_t> entries = cand_entry_.read();
+      for (int i = 0; i < kb_judge; ++i) {
+        if (!((judged >> i) & 1)) continue;
+        uint64_t e = Signal::field(entries, i * entry_w_, entry_w_);
+        int lane = int(e & 15);
+        int q = int((e >> 4) & 31);
+        int slot = int((e >> 9) & 7);
+        int gen = int((e >> 12) & 15);
+        int n = int((e >> 16) & 3);
+        std::printf("trace t=%lld judge set %lld row %d (slot %d gen %d) %s%s%s, retiring slot "
+                    "%llu ng %llu, positions",
+                    (long long)t, (long long)block_of(slot, cycle), q * kLanes + lane, slot, gen,
+                    ((applied >> i) & 1) ? "applied" : "discarded",
+                    ((stale >> i) & 1) ? " stale" : "", ((window >> i) & 1) ? "" : " out",
+                    (unsigned long long)win_retire_slot_.value(),
+                    (unsigned long long)win_retire_ng_.value());
+        for (int k = 0; k < n; ++k) std::printf(" %llu", (unsigned long long)((e >> (18 + 10 * k)) & 1023));
+        std::printf("\n");
+      }
+    }
+
+    uint64_t toggles = ft_valid_.value();
+    if (toggles) {
+      std::vector<uint64_t> rows = ft_row_.read();
+      std::vector<uint64_t> cols = ft_col_.read();
+      std::vector<uint64_t> gen = ft_gen_.read();
+      for (int k = 0; k < 24; ++k) {
+        if (!((toggles >> k) & 1)) continue;
+        int slot = k / 4;
+        uint64_t g = Signal::field(gen, 4 * k, 4);
+        int64_t block = block_of(slot, cycle);
+        // the forming slot still holds the retiring block until its rows are rewritten
+        if (uint64_t(slot) == forming && g != Signal::field(gens, slot * 4, 4)) block -= 6;
+        std::printf("trace t=%lld toggle block %lld row %llu col %llu (slot %d gen %llu)\n",
+                    (long long)t, (long long)block,
+                    (unsigned long long)Signal::field(rows, 9 * k, 9),
+                    (unsigned long long)Signal::field(cols, 9 * k, 9), slot, (unsigned long long)g);
+      }
+    }
+
+    if (ret_valid_.value()) {
+      int slot = int(ret_slot_.value());
+      int row = int(ret_row_.value());
+      int64_t block = block_of(slot, cycle) - 6;
+      auto found = reads.find(block);
+      if (found != reads.end() && row < found->second) {
+        std::printf("trace t=%lld read block %lld row %d\n", (long long)t, (long long)block, row);
+      }
+    }
+  }
+
+ private:
+  static constexpr int kb_judge = 4;
+  int carrier_;
+  Signal res_valid_, res_status_, res_count_, res_side_;
+  std::array<Signal, 3> res_pos_;
+  Signal iss_valid_, iss_carrier_, iss_addr_;
+  Signal judged_, applied_, in_window_, cand_valid_, cand_stale_, cand_entry_;
+  Signal ft_valid_, ft_row_, ft_col_, ft_gen_;
+  Signal win_gen_, win_forming_, win_retire_slot_, win_retire_ng_;
+  Signal ret_valid_, ret_slot_, ret_row_;
+  int side_w_ = 1;
+  int carrier_w_ = 1;
+  int addr_w_ = 1;
+  int entry_w_ = 1;
+};
+
 // the miscorrection of a row of set 5 after lock into the retired rows of block 4, a delivered block
 void test_miscorrection_retired(VerilatedContext* context, Results& r) {
   const uint64_t seed = 2001;
@@ -2655,10 +2824,36 @@ void test_miscorrection_retired(VerilatedContext* context, Results& r) {
   };
 
   const size_t delivered = 9;
+  const char* trace_arg = context->commandArgsPlusMatch("trace");
+  const bool trace = trace_arg && *trace_arg;
   kb::LinkConfig link;
   link.lock = lock;
   link.delivered = int(delivered);
   link.inject = inject;
+  if (trace) {
+    const uint64_t origin = kb::Pacing::bit_cycle(lock * uint64_t(kb::kBlockBits));
+    const int rows = kb::kRows;
+    link.trace = [origin, rows](const kb::TraceEvent& e) {
+      static const char* const kinds[] = {"applied", "not corrected", "stale", "retired", "left",
+                                          "activate"};
+      std::printf("model t=%lld %s set %llu", (long long)(int64_t(e.cycle) - int64_t(origin)),
+                  kinds[e.kind], (unsigned long long)e.set);
+      if (e.kind != kb::TraceEvent::kActivate) {
+        std::printf(" row %d limit %d", e.row, e.limit);
+        for (int k = 0; k < e.decode.count; ++k) {
+          int j = e.decode.pos[k];
+          if (j < rows) {
+            std::printf(" %d(block %llu row %d col %d)", j, (unsigned long long)e.set, e.row,
+                        rows - 1 - j);
+          } else {
+            std::printf(" %d(block %llu row %d col %d)", j, (unsigned long long)(e.set - 1),
+                        2 * rows - 1 - j, e.row);
+          }
+        }
+      }
+      std::printf("\n");
+    };
+  }
   kb::LinkResult model = kb::run_link(code(), link);
   std::vector<uint64_t> residual(kPriming + delivered, 0);
   for (const kb::LinkBlock& block : model.blocks) {
@@ -2691,6 +2886,30 @@ void test_miscorrection_retired(VerilatedContext* context, Results& r) {
   Impairment* im = source->impairment();
   uint64_t predicted = predict_lock([&](uint64_t k) { return im->marker_errors(k); }, 0, 20);
   r.check(predicted == lock, "lock predicted at block %llu", (unsigned long long)predicted);
+  std::unique_ptr<ResultTrace> tracer;
+  if (trace) {
+    std::string missing;
+    tracer.reset(new ResultTrace(b.top(), 0, &missing));
+    if (!r.check(missing.empty(), "trace signals bound through VPI (missing: %s)",
+                 missing.empty() ? "none" : missing.c_str())) {
+      return;
+    }
+    tracer->block_of = [im, lock](int slot, uint64_t cycle) {
+      int64_t block = -1;
+      for (uint64_t k = uint64_t(slot); k < 64; k += 6) {
+        if (im->marker_cycle(lock + k) <= cycle) block = int64_t(k);
+      }
+      return block;
+    };
+    for (int64_t k = 4; k <= 7; ++k) tracer->reads[k] = 24;
+    ResultTrace* t = tracer.get();
+    Vkb_top* top = b.top();
+    b.probes.push_back([t, top, im, lock](uint64_t cycle) {
+      // times count from the marker of the first block after lock once it was taken
+      if (im->marker_cycle(lock) <= cycle) t->origin = im->marker_cycle(lock);
+      if (top->rst_n) t->sample(cycle);
+    });
+  }
 
   Taken taken;
   if (!take_delivered(b, 0, delivered, (lock + kPriming + delivered + 8) * kb::kPaceLong + kDelay,

@@ -51,3 +51,12 @@ public_flat_rd -module "kb_supd" -var "iss_*"
 public_flat_rd -module "kb_supd" -var "rel_*"
 public_flat_rd -module "kb_supd" -var "credit_ok"
 public_flat_rd -module "kb_supd" -var "rejected"
+
+// engine results and judging of each carrier, read only by the result trace
+public_flat_rd -module "kb_supd" -var "res_*"
+public_flat_rd -module "kb_supd_carrier" -var "cand_*"
+public_flat_rd -module "kb_supd_carrier" -var "judged"
+public_flat_rd -module "kb_supd_carrier" -var "applied"
+public_flat_rd -module "kb_supd_carrier" -var "in_window"
+public_flat_rd -module "kb_supd_carrier" -var "change_reg"
+public_flat_rd -module "kb_wmem" -var "win_*"
