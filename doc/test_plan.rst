@@ -138,8 +138,8 @@ The four-carrier cases give each carrier its own DSP and client models. A looped
      - four saturated carriers (skipping off, clean lines) with weights 1, 2, 5 and 8. WEIGHT of carrier 1 is written to 16 in the middle of an interval, is PENDING until the next interval start and clear within 8 cycles after it. Over 24 intervals before the change and 24 intervals from the interval after the apply (fewer than the 64 of the sharing target, to keep the run short), the spare slots of each carrier (from the SLOTS counters at snapshots taken in interval start cycles) are within 5% of 24 x 5,400 W_c / (W_0 + W_1 + W_2 + W_3) for the weights then applied, and every carrier meets its floor in every interval
      - runs
    * - miscorrection-retired
-     - carrier 0 on a clean line with injected patterns. Row r of block 5 after lock holds five errors whose syndrome decodes to a pattern in rows 0 to 15 of block 4 (a delivered block) and a sixth error x that keeps the decode rejected. The five bits are held by a 5 x 3 stall with block 6, and x is freed by a three-level chain of four-error rows through blocks 6 to 8 that resolves only when set 9 becomes active, after block 4 has become the retiring block. The row is then decoded while block 4 retires (issues observed at kb_supd) and no corrected result of it leaves kb_supd. Block 4 is delivered clean, blocks 5 and 6 keep exactly the 5 and 15 stuck bits, CORR_ONES and CORR_ZEROS equal the corrected errors, and NONZERO equals the model (9). The model run of the same pattern gives the residual bits and NONZERO
-     - fails, listed in ``dv/known_failures.txt``
+     - carrier 0 on a clean line with injected patterns. Row r of block 5 after lock holds five errors whose syndrome decodes to a pattern in rows 0 to 15 of block 4 (a delivered block) and a sixth error x that keeps the decode rejected. The five bits are held by a 5 x 3 stall with block 6, and x is freed by a three-level chain of four-error rows through blocks 6 to 8 that resolves only when set 9 becomes active, after block 4 has become the retiring block. The row is then decoded while block 4 retires (issues observed at kb_supd) and no corrected result of it leaves kb_supd. Block 4 is delivered clean, blocks 5 and 6 keep exactly the 5 and 15 stuck bits (the three chain bits in row x of block 6 are corrected), CORR_ONES and CORR_ZEROS equal the corrected errors, and NONZERO equals the model (9). The model run of the same pattern gives the residual bits and NONZERO, and the stuck bits the case expects must match its residual counts. With +trace the case prints the model's validated results beside the design's issues, engine results, judged candidates and flip toggles
+     - runs
 
 Coverage
 --------

@@ -2815,13 +2815,20 @@ void test_miscorrection_retired(VerilatedContext* context, Results& r) {
       if (k == lock + n + uint64_t(bit[0])) m->flip(bit[1], bit[2]);
     }
   };
-  // the five bits of row r and the 15 of the stall stay, everything else is corrected
+  // the five bits of row r and the 15 of the stall stay, everything else is corrected; the first
+  // level of the chain lies in block n + 1 too, in row x, and is corrected
+  auto stays = [=](const std::array<int, 3>& bit) {
+    return (bit[0] == 0 && bit[2] != p.late) || (bit[0] == 1 && bit[1] != p.late);
+  };
   auto stuck = [=](uint64_t k, kb::Block* m) {
     for (const auto& bit : p.bits) {
-      bool stays = (bit[0] == 0 && bit[2] != p.late) || bit[0] == 1;
-      if (stays && k == lock + n + uint64_t(bit[0])) m->flip(bit[1], bit[2]);
+      if (stays(bit) && k == lock + n + uint64_t(bit[0])) m->flip(bit[1], bit[2]);
     }
   };
+  std::array<uint64_t, 2> kept{};
+  for (const auto& bit : p.bits) {
+    if (stays(bit)) ++kept[bit[0]];
+  }
 
   const size_t delivered = 9;
   const char* trace_arg = context->commandArgsPlusMatch("trace");
@@ -2860,12 +2867,14 @@ void test_miscorrection_retired(VerilatedContext* context, Results& r) {
     if (block.number < residual.size()) residual[block.number] = block.residual_info;
   }
   r.check(residual[n - 1] == 0 && residual[n] == 5 && residual[n + 1] == 15 &&
-              model.stats.nonzero == 9,
+              model.stats.nonzero == 9 && kept[0] == residual[n] && kept[1] == residual[n + 1],
           "model: block %llu clean, %llu and %llu residual bits in blocks %llu and %llu, %llu "
-          "codewords nonzero on leaving (expect 0, 5, 15 and 9)",
+          "codewords nonzero on leaving (expect 0, 5, 15 and 9), and the same bits left in the "
+          "expected payload (%llu and %llu)",
           (unsigned long long)(n - 1), (unsigned long long)residual[n],
           (unsigned long long)residual[n + 1], (unsigned long long)n,
-          (unsigned long long)(n + 1), (unsigned long long)model.stats.nonzero);
+          (unsigned long long)(n + 1), (unsigned long long)model.stats.nonzero,
+          (unsigned long long)kept[0], (unsigned long long)kept[1]);
 
   Bench b(context, &r, seed, 40000);
   idle_carriers(b, seed);
