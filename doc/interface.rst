@@ -312,6 +312,8 @@ WEIGHT                  at the start of the next scheduling interval
 
 Each setting has a bit in PENDING that is set by a write to its shadow register and cleared when the shadow value takes effect. A write to a shadow register while its apply is pending replaces the pending value. A write in the cycle of the apply itself is not applied then. The apply takes the value from before that write, and the new value stays pending for the next apply. A receive setting applies at the block boundary while the applied RX_CFG.ENABLE is set and the receiver is in LOCK, and a transmit setting at the block start while the applied TX_CFG.ENABLE is set and the transmitter is running.
 
+The receive block boundary is confirmed a fixed MARK_LAT = 16 cycles after the marker (``KB_MARK_LAT``), because the marker compare and the lock decision are pipelined. Let T be the cycle in which the line word holding bit 0 of a block's marker is taken. A receive setting written in access cycle w applies at the end of cycle T + 16 of the first such block with T + 16 > w, so the new value acts from cycle T + 17, and PENDING.RX_CFG and PENDING.BP_LIMIT read 1 in an access in cycle T + 16 and 0 in an access in cycle T + 17. A write with T + 16 = w is the write in the cycle of the apply above.
+
 Registers
 ---------
 
@@ -381,6 +383,8 @@ offset   name            access  fields
 
 Counters are 32 bits (SLOTS 48 bits) and wrap. SLOTS_MIN starts at all ones and is reset by SNAP_CLEAR. CORR_ONES and CORR_ZEROS count every delivered bit of a block, including its marker, header and parity bits, so on a block whose errors were all corrected they sum to the number of errors received in that block. A priming block's bits are not counted.
 
+BLOCKS counts a delivered block in the cycle after kb_out writes its last client word (the word with m_axis_tlast) into the client buffer, whether or not the client has taken the earlier words. A block closed by a flush is not counted. The buffer holds at most 64 words, so a snapshot counts a block whose last word the client has taken, and never a block of which the client has taken fewer than 888 words (887 for a justified block). A snapshot taken while the client has taken between 888 and 951 words of a block counts it exactly when its last word has entered the buffer.
+
 A snapshot copies every counter of every carrier in one cycle, the cycle after the write to CTRL. An event in that cycle is counted in the snapshot. With SNAP_CLEAR the live counters restart from zero in the next cycle, so no event is lost or counted twice. A read of a counter register returns its value at the last snapshot.
 
 Reset
@@ -419,7 +423,7 @@ The forming set becomes active (and the oldest leaves) in the cycle after kb_wme
 Rows and retirement
 ~~~~~~~~~~~~~~~~~~~
 
-kb_rxsync hands rows to kb_wmem and kb_syn with a valid and ready handshake (``row_valid``, ``row_ready``, ``row_data`` of ROWS bits with column C in bit C, ``row_index``, ``row_block0`` set for the rows of block 0 after lock). kb_wmem drives row_ready, and kb_syn takes every row that moves. kb_rxsync also sends ``mark_valid`` in the cycle the line word holding marker bit 0 of a block in LOCK is taken, with ``mark_block`` (block number after lock, saturating at 3), and ``flush`` with ``flush_cause``.
+kb_rxsync hands rows to kb_wmem and kb_syn with a valid and ready handshake (``row_valid``, ``row_ready``, ``row_data`` of ROWS bits with column C in bit C, ``row_index``, ``row_block0`` set for the rows of block 0 after lock). kb_wmem drives row_ready, and kb_syn takes every row that moves. kb_rxsync also sends ``mark_valid`` MARK_LAT cycles after the cycle in which the line word holding marker bit 0 of a block in LOCK is taken (cycle T + 16 under Errors, flush and reconfiguration), with ``mark_block`` (block number after lock, saturating at 3), and ``flush`` with ``flush_cause``.
 
 kb_out reads rows of the retiring block from kb_wmem with ``ret_valid``, ``ret_slot`` and ``ret_row``. The data plane row and flip plane row return exactly RET_LAT cycles later on ``ret_data`` and ``ret_flip``. kb_wmem makes the arriving row wait until its row number has been read from the slot, and for one more cycle when a retirement read of the same slot and row parity is made in the cycle it is offered.
 

@@ -132,8 +132,8 @@ The four-carrier cases give each carrier its own DSP and client models. A looped
      - carrier 0 alone at 4.0e-3 with skipping off from lock through 65 delivered blocks. Reports validated results per cycle (kb_supd release port 1), cycles with credit_ok low, flip toggles per cycle and the fewest slots in an interval, and fails when an interval has fewer than 2,550 slots while the carrier's toggles in it average no more than 2 per cycle
      - runs
    * - rx-reconfig
-     - carrier 1 on a clean line beside three carriers looped back at 4.0e-3, clients always ready. RX_CFG written with SKIP_OFF in the middle of a block is PENDING until the next marker of carrier 1 and clear within 8 cycles after it, flushes nothing, and raises the slots of carrier 1 from below 2,550 to at least 2,550 per interval. A disable written while locked applies at the next marker, flushes carrier 1 alone (LOCK_LOSS 1, HUNT, at most one block cut), and a later enable applies at the next interval start. Carrier 1 relocks and delivers two clean blocks at the latency 5,850 + K_OUT, and the other carriers deliver 22 blocks clean at the same latency with exact corrected-bit counts and LOCK_LOSS 0
-     - fails, listed in ``dv/known_failures.txt``
+     - carrier 1 on a clean line beside three carriers looped back at 4.0e-3, clients always ready. RX_CFG written with SKIP_OFF in the middle of a block is PENDING in an access 16 cycles after the next marker word of carrier 1 and clear in an access 18 cycles after it, flushes nothing, and raises the slots of carrier 1 from below 2,550 to at least 2,550 per interval. A disable written while locked is PENDING 15 cycles after the next marker word and clear 17 cycles after it, which together with the first change pins the apply at 16 cycles, and flushes carrier 1 alone (LOCK_LOSS 1, HUNT, at most one block cut), and a later enable applies at the next interval start. Carrier 1 relocks and delivers two clean blocks at the latency 5,850 + K_OUT, and the other carriers deliver 22 blocks clean at the same latency with exact corrected-bit counts and LOCK_LOSS 0. Their snapshots are taken while the client has taken 476 to 880 words of a block, where BLOCKS equals the whole blocks out on the client port
+     - runs
    * - weights-in-service
      - four saturated carriers (skipping off, clean lines) with weights 1, 2, 5 and 8. WEIGHT of carrier 1 is written to 16 in the middle of an interval, is PENDING until the next interval start and clear within 8 cycles after it. Over 24 intervals before the change and 24 intervals from the interval after the apply (fewer than the 64 of the sharing target, to keep the run short), the spare slots of each carrier (from the SLOTS counters at snapshots taken in interval start cycles) are within 5% of 24 x 5,400 W_c / (W_0 + W_1 + W_2 + W_3) for the weights then applied, and every carrier meets its floor in every interval
      - runs

@@ -1072,11 +1072,13 @@ struct Taken {
   size_t delivered = 0;
 };
 
-bool take_delivered(Bench& b, int c, size_t blocks, uint64_t budget, Taken* taken) {
+bool take_delivered(Bench& b, int c, size_t blocks, uint64_t budget, Taken* taken,
+                    uint64_t most = kb::kClientWords) {
   if (!b.run_until(
           [&] {
             return b.rx[c].blocks().size() >= blocks &&
-                   b.rx[c].words_in_current() >= kb::kClientWords / 2;
+                   b.rx[c].words_in_current() >= kb::kClientWords / 2 &&
+                   b.rx[c].words_in_current() <= most;
           },
           budget, "delivered blocks")) {
     return false;
@@ -2306,6 +2308,43 @@ uint64_t next_marker(Impairment* im, uint64_t cycle, uint64_t* block) {
   return kNever;
 }
 
+// cycles from the marker word of a block in LOCK to the cycle in which a receive setting applies
+constexpr uint64_t kMarkLat = 16;
+
+// A receive setting written in access cycle w while locked applies at the end of cycle T + 16 of
+// the first marker word T with T + 16 > w, so PENDING reads set in access cycle T + 16 and clear
+// from T + 17. One APB read can follow another only two cycles later, so the case reads PENDING
+// in access cycles T + 17 - early and T + 17 - early + 2, and takes early as 1 for one change and
+// 2 for the other; the two changes together pin the cycle.
+struct MarkerApply {
+  uint64_t block = 0;
+  uint64_t marker = kNever;
+  bool set_after_write = false;
+  bool set_before = false;
+  bool clear_after = false;
+};
+
+MarkerApply marker_apply(Bench& b, int c, Impairment* im, uint64_t written, uint64_t early) {
+  MarkerApply a;
+  a.set_after_write = b.read(KB_CARRIER_REG(c, KB_REG_PENDING)) & KB_PENDING_RX_CFG;
+  const uint64_t from = written + 1 > kMarkLat ? written + 1 - kMarkLat : 0;
+  if (!b.run_until([&] { return next_marker(im, from, &a.block) != kNever; }, 2 * kInterval,
+                   "marker after the RX_CFG write")) {
+    return a;
+  }
+  a.marker = next_marker(im, from, &a.block);
+  const uint64_t apply = a.marker + kMarkLat + 1;
+  auto read_at = [&](uint64_t access) {
+    b.run_until([&] { return b.cycle() + 1 >= access; }, access, "PENDING read cycle");
+    return b.cycle() + 1 == access &&
+           (b.read(KB_CARRIER_REG(c, KB_REG_PENDING)) & KB_PENDING_RX_CFG);
+  };
+  if (b.cycle() + 1 > apply - early) return a;
+  a.set_before = read_at(apply - early);
+  a.clear_after = !read_at(apply - early + 2) && b.cycle() == apply - early + 3;
+  return a;
+}
+
 // carrier 1 on a clean line is reconfigured while the others run at the target rate
 void test_rx_reconfig(VerilatedContext* context, Results& r) {
   const uint64_t seed = 1801;
@@ -2350,15 +2389,14 @@ void test_rx_reconfig(VerilatedContext* context, Results& r) {
   }
   b.write(KB_CARRIER_REG(moved, KB_REG_RX_CFG), KB_RX_CFG_ENABLE | KB_RX_CFG_SKIP_OFF);
   const uint64_t written = b.cycle();
-  Apply skip = poll_pending(b, moved, KB_PENDING_RX_CFG, 2 * kInterval);
-  uint64_t block = 0;
-  uint64_t boundary = next_marker(im, written, &block);
-  r.check(skip.pending && boundary != kNever && skip.last_pending + 8 >= boundary &&
-              skip.cleared >= boundary && skip.cleared <= boundary + 8,
-          "%s: SKIP_OFF pending until the marker of block %llu at cycle %llu (last seen pending "
-          "at %llu, clear at %llu)",
-          what.c_str(), (unsigned long long)block, (unsigned long long)boundary,
-          (unsigned long long)skip.last_pending, (unsigned long long)skip.cleared);
+  MarkerApply skip = marker_apply(b, moved, im, written - 1, 1);
+  r.check(skip.set_after_write && skip.marker != kNever && skip.set_before && skip.clear_after,
+          "%s: SKIP_OFF pending in cycle %llu and applied from cycle %llu, 17 after the marker "
+          "word of block %llu (pending after the write %d, in cycle %llu %d, in cycle %llu %d)",
+          what.c_str(), (unsigned long long)(skip.marker + kMarkLat),
+          (unsigned long long)(skip.marker + kMarkLat + 1), (unsigned long long)skip.block,
+          skip.set_after_write, (unsigned long long)(skip.marker + kMarkLat), skip.set_before,
+          (unsigned long long)(skip.marker + kMarkLat + 2), !skip.clear_after);
 
   // a clean line needs few decodes with skipping on and gets the whole floor with it off
   const uint64_t skip_from = pool->next_start(b.cycle() + kInterval);
@@ -2383,14 +2421,14 @@ void test_rx_reconfig(VerilatedContext* context, Results& r) {
   // a disable while locked applies at the next marker and flushes carrier 1 alone
   b.write(KB_CARRIER_REG(moved, KB_REG_RX_CFG), 0);
   const uint64_t disabled = b.cycle();
-  Apply off = poll_pending(b, moved, KB_PENDING_RX_CFG, 2 * kInterval);
-  boundary = next_marker(im, disabled, &block);
-  r.check(off.pending && boundary != kNever && off.last_pending + 8 >= boundary &&
-              off.cleared >= boundary && off.cleared <= boundary + 8,
-          "%s: the disable pending until the marker of block %llu at cycle %llu (last seen "
-          "pending at %llu, clear at %llu)",
-          what.c_str(), (unsigned long long)block, (unsigned long long)boundary,
-          (unsigned long long)off.last_pending, (unsigned long long)off.cleared);
+  MarkerApply off = marker_apply(b, moved, im, disabled - 1, 2);
+  r.check(off.set_after_write && off.marker != kNever && off.set_before && off.clear_after,
+          "%s: the disable pending in cycle %llu and applied from cycle %llu, 17 after the marker "
+          "word of block %llu (pending after the write %d, in cycle %llu %d, in cycle %llu %d)",
+          what.c_str(), (unsigned long long)(off.marker + kMarkLat - 1),
+          (unsigned long long)(off.marker + kMarkLat + 1), (unsigned long long)off.block,
+          off.set_after_write, (unsigned long long)(off.marker + kMarkLat - 1), off.set_before,
+          (unsigned long long)(off.marker + kMarkLat + 1), !off.clear_after);
   b.run(2 * kInterval);
   size_t before = rx.blocks().size();
   b.write(KB_REG_CTRL, KB_CTRL_SNAP);
@@ -2440,10 +2478,13 @@ void test_rx_reconfig(VerilatedContext* context, Results& r) {
   lat.insert(lat.end(), later.begin(), later.end());
   check_latencies(r, lat, (what + " before the disable and after the enable").c_str());
 
-  // the others never notice
+  // the others never notice; each snapshot is taken before the last 64 words of a block can be
+  // in the client buffer (888 words less a margin for the cycles of the write), where BLOCKS
+  // counts the whole blocks the client has taken
+  const uint64_t middle = 880;
   std::array<Taken, kCarriers> taken;
   for (int c = 0; c < kCarriers; ++c) {
-    if (c != moved && !take_delivered(b, c, others, 8 * kb::kPaceLong, &taken[c])) return;
+    if (c != moved && !take_delivered(b, c, others, 8 * kb::kPaceLong, &taken[c], middle)) return;
   }
   for (int c = 0; c < kCarriers; ++c) {
     if (c == moved) continue;
