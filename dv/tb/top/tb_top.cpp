@@ -2708,7 +2708,7 @@ class ResultTrace {
     side_w_ = res_side_.width() / kLanes;
     carrier_w_ = iss_carrier_.width() / kLanes;
     addr_w_ = iss_addr_.width() / kLanes;
-    entry_w_ = cand_entry_.width() / kb_judge;
+    entry_w_ = cand_entry_.width() / kJudge;
   }
 
   // block number after lock in a block slot at a cycle, from the marker cycles
@@ -2771,7 +2771,7 @@ class ResultTrace {
       uint64_t window = in_window_.value();
       uint64_t stale = cand_stale_.value();
       std::vector<uint64_t> entries = cand_entry_.read();
-      for (int i = 0; i < kb_judge; ++i) {
+      for (int i = 0; i < kJudge; ++i) {
         if (!((judged >> i) & 1)) continue;
         uint64_t e = Signal::field(entries, i * entry_w_, entry_w_);
         int lane = int(e & 15);
@@ -2822,7 +2822,7 @@ class ResultTrace {
   }
 
  private:
-  static constexpr int kb_judge = 4;
+  static constexpr int kJudge = 4;
   int carrier_;
   Signal res_valid_, res_status_, res_count_, res_side_;
   std::array<Signal, 3> res_pos_;
