@@ -386,13 +386,14 @@ module kb_out #(
   wire offer1 = word1_valid && !flush;
   wire closing = close_reg && !flush;
   wire push0_taken;
-  wire push1_taken;
+  wire buffer_drop;
 
   kb_out_buffer #(
       .WORDS(BUFFER_WORDS)
   ) u_buffer (
       .clk          (clk),
       .rst_n        (rst_n),
+      .flush        (flush),
       .push0_valid  (closing || (offer0 && !close_reg)),
       .push0_data   (close_reg ? {CLIENT_W{1'b0}} : word0_data),
       .push0_last   (close_reg || word0_last),
@@ -401,7 +402,7 @@ module kb_out #(
       .push1_data   (word1_data),
       .push1_last   (word1_last),
       .push0_taken  (push0_taken),
-      .push1_taken  (push1_taken),
+      .drop         (buffer_drop),
       .m_axis_tdata (m_axis_tdata),
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
@@ -410,8 +411,8 @@ module kb_out #(
   );
 
   // words of the next block that meet a waiting closing word find the buffer full
-  wire lost0 = offer0 && (close_reg || !push0_taken);
-  wire lost1 = offer1 && (close_reg || !push1_taken);
+  wire lost0 = offer0 && close_reg;
+  wire lost1 = offer1 && close_reg;
   wire block_start = offer0 && word0_first;
   wire block_end = (offer0 && word0_last) || (offer1 && word1_last);
 
@@ -432,7 +433,7 @@ module kb_out #(
         end
       end
       block_delivered <= block_end;
-      client_drop     <= {1'b0, lost0} + {1'b0, lost1};
+      client_drop     <= {1'b0, lost0} + {1'b0, lost1} + {1'b0, buffer_drop};
     end
   end
 

@@ -5,6 +5,7 @@ module kb_out_buffer #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire flush,
 
     input  wire                    push0_valid,
     input  wire [`KB_CLIENT_W-1:0] push0_data,
@@ -14,7 +15,7 @@ module kb_out_buffer #(
     input  wire [`KB_CLIENT_W-1:0] push1_data,
     input  wire                    push1_last,
     output wire                    push0_taken,
-    output wire                    push1_taken,
+    output wire                    drop,
 
     output wire [`KB_CLIENT_W-1:0] m_axis_tdata,
     output wire                    m_axis_tvalid,
@@ -31,41 +32,69 @@ module kb_out_buffer #(
   localparam LEVEL_W = $clog2(WORDS + 1);
 
   localparam [LEVEL_W-1:0] FULL = WORDS;
-  localparam [LEVEL_W-1:0] ONE = 1;
 
-  // occupancy counts every word taken and not yet sent, in the RAM, in flight
+  // occupancy counts every word admitted and not yet sent, in the RAM, in flight
   // and in the output stage, so the limit is exactly WORDS
   reg [  LEVEL_W-1:0] level_reg;
   reg [  LEVEL_W-1:0] stored_reg;
   reg [POINTER_W-1:0] write_reg;
   reg [POINTER_W-1:0] read_reg;
 
-  assign push0_taken = push0_valid && (level_reg != FULL);
-  assign push1_taken = push1_valid && push0_taken && (level_reg + ONE != FULL);
+  // Words are judged one per cycle in order, and the second word of a cycle waits in the
+  // hold stage. Judging both words of a cycle against one level would admit the first and
+  // drop the second while the buffer drains, which cuts a kept word out of the dropped run.
+  localparam [1:0] HOLD_MAX = 2;
 
-  // words alternate between two banks, so two can be written in one cycle
-  wire [POINTER_W-1:0] write_next = write_reg + 1'b1;
+  reg [ENTRY_W-1:0] hold0_reg;
+  reg [ENTRY_W-1:0] hold1_reg;
+  reg [1:0] hold_count_reg;
+
+  wire full = level_reg == FULL;
   wire [ENTRY_W-1:0] entry0 = {push0_user, push0_last, push0_data};
   wire [ENTRY_W-1:0] entry1 = {1'b0, push1_last, push1_data};
 
-  reg [1:0] bank_write;
-  reg [BANK_ADDR_W-1:0] bank_waddr[0:1];
-  reg [ENTRY_W-1:0] bank_wdata[0:1];
-  integer bank;
+  // a closing word is taken only when it can be written at once, so it never waits or drops
+  assign push0_taken = push0_valid && !flush && (!push0_user || (hold_count_reg == 2'd0 && !full));
+  wire push1_enter = push1_valid && !flush;
+  wire [2:0] total = {1'b0, hold_count_reg} + {2'b00, push0_taken} + {2'b00, push1_enter};
+
+  // judge the oldest word
+  wire head_valid = total != 3'd0 && !flush;
+  wire [ENTRY_W-1:0] head = (hold_count_reg != 2'd0) ? hold0_reg : entry0;
+  wire admit = head_valid && !full;
+  assign drop = head_valid && full;
+  wire [2:0] rest = total - 3'd1;
+
+  // the rest move up in the hold stage
+  reg [ENTRY_W-1:0] hold0_next;
+  reg [ENTRY_W-1:0] hold1_next;
 
   always @* begin
-    for (bank = 0; bank < 2; bank = bank + 1) begin
-      if (push0_taken && write_reg[0] == bank[0]) begin
-        bank_write[bank] = 1'b1;
-        bank_waddr[bank] = write_reg[POINTER_W-1:1];
-        bank_wdata[bank] = entry0;
-      end else begin
-        bank_write[bank] = push1_taken && write_next[0] == bank[0];
-        bank_waddr[bank] = write_next[POINTER_W-1:1];
-        bank_wdata[bank] = entry1;
+    case (hold_count_reg)
+      2'd0: begin
+        hold0_next = entry1;
+        hold1_next = hold1_reg;
       end
-    end
+      2'd1: begin
+        hold0_next = entry0;
+        hold1_next = entry1;
+      end
+      default: begin
+        hold0_next = hold1_reg;
+        hold1_next = entry0;
+      end
+    endcase
   end
+
+  always @(posedge clk) begin
+    hold0_reg <= hold0_next;
+    hold1_reg <= hold1_next;
+  end
+
+  // words alternate between the two banks
+  wire [1:0] bank_write;
+  assign bank_write[0] = admit && !write_reg[0];
+  assign bank_write[1] = admit && write_reg[0];
 
   // output stage of two words hides the RAM read latency
   reg [ENTRY_W-1:0] out0_reg;
@@ -93,8 +122,8 @@ module kb_out_buffer #(
       ) u_ram (
           .clk  (clk),
           .wen  (bank_write[b]),
-          .waddr(bank_waddr[b]),
-          .wdata(bank_wdata[b]),
+          .waddr(write_reg[POINTER_W-1:1]),
+          .wdata(head),
           .ren  (read_issue && read_reg[0] == BANK),
           .raddr(read_reg[POINTER_W-1:1]),
           .rdata(bank_rdata[b])
@@ -103,7 +132,6 @@ module kb_out_buffer #(
   endgenerate
 
   wire [ENTRY_W-1:0] arriving = bank_rdata[inflight_bank_reg];
-  wire [1:0] taken_count = {1'b0, push0_taken} + {1'b0, push1_taken};
 
   always @(posedge clk) begin
     if (pop) begin
@@ -118,6 +146,7 @@ module kb_out_buffer #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      hold_count_reg    <= 2'd0;
       level_reg         <= {LEVEL_W{1'b0}};
       stored_reg        <= {LEVEL_W{1'b0}};
       write_reg         <= {POINTER_W{1'b0}};
@@ -126,10 +155,15 @@ module kb_out_buffer #(
       inflight_reg      <= 1'b0;
       inflight_bank_reg <= 1'b0;
     end else begin
-      level_reg         <= level_reg + {{(LEVEL_W - 2) {1'b0}}, taken_count} - {{(LEVEL_W - 1) {1'b0}}, pop};
-      stored_reg        <= stored_reg + {{(LEVEL_W - 2) {1'b0}}, taken_count} -
+      if (flush) begin
+        hold_count_reg <= 2'd0;
+      end else if (head_valid) begin
+        hold_count_reg <= (rest > {1'b0, HOLD_MAX}) ? HOLD_MAX : rest[1:0];
+      end
+      level_reg <= level_reg + {{(LEVEL_W - 1) {1'b0}}, admit} - {{(LEVEL_W - 1) {1'b0}}, pop};
+      stored_reg <= stored_reg + {{(LEVEL_W - 1) {1'b0}}, admit} -
           {{(LEVEL_W - 1) {1'b0}}, read_issue};
-      write_reg <= write_reg + {{(POINTER_W - 2) {1'b0}}, taken_count};
+      write_reg <= write_reg + {{(POINTER_W - 1) {1'b0}}, admit};
       read_reg <= read_reg + {{(POINTER_W - 1) {1'b0}}, read_issue};
       out_count_reg <= out_kept + {1'b0, inflight_reg};
       inflight_reg <= read_issue;

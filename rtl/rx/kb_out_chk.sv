@@ -26,7 +26,9 @@ module kb_out_chk #(
     input wire                m_axis_tready,
     input wire                m_axis_tlast,
     input wire                m_axis_tuser,
-    input wire [ LEVEL_W-1:0] buffer_level
+    input wire [ LEVEL_W-1:0] buffer_level,
+    input wire                buffer_drop,
+    input wire [         2:0] buffer_waiting
 );
 
   localparam [ROW_W-1:0] LAST_ROW = ROWS - 1;
@@ -69,6 +71,15 @@ module kb_out_chk #(
 
   buffer_within_limit :
   assert property (disable iff (!rst_n) buffer_level <= WORDS);
+
+  drop_only_when_full :
+  assert property (disable iff (!rst_n) buffer_drop |-> buffer_level == WORDS)
+  else $error("kb_out: client word dropped with %0d words buffered", buffer_level);
+
+  // the judged word and at most two held behind it
+  hold_stage_within_limit :
+  assert property (disable iff (!rst_n) buffer_waiting <= 3'd3)
+  else $error("kb_out: %0d client words waiting to be judged", buffer_waiting);
 
   // timers
   timer_queue_never_full_on_arm :
@@ -153,21 +164,23 @@ bind kb_out kb_out_chk #(
     .DEN     (DEN),
     .LEAD    (LEAD)
 ) u_kb_out_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .flush        (flush),
-    .mark_valid   (mark_valid),
-    .timer_full   (timer_full),
-    .guard_valid  (guard_valid),
-    .guard_slot   (guard_slot),
-    .guard_row    (guard_row),
-    .ret_valid    (ret_valid),
-    .ret_slot     (ret_slot),
-    .ret_row      (ret_row),
-    .m_axis_tdata (m_axis_tdata),
-    .m_axis_tvalid(m_axis_tvalid),
-    .m_axis_tready(m_axis_tready),
-    .m_axis_tlast (m_axis_tlast),
-    .m_axis_tuser (m_axis_tuser),
-    .buffer_level (u_buffer.level_reg)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .flush         (flush),
+    .mark_valid    (mark_valid),
+    .timer_full    (timer_full),
+    .guard_valid   (guard_valid),
+    .guard_slot    (guard_slot),
+    .guard_row     (guard_row),
+    .ret_valid     (ret_valid),
+    .ret_slot      (ret_slot),
+    .ret_row       (ret_row),
+    .m_axis_tdata  (m_axis_tdata),
+    .m_axis_tvalid (m_axis_tvalid),
+    .m_axis_tready (m_axis_tready),
+    .m_axis_tlast  (m_axis_tlast),
+    .m_axis_tuser  (m_axis_tuser),
+    .buffer_level  (u_buffer.level_reg),
+    .buffer_drop   (u_buffer.drop),
+    .buffer_waiting(u_buffer.total)
 );
