@@ -597,6 +597,151 @@ void test_stall(uint64_t seed) {
   finish(bench);
 }
 
+// stalls longer than the buffer: each stalled block keeps one prefix and one suffix
+void test_long_stall(uint64_t seed) {
+  OutBench bench("long_stall", seed);
+  bench.bp_limit = 300;
+  bench.apply_reset(4);
+  bench.lock();
+  uint64_t t = bench.cycle + 12;
+  const int delivered = 8;
+  const int blocks = kPriming + delivered;
+  for (int k = 0; k < blocks; ++k) {
+    bench.add_block(t, false, 400, 0);
+    t += pace(k);
+  }
+
+  // 250 cycles in the 3rd delivered block, 600 in the 7th, measured from its first word
+  struct Stall {
+    uint64_t block;
+    uint64_t from;
+    uint64_t to;
+  };
+  std::vector<Stall> stalls;
+  for (auto [index, start, length] : {std::array<uint64_t, 3>{2, 300, 250},
+                                      std::array<uint64_t, 3>{6, 50, 600}}) {
+    uint64_t n = kPriming + index;
+    uint64_t from = bench.blocks[n].marker_cycle + kDelay + kOutLat + start;
+    stalls.push_back({n, from, from + length});
+  }
+  bench.ready = [&](uint64_t c) {
+    for (const Stall& s : stalls) {
+      if (c >= s.from && c < s.to) return false;
+    }
+    return true;
+  };
+  bench.run_until(t + kDelay + 1300);
+
+  std::vector<Delivery> got = split_blocks(bench.client);
+  bench.log.check(got.size() == delivered, "%zu blocks delivered, expected %d", got.size(),
+                  delivered);
+  if (got.size() != delivered) {
+    finish(bench);
+    return;
+  }
+
+  // presentation offsets of a block that met a ready client and an empty buffer
+  const Stored& reference = bench.blocks[kPriming];
+  std::vector<uint64_t> offset;
+  for (const ClientWord& w : got[0].words) offset.push_back(w.cycle - reference.marker_cycle);
+  bench.log.check(offset.size() == size_t(kWords) && offset[0] == kDelay + kOutLat,
+                  "reference block: %zu words, first at %" PRIu64, offset.size(),
+                  offset.empty() ? 0 : offset[0]);
+
+  uint64_t missing = 0;
+  for (int i = 0; i < delivered; ++i) {
+    uint64_t n = kPriming + i;
+    const Stored& s = bench.blocks[n];
+    const auto& words = got[i].words;
+    const Stall* stall = nullptr;
+    for (const Stall& st : stalls) {
+      if (st.block == n) stall = &st;
+    }
+    if (!stall) {
+      bool same = words.size() == s.expected.size();
+      for (size_t k = 0; same && k < words.size(); ++k) same = words[k].data == s.expected[k];
+      bench.log.check(same, "block %" PRIu64 " complete", n);
+      continue;
+    }
+
+    // index of every kept word, by its content
+    std::vector<int> index;
+    bool known = true;
+    for (size_t k = 0; k < words.size(); ++k) {
+      auto it = std::find(s.expected.begin(), s.expected.end(), words[k].data);
+      index.push_back(it == s.expected.end() ? -1 : int(it - s.expected.begin()));
+      known = known && index.back() >= 0 && !words[k].user &&
+              words[k].last == (k + 1 == words.size());
+    }
+    bench.log.check(known, "block %" PRIu64 ": unknown word, tuser or misplaced tlast", n);
+    const int count = int(s.expected.size());
+    missing += count - words.size();
+
+    // exactly one prefix [0, a) and one suffix [b, count)
+    int a = 0;
+    while (a < int(index.size()) && index[a] == a) ++a;
+    int b = a < int(index.size()) ? index[a] : count;
+    bool shape = a > 0 && b > a && b < count;
+    for (size_t k = a; shape && k < index.size(); ++k) shape = index[k] == b + int(k) - a;
+    shape = shape && index.back() == count - 1;
+    std::string kept;
+    for (size_t k = 0; k < index.size(); ++k) {
+      if (k == 0 || index[k] != index[k - 1] + 1) {
+        if (k) kept += std::to_string(index[k - 1]) + " ";
+        kept += std::to_string(index[k]) + "-";
+      }
+    }
+    if (!index.empty()) kept += std::to_string(index.back());
+    bench.log.check(shape, "block %" PRIu64 ": kept words %s, expected one prefix and one suffix",
+                    n, kept.c_str());
+    if (!shape) continue;
+
+    // the prefix ends when 64 words wait, the presented one included
+    uint64_t from = stall->from - s.marker_cycle;
+    uint64_t to = stall->to - s.marker_cycle;
+    int waiting = 0;
+    while (waiting < count && offset[waiting] < from) ++waiting;
+    bench.log.check(a == waiting + kBufferWords,
+                    "block %" PRIu64 ": prefix ends at word %d, expected %d", n, a - 1,
+                    waiting + kBufferWords - 1);
+
+    // the held words leave back to back from the return, the suffix right behind them
+    bool drained = true;
+    for (int k = a - kBufferWords; k <= a && drained; ++k) {
+      drained = words[k].cycle == stall->to + uint64_t(k - (a - kBufferWords));
+    }
+    bench.log.check(drained, "block %" PRIu64 ": held words and first kept word after the return",
+                    n);
+
+    // the suffix starts with a word that arrived after the return, and its
+    // predecessor had arrived by then
+    bench.log.check(offset[b] > to && offset[b - 1] <= to + kOutLat,
+                    "block %" PRIu64 ": suffix starts at word %d, presented at %" PRIu64
+                    " after the marker, return at %" PRIu64,
+                    n, b, offset[b], to);
+    printf("    block %" PRIu64 ": kept words %s\n", n, kept.c_str());
+  }
+  bench.log.check(bench.drops == missing, "%" PRIu64 " drops counted, %" PRIu64 " words missing",
+                  bench.drops, missing);
+
+  // the alarm only for the stall past BP_LIMIT
+  for (const Stall& st : stalls) {
+    uint64_t first_stalled = st.from;
+    while (first_stalled < st.to && !bench.tvalid[first_stalled]) ++first_stalled;
+    bool alarm = true;
+    for (uint64_t c = st.from - 10; c < st.to + 10; ++c) {
+      bool want = c > first_stalled + bench.bp_limit && c <= st.to;
+      if (bench.backpressure[c] != want) {
+        if (alarm) printf("    backpressure %d at cycle %" PRIu64 "\n", bench.backpressure[c], c);
+        alarm = false;
+      }
+    }
+    bench.log.check(alarm, "backpressure alarm timing, stall of %" PRIu64 " cycles",
+                    st.to - st.from);
+  }
+  finish(bench);
+}
+
 // flushes during delivery, during priming and between blocks; relock after each
 void test_flush(uint64_t seed) {
   OutBench bench("flush", seed);
@@ -768,7 +913,7 @@ int main(int argc, char** argv) {
   } cases[] = {
       {"stream", test_stream, 21},     {"backpressure", test_backpressure, 22},
       {"stall", test_stall, 23},       {"flush", test_flush, 24},
-      {"reset", test_reset, 25},
+      {"reset", test_reset, 25},       {"long_stall", test_long_stall, 26},
   };
   for (const Case& c : cases) {
     if (!only.empty() && only.find(c.name) == std::string::npos) continue;
