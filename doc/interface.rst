@@ -222,19 +222,21 @@ The head of a queue is granted only if, in the cycle of the grant, its epoch and
 Ranking
 ~~~~~~~
 
-Carriers are ranked in every cycle from registered state, and the ranking formed in cycle t - 1 is used in cycle t:
+Carriers are ranked in every cycle and lane. The order among carriers is formed in cycle t - 1 from registered state and used in cycle t, while the part of its floor that a carrier has not yet received is kept exactly, from the grants of every cycle. Each lane grants the head of the highest-ranked carrier whose head passes the check above, in this order:
 
-1. active carriers below their floor in the current interval, in a rotating order that advances by one carrier every cycle;
-2. the other active carriers with a nonzero weight, by their deficit, largest first, with ties broken by the lower carrier number;
-3. the other active carriers with weight 0, by carrier number.
+1. carriers in the floor group of the lane, in a rotating order that advances by one carrier every cycle;
+2. the other carriers with a nonzero weight, by their deficit, largest first, with ties broken by the lower carrier number;
+3. the other carriers with weight 0, by carrier number.
 
-Each lane grants the head of the highest-ranked carrier whose head passes the check above. A carrier is not ranked while kb_supd holds fewer than 16 free result credits for it, so a carrier whose results are slow to apply throttles only itself. A slot belongs to the interval in which its syndrome is read, one cycle after its grant. The count that decides the floor group covers the slots granted up to three cycles before the cycle in which the ranking is used, and it is taken as zero for the grants read in a new interval. A carrier therefore enters every interval in the floor group and can receive up to 47 slots past 2,550 before it leaves it.
+Let R be the number of slots a carrier still needs to reach 2,550 in the current interval. A carrier is in the floor group of a lane when it holds a candidate in that lane and fewer than R of its lower-numbered lanes hold one. With R of 16 or more this is every lane in which it holds a candidate. In the cycle in which a carrier reaches its floor it is in the floor group only in its first R lanes that hold a candidate, and it ranks by its deficit in the others. Because held candidates are counted, whether or not they pass the check, a carrier never receives more than R floor-group slots in a cycle, and so exactly 2,550 in an interval when it has enough ready work. From the next cycle R is 0 and the carrier ranks by its deficit in every lane.
 
-Each carrier has a 16-bit signed deficit that saturates at -32768. Every slot past the carrier's 2,550th of the interval is a spare slot and decrements its deficit by one, two cycles after its grant. A carrier is eligible for a refill when it is active, credited, not being flushed, outside the floor group and has ready work. When every carrier that was eligible in the previous cycle holds a deficit of zero or less, each of them adds M times its weight (WEIGHT, 0 to 255) to its deficit. M is the smallest power of two for which M times the sum of those eligible weights is at least 16, so that one refill covers at least one cycle of spare slots and the shares follow the weights even when the weights are small. A carrier with weight 0 receives spare slots only when no other carrier can use them, or as the floor-group slots above. The deficit of an inactive carrier is zero.
+A carrier is not ranked while kb_supd holds fewer than 16 free result credits for it, so a carrier whose results are slow to apply throttles only itself. A slot belongs to the interval in which its syndrome is read, one cycle after its grant, so R returns to 2,550 for the grants of the last cycle of every interval, and every active carrier enters an interval in the floor group.
+
+Each carrier has a 16-bit signed deficit that saturates at -32768 and at 32767. Every slot granted outside the floor group is a spare slot and decrements the deficit by one, two cycles after its grant. A carrier is backlogged when it is active, credited, not being flushed and has ready work, and it is eligible when it is backlogged and has R = 0. A refill is due in a cycle when at least one carrier was eligible in the previous cycle and every carrier that was eligible then holds a deficit of zero or less. Every carrier that was backlogged in the previous cycle then adds M times its weight (WEIGHT, 0 to 255) to its deficit, including a carrier that is still in the floor group, so that a carrier which reaches its floor later in an interval than the others misses no refill. M is the smallest power of two for which M times the sum of the backlogged weights is at least 16, so that one refill covers at least one cycle of spare slots and the shares follow the weights even when the weights are small. A carrier with weight 0 receives a spare slot only in a lane where no carrier with a nonzero weight has a head that passes the check. The deficit of an inactive carrier is zero.
 
 An active carrier whose ready work keeps a checked candidate in every lane in every cycle of an interval receives at least 2,550 slots in it. The only condition that can hold such a carrier below its floor is the withdrawal of credit_ok by kb_supd, which happens when its own flips exceed its share of the flip budget, so it throttles only itself.
 
-Under saturation (all four carriers active with skipping off) each carrier receives 2,550 slots per interval plus 5,400 W_c / (W_0 + W_1 + W_2 + W_3), within 5% when counted over 64 intervals.
+Under saturation (all four carriers active with skipping off) each carrier receives its 2,550 floor slots in every interval, and its spare slots over 64 intervals are within 5% of 64 x 5,400 W_c / (W_0 + W_1 + W_2 + W_3). A carrier with weight 0 receives no spare slot.
 
 Decode and update
 ~~~~~~~~~~~~~~~~~

@@ -11,8 +11,7 @@ Each target below runs in CI, is listed in ``dv/known_failures.txt`` and does no
 * ``test-wmem-guard-carry``: toggles for rows 0 to 3 of the next block, chosen while the last 32 rows of the retiring block are read and offered 7 cycles later, are written after the retirement read of their row (kb_wmem_chk reports each one, and ret_flip misses them). The guard counts rows of the retiring block only, as the specification states it. See the guard carry under weaknesses.
 * ``test-top-miscorrection-retired``: the row of set 5 after lock whose decode points into rows 0 to 15 of block 4 is decoded while block 4 retires, no corrected result of it leaves kb_supd, and block 4 is delivered clean, as specified. The design however flips 3 more bits of block 6 than the model (CORR_ONES 18 against 15, 3 residual bits in that block), where the model leaves exactly the 15 stall bits. The codeword that makes these flips has not been found.
 * ``test-top-rx-reconfig``: an RX_CFG write while locked clears PENDING.RX_CFG 17 to 19 cycles after the line word that holds the marker of the next block, and the case allows 8. The specification applies receive settings at the marker but does not give the cycle, and kb_rxsync raises mark_valid a fixed number of cycles after the marker word (KB_MARK_LAT), so the specification or the case must state that delay. In the same run carrier 0 reads BLOCKS 23 in a snapshot taken in the middle of its 23rd delivered block, where carriers 2 and 3 read the number of whole blocks out on their client ports.
-* ``test-top-sharing-extreme``: with all four carriers saturated and weights 0, 255, 8 and 32, the carriers with weights 255, 8 and 32 are within 5% of their shares, but the carrier with weight 0 receives 1,294 spare slots in 64 intervals where its share is none. The pipelined ranking lets a carrier take up to 47 floor-group slots past its floor in an interval (doc/sched.rst), and these count as spare slots.
-* ``test-sched-sharing-mid``: at the middle size of test-sched (64 rows, interval 100, floor 320) the sharing check with weights 10:255:60:31 ends at -6.18% (weight 255) and +8.24% (weight 60) against the 5% limit. The same floor-group overshoot of up to 47 slots is a seventh of the 320 spare slots of an interval at that size. At full size both weight sets are within 0.2%, and the case with weights 1:2:3:4 passes at every size.
+* ``test-top-sharing-extreme``: with all four carriers saturated and weights 0, 255, 8 and 32, the carriers with weights 255, 8 and 32 were within 5% of their shares, but the carrier with weight 0 received 1,294 spare slots in 64 intervals where its share is none, from the floor-group slots past its floor that the lagging ranking allowed. kb_sched now stops floor grants at exactly the floor and gives a carrier of weight 0 no spare slot while a weighted carrier has a checked candidate in the lane (doc/sched.rst), but the top-level case has not been run again since.
 * ``test-supd-credit``: the four-carrier case "result credits run out" of test-supd no longer reaches the path it was written for. The result queue of kb_supd now counts issue cycles in flight and entries of corrected results, and the case's heavy errors give too few corrected results per cycle to fill 24 entries, so credit_ok never falls. It needs traffic that holds a carrier's head by its flip credit for long stretches.
 
 Features not yet built
@@ -35,7 +34,6 @@ Missed targets and weaknesses
 * With skipping on, a loaded carrier at 4.0e-3 has credit_ok low in about half of its cycles in its first blocks after lock (``test-top-line-stop``: 914 to 1,644 slots per interval, credit_ok low in 3,859 cycles of 8 intervals; ``test-top-relock``: 0 to 1,700 slots per interval after the relock). Those carriers deliver clean blocks, and with skipping off the rate case loses no floor slot (``test-top-rate``), but no test measures whether a carrier with skipping on is held below its floor while it has ready work.
 * ``make formal-supd`` is bounded at 6 cycles from reset, which reaches the write queues but not a full queue. Step 6 of a deeper run did not finish within 15 minutes. ``make formal-sched`` is bounded at depth 28, which covers the first interval after reset at the proof size with two helper lemmas and the readiness of every lane assumed at the candidate level. Later intervals are checked only in simulation (a_floor_met in kb_sched_chk).
 * Coverage. The top-level model counts cover points only, because its line-instrumented build took over an hour on this machine, so the line and branch figures of ``make coverage`` come from the unit tests alone.
-* The sharing check of test-sched compares each carrier's total slots (floor and spare) with its expected total, which is looser than comparing the spare slots alone. The top-level sharing cases compare the spare slots alone.
 * The ingress buffer of kb_rxsync (8 rows of 520 bits, 4,160 bits) is an array above 4,096 bits that stays in flops. No 1R1W macro of 8 words exists, so ``syn/config.mk`` raises the flow's memory limit (``SYNTH_MEMORY_MAX_BITS``) to exactly that size.
 * The first delivered block is the weakest block after lock. The model itself leaves residual errors in it at 4.0e-3 for 13 of 600 seeds with two priming blocks, and for seed 210 at some line offsets, through a miscorrection that ping-pongs with the crossing codewords until the row retires. With three priming blocks it leaves none of 600 seeds (``make ber``).
 * The mutant draw that restored the table to 30 rows placed no row in kb_sched or kb_supd, so the two rebuilt units carry no mutant at present.

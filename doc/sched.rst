@@ -69,21 +69,18 @@ A carrier is ranked in a cycle when rx_enable, rx_lock and credit_ok are high an
 Ranking
 ~~~~~~~
 
-The ranking used in cycle t is formed in cycle t - 1 from registers and inputs of t - 1. Carriers are placed in two groups:
+Two pairwise orders of the carriers are formed in cycle t - 1 from registers and inputs of t - 1 and used in cycle t: the rotation, which starts with carrier 0 after reset and moves on by one carrier every cycle, and the deficit order, in which carriers with a nonzero weight come before carriers with weight 0, then the larger deficit comes first, and a tie goes to the lower carrier number.
 
-1. the floor group, carriers whose slot count of the interval is seen below FLOOR, in a rotation that starts with carrier 0 after reset and moves on by one carrier every cycle;
-2. the other carriers. Carriers with a nonzero weight come before carriers with weight 0, then the larger deficit comes first, and a tie goes to the lower carrier number.
+Each carrier has a floor-remaining register R, which is FLOOR after reset. In cycle t carrier c is in the floor group of lane l (floor_lane) when its queue in lane l holds a candidate and fewer than R of its queues in lanes 0 to l - 1 hold one. Only the registered queue valid bits are counted, so the prefix counts do not wait for the head check. In lane l the carriers in the floor group come first, in the rotation, and the others follow in the deficit order. A grant in a floor lane is a floor grant and every other grant is a spare slot. R decreases at the end of cycle t by the floor grants of cycle t, so it never goes below zero and a carrier never receives more than FLOOR floor grants in an interval. Slots are counted in the interval of their read, one cycle after the grant, so R is set to FLOOR at the end of the second-last cycle of an interval, for the grants of its last cycle. Every active carrier therefore starts an interval in the floor group.
 
-Slots are counted in the interval of their read, one cycle after the grant. The count seen by the ranking formed in cycle t - 1 covers the grants up to cycle t - 3. It is taken as zero when the grants of cycle t are read in a later interval than cycle t - 1 (in the last two cycles of an interval), so every active carrier starts an interval in the floor group. Because of this lag a carrier can be granted up to 3 LANES - 1 slots past FLOOR while it is still in the floor group.
-
-The deficit is a signed 16-bit value that saturates at -32768. Every slot past FLOOR in the interval is a spare slot and subtracts one from the deficit, whichever group granted it. A carrier is eligible for a refill in a cycle when it is ranked, outside the floor group and has a ready codeword in any lane. The eligibility and the refill amount M W_c are formed in cycle t - 1, where M is the smallest power of two for which M times the sum of the eligible carriers' weights reaches LANES (M is 1 when that sum is LANES or more). In cycle t every eligible carrier adds M W_c when every eligible carrier's deficit is zero or less at the start of t. The spare slots of the grants of cycle t are subtracted at the end of cycle t + 2. An inactive carrier's deficit is held at zero. An unranked carrier neither blocks nor receives a refill, so a carrier without credit cannot stall the spare slots of the others.
+The deficit is a signed 16-bit value that saturates at -32768 and at 32767. Each spare slot subtracts one from it, and the spare slots of the grants of cycle t are subtracted at the end of cycle t + 2. A carrier is backlogged in a cycle when it is ranked and has a ready codeword in any lane, and eligible when it is backlogged and has R = 0. Backlog, eligibility and the refill amount M W_c are formed in cycle t - 1, where M is the smallest power of two for which M times the sum of the backlogged carriers' weights reaches LANES (M is 1 when that sum is LANES or more). In cycle t every backlogged carrier adds M W_c when at least one carrier is eligible and every eligible carrier's deficit is zero or less at the start of t. Only eligible carriers decide when a refill is due, because a carrier in the floor group takes no spare slot and could hold a positive deficit indefinitely. Carriers in the floor group still take every refill, because the carriers leave the floor group at different cycles of an interval, in the same order in every interval when INTERVAL is a multiple of CARRIERS, and a carrier that left it first would otherwise collect more refills. A carrier that keeps work but never reaches its floor therefore collects refills up to 32767, and it ranks first for spare slots once it does reach its floor until the excess is spent. An inactive carrier's deficit is held at zero. An unranked carrier neither blocks nor receives a refill, so a carrier without credit cannot stall the spare slots of the others. A carrier of weight 0 comes after every weighted carrier in the deficit order, so it takes a spare slot only in a lane where no weighted carrier has a head that passes the check.
 
 The factor M matters only for small weights. A lane gives one carrier up to LANES spare slots in a cycle, so with a refill of less than LANES the refill condition holds in every cycle, every deficit falls by the shortfall each cycle, and the spare slots would go round evenly instead of by weight.
 
 Floor
 ~~~~~
 
-An active carrier with ready work gets FLOOR slots in every interval. Ready work means here that in every cycle of the interval every lane holds a candidate of the carrier that passes the check, which holds when each lane keeps at least DEPTH + 1 ready codewords that are not in flight. The only condition that may hold such a carrier below its floor is credit: kb_supd withholds credit_ok when the carrier's own flips exceed its share of the flip budget, and the carrier then throttles only itself. Flushes, leaving sets, write traffic, weights and the behaviour of the other carriers never do. A carrier in the floor group is first among that group at least once in every CARRIERS cycles, and then takes every lane, so it reaches FLOOR within an interval whenever FLOOR <= LANES floor(INTERVAL / CARRIERS).
+An active carrier with ready work gets FLOOR slots in every interval. Ready work means here that in every cycle of the interval every lane holds a candidate of the carrier that passes the check, which holds when each lane keeps at least DEPTH + 1 ready codewords that are not in flight. The only condition that may hold such a carrier below its floor is credit: kb_supd withholds credit_ok when the carrier's own flips exceed its share of the flip budget, and the carrier then throttles only itself. Flushes, leaving sets, write traffic, weights and the behaviour of the other carriers never do. A carrier in the floor group is first in the rotation at least once in every CARRIERS cycles, and then takes every lane in which it holds a candidate, up to its remaining floor, so it reaches FLOOR within an interval whenever FLOOR <= LANES floor(INTERVAL / CARRIERS).
 
 Slot counts and the interval
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -177,7 +174,7 @@ leave_nonzero    out    CARRIERS x NONZERO_W        nonzero codewords of a leavi
 Structure
 ~~~~~~~~~
 
-kb_sched_lane holds the bitmaps, the pointer and the candidate queue of one carrier and lane. Its scan takes the lowest open position at or above the pointer, else the lowest open position, each found with a parallel-prefix OR so that no carry chain runs across the 192 positions, and it checks the queue head against the window. kb_sched_arb forms the ranking (a registered pairwise order of the carriers) one cycle ahead, grants per lane from the checked heads, and keeps the interval counter, the rotation, the slot counts, the remaining floor and the deficits, all updated from the registered grants of the previous cycle. kb_sched registers the window state for the scan and the stamps, registers the reads, carries the sideband for RD_LAT cycles, picks the returned syndrome of the issuing carrier and counts the nonzero bits of a leaving set in two pipelined adder stages.
+kb_sched_lane holds the bitmaps, the pointer and the candidate queue of one carrier and lane. Its scan takes the lowest open position at or above the pointer, else the lowest open position, each found with a parallel-prefix OR so that no carry chain runs across the 192 positions, and it checks the queue head against the window. kb_sched_arb forms the rotation and the deficit order (registered pairwise orders of the carriers) one cycle ahead, works out the floor lanes from the remaining floor and prefix counts of the queue valid bits, grants per lane from the checked heads, and keeps the interval counter, the slot counts and the deficits, updated from the registered grants of the previous cycle, and the remaining floor, updated from the grants of the same cycle. kb_sched registers the window state for the scan and the stamps, registers the reads, carries the sideband for RD_LAT cycles, picks the returned syndrome of the issuing carrier and counts the nonzero bits of a leaving set in two pipelined adder stages.
 
 Checker
 ~~~~~~~
@@ -194,7 +191,9 @@ a_uncredited_never_issued     a grant goes only to an active, credited carrier t
 a_grant_current               a grant names an active slot, the current generation of that slot and the current epoch
 a_grant_checked               a grant takes a head that passes the check
 a_drop_not_grant              a head is never granted and dropped in one cycle
-a_floor_first                 a grant outside the floor group never passes over a ranked carrier of the floor group with a checked head in the lane
+a_floor_first                 a grant outside the floor group of its lane never passes over a ranked carrier in the floor group of the lane with a checked head
+a_floor_exact                 the floor grants of a carrier in an interval, counted by the checker, never exceed FLOOR
+a_weight_zero_last            a spare slot goes to a carrier of weight 0 only when no ranked carrier with a nonzero weight has a checked head in the lane
 a_work_conserving             a lane with a checked head of a ranked carrier grants
 a_read_after_grant            rd_valid follows the grant by one cycle
 a_read_of_candidate           rd_addr is the address of the granted head
@@ -214,8 +213,8 @@ a_set_beats_clear             a set and a clear of one dirty bit in the same cyc
 ==========================  ====================================================================
 cover point                 event
 ==========================  ====================================================================
-cov_floor_grant             a slot granted to a carrier in the floor group
-cov_spare_grant             a slot granted to a carrier outside the floor group, by deficit
+cov_floor_grant             a slot granted in the floor group of the lane
+cov_spare_grant             a slot granted outside the floor group of the lane, by deficit
 cov_unranked_credit         an active carrier with ready work left unranked for lack of credit
 cov_candidate_dropped       a head dropped at a ranked cycle because its epoch or generation changed
 ==========================  ====================================================================
@@ -230,7 +229,7 @@ Formal
 * every codeword issued for any carrier is released on release port 0 six cycles after its issue event, and release port 1 is idle, and the tested carrier has no write reports (SKIP_OFF makes them irrelevant);
 * from the third cycle after reset, when the first candidates can reach the head of a queue, every lane holds a checked candidate of the tested carrier (readiness held, the definition of ready work in the floor above).
 
-The other carrier is left entirely free, including its flushes, credit, window and weights. The proof asserts that the tested carrier's interval_slots reaches FLOOR at every interval_start. Three lemmas are asserted on the way and help the solver: the carrier reads in every lane in one of any two consecutive cycles while it is in the floor group, and its count of the interval stays above a bound that grows by LANES every second cycle. The proof is a bounded model check of depth 28, which covers the first interval after reset and its pipeline (the first interval_start comes in step 26). A cover task shows that the assumptions admit a trace to that interval_start, so the bounded proof is not vacuous. Tasks floor0 and floor1 prove the floor for carrier 0 and carrier 1, and reach0 and reach1 are the cover tasks. A task that fails, times out or ends undecided fails the target. The four tasks ran one after another in 5 minutes of wall time on a machine whose eight cores were all busy with other work, and in 15 minutes under a heavier load.
+The other carrier is left entirely free, including its flushes, credit, window and weights. The proof asserts that the tested carrier's interval_slots reaches FLOOR at every interval_start. Three lemmas are asserted on the way and help the solver: the carrier reads in every lane in one of any two consecutive cycles while at least LANES slots of its floor remain, and its count of the interval stays above a bound that grows by LANES every second cycle. The proof is a bounded model check of depth 28, which covers the first interval after reset and its pipeline (the first interval_start comes in step 26). A cover task shows that the assumptions admit a trace to that interval_start, so the bounded proof is not vacuous. Tasks floor0 and floor1 prove the floor for carrier 0 and carrier 1, and reach0 and reach1 are the cover tasks. A task that fails, times out or ends undecided fails the target. The four tasks ran one after another in 5 minutes of wall time on a machine whose eight cores were all busy with other work, and in 15 minutes under a heavier load.
 
 Only the first interval after reset is covered by the proof. Later intervals start from registers that the proof does not constrain, and they are checked in simulation by a_floor_met.
 
@@ -246,10 +245,10 @@ random traffic against the model                 every output against the model,
 set and clear in one cycle                       dense write reports and releases on the granted codewords
 floor met in every interval under contention     every carrier saturated with SKIP_OFF and moving windows, at least FLOOR in every whole interval
 floor within one interval of joining             a carrier that joins a saturated pool gets FLOOR in its first whole interval
-weight 0 gets only the floor under saturation    a weight-0 carrier gets fewer than FLOOR + 3 LANES slots
+weight 0 gets only the floor under saturation    a weight-0 carrier gets exactly FLOOR slots in every interval
 candidate held across a set leave is dropped     candidates held without credit while their set leaves and returns under a new generation are dropped, never granted
 candidate held across a flush is never granted   candidates held without credit across a flush and relock never reach an engine
-weights within 5%                                at four carriers, each carrier's slots over 64 intervals within 5% of FLOOR + (LANES INTERVAL - CARRIERS FLOOR) W_c / sum(W), for weights 1:2:3:4 and 10:255:60:31
+weights within 5%                                at four carriers, each carrier's spare slots (its slots past FLOOR in each interval) over 64 intervals within 5% of 64 (LANES INTERVAL - CARRIERS FLOOR) W_c / sum(W), for weights 1:2:3:4 and 10:255:60:31
 ===============================================  ==========================================================================
 
 Synthesis

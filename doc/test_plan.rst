@@ -44,7 +44,7 @@ Unit tests
      - passing
    * - test-sched-sharing-mid
      - the sharing check of test-sched with weights 10:255:60:31 at the middle size, run alone
-     - fails, listed in ``dv/known_failures.txt``
+     - passing
    * - test-supd-credit
      - the four-carrier case of test-supd in which a carrier's result credits run out, run alone
      - fails, listed in ``dv/known_failures.txt``
@@ -187,7 +187,7 @@ Each cover point is a ``cover property`` of the named bound checker, and ``dv/co
      - event
    * - cov_floor_grant
      - kb_sched_chk
-     - a slot granted to a carrier below its floor
+     - a slot granted in the floor group of its lane
    * - cov_spare_grant
      - kb_sched_chk
      - a spare slot granted by deficit

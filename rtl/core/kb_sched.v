@@ -109,7 +109,7 @@ module kb_sched #(
   wire [CARRIERS*LANES-1:0] head_ok;
   wire [CARRIERS*LANES-1:0] head_drop;
   wire [CARRIERS*LANES-1:0] grant;
-  wire [CARRIERS-1:0] below;
+  wire [CARRIERS*LANES-1:0] floor_lane;
   wire [CARRIERS*LANES*ADDR_W-1:0] head_addr;
   wire [CARRIERS*LANES*EPOCH_W-1:0] head_epoch;
   wire [CARRIERS*LANES*GEN_W-1:0] head_gen;
@@ -234,9 +234,10 @@ module kb_sched #(
       .ranked         (ranked),
       .weight         (weight),
       .work           (work),
+      .head_valid     (head_valid),
       .head_ok        (head_ok),
       .grant          (grant),
-      .below          (below),
+      .floor_lane     (floor_lane),
       .interval_start (interval_start),
       .interval_slots (interval_slots),
       .interval_active(interval_active),
@@ -244,7 +245,7 @@ module kb_sched #(
   );
 
   // seen only by the bound checker
-  wire unused_checker_view = ^{head_valid, head_drop, below};
+  wire unused_checker_view = ^{head_drop, floor_lane};
 
   // issue stage
   reg [CARRIERS*LANES-1:0] rd_valid_reg;

@@ -17,13 +17,14 @@ module kb_sched_arb #(
     input wire [             CARRIERS-1:0] ranked,
     input wire [CARRIERS*`KB_WEIGHT_W-1:0] weight,
 
-    // work and checked head candidates per carrier and lane, slice c LANES + l
+    // work, held and checked head candidates per carrier and lane, slice c LANES + l
     input  wire [CARRIERS*LANES-1:0] work,
+    input  wire [CARRIERS*LANES-1:0] head_valid,
     input  wire [CARRIERS*LANES-1:0] head_ok,
     output wire [CARRIERS*LANES-1:0] grant,
 
-    // floor group of the ranking in use
-    output wire [CARRIERS-1:0] below,
+    // lanes in which each carrier ranks in the floor group
+    output wire [CARRIERS*LANES-1:0] floor_lane,
 
     // accounting
     output wire                        interval_start,
@@ -40,11 +41,13 @@ module kb_sched_arb #(
   localparam SHIFT_W = $clog2(MAX_SHIFT + 1);
 
   localparam integer INTERVAL_END_VALUE = INTERVAL - 1;
-  localparam integer INTERVAL_FRESH_VALUE = INTERVAL - 2;
+  localparam integer INTERVAL_LAST_VALUE = INTERVAL - 2;
   localparam [CYCLE_W-1:0] INTERVAL_END = INTERVAL_END_VALUE[CYCLE_W-1:0];
-  localparam [CYCLE_W-1:0] INTERVAL_FRESH = INTERVAL_FRESH_VALUE[CYCLE_W-1:0];
+  localparam [CYCLE_W-1:0] INTERVAL_LAST = INTERVAL_LAST_VALUE[CYCLE_W-1:0];
   localparam [COUNT_W-1:0] FLOOR_COUNT = FLOOR[COUNT_W-1:0];
+  localparam [COUNT_W-1:0] LANE_COUNT = LANES[COUNT_W-1:0];
   localparam [SUM_W-1:0] DEFICIT_MIN = {{3{1'b1}}, {(DEFICIT_W - 1) {1'b0}}};
+  localparam [SUM_W-1:0] DEFICIT_MAX = {3'b000, {(DEFICIT_W - 1) {1'b1}}};
 
   // interval timing in read cycles, and the one-hot start of the floor rotation
   reg  [ CYCLE_W-1:0] cycle_reg;
@@ -53,8 +56,8 @@ module kb_sched_arb #(
 
   wire                interval_end = (cycle_reg == INTERVAL_END);
 
-  // decisions of the next two cycles are read in the next interval
-  wire                fresh = (cycle_reg >= INTERVAL_FRESH);
+  // grants of the next cycle are read in the next interval
+  wire                interval_last = (cycle_reg == INTERVAL_LAST);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -70,8 +73,9 @@ module kb_sched_arb #(
 
   // per-carrier state
   reg  [  CARRIERS*COUNT_W-1:0] count_reg;
-  reg  [  CARRIERS*COUNT_W-1:0] floor_left_reg;
+  reg  [  CARRIERS*COUNT_W-1:0] remaining_reg;
   reg  [CARRIERS*DEFICIT_W-1:0] deficit_reg;
+  reg  [   CARRIERS*USED_W-1:0] floor_used_reg;
   reg  [   CARRIERS*USED_W-1:0] spare_reg;
   reg  [          CARRIERS-1:0] whole_reg;
   reg  [  CARRIERS*COUNT_W-1:0] interval_slots_reg;
@@ -79,13 +83,14 @@ module kb_sched_arb #(
   reg  [   CARRIERS*USED_W-1:0] slots_used_reg;
 
   // ranking registers, applied in the cycle after they are formed
-  reg  [ CARRIERS*CARRIERS-1:0] beats_reg;
-  reg  [          CARRIERS-1:0] below_reg;
+  reg  [ CARRIERS*CARRIERS-1:0] rotation_reg;
+  reg  [ CARRIERS*CARRIERS-1:0] heavier_reg;
+  reg  [          CARRIERS-1:0] backlog_reg;
   reg  [          CARRIERS-1:0] eligible_reg;
   reg  [    CARRIERS*SUM_W-1:0] refill_reg;
   reg  [    CARRIERS*LANES-1:0] grant_reg;
 
-  wire [          CARRIERS-1:0] below_next;
+  wire [          CARRIERS-1:0] spent;
   wire [          CARRIERS-1:0] nonpositive;
   wire [    CARRIERS*KEY_W-1:0] key;
 
@@ -96,7 +101,7 @@ module kb_sched_arb #(
     for (c = 0; c < CARRIERS; c = c + 1) begin : g_key
       wire [DEFICIT_W-1:0] deficit = deficit_reg[c*DEFICIT_W+:DEFICIT_W];
 
-      assign below_next[c] = fresh | (|floor_left_reg[c*COUNT_W+:COUNT_W]);
+      assign spent[c] = ~|remaining_reg[c*COUNT_W+:COUNT_W];
       assign nonpositive[c] = deficit[DEFICIT_W-1] | ~|deficit;
 
       // weight 0 sorts below every weighted carrier, then the deficit as offset binary
@@ -106,14 +111,17 @@ module kb_sched_arb #(
     end
   endgenerate
 
-  // pairwise order: beats[a CARRIERS + b] when carrier a ranks above carrier b
-  wire [CARRIERS*CARRIERS-1:0] beats;
+  // pairwise orders, [a CARRIERS + b] when carrier a ranks above carrier b:
+  // the rotation of the floor group and the deficit order of the others
+  wire [CARRIERS*CARRIERS-1:0] rotation;
+  wire [CARRIERS*CARRIERS-1:0] heavier;
 
   generate
     for (c = 0; c < CARRIERS; c = c + 1) begin : g_order
       for (other = 0; other < CARRIERS; other = other + 1) begin : g_pair
         if (c == other) begin : g_self
-          assign beats[c*CARRIERS+other] = 1'b0;
+          assign rotation[c*CARRIERS+other] = 1'b0;
+          assign heavier[c*CARRIERS+other]  = 1'b0;
         end else begin : g_versus
           localparam LOW = (c < other) ? c : other;
           localparam HIGH = (c < other) ? other : c;
@@ -121,21 +129,22 @@ module kb_sched_arb #(
           // the lower carrier comes first in the rotation unless the rotation
           // starts after it and at or before the higher one
           wire low_first = ~|rotate_reg[HIGH:LOW+1];
-          wire rotation_first = (c < other) ? low_first : ~low_first;
 
           wire [KEY_W-1:0] key_self = key[c*KEY_W+:KEY_W];
           wire [KEY_W-1:0] key_other = key[other*KEY_W+:KEY_W];
-          wire heavier = (c < other) ? (key_self >= key_other) : (key_self > key_other);
 
-          assign beats[c*CARRIERS+other] = (below_next[c] & ~below_next[other])
-              | (below_next[c] & below_next[other] & rotation_first)
-              | (~below_next[c] & ~below_next[other] & heavier);
+          assign rotation[c*CARRIERS+other] = (c < other) ? low_first : ~low_first;
+          assign heavier[c*CARRIERS+other]  = (c < other) ? (key_self >= key_other) : (key_self > key_other);
         end
       end
     end
   endgenerate
 
-  // refill of the deficits, formed one cycle ahead
+  // Refill of the deficits, formed one cycle ahead. Carriers that have met
+  // their floor decide when a refill is due, and every carrier with work
+  // takes it, so a carrier that meets its floor late in an interval misses
+  // no refill.
+  reg [CARRIERS-1:0] backlog;
   reg [CARRIERS-1:0] eligible;
   reg [WEIGHT_W+1:0] weight_sum;
   reg [SHIFT_W-1:0] refill_shift;
@@ -149,8 +158,9 @@ module kb_sched_arb #(
   always @(*) begin
     weight_sum = {(WEIGHT_W + 2) {1'b0}};
     for (summand = 0; summand < CARRIERS; summand = summand + 1) begin
-      eligible[summand] = ranked[summand] & ~below_next[summand] & (|work[summand*LANES+:LANES]);
-      if (eligible[summand]) begin
+      backlog[summand]  = ranked[summand] & (|work[summand*LANES+:LANES]);
+      eligible[summand] = backlog[summand] & spent[summand];
+      if (backlog[summand]) begin
         weight_sum = weight_sum + {2'b00, weight[summand*WEIGHT_W+:WEIGHT_W]};
       end
     end
@@ -164,13 +174,15 @@ module kb_sched_arb #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      beats_reg    <= {(CARRIERS * CARRIERS) {1'b0}};
-      below_reg    <= {CARRIERS{1'b0}};
+      rotation_reg <= {(CARRIERS * CARRIERS) {1'b0}};
+      heavier_reg  <= {(CARRIERS * CARRIERS) {1'b0}};
+      backlog_reg  <= {CARRIERS{1'b0}};
       eligible_reg <= {CARRIERS{1'b0}};
       grant_reg    <= {(CARRIERS * LANES) {1'b0}};
     end else begin
-      beats_reg    <= beats;
-      below_reg    <= below_next;
+      rotation_reg <= rotation;
+      heavier_reg  <= heavier;
+      backlog_reg  <= backlog;
       eligible_reg <= eligible;
       grant_reg    <= grant;
     end
@@ -184,7 +196,33 @@ module kb_sched_arb #(
     end
   endgenerate
 
-  // each lane takes the highest-ranked carrier with a checked candidate in it
+  // A carrier ranks in the floor group only in its first lanes with a held
+  // candidate, as many as its floor has left, so that no floor grant passes
+  // the floor. The prefix counts come from registers only.
+  generate
+    for (c = 0; c < CARRIERS; c = c + 1) begin : g_floor_lane
+      wire [COUNT_W-1:0] remaining = remaining_reg[c*COUNT_W+:COUNT_W];
+      wire whole_lanes = remaining >= LANE_COUNT;
+
+      for (l = 0; l < LANES; l = l + 1) begin : g_lane
+        reg [USED_W-1:0] earlier;
+        integer lane;
+
+        always @(*) begin
+          earlier = {USED_W{1'b0}};
+          for (lane = 0; lane < l; lane = lane + 1) begin
+            earlier = earlier + {{(USED_W - 1) {1'b0}}, head_valid[c*LANES+lane]};
+          end
+        end
+
+        assign floor_lane[c*LANES+l] = head_valid[c*LANES+l]
+            & (whole_lanes | ({{(COUNT_W - USED_W) {1'b0}}, earlier} < remaining));
+      end
+    end
+  endgenerate
+
+  // each lane takes the highest-ranked carrier with a checked candidate in it:
+  // floor lanes in rotation first, then the others by weight and deficit
   generate
     for (l = 0; l < LANES; l = l + 1) begin : g_lane
       for (c = 0; c < CARRIERS; c = c + 1) begin : g_carrier
@@ -194,7 +232,9 @@ module kb_sched_arb #(
         always @(*) begin
           passed = 1'b0;
           for (rival = 0; rival < CARRIERS; rival = rival + 1) begin
-            if (head_ok[rival*LANES+l] && ranked[rival] && beats_reg[rival*CARRIERS+c]) begin
+            if (head_ok[rival*LANES+l] && ranked[rival]
+                && (floor_lane[rival*LANES+l] ? (!floor_lane[c*LANES+l] || rotation_reg[rival*CARRIERS+c])
+                    : (!floor_lane[c*LANES+l] && heavier_reg[rival*CARRIERS+c]))) begin
               passed = 1'b1;
             end
           end
@@ -205,46 +245,52 @@ module kb_sched_arb #(
     end
   endgenerate
 
-  // slots, floor and deficit per carrier, from the grants of the previous cycle
-  wire replenish = &(~eligible_reg | nonpositive);
+  // slots, floor and deficit per carrier; the floor remaining follows the
+  // grants of this cycle, the rest the grants of the previous cycle
+  wire replenish = (|eligible_reg) & (&(~eligible_reg | nonpositive));
 
   generate
     for (c = 0; c < CARRIERS; c = c + 1) begin : g_account
       wire    [  COUNT_W-1:0] count = count_reg[c*COUNT_W+:COUNT_W];
-      wire    [  COUNT_W-1:0] floor_left = floor_left_reg[c*COUNT_W+:COUNT_W];
+      wire    [  COUNT_W-1:0] remaining = remaining_reg[c*COUNT_W+:COUNT_W];
       wire    [DEFICIT_W-1:0] deficit = deficit_reg[c*DEFICIT_W+:DEFICIT_W];
 
       reg     [   USED_W-1:0] issued;
+      reg     [   USED_W-1:0] floor_used;
       integer                 lane;
 
       always @(*) begin
         issued = {USED_W{1'b0}};
+        floor_used = {USED_W{1'b0}};
         for (lane = 0; lane < LANES; lane = lane + 1) begin
           issued = issued + {{(USED_W - 1) {1'b0}}, grant_reg[c*LANES+lane]};
+          floor_used = floor_used + {{(USED_W - 1) {1'b0}}, grant[c*LANES+lane] & floor_lane[c*LANES+lane]};
         end
       end
 
       wire [COUNT_W-1:0] issued_count = {{(COUNT_W - USED_W) {1'b0}}, issued};
       wire [COUNT_W-1:0] count_total = count + issued_count;
       wire [COUNT_W-1:0] count_next = interval_end ? {COUNT_W{1'b0}} : count_total;
+      wire [COUNT_W-1:0] remaining_next = interval_last ? FLOOR_COUNT
+          : remaining - {{(COUNT_W - USED_W) {1'b0}}, floor_used};
 
-      // slots past the floor are spare, whatever group they were granted in
-      wire beyond = issued_count > floor_left;
-      wire [USED_W-1:0] spare_count = beyond ? issued - floor_left[USED_W-1:0] : {USED_W{1'b0}};
-      wire [COUNT_W-1:0] floor_left_next = interval_end ? FLOOR_COUNT
-          : (beyond ? {COUNT_W{1'b0}} : floor_left - issued_count);
+      // every slot outside a floor lane is spare
+      wire [USED_W-1:0] spare_count = issued - floor_used_reg[c*USED_W+:USED_W];
 
-      wire [SUM_W-1:0] refill = (replenish & eligible_reg[c]) ? refill_reg[c*SUM_W+:SUM_W] : {SUM_W{1'b0}};
+      wire [SUM_W-1:0] refill = (replenish & backlog_reg[c]) ? refill_reg[c*SUM_W+:SUM_W] : {SUM_W{1'b0}};
       wire [SUM_W-1:0] sum = {{2{deficit[DEFICIT_W-1]}}, deficit} + refill
           - {{(SUM_W - USED_W) {1'b0}}, spare_reg[c*USED_W+:USED_W]};
       wire underflow = sum[SUM_W-1] & ~(&sum[SUM_W-2:DEFICIT_W-1]);
-      wire [DEFICIT_W-1:0] deficit_next = underflow ? DEFICIT_MIN[DEFICIT_W-1:0] : sum[DEFICIT_W-1:0];
+      wire overflow = ~sum[SUM_W-1] & (|sum[SUM_W-2:DEFICIT_W-1]);
+      wire [DEFICIT_W-1:0] deficit_next = underflow ? DEFICIT_MIN[DEFICIT_W-1:0]
+          : (overflow ? DEFICIT_MAX[DEFICIT_W-1:0] : sum[DEFICIT_W-1:0]);
 
       always @(posedge clk) begin
         if (!rst_n) begin
           count_reg[c*COUNT_W+:COUNT_W]          <= {COUNT_W{1'b0}};
-          floor_left_reg[c*COUNT_W+:COUNT_W]     <= FLOOR_COUNT;
+          remaining_reg[c*COUNT_W+:COUNT_W]      <= FLOOR_COUNT;
           deficit_reg[c*DEFICIT_W+:DEFICIT_W]    <= {DEFICIT_W{1'b0}};
+          floor_used_reg[c*USED_W+:USED_W]       <= {USED_W{1'b0}};
           spare_reg[c*USED_W+:USED_W]            <= {USED_W{1'b0}};
           whole_reg[c]                           <= 1'b1;
           interval_slots_reg[c*COUNT_W+:COUNT_W] <= {COUNT_W{1'b0}};
@@ -252,8 +298,9 @@ module kb_sched_arb #(
           slots_used_reg[c*USED_W+:USED_W]       <= {USED_W{1'b0}};
         end else begin
           count_reg[c*COUNT_W+:COUNT_W] <= count_next;
-          floor_left_reg[c*COUNT_W+:COUNT_W] <= floor_left_next;
+          remaining_reg[c*COUNT_W+:COUNT_W] <= remaining_next;
           deficit_reg[c*DEFICIT_W+:DEFICIT_W] <= active[c] ? deficit_next : {DEFICIT_W{1'b0}};
+          floor_used_reg[c*USED_W+:USED_W] <= floor_used;
           spare_reg[c*USED_W+:USED_W] <= spare_count;
           slots_used_reg[c*USED_W+:USED_W] <= issued;
           if (interval_end) begin
@@ -268,7 +315,6 @@ module kb_sched_arb #(
     end
   endgenerate
 
-  assign below           = below_reg;
   assign interval_start  = interval_start_reg;
   assign interval_slots  = interval_slots_reg;
   assign interval_active = interval_active_reg;

@@ -16,6 +16,7 @@ module kb_sched_chk #(
     input wire [CARRIERS-1:0] rx_enable,
     input wire [CARRIERS-1:0] rx_lock,
     input wire [CARRIERS-1:0] credit_ok,
+    input wire [CARRIERS*`KB_WEIGHT_W-1:0] weight,
 
     input wire [            CARRIERS*`KB_EPOCH_W-1:0] win_epoch,
     input wire [CARRIERS*`KB_SET_SLOTS*`KB_GEN_W-1:0] win_gen,
@@ -39,7 +40,7 @@ module kb_sched_chk #(
     input wire [CARRIERS*LANES*`KB_EPOCH_W-1:0] head_epoch,
     input wire [  CARRIERS*LANES*`KB_GEN_W-1:0] head_gen,
     input wire [            CARRIERS*LANES-1:0] grant,
-    input wire [                  CARRIERS-1:0] below,
+    input wire [            CARRIERS*LANES-1:0] floor_lane,
 
     input wire                        interval_start,
     input wire [CARRIERS*COUNT_W-1:0] interval_slots
@@ -125,6 +126,31 @@ module kb_sched_chk #(
     end
   end
 
+  // Floor grants of each carrier in the interval of their read. Grants of
+  // the last read cycle are read in the next interval.
+  reg [CARRIERS*COUNT_W-1:0] floor_count_reg;
+  reg [CARRIERS*COUNT_W-1:0] floor_total;
+  integer owner;
+  integer lane;
+
+  always @(*) begin
+    for (owner = 0; owner < CARRIERS; owner = owner + 1) begin
+      floor_total[owner*COUNT_W+:COUNT_W] = last_read ? {COUNT_W{1'b0}} : floor_count_reg[owner*COUNT_W+:COUNT_W];
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        floor_total[owner*COUNT_W+:COUNT_W] = floor_total[owner*COUNT_W+:COUNT_W]
+            + {{(COUNT_W - 1) {1'b0}}, grant[owner*LANES+lane] & floor_lane[owner*LANES+lane]};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      floor_count_reg <= {(CARRIERS * COUNT_W) {1'b0}};
+    end else begin
+      floor_count_reg <= floor_total;
+    end
+  end
+
   a_interval_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) interval_start == |floor_due_reg
       || interval_start && floor_due_reg == {CARRIERS{1'b0}});
@@ -137,6 +163,11 @@ module kb_sched_chk #(
       a_floor_met :
       assert property (@(posedge clk) disable iff (!rst_n)
           floor_due_reg[c] |-> interval_start && interval_slots[c*COUNT_W+:COUNT_W] >= FLOOR_COUNT);
+
+      // no floor grant passes the floor
+      a_floor_exact :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          floor_total[c*COUNT_W+:COUNT_W] <= FLOOR_COUNT);
 
       cov_unranked_credit :
       cover property (@(posedge clk) disable iff (!rst_n)
@@ -214,10 +245,10 @@ module kb_sched_chk #(
             rd_valid[INDEX] |-> rd_addr[INDEX*ADDR_W+:ADDR_W] == grant_addr_reg);
 
         cov_floor_grant :
-        cover property (@(posedge clk) disable iff (!rst_n) grant[INDEX] && below[c]);
+        cover property (@(posedge clk) disable iff (!rst_n) grant[INDEX] && floor_lane[INDEX]);
 
         cov_spare_grant :
-        cover property (@(posedge clk) disable iff (!rst_n) grant[INDEX] && !below[c]);
+        cover property (@(posedge clk) disable iff (!rst_n) grant[INDEX] && !floor_lane[INDEX]);
 
         cov_candidate_dropped :
         cover property (@(posedge clk) disable iff (!rst_n) head_drop[INDEX] && !current);
@@ -226,8 +257,15 @@ module kb_sched_chk #(
           if (other != c) begin : g_floor
             a_floor_first :
             assert property (@(posedge clk) disable iff (!rst_n)
-                grant[INDEX] && !below[c] |-> !(ranked[other] && below[other]
+                grant[INDEX] && !floor_lane[INDEX] |-> !(ranked[other] && floor_lane[other*LANES+l]
                     && head_ok[other*LANES+l]));
+
+            // weight 0 takes a spare slot only when no weighted carrier can
+            a_weight_zero_last :
+            assert property (@(posedge clk) disable iff (!rst_n)
+                grant[INDEX] && !floor_lane[INDEX] && weight[c*`KB_WEIGHT_W+:`KB_WEIGHT_W] == 0
+                    |-> !(ranked[other] && head_ok[other*LANES+l]
+                        && weight[other*`KB_WEIGHT_W+:`KB_WEIGHT_W] != 0));
           end
         end
       end
@@ -418,6 +456,7 @@ bind kb_sched kb_sched_chk #(
     .rx_enable(rx_enable),
     .rx_lock(rx_lock),
     .credit_ok(credit_ok),
+    .weight(weight),
     .win_epoch(win_epoch),
     .win_gen(win_gen),
     .slot_active(slot_active),
@@ -436,7 +475,7 @@ bind kb_sched kb_sched_chk #(
     .head_epoch(head_epoch),
     .head_gen(head_gen),
     .grant(grant),
-    .below(below),
+    .floor_lane(floor_lane),
     .interval_start(interval_start),
     .interval_slots(interval_slots)
 );

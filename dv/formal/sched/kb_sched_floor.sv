@@ -204,6 +204,7 @@ module kb_sched_floor #(
 
   wire [CYCLE_W-1:0] phase = u_sched.u_arb.cycle_reg;
   wire [COUNT_W-1:0] count = u_sched.u_arb.count_reg[TESTED*COUNT_W+:COUNT_W];
+  wire [COUNT_W-1:0] remaining = u_sched.u_arb.remaining_reg[TESTED*COUNT_W+:COUNT_W];
   wire all_read = &rd_valid[TESTED*LANES+:LANES];
   wire [COUNT_W-1:0] bound_step = bound_reg + LANES;
   wire counting = !first_reg || phase >= FIRST_READ;
@@ -213,7 +214,7 @@ module kb_sched_floor #(
     if (started_reg && interval_start) begin
       first_reg <= 1'b0;
     end
-    below_decided_reg <= u_sched.below[TESTED];
+    below_decided_reg <= remaining >= LANES;
     below_read_reg <= below_decided_reg;
     all_read_reg <= all_read;
 
@@ -239,7 +240,7 @@ module kb_sched_floor #(
     end
   end
 
-  // in the floor group it reads in every lane in one of two cycles
+  // with LANES or more of its floor left it reads in every lane in one of two cycles
   a_served :
   assert property (@(posedge clk) steps_reg < SERVED_STEP || !below_read_reg
       || !below_decided_reg || all_read || all_read_reg);

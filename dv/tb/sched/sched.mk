@@ -30,8 +30,7 @@ $(SCHED_BUILD)/%/Vkb_sched: $(SCHED_SOURCES)
 
 TESTS += test-sched test-sched-sharing-mid
 
-# the sharing check with weights 10:255:60:31 at the middle size is a known failure, so it
-# runs as a target of its own
+# the sharing check with weights 10:255:60:31 at the middle size runs as a target of its own
 SCHED_MID_SHARING := weights 10:255:60:31
 
 .PHONY: test-sched test-sched-sharing-mid

@@ -99,13 +99,15 @@ class SchedModel {
     stamp_epoch_.assign(c, 0);
     stamp_gen_.assign(c, std::vector<int>(6, 0));
     count_.assign(c, 0);
-    floor_left_.assign(c, k_.floor);
+    remaining_.assign(c, k_.floor);
     deficit_.assign(c, 0);
+    floor_used_.assign(c, 0);
     spare_.assign(c, 0);
     whole_.assign(c, 1);
     left_sets_.assign(c, 0);
-    beats_.assign(c, std::vector<uint8_t>(c, 0));
-    below_.assign(c, 0);
+    rotation_.assign(c, std::vector<uint8_t>(c, 0));
+    heavier_.assign(c, std::vector<uint8_t>(c, 0));
+    backlog_.assign(c, 0);
     eligible_.assign(c, 0);
     refill_.assign(c, 0);
     grant_.assign(c, std::vector<uint8_t>(l, 0));
@@ -180,37 +182,43 @@ class SchedModel {
     return !queue_[c][l].empty() && head_current(in, c, l) && head_ready(in, c, l);
   }
 
-  // floor group of the ranking formed in this cycle for the next
-  bool below_next(int c) const {
-    return cycle_ >= k_.interval - 2 || floor_left_[c] != 0;
+  // Lanes in which a carrier ranks in the floor group: its first lanes with a
+  // held candidate, as many as its floor has left.
+  bool floor_lane(int c, int l) const {
+    if (queue_[c][l].empty()) return false;
+    int earlier = 0;
+    for (int lane = 0; lane < l; ++lane) earlier += !queue_[c][lane].empty();
+    return earlier < remaining_[c];
   }
 
-  // pairwise order of the ranking formed in this cycle
-  std::vector<std::vector<uint8_t>> order(const SchedInputs& in) const {
+  // pairwise orders formed in this cycle for the next: the rotation of the
+  // floor group, and weight then deficit for the others
+  void order(const SchedInputs& in, std::vector<std::vector<uint8_t>>& rotation,
+             std::vector<std::vector<uint8_t>>& heavier) const {
     int C = k_.carriers;
-    std::vector<std::vector<uint8_t>> beats(C, std::vector<uint8_t>(C, 0));
+    rotation.assign(C, std::vector<uint8_t>(C, 0));
+    heavier.assign(C, std::vector<uint8_t>(C, 0));
     for (int a = 0; a < C; ++a) {
       for (int b = 0; b < C; ++b) {
         if (a == b) continue;
-        bool ba = below_next(a), bb = below_next(b);
-        if (ba != bb) {
-          beats[a][b] = ba;
-        } else if (ba) {
-          // position in the rotation that starts at rotate_
-          int ra = (a - rotate_ + C) % C, rb = (b - rotate_ + C) % C;
-          beats[a][b] = ra < rb;
-        } else {
-          bool wa = in.weight[a] != 0, wb = in.weight[b] != 0;
-          if (wa != wb)
-            beats[a][b] = wa;
-          else if (deficit_[a] != deficit_[b])
-            beats[a][b] = deficit_[a] > deficit_[b];
-          else
-            beats[a][b] = a < b;
-        }
+        int ra = (a - rotate_ + C) % C, rb = (b - rotate_ + C) % C;
+        rotation[a][b] = ra < rb;
+        bool wa = in.weight[a] != 0, wb = in.weight[b] != 0;
+        if (wa != wb)
+          heavier[a][b] = wa;
+        else if (deficit_[a] != deficit_[b])
+          heavier[a][b] = deficit_[a] > deficit_[b];
+        else
+          heavier[a][b] = a < b;
       }
     }
-    return beats;
+  }
+
+  // carrier a ranks above carrier b in lane l
+  bool beats(int a, int b, int l) const {
+    bool fa = floor_lane(a, l), fb = floor_lane(b, l);
+    if (fa != fb) return fa;
+    return fa ? rotation_[a][b] : heavier_[a][b];
   }
 
   // grants of the cycle from the state at its start; write reports and
@@ -228,7 +236,7 @@ class SchedModel {
         if (!ranked(in, c) || !head_ok(in, c, l)) continue;
         bool passed = false;
         for (int o = 0; o < C; ++o)
-          if (o != c && ranked(in, o) && head_ok(in, o, l) && beats_[o][c]) passed = true;
+          if (o != c && ranked(in, o) && head_ok(in, o, l) && beats(o, c, l)) passed = true;
         if (passed) continue;
         const Candidate& head = queue_[c][l].front();
         d.carrier[l] = c;
@@ -247,16 +255,24 @@ class SchedModel {
     std::vector<int> masks(C, 0);
     for (int c = 0; c < C; ++c) masks[c] = slot_active(in, c);
 
+    // floor grants of this cycle
+    std::vector<int> floor_used(C, 0);
+    for (int l = 0; l < L; ++l)
+      if (d.carrier[l] >= 0 && floor_lane(d.carrier[l], l)) ++floor_used[d.carrier[l]];
+
     // ranking for the next cycle
-    std::vector<std::vector<uint8_t>> beats = order(in);
-    std::vector<uint8_t> below(C, 0), eligible(C, 0);
+    std::vector<std::vector<uint8_t>> rotation, heavier;
+    order(in, rotation, heavier);
+    // carriers past their floor decide when a refill is due, and every
+    // carrier with work takes it
+    std::vector<uint8_t> backlog(C, 0), eligible(C, 0);
     int weight_sum = 0;
     for (int c = 0; c < C; ++c) {
-      below[c] = below_next(c);
       bool has_work = false;
       for (int l = 0; l < L; ++l) has_work = has_work || work(in, c, l);
-      eligible[c] = ranked(in, c) && !below[c] && has_work;
-      if (eligible[c]) weight_sum += in.weight[c];
+      backlog[c] = ranked(in, c) && has_work;
+      eligible[c] = backlog[c] && remaining_[c] == 0;
+      if (backlog[c]) weight_sum += in.weight[c];
     }
     int scale = 1;
     while (weight_sum > 0 && weight_sum * scale < L) scale *= 2;
@@ -265,7 +281,9 @@ class SchedModel {
     std::vector<int> issued(C, 0);
     for (int c = 0; c < C; ++c)
       for (int l = 0; l < L; ++l) issued[c] += grant_[c][l];
-    bool replenish = true;
+    bool replenish = false;
+    for (int c = 0; c < C; ++c)
+      if (eligible_[c]) replenish = true;
     for (int c = 0; c < C; ++c)
       if (eligible_[c] && deficit_[c] > 0) replenish = false;
     d.used = issued;
@@ -273,26 +291,28 @@ class SchedModel {
     d.interval_slots.assign(C, 0);
     d.interval_active.assign(C, 0);
     for (int c = 0; c < C; ++c) {
-      int next = deficit_[c] - spare_[c] + ((replenish && eligible_[c]) ? refill_[c] : 0);
-      deficit_[c] = active(in, c) ? std::max(next, k_.deficit_min) : 0;
-      spare_[c] = issued[c] > floor_left_[c] ? issued[c] - floor_left_[c] : 0;
+      int next = deficit_[c] - spare_[c] + ((replenish && backlog_[c]) ? refill_[c] : 0);
+      deficit_[c] = active(in, c) ? std::min(std::max(next, k_.deficit_min), -k_.deficit_min - 1) : 0;
+      spare_[c] = issued[c] - floor_used_[c];
+      floor_used_[c] = floor_used[c];
+      // grants of the last cycle of an interval are read in the next one
+      remaining_[c] = cycle_ == k_.interval - 2 ? k_.floor : remaining_[c] - floor_used[c];
       int total = count_[c] + issued[c];
       if (d.interval_end) {
         d.interval_slots[c] = total;
         d.interval_active[c] = whole_[c] && active(in, c);
         whole_[c] = 1;
         count_[c] = 0;
-        floor_left_[c] = k_.floor;
       } else {
         whole_[c] = whole_[c] && active(in, c);
         count_[c] = total;
-        floor_left_[c] = std::max(floor_left_[c] - issued[c], 0);
       }
     }
     cycle_ = d.interval_end ? 0 : cycle_ + 1;
     rotate_ = (rotate_ + 1) % C;
-    beats_ = beats;
-    below_ = below;
+    rotation_ = rotation;
+    heavier_ = heavier;
+    backlog_ = backlog;
     eligible_ = eligible;
     for (int c = 0; c < C; ++c) refill_[c] = in.weight[c] * scale;
     for (int c = 0; c < C; ++c)
@@ -393,6 +413,7 @@ class SchedModel {
 
   int deficit(int c) const { return deficit_[c]; }
   int count(int c) const { return count_[c]; }
+  int remaining(int c) const { return remaining_[c]; }
   bool inflight(int c, int l, int p) const { return inflight_[c][l][p]; }
   bool dirty(int c, int l, int p) const { return dirty_[c][l][p]; }
   bool held(int c, int l, int p) const { return held_[c][l][p]; }
@@ -409,11 +430,11 @@ class SchedModel {
   std::vector<uint8_t> scan_skip_;
   std::vector<int> stamp_epoch_;
   std::vector<std::vector<int>> stamp_gen_;
-  std::vector<int> count_, floor_left_, deficit_, spare_;
+  std::vector<int> count_, remaining_, deficit_, floor_used_, spare_;
   std::vector<uint8_t> whole_;
   std::vector<int> left_sets_;
-  std::vector<std::vector<uint8_t>> beats_;
-  std::vector<uint8_t> below_, eligible_;
+  std::vector<std::vector<uint8_t>> rotation_, heavier_;
+  std::vector<uint8_t> backlog_, eligible_;
   std::vector<int> refill_;
   std::vector<std::vector<uint8_t>> grant_;
   int rotate_ = 0;

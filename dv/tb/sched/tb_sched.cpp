@@ -781,10 +781,14 @@ int main(int argc, char** argv) {
     bench.clear_counts();
     bench.run(6 * kInterval, profile);
     int most = 0;
-    for (int slots : bench.completed(0)) most = std::max(most, slots);
-    // the floor group is left at most two cycles late
-    bool ok = bench.errors() == 0 && most >= kFloor && most < kFloor + 3 * kLanes;
-    report("weight 0 gets only the floor under saturation", ok, "(most " + std::to_string(most) + ")");
+    int fewest = 1 << 30;
+    for (int slots : bench.completed(0)) {
+      most = std::max(most, slots);
+      fewest = std::min(fewest, slots);
+    }
+    bool ok = bench.errors() == 0 && !bench.completed(0).empty() && fewest == kFloor && most == kFloor;
+    report("weight 0 gets only the floor under saturation", ok,
+           "(fewest " + std::to_string(fewest) + ", most " + std::to_string(most) + ")");
   }
 
   // A candidate is held while its carrier has no credit and its set leaves,
@@ -914,11 +918,12 @@ sharing:
       double spare = static_cast<double>(kLanes * kInterval - kCarriers * kFloor);
       bool ok = bench.errors() == 0;
       std::string note = "(";
+      // spare slots alone, each carrier's slots past the floor
       for (int c = 0; c < kCarriers; ++c) {
-        long total = 0;
-        for (int slots : bench.completed(c)) total += slots;
-        double expected = 64.0 * (kFloor + spare * weights[c] / sum);
-        double error = (total - expected) / expected;
+        long taken = 0;
+        for (int slots : bench.completed(c)) taken += slots - kFloor;
+        double expected = 64.0 * spare * weights[c] / sum;
+        double error = (taken - expected) / expected;
         ok = ok && std::fabs(error) <= 0.05 && bench.completed(c).size() == 64;
         char part[64];
         std::snprintf(part, sizeof part, "%s%+.2f%%", c ? " " : "", 100.0 * error);
