@@ -215,7 +215,7 @@ Scan order
 
 For each carrier and lane the codewords are numbered p = 32 s + q, where s is the syndrome slot (0 to 5) and q = floor(r / 16) is the row within the lane, so row r = 16 q + lane. Positions whose row is 510 or more do not exist. Codewords are found ahead of their grant and held as candidates, up to two per carrier and lane, in a queue. A held candidate is kept out of the scan until it leaves the queue, and a granted one until its release, so no codeword is queued or issued twice.
 
-Each carrier and lane keeps a pointer. A position is open in cycle t when it exists, is neither held nor in flight, is dirty or had SKIP_OFF set in cycle t - 1, and its set was active in cycle t - 1. In every cycle in which the queue holds fewer than two candidates at its start, the first open position at or after the pointer, wrapping from 191 to 0, is added to the queue, and the pointer moves to the next position after it. The candidate carries the epoch and the generation of its slot as they were in cycle t - 1. The pointer is 0 and the queue is empty after reset and after a flush.
+Each carrier and lane keeps a pointer. A position is open in cycle t when it exists, is neither held nor in flight, is dirty or had SKIP_OFF set in cycle t - 1, and its set was active in cycle t - 1. The scan looks one cycle back. In every cycle t in which the queue holds fewer than two candidates at its start, the scan takes the first position at or after the pointer, wrapping from 191 to 0, among the positions that were open in cycle t - 1 and were not taken in cycle t - 1. The position is added to the queue, and the pointer moves to the next position after it. The candidate carries the epoch and the generation of its slot as they were in cycle t - 2, the window under which it was open. The pointer is 0 and the queue is empty after reset and after a flush, and nothing is taken in the first cycle after either.
 
 The head of a queue is granted only if, in the cycle of the grant, its epoch and generation still match the window, its set is active and it is still ready. In every cycle where its carrier is ranked, a head that fails this check is dropped from the queue and its position is open again from the next cycle. The result of a granted codeword carries the epoch and generation of the candidate.
 

@@ -53,7 +53,11 @@ A set of a dirty bit beats a clear of it in the same cycle. A leaving slot or a 
 Scan
 ~~~~
 
-A position is open to the scan in cycle t when it exists, is neither in flight nor held, is dirty or had SKIP_OFF set in cycle t - 1, and its slot was active in cycle t - 1 (after the leaving strobe of t - 1). The scan works from the window of the previous cycle so that no input of the cycle reaches the scan logic. In every cycle in which the carrier and lane's queue holds fewer than DEPTH candidates at the start of the cycle, the scan takes the first open position at or after the pointer, wrapping from 6 RPL - 1 to 0, appends it to the queue and moves the pointer to the position after it. The candidate is stamped with win_epoch and with the win_gen of its slot, both as they were in cycle t - 1. A position taken in cycle t is held from cycle t + 1, so no codeword is queued twice and none is queued while in flight.
+A position is open in cycle t when it exists, is neither in flight nor held, is dirty or had SKIP_OFF set in cycle t - 1, and its slot was active in cycle t - 1 (after the leaving strobe of t - 1). The window of the previous cycle is used so that no input of the cycle reaches the scan logic.
+
+The scan has two stages, so that no search runs across all 6 RPL positions in one cycle. In cycle t the search stage looks at the positions that are open in t, less the one taken in t. For every slot it registers the first of them at or after the pointer of cycle t + 1 (the pointer after the take of cycle t), and the first of them in the slot. In cycle t + 1, when the queue holds fewer than DEPTH candidates at the start of the cycle, the take stage picks the lowest slot with a position at or after the pointer, or else the lowest slot with any position, appends that position to the queue and moves the pointer to the position after it. Together the stages take the first position at or after the pointer, wrapping from 6 RPL - 1 to 0, among the positions that were open in the previous cycle and were not taken in it. The candidate is stamped with win_epoch and the win_gen of its slot of cycle t - 1, the window under which it was open.
+
+A position taken in cycle t + 1 is held from cycle t + 2. Between the search and the take the only position that can become held is the one taken in cycle t, which the search leaves out, and a position can enter flight only from the queue, so no codeword is queued twice and none is queued while in flight. Positions that become open in cycle t + 1, by a release, a write report or a dropped candidate, are found by the search of t + 1 and taken from t + 2. Reset and flush clear the search registers, so nothing is taken in the first cycle after either.
 
 Grant
 ~~~~~
@@ -174,7 +178,7 @@ leave_nonzero    out    CARRIERS x NONZERO_W        nonzero codewords of a leavi
 Structure
 ~~~~~~~~~
 
-kb_sched_lane holds the bitmaps, the pointer and the candidate queue of one carrier and lane. Its scan takes the lowest open position at or above the pointer, else the lowest open position, each found with a parallel-prefix OR so that no carry chain runs across the 192 positions, and it checks the queue head against the window. kb_sched_arb forms the rotation and the deficit order (registered pairwise orders of the carriers) one cycle ahead, works out the floor lanes from the remaining floor and prefix counts of the queue valid bits, grants per lane from the checked heads, and keeps the interval counter, the slot counts and the deficits, updated from the registered grants of the previous cycle, and the remaining floor, updated from the grants of the same cycle. kb_sched registers the window state for the scan and the stamps, registers the reads, carries the sideband for RD_LAT cycles, picks the returned syndrome of the issuing carrier and counts the nonzero bits of a leaving set in two pipelined adder stages.
+kb_sched_lane holds the bitmaps, the pointer and the candidate queue of one carrier and lane. Its search stage finds the first open row of each slot, at or above the pointer and overall, with a parallel-prefix OR over RPL positions and registers both, the take stage picks among the six slots, and it checks the queue head against the window. kb_sched_arb forms the rotation and the deficit order (registered pairwise orders of the carriers) one cycle ahead, works out the floor lanes from the remaining floor and prefix counts of the queue valid bits, grants per lane from the checked heads, and keeps the interval counter, the slot counts and the deficits, updated from the registered grants of the previous cycle, and the remaining floor, updated from the grants of the same cycle. kb_sched registers the window state for the scan and the stamps, registers the reads, carries the sideband for RD_LAT cycles, picks the returned syndrome of the issuing carrier and counts the nonzero bits of a leaving set in two pipelined adder stages.
 
 Checker
 ~~~~~~~
@@ -200,10 +204,10 @@ a_read_of_candidate           rd_addr is the address of the granted head
 a_interval_aligned            the checker's own interval ends with interval_start
 a_floor_met                   a carrier ranked with a checked head in every lane in every cycle of an interval gets at least FLOOR slots in it
 a_ready_matches               the lane's ready flag equals the checker's own model of the bitmaps
-a_taken_was_open              the scan takes only an open position
+a_taken_was_open              the scan takes only a position that was open in the previous cycle and not taken then, and never one that is held or in flight
 a_push_needs_room             the scan adds a candidate only to a queue with room
-a_scan_order                  no open position lies between the pointer and the position taken
-a_scan_not_idle               the scan takes a position whenever one is open and the queue has room
+a_scan_order                  no position open in the previous cycle and not taken then lies between the pointer and the position taken
+a_scan_not_idle               the scan takes a position whenever one was open in the previous cycle and not taken then, and the queue has room
 a_pointer_moves_past          the pointer moves to the position after the one taken
 a_head_held                   the head is held and not in flight in the checker's model
 a_granted_was_ready           a granted head is ready in the checker's model
@@ -227,7 +231,7 @@ Formal
 * it is enabled, locked and credited, and it is never flushed (credit held, no flush during the interval);
 * it has SKIP_OFF set and sees a full window (slots 1 to 5 active, slot 1 oldest) that never leaves and whose epoch and generations never change;
 * every codeword issued for any carrier is released on release port 0 six cycles after its issue event, and release port 1 is idle, and the tested carrier has no write reports (SKIP_OFF makes them irrelevant);
-* from the third cycle after reset, when the first candidates can reach the head of a queue, every lane holds a checked candidate of the tested carrier (readiness held, the definition of ready work in the floor above).
+* from the fourth cycle after reset, when the first candidates can reach the head of a queue, every lane holds a checked candidate of the tested carrier (readiness held, the definition of ready work in the floor above).
 
 The other carrier is left entirely free, including its flushes, credit, window and weights. The proof asserts that the tested carrier's interval_slots reaches FLOOR at every interval_start. Three lemmas are asserted on the way and help the solver: the carrier reads in every lane in one of any two consecutive cycles while at least LANES slots of its floor remain, and its count of the interval stays above a bound that grows by LANES every second cycle. The proof is a bounded model check of depth 28, which covers the first interval after reset and its pipeline (the first interval_start comes in step 26). A cover task shows that the assumptions admit a trace to that interval_start, so the bounded proof is not vacuous. Tasks floor0 and floor1 prove the floor for carrier 0 and carrier 1, and reach0 and reach1 are the cover tasks. A task that fails, times out or ends undecided fails the target. The four tasks ran one after another in 5 minutes of wall time on a machine whose eight cores were all busy with other work, and in 15 minutes under a heavier load.
 
@@ -254,7 +258,7 @@ weights within 5%                                at four carriers, each carrier'
 Synthesis
 ~~~~~~~~~
 
-``make syn-sched`` (``syn/sched/run.sh``) synthesizes kb_sched at full size with Yosys and ABC against the ASAP7 RVT slow-corner libraries and times it in OpenROAD at 2.5 ns after global placement and buffering, with an ideal clock. Decoders of a position are written as comparisons rather than shifts, so that the resource-sharing pass of Yosys has no shifters to pair up. Until the unit meets the clock, its figures are kept in doc/known_issues.rst.
+``make syn-sched`` (``syn/sched/run.sh``) synthesizes kb_sched at full size with Yosys and ABC against the ASAP7 RVT slow-corner libraries and times it in OpenROAD at 2.5 ns after global placement and buffering, with an ideal clock. Every address of a lane (the head, the take, the write report and the two releases) is decoded once, by a kb_sched_decode instance that crosses a slot one-hot with a row one-hot, and every use shares the decoded vector. The thresholds of the pointer are formed the same way, from the slot and the row of the pointer. Until the unit meets the clock, its figures are kept in doc/known_issues.rst.
 
 
 Syndrome calculator (kb_syn)

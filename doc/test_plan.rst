@@ -171,7 +171,7 @@ Exclusions
      - reason
    * - ``rtl/tables/kb_rom_cube_root.v``, ``kb_rom_cubic_pair.v``, ``kb_rom_h.v``, ``kb_rom_inv.v``, ``kb_rom_log.v``
      - Generated constant tables. tables-check compares every entry with the generator, and a case item is reached only by its own address.
-   * - functions ``times_alpha``, ``square`` and ``columns`` of kb_bch_frobenius, ``fold_rows`` of kb_gf_mul, ``gf_times_alpha`` and ``right_mask`` of kb_syn, ``exists_mask`` and ``address_mask`` of kb_sched_lane
+   * - functions ``times_alpha``, ``square`` and ``columns`` of kb_bch_frobenius, ``fold_rows`` of kb_gf_mul, ``gf_times_alpha`` and ``right_mask`` of kb_syn, ``exists_mask`` of kb_sched_lane
      - Constant functions that only set localparams at elaboration. Verilator instruments their bodies, which never run in simulation.
 
 Cover points

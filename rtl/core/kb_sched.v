@@ -115,9 +115,12 @@ module kb_sched #(
   wire [CARRIERS*LANES*GEN_W-1:0] head_gen;
   wire [CARRIERS*COLUMN_W-1:0] leave_column;
 
-  // window state of the previous cycle, for the scan and the candidate stamps
+  // window state of the previous cycle for the scan search, and of the cycle
+  // before it for the stamps of the positions that the search found
   reg [CARRIERS*SLOTS-1:0] scan_active_reg;
   reg [CARRIERS-1:0] scan_skip_reg;
+  reg [CARRIERS*EPOCH_W-1:0] search_epoch_reg;
+  reg [CARRIERS*SLOTS*GEN_W-1:0] search_gen_reg;
   reg [CARRIERS*EPOCH_W-1:0] stamp_epoch_reg;
   reg [CARRIERS*SLOTS*GEN_W-1:0] stamp_gen_reg;
   wire [CARRIERS*SLOTS-1:0] slot_active;
@@ -133,8 +136,10 @@ module kb_sched #(
   end
 
   always @(posedge clk) begin
-    stamp_epoch_reg <= win_epoch;
-    stamp_gen_reg   <= win_gen;
+    search_epoch_reg <= win_epoch;
+    search_gen_reg   <= win_gen;
+    stamp_epoch_reg  <= search_epoch_reg;
+    stamp_gen_reg    <= search_gen_reg;
   end
 
   genvar c;

@@ -382,20 +382,25 @@ module kb_sched_lane_chk #(
       | (rel_dirty[1] ? release1_bits & active_bits : {POSITIONS{1'b0}});
   wire [POSITIONS-1:0] clear_bits = issue_bits | (wr_nonzero ? {POSITIONS{1'b0}} : write_bits);
 
+  // positions the scan may take in the next cycle
+  reg [POSITIONS-1:0] view_model_reg;
+
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       dirty_model_reg    <= {POSITIONS{1'b0}};
       inflight_model_reg <= {POSITIONS{1'b0}};
       held_model_reg     <= {POSITIONS{1'b0}};
+      view_model_reg     <= {POSITIONS{1'b0}};
     end else begin
+      view_model_reg <= open_model & ~push_bits;
       dirty_model_reg <= ~drop_bits & (set_bits | (dirty_model_reg & ~clear_bits));
       inflight_model_reg <= (inflight_model_reg & ~release0_bits & ~release1_bits) | issue_bits;
       held_model_reg <= (held_model_reg & ~pop_bits) | push_bits;
     end
   end
 
-  // no open position between the pointer and the one taken
-  wire [2*POSITIONS-1:0] doubled = {open_model, open_model};
+  // no position of the view between the pointer and the one taken
+  wire [2*POSITIONS-1:0] doubled = {view_model_reg, view_model_reg};
   wire [POSITIONS-1:0] rotated = doubled[{1'b0, pointer_reg}+:POSITIONS];
   wire [ADDR_W-1:0] distance = (found_addr >= pointer_reg) ? found_addr - pointer_reg
       : found_addr + POSITIONS[ADDR_W-1:0] - pointer_reg;
@@ -404,9 +409,11 @@ module kb_sched_lane_chk #(
   a_ready_matches :
   assert property (@(posedge clk) disable iff (!rst_n) work == |ready_model);
 
-  // a position is taken once, and only while it is open
+  // a position is taken once, only when it was open in the previous cycle,
+  // and never while it is held or in flight
   a_taken_was_open :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> open_model[found_addr]);
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> view_model_reg[found_addr]
+      && !held_model_reg[found_addr] && !inflight_model_reg[found_addr]);
 
   a_push_needs_room :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> !entry_valid_reg[DEPTH-1]);
@@ -415,7 +422,7 @@ module kb_sched_lane_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) push |-> !skipped);
 
   a_scan_not_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) |open_model && !entry_valid_reg[DEPTH-1] |-> push);
+  assert property (@(posedge clk) disable iff (!rst_n) |view_model_reg && !entry_valid_reg[DEPTH-1] |-> push);
 
   a_pointer_moves_past :
   assert property (@(posedge clk) disable iff (!rst_n || flush) push |=> pointer_reg == (($past(

@@ -20,7 +20,8 @@ module kb_sched_lane #(
     input wire [            `KB_EPOCH_W-1:0] win_epoch,
     input wire [`KB_SET_SLOTS*`KB_GEN_W-1:0] win_gen,
 
-    // carrier state of the previous cycle, for the scan and the stamps
+    // carrier state of the previous cycle for the search, and of the cycle
+    // before it for the stamps of the positions taken
     input wire                               scan_skip,
     input wire [          `KB_SET_SLOTS-1:0] scan_active,
     input wire [            `KB_EPOCH_W-1:0] stamp_epoch,
@@ -78,40 +79,28 @@ module kb_sched_lane #(
     end
   endfunction
 
-  // positions whose address has bit b set
-  function [POSITIONS-1:0] address_mask;
-    input integer bit_index;
-    integer position;
-    begin
-      address_mask = {POSITIONS{1'b0}};
-      for (position = 0; position < POSITIONS; position = position + 1) begin
-        address_mask[position] = ((position >> bit_index) % 2) == 1;
-      end
-    end
-  endfunction
-
-  // lowest set bit through a parallel prefix, so no carry chain
-  function [POSITIONS-1:0] lowest;
-    input [POSITIONS-1:0] bits;
-    reg [POSITIONS-1:0] prefix;
+  // lowest set bit of a group through a parallel prefix, so no carry chain
+  function [RPL-1:0] lowest;
+    input [RPL-1:0] bits;
+    reg [RPL-1:0] prefix;
     integer span;
     begin
       prefix = bits;
-      for (span = 1; span < POSITIONS; span = span * 2) begin
+      for (span = 1; span < RPL; span = span * 2) begin
         prefix = prefix | (prefix << span);
       end
       lowest = bits & ~(prefix << 1);
     end
   endfunction
 
-  // one-hot decode of a position, with no shifter for synthesis to share
-  function [POSITIONS-1:0] decode;
-    input enable;
-    input [ADDR_W-1:0] addr;
-    integer position;
+  // index of a one-hot group bit
+  function [Q_W-1:0] encode;
+    input [RPL-1:0] one_hot;
+    integer row;
     begin
-      for (position = 0; position < POSITIONS; position = position + 1) begin
-        decode[position] = enable && addr == position[ADDR_W-1:0];
+      encode = {Q_W{1'b0}};
+      for (row = 0; row < RPL; row = row + 1) begin
+        encode = encode | (one_hot[row] ? row[Q_W-1:0] : {Q_W{1'b0}});
       end
     end
   endfunction
@@ -126,13 +115,18 @@ module kb_sched_lane #(
   reg [DEPTH-1:0] entry_valid_reg;
   reg [DEPTH*ENTRY_W-1:0] entry_reg;
 
+  // scan stage registers per slot: the first open position at or after the
+  // pointer, and the first open position of the slot for a wrapped scan
+  reg [SLOTS-1:0] upper_any_reg;
+  reg [SLOTS*Q_W-1:0] upper_row_reg;
+  reg [SLOTS-1:0] wrap_any_reg;
+  reg [SLOTS*Q_W-1:0] wrap_row_reg;
+
   // slot masks
   reg [POSITIONS-1:0] active_bits;
   reg [POSITIONS-1:0] scan_bits;
   reg [POSITIONS-1:0] leave_bits;
-  reg [POSITIONS-1:0] from_pointer;
   integer slot;
-  integer position;
 
   always @(*) begin
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
@@ -140,31 +134,101 @@ module kb_sched_lane #(
       scan_bits[slot*RPL+:RPL]   = {RPL{scan_active[slot]}};
       leave_bits[slot*RPL+:RPL]  = {RPL{leave && leave_slot == slot[SLOT_W-1:0]}};
     end
-    for (position = 0; position < POSITIONS; position = position + 1) begin
-      from_pointer[position] = position[ADDR_W-1:0] >= pointer_reg;
-    end
   end
 
   // ready codewords, and those the scan may still take
   wire [POSITIONS-1:0] ready = EXISTS & active_bits & ~inflight_reg & (dirty_reg | {POSITIONS{skip_off}});
   wire [POSITIONS-1:0] open = EXISTS & scan_bits & ~inflight_reg & ~held_reg & (dirty_reg | {POSITIONS{scan_skip}});
 
-  // first open position at or after the pointer, wrapping
-  wire [POSITIONS-1:0] upper = open & from_pointer;
-  wire [POSITIONS-1:0] upper_first = lowest(upper);
-  wire [POSITIONS-1:0] wrapped_first = lowest(open);
-  wire [POSITIONS-1:0] found = (|upper) ? upper_first : wrapped_first;
-  wire found_any = |open;
+  // take: the first registered slot at or after the pointer, else the first
+  // slot of a wrapped scan
+  reg [SLOT_W-1:0] found_slot;
+  reg [Q_W-1:0] found_row;
+  reg found_upper;
+  integer pick;
 
-  wire [ADDR_W-1:0] found_addr;
-
-  genvar b;
-  generate
-    for (b = 0; b < ADDR_W; b = b + 1) begin : g_encode
-      localparam [POSITIONS-1:0] MASK = address_mask(b);
-      assign found_addr[b] = |(found & MASK);
+  always @(*) begin
+    found_slot  = {SLOT_W{1'b0}};
+    found_row   = {Q_W{1'b0}};
+    found_upper = |upper_any_reg;
+    for (pick = SLOTS - 1; pick >= 0; pick = pick - 1) begin
+      if (found_upper ? upper_any_reg[pick] : wrap_any_reg[pick]) begin
+        found_slot = pick[SLOT_W-1:0];
+        found_row  = found_upper ? upper_row_reg[pick*Q_W+:Q_W] : wrap_row_reg[pick*Q_W+:Q_W];
+      end
     end
-  endgenerate
+  end
+
+  wire found_any = |wrap_any_reg;
+  wire [ADDR_W-1:0] found_addr = {found_slot, found_row};
+  wire push = found_any & ~entry_valid_reg[DEPTH-1];
+  wire [POSITIONS-1:0] push_bits;
+
+  kb_sched_decode #(
+      .Q_W   (Q_W),
+      .ADDR_W(ADDR_W)
+  ) u_push_decode (
+      .enable(push),
+      .addr  (found_addr),
+      .bits  (push_bits)
+  );
+
+  // Search for the next cycle from the open positions of this one, less the
+  // position taken now. The positions at or after the next pointer are the
+  // slots above its slot, and in its slot the rows at or above its row.
+  wire last_taken = found_addr == LAST_POSITION;
+  wire [SLOT_W-1:0] next_slot = push ? found_slot : pointer_reg[ADDR_W-1-:SLOT_W];
+  wire [Q_W-1:0] next_row = push ? found_row : pointer_reg[Q_W-1:0];
+
+  reg [SLOTS-1:0] slot_above;
+  reg [SLOTS-1:0] slot_same;
+  reg [RPL-1:0] row_from;
+  integer row;
+
+  always @(*) begin
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      slot_above[slot] = (push && last_taken) || slot[SLOT_W-1:0] > next_slot;
+      slot_same[slot]  = slot[SLOT_W-1:0] == next_slot;
+    end
+    for (row = 0; row < RPL; row = row + 1) begin
+      row_from[row] = push ? row[Q_W-1:0] > next_row : row[Q_W-1:0] >= next_row;
+    end
+  end
+
+  wire [POSITIONS-1:0] remaining_open = open & ~push_bits;
+
+  reg [SLOTS-1:0] upper_any;
+  reg [SLOTS*Q_W-1:0] upper_row;
+  reg [SLOTS-1:0] wrap_any;
+  reg [SLOTS*Q_W-1:0] wrap_row;
+  reg [RPL-1:0] slot_open;
+  reg [RPL-1:0] slot_upper;
+
+  always @(*) begin
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      slot_open = remaining_open[slot*RPL+:RPL];
+      slot_upper = slot_open & ({RPL{slot_above[slot]}} | ({RPL{slot_same[slot]}} & row_from));
+      upper_any[slot] = |slot_upper;
+      upper_row[slot*Q_W+:Q_W] = encode(lowest(slot_upper));
+      wrap_any[slot] = |slot_open;
+      wrap_row[slot*Q_W+:Q_W] = encode(lowest(slot_open));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      upper_any_reg <= {SLOTS{1'b0}};
+      wrap_any_reg  <= {SLOTS{1'b0}};
+    end else begin
+      upper_any_reg <= upper_any;
+      wrap_any_reg  <= wrap_any;
+    end
+  end
+
+  always @(posedge clk) begin
+    upper_row_reg <= upper_row;
+    wrap_row_reg  <= wrap_row;
+  end
 
   assign work = |ready;
 
@@ -177,8 +241,16 @@ module kb_sched_lane #(
   assign head_epoch = head[ENTRY_EPOCH_LSB+:EPOCH_W];
   assign head_gen   = head[ENTRY_GEN_LSB+:GEN_W];
 
-  wire [POSITIONS-1:0] head_bits = decode(head_valid, head_addr);
-  wire [SLOT_W-1:0] found_slot = found_addr[ADDR_W-1-:SLOT_W];
+  wire [POSITIONS-1:0] head_bits;
+
+  kb_sched_decode #(
+      .Q_W   (Q_W),
+      .ADDR_W(ADDR_W)
+  ) u_head_decode (
+      .enable(head_valid),
+      .addr  (head_addr),
+      .bits  (head_bits)
+  );
 
   // slot selects as plain multiplexers
   reg [GEN_W-1:0] head_window_gen;
@@ -213,7 +285,6 @@ module kb_sched_lane #(
 
   // candidate queue
   wire pop = grant | head_drop;
-  wire push = found_any & ~entry_valid_reg[DEPTH-1];
   wire [ENTRY_W-1:0] stamp = {found_addr, stamp_epoch, found_gen};
 
   reg [DEPTH-1:0] shifted_valid;
@@ -258,10 +329,36 @@ module kb_sched_lane #(
   // decoded events
   wire [POSITIONS-1:0] issue_bits = grant ? head_bits : {POSITIONS{1'b0}};
   wire [POSITIONS-1:0] pop_bits = pop ? head_bits : {POSITIONS{1'b0}};
-  wire [POSITIONS-1:0] push_bits = push ? found : {POSITIONS{1'b0}};
-  wire [POSITIONS-1:0] write_bits = decode(wr_valid, wr_addr);
-  wire [POSITIONS-1:0] release0_bits = decode(rel_valid[0], rel_addr[0+:ADDR_W]);
-  wire [POSITIONS-1:0] release1_bits = decode(rel_valid[1], rel_addr[ADDR_W+:ADDR_W]);
+  wire [POSITIONS-1:0] write_bits;
+  wire [POSITIONS-1:0] release0_bits;
+  wire [POSITIONS-1:0] release1_bits;
+
+  kb_sched_decode #(
+      .Q_W   (Q_W),
+      .ADDR_W(ADDR_W)
+  ) u_write_decode (
+      .enable(wr_valid),
+      .addr  (wr_addr),
+      .bits  (write_bits)
+  );
+
+  kb_sched_decode #(
+      .Q_W   (Q_W),
+      .ADDR_W(ADDR_W)
+  ) u_release0_decode (
+      .enable(rel_valid[0]),
+      .addr  (rel_addr[0+:ADDR_W]),
+      .bits  (release0_bits)
+  );
+
+  kb_sched_decode #(
+      .Q_W   (Q_W),
+      .ADDR_W(ADDR_W)
+  ) u_release1_decode (
+      .enable(rel_valid[1]),
+      .addr  (rel_addr[ADDR_W+:ADDR_W]),
+      .bits  (release1_bits)
+  );
 
   // a discarded result marks its codeword dirty only while its set is active
   wire [POSITIONS-1:0] dirty_set = (write_bits & {POSITIONS{wr_nonzero}})

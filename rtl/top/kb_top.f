@@ -33,6 +33,7 @@ rtl/core/kb_wmem.v
 rtl/rx/kb_out_pack.v
 rtl/rx/kb_out_buffer.v
 rtl/rx/kb_out.v
+rtl/core/kb_sched_decode.v
 rtl/core/kb_sched_lane.v
 rtl/core/kb_sched_arb.v
 rtl/core/kb_sched.v

@@ -14,12 +14,13 @@ prove: smtbmc --nopresat yices
 reach: smtbmc yices
 
 [script]
-tested0: read_slang -I . kb_sched_lane.v kb_sched_arb.v kb_sched.v kb_sched_floor.sv --top kb_sched_floor -G TESTED=0
-tested1: read_slang -I . kb_sched_lane.v kb_sched_arb.v kb_sched.v kb_sched_floor.sv --top kb_sched_floor -G TESTED=1
+tested0: read_slang -I . kb_sched_decode.v kb_sched_lane.v kb_sched_arb.v kb_sched.v kb_sched_floor.sv --top kb_sched_floor -G TESTED=0
+tested1: read_slang -I . kb_sched_decode.v kb_sched_lane.v kb_sched_arb.v kb_sched.v kb_sched_floor.sv --top kb_sched_floor -G TESTED=1
 prep -top kb_sched_floor
 
 [files]
 kb_defs.vh rtl/include/kb_defs.vh
+kb_sched_decode.v rtl/core/kb_sched_decode.v
 kb_sched_lane.v rtl/core/kb_sched_lane.v
 kb_sched_arb.v rtl/core/kb_sched_arb.v
 kb_sched.v rtl/core/kb_sched.v

@@ -190,9 +190,9 @@ module kb_sched_floor #(
   localparam OTHER = 1 - TESTED;
   localparam CYCLE_W = $clog2(INTERVAL);
   localparam [COUNT_W-1:0] FLOOR_COUNT = FLOOR;
-  localparam [5:0] SUPPLIED_STEP = 6'd3;
-  localparam [5:0] SERVED_STEP = 6'd5;
-  localparam [CYCLE_W-1:0] FIRST_READ = 3;
+  localparam [5:0] SUPPLIED_STEP = 6'd4;
+  localparam [5:0] SERVED_STEP = 6'd6;
+  localparam [CYCLE_W-1:0] FIRST_READ = 4;
 
   reg [5:0] steps_reg = 6'd0;
   reg first_reg = 1'b1;
@@ -219,7 +219,7 @@ module kb_sched_floor #(
     all_read_reg <= all_read;
 
     // the bound grows by LANES every second read cycle of the interval
-    // the first reads after reset come three cycles into the interval
+    // the first reads after reset come four cycles into the interval
     if (!started_reg || interval_start) begin
       bound_reg <= {COUNT_W{1'b0}};
       tick_reg  <= started_reg;
@@ -231,7 +231,7 @@ module kb_sched_floor #(
     end
   end
 
-  // Ready work in the sense of the floor: from the third cycle after reset,
+  // Ready work in the sense of the floor: from the fourth cycle after reset,
   // when the first candidates can be at the head, every lane holds a checked
   // candidate of the tested carrier.
   always @(posedge clk) begin

@@ -92,10 +92,13 @@ class SchedModel {
     inflight_ = dirty_;
     held_ = dirty_;
     nonzero_ = dirty_;
+    view_ = dirty_;
     pointer_.assign(c, std::vector<int>(l, 0));
     queue_.assign(c, std::vector<std::deque<Candidate>>(l));
     scan_active_.assign(c, 0);
     scan_skip_.assign(c, 0);
+    search_epoch_.assign(c, 0);
+    search_gen_.assign(c, std::vector<int>(6, 0));
     stamp_epoch_.assign(c, 0);
     stamp_gen_.assign(c, std::vector<int>(6, 0));
     count_.assign(c, 0);
@@ -152,11 +155,12 @@ class SchedModel {
            !held_[c][l][p] && (dirty_[c][l][p] || scan_skip_[c]);
   }
 
-  // first open position at or after the pointer, or -1
+  // first position at or after the pointer, or -1, of those open in the
+  // previous cycle and not taken in it
   int scan(int c, int l) const {
     for (int step = 0; step < k_.positions; ++step) {
       int p = (pointer_[c][l] + step) % k_.positions;
-      if (open(c, l, p)) return p;
+      if (view_[c][l][p]) return p;
     }
     return -1;
   }
@@ -336,6 +340,8 @@ class SchedModel {
           pop[l] = granted || drop;
         }
         if (static_cast<int>(queue_[c][l].size()) < k_.depth) found[l] = scan(c, l);
+        // what the scan may take in the next cycle
+        for (int p = 0; p < P; ++p) view_[c][l][p] = open(c, l, p) && p != found[l];
       }
 
       if (in.flush[c]) {
@@ -346,6 +352,7 @@ class SchedModel {
           std::fill(held_[c][l].begin(), held_[c][l].end(), 0);
           std::fill(nonzero_[c][l].begin(), nonzero_[c][l].end(), 0);
           queue_[c][l].clear();
+          std::fill(view_[c][l].begin(), view_[c][l].end(), 0);
           pointer_[c][l] = 0;
         }
         continue;
@@ -405,8 +412,10 @@ class SchedModel {
     for (int c = 0; c < C; ++c) {
       scan_active_[c] = masks[c];
       scan_skip_[c] = in.skip_off[c];
-      stamp_epoch_[c] = in.win_epoch[c];
-      stamp_gen_[c] = in.win_gen[c];
+      stamp_epoch_[c] = search_epoch_[c];
+      stamp_gen_[c] = search_gen_[c];
+      search_epoch_[c] = in.win_epoch[c];
+      search_gen_[c] = in.win_gen[c];
     }
     return d;
   }
@@ -423,13 +432,13 @@ class SchedModel {
 
  private:
   SchedConfig k_;
-  std::vector<std::vector<std::vector<uint8_t>>> dirty_, inflight_, held_, nonzero_;
+  std::vector<std::vector<std::vector<uint8_t>>> dirty_, inflight_, held_, nonzero_, view_;
   std::vector<std::vector<int>> pointer_;
   std::vector<std::vector<std::deque<Candidate>>> queue_;
   std::vector<int> scan_active_;
   std::vector<uint8_t> scan_skip_;
-  std::vector<int> stamp_epoch_;
-  std::vector<std::vector<int>> stamp_gen_;
+  std::vector<int> search_epoch_, stamp_epoch_;
+  std::vector<std::vector<int>> search_gen_, stamp_gen_;
   std::vector<int> count_, remaining_, deficit_, floor_used_, spare_;
   std::vector<uint8_t> whole_;
   std::vector<int> left_sets_;
