@@ -26,7 +26,7 @@ Missed targets and weaknesses
 -----------------------------
 
 * Guard carry. The guard G covers the rows of the retiring block only. The reads of the next block begin about 8 cycles after the last read of the retiring block, and until then none of its rows counts as retired, so a toggle validated in the last 27 cycles of a block's reads for one of the first rows (up to about 10) of the next block can reach the flip plane after the read of its row. The bit then leaves uncorrected and uncounted (``test-wmem-guard-carry``). The fix carries the guard into the next block (a limit of N + G - ROWS rows in it) in the specification, kb_wmem, kb_sched, kb_supd and the model.
-* kb_sched is not shown to meet 400 MHz. ``make syn-sched`` at full size was tried twice on the pipelined design and stopped both times (a SAT pass of Yosys that did not finish, then the out-of-memory killer during technology mapping), so there is no full-size figure. The same flow (``syn/unit.sh -nordff -place``) at 4 carriers, 4 lanes and 128 rows, which keeps the 192 positions of a lane and the four-carrier ranking, gave a worst setup slack of -1,930 ps at 2.5 ns with 126,776 cells, on the design before the scan was split and before the exact floor grants. The grant, ranking and accounting paths met the clock, and the failing paths were the scan of one lane, from the registered SKIP_OFF and window through the 192-position search into the candidate queue, the pointer and the held bits. The scan is now split into a search stage per slot and a take stage (doc/sched.rst), and the split design has not been timed. The single-cycle design before the pipelined one missed by 8,985 ps at full size.
+* kb_sched has no full-size timing figure. ``make syn-sched`` at full size was tried twice on the pipelined design before the scan was split and stopped both times (a SAT pass of Yosys that did not finish, then the out-of-memory killer during technology mapping), and it has not been run since. At 4 carriers, 4 lanes and 128 rows (interval 975, floor 960), which keeps the 192 positions of a lane and the four-carrier ranking, ``syn/unit.sh -nordff -place`` with Yosys's synth run with -noshare (a change made to a copy of the script for the run, because the share pass had stalled on kb_sched) gives 130,686 cells and a worst setup slack of +130 ps at 2.5 ns after placement and buffering. The worst path runs from the SKIP_OFF input to the refill register of kb_sched_arb, and the worst register-to-register path (+182 ps) from the registered SKIP_OFF through the search stage of a lane into its row register. Before the scan was split the same size missed by 1,930 ps.
 * The timing of the redesigned kb_supd is not known. ``make syn-supd`` was started twice on the redesigned RTL, and both ended in Yosys (the first was killed after 40 minutes, the second was stopped after 35 minutes to free the shared machine), so there is no slack or cell count. The longest path expected is the judging cycle, from the candidate registers through the window checks, the bank room and the flip credit of four serial candidates to the apply stage, the release registers and the change bits. The design it replaced missed by 1,315 ps with 515,524 cells.
 * The result queue of kb_supd holds 24 entries of 16 result slots per carrier in flops (about 17,000 bits per carrier), not in a RAM macro, and takes at most one entry (one return cycle) per cycle. A backlog of entries with few results each therefore drains only in cycles in which the carrier has no new corrected result.
 * The flip budget of 8 per cycle is a rate. Each carrier banks up to 4 flips, so the four carriers together can apply up to 16 flips in one cycle, and at most 8 N + 16 in any N cycles.

@@ -21,7 +21,7 @@ The specification is doc/interface.rst. The window memory, the scheduler, the pr
 
 All units are written and wired into kb_top (rtl/top) with its final ports for four carriers. The update network (kb_supd) judges up to four corrected results per carrier and cycle against credits and a changed-since-issue bit per codeword, with per-bank write queues and a flip credit per carrier. The scheduler (kb_sched) is pipelined, with candidates held per carrier and lane and stamped with epoch and generation. The RAM wrappers map every array over 4,096 bits to the ASAP7 fakeram7 and fakeregfile macros, with simulation models in rtl/ram/models, and every test runs on them.
 
-The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP and client model, and an APB host. Four carriers at the recorded input error rate deliver clean blocks with exact corrected-bit counts, a carrier at that rate keeps its floor of 2,550 slots in every interval beside three aggressor carriers, spare slots divide by weight within 5%, and every block on every carrier sees the same latency. Five cases still fail and are listed in doc/known_issues.rst, one of them (the guard carry into the next block) a fault that can leave a corrected bit uncorrected. kb_sched is not shown to meet 400 MHz, the timing of kb_supd is not measured, and the full design has not yet been synthesized (see doc/known_issues.rst).
+The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP and client model, and an APB host. Four carriers at the recorded input error rate deliver clean blocks with exact corrected-bit counts, a carrier at that rate keeps its floor of 2,550 slots in every interval beside three aggressor carriers, spare slots divide by weight within 5%, and every block on every carrier sees the same latency. Five cases still fail and are listed in doc/known_issues.rst, one of them (the guard carry into the next block) a fault that can leave a corrected bit uncorrected. kb_sched has been timed only at a reduced size, the timing of kb_supd is not measured, and the full design has not yet been synthesized (see doc/known_issues.rst).
 
 | unit | own test | what the test covers |
 | --- | --- | --- |
@@ -52,13 +52,13 @@ The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP 
 | syndromes against H times the stored bits, 12 window boundaries on each of four carriers | 50 active sets and 7 leaving sets per carrier, no row differs | make test-top-syndrome-invariant4 |
 | 4 x 4 stall at the top | stays uncorrected, NONZERO = UNCORR = 8, no hang | make test-top-stall |
 | relock of one carrier while three run at 4.0e-3 | three priming blocks, clean blocks, latency unchanged, the other three at least 4,068 slots in every interval | make test-top-relock |
-| spare slots against weights over 64 intervals, 1:2:3:4 and 10:255:60:31, full and middle size | within 0.5% at full size, within 1.1% at the middle size | make test-sched, make test-sched-sharing-mid |
+| spare slots against weights over 64 intervals, 1:2:3:4 and 10:255:60:31, full and middle size | within 0.2% at full size, within 1.1% at the middle size | make test-sched, make test-sched-sharing-mid |
 | floor at the proof size (two carriers, four lanes, 8 rows, interval 24, floor 40) | proved, bounded at depth 28 | make formal-sched |
 | no flip or syndrome delta lost or duplicated by kb_supd and its write queues, proof size | proved, bounded at depth 6 | make formal-supd |
 | Murphi models of the update protocol with queued writes, several results judged per cycle and the flip credit | 3,835,506 and 149,632 states, no error | make model |
 | kb_bch engine, ASAP7 slow corner, 2.5 ns, no wire parasitics | 11,300 cells, worst slack +1,187 ps, latency 7 cycles | make syn-bch |
 | kb_syn at full size, ASAP7 slow corner, 2.5 ns, after global placement and buffering, ideal clock | 261,622 cells, worst slack +543 ps | make syn-syn |
-| kb_sched at 4 carriers, 4 lanes and 128 rows, same conditions, before the scan was split into two stages | 126,776 cells, worst slack -1,930 ps (misses 400 MHz) | syn/unit.sh -nordff -place |
+| kb_sched at 4 carriers, 4 lanes and 128 rows, same conditions | 130,686 cells, worst slack +130 ps | syn/unit.sh -nordff -place, with -noshare given to synth |
 | kb_bch, kb_syn, kb_enc, kb_rxsync, kb_txfrm, kb_out, kb_regs and kb_stat, each alone through the flow's synthesis, ASAP7 slow corner, 2.5 ns, no wire load, ideal clock, 750 ps outside the block on each port | 15,202, 337,442, 276,122, 45,391, 33,147, 34,066 (12 macros), 3,616 and 17,148 cells, worst slack +1,155, +949, +778, +982, +837, +881, +808 and +1,371 ps | syn/synth.sh with DESIGN_NAME set to the unit |
 | macros of one carrier's window memory | 24 fakeram7_256x256 (data plane), 256 fakeregfile_128x64 (flip plane and two syndrome copies) | rtl/ram wrappers, make test-ram |
 | kb_top at full size through the flow's synthesis | not measured | make synth |
