@@ -8,8 +8,7 @@ Failing and blocked tests
 
 Each target below runs in CI, is listed in ``dv/known_failures.txt`` and does not fail the run.
 
-* ``test-top-sharing-extreme``: with all four carriers saturated and weights 0, 255, 8 and 32, the carriers with weights 255, 8 and 32 are within 5% of their shares, but the carrier with weight 0 receives 1,294 spare slots in 64 intervals where its share is none. The pipelined ranking lets a carrier take up to 47 floor-group slots past its floor in an interval (doc/sched.rst), and these count as spare slots.
-* ``test-sched-sharing-mid``: at the middle size of test-sched (64 rows, interval 100, floor 320) the sharing check with weights 10:255:60:31 ends at -6.18% (weight 255) and +8.24% (weight 60) against the 5% limit. The same floor-group overshoot of up to 47 slots is a seventh of the 320 spare slots of an interval at that size. At full size both weight sets are within 0.2%, and the case with weights 1:2:3:4 passes at every size.
+* ``test-top-sharing-extreme``: with all four carriers saturated and weights 0, 255, 8 and 32, the carriers with weights 255, 8 and 32 were within 5% of their shares, but the carrier with weight 0 received 1,294 spare slots in 64 intervals where its share is none, from the floor-group slots past its floor that the lagging ranking allowed. kb_sched now stops floor grants at exactly the floor and gives a carrier of weight 0 no spare slot while a weighted carrier has a checked candidate in the lane (doc/sched.rst), but the top-level case has not been run again since.
 * ``test-supd-credit``: the four-carrier case "result credits run out" of test-supd no longer reaches the path it was written for. The result queue of kb_supd now counts issue cycles in flight and entries of corrected results, and the case's heavy errors give too few corrected results per cycle to fill 24 entries, so credit_ok never falls. It needs traffic that holds a carrier's head by its flip credit for long stretches.
 
 * ``test-top-bp-limit``: the client of carrier 1 stalls for 250 cycles (below a BP_LIMIT of 300) in its third delivered block and for 600 cycles in its seventh, and is always ready otherwise. Expected: the words that arrive while the 64-word buffer is full are dropped, so the kept words of each block are one prefix and one suffix in order. Seen: one more word is dropped one word after the first word admitted once the client returned (kept words 0-363, 550 and 552-951 of the first block, 0-113, 643 and 645-951 of the second), although the buffer drains one word per cycle by then. CLIENT_DROP (717) equals the words missing, BACKPRESSURE and DROP behave as specified, and the line never stalls.
@@ -28,7 +27,7 @@ Missed targets and weaknesses
 * The top-level case with errors packed at block boundaries, which design review finding 23 asks for beside the unit cases of the guard in cycles, is not yet written.
 * The kb_out figures of the README (cells and slack through the flow's synthesis) were measured before kb_out gained its guard strobes, the lead shift registers and the handoff registers (about 60 flops), and have not been measured again.
 * The correction target table of the specification was produced by ``make ber`` with the earlier guard, which counted 16 rows ahead of the read position and held rows 0 to 15 of block 0 from lock. The model now retires rows by cycle, and the grid has not been run again with it.
-* kb_sched misses 400 MHz. ``make syn-sched`` at full size was tried twice on the pipelined design and stopped both times (a SAT pass of Yosys that did not finish, then the out-of-memory killer during technology mapping), so there is no full-size figure. The same flow (``syn/unit.sh -nordff -place``) at 4 carriers, 4 lanes and 128 rows, which keeps the 192 positions of a lane and the four-carrier ranking, gives a worst setup slack of -1,930 ps at 2.5 ns with 126,776 cells. The grant, ranking and accounting paths meet the clock. The failing paths are the scan of one lane, from the registered SKIP_OFF and window through the 192-position search into the candidate queue, the pointer and the held bits, which must be split into two stages. The single-cycle design it replaced missed by 8,985 ps at full size.
+* kb_sched has no full-size timing figure. ``make syn-sched`` at full size was tried twice on the pipelined design before the scan was split and stopped both times (a SAT pass of Yosys that did not finish, then the out-of-memory killer during technology mapping), and it has not been run since. At 4 carriers, 4 lanes and 128 rows (interval 975, floor 960), which keeps the 192 positions of a lane and the four-carrier ranking, ``syn/unit.sh -nordff -place`` with Yosys's synth run with -noshare (a change made to a copy of the script for the run, because the share pass had stalled on kb_sched) gives 130,686 cells and a worst setup slack of +130 ps at 2.5 ns after placement and buffering. The worst path runs from the SKIP_OFF input to the refill register of kb_sched_arb, and the worst register-to-register path (+182 ps) from the registered SKIP_OFF through the search stage of a lane into its row register. Before the scan was split the same size missed by 1,930 ps.
 * The timing of the redesigned kb_supd is not known. ``make syn-supd`` was started twice on the redesigned RTL, and both ended in Yosys (the first was killed after 40 minutes, the second was stopped after 35 minutes to free the shared machine), so there is no slack or cell count. The longest path expected is the judging cycle, from the candidate registers through the window checks, the bank room and the flip credit of four serial candidates to the apply stage, the release registers and the change bits. The design it replaced missed by 1,315 ps with 515,524 cells.
 * The result queue of kb_supd holds 24 entries of 16 result slots per carrier in flops (about 17,000 bits per carrier), not in a RAM macro, and takes at most one entry (one return cycle) per cycle. A backlog of entries with few results each therefore drains only in cycles in which the carrier has no new corrected result.
 * The flip budget of 8 per cycle is a rate. Each carrier banks up to 4 flips, so the four carriers together can apply up to 16 flips in one cycle, and at most 8 N + 16 in any N cycles.
@@ -36,7 +35,6 @@ Missed targets and weaknesses
 * With skipping on, a loaded carrier at 4.0e-3 has credit_ok low in about half of its cycles in its first blocks after lock (``test-top-line-stop``: 914 to 1,644 slots per interval, credit_ok low in 3,859 cycles of 8 intervals; ``test-top-relock``: 0 to 1,700 slots per interval after the relock). Those carriers deliver clean blocks, and with skipping off the rate case loses no floor slot (``test-top-rate``), but no test measures whether a carrier with skipping on is held below its floor while it has ready work.
 * ``make formal-supd`` is bounded at 6 cycles from reset, which reaches the write queues but not a full queue. Step 6 of a deeper run did not finish within 15 minutes. ``make formal-sched`` is bounded at depth 28, which covers the first interval after reset at the proof size with two helper lemmas and the readiness of every lane assumed at the candidate level. Later intervals are checked only in simulation (a_floor_met in kb_sched_chk).
 * Coverage. The top-level model counts cover points only, because its line-instrumented build took over an hour on this machine, so the line and branch figures of ``make coverage`` come from the unit tests alone. The four-carrier and full-size kb_supd models count cover points only as well, because their line-instrumented builds were the longest of the unit tests.
-* The sharing check of test-sched compares each carrier's total slots (floor and spare) with its expected total, which is looser than comparing the spare slots alone. The top-level sharing cases compare the spare slots alone.
 * The ingress buffer of kb_rxsync (8 rows of 520 bits, 4,160 bits) is an array above 4,096 bits that stays in flops. No 1R1W macro of 8 words exists, so ``syn/config.mk`` raises the flow's memory limit (``SYNTH_MEMORY_MAX_BITS``) to exactly that size.
 * The first delivered block is the weakest block after lock. The model itself leaves residual errors in it at 4.0e-3 for 13 of 600 seeds with two priming blocks, and for seed 210 at some line offsets, through a miscorrection that ping-pongs with the crossing codewords until the row retires. With three priming blocks it leaves none of 600 seeds (``make ber``).
 * The mutant draw that restored the table to 30 rows placed no row in kb_sched or kb_supd, so the two rebuilt units carry no mutant at present.

@@ -53,7 +53,11 @@ A set of a dirty bit beats a clear of it in the same cycle. A leaving slot or a 
 Scan
 ~~~~
 
-A position is open to the scan in cycle t when it exists, is neither in flight nor held, is dirty or had SKIP_OFF set in cycle t - 1, and its slot was active in cycle t - 1 (after the leaving strobe of t - 1). The scan works from the window of the previous cycle so that no input of the cycle reaches the scan logic. In every cycle in which the carrier and lane's queue holds fewer than DEPTH candidates at the start of the cycle, the scan takes the first open position at or after the pointer, wrapping from 6 RPL - 1 to 0, appends it to the queue and moves the pointer to the position after it. The candidate is stamped with win_epoch and with the win_gen of its slot, both as they were in cycle t - 1. A position taken in cycle t is held from cycle t + 1, so no codeword is queued twice and none is queued while in flight.
+A position is open in cycle t when it exists, is neither in flight nor held, is dirty or had SKIP_OFF set in cycle t - 1, and its slot was active in cycle t - 1 (after the leaving strobe of t - 1). The window of the previous cycle is used so that no input of the cycle reaches the scan logic.
+
+The scan has two stages, so that no search runs across all 6 RPL positions in one cycle. In cycle t the search stage looks at the positions that are open in t, less the one taken in t. For every slot it registers the first of them at or after the pointer of cycle t + 1 (the pointer after the take of cycle t), and the first of them in the slot. In cycle t + 1, when the queue holds fewer than DEPTH candidates at the start of the cycle, the take stage picks the lowest slot with a position at or after the pointer, or else the lowest slot with any position, appends that position to the queue and moves the pointer to the position after it. Together the stages take the first position at or after the pointer, wrapping from 6 RPL - 1 to 0, among the positions that were open in the previous cycle and were not taken in it. The candidate is stamped with win_epoch and the win_gen of its slot of cycle t - 1, the window under which it was open.
+
+A position taken in cycle t + 1 is held from cycle t + 2. Between the search and the take the only position that can become held is the one taken in cycle t, which the search leaves out, and a position can enter flight only from the queue, so no codeword is queued twice and none is queued while in flight. Positions that become open in cycle t + 1, by a release, a write report or a dropped candidate, are found by the search of t + 1 and taken from t + 2. Reset and flush clear the search registers, so nothing is taken in the first cycle after either.
 
 Grant
 ~~~~~
@@ -69,21 +73,18 @@ A carrier is ranked in a cycle when rx_enable, rx_lock and credit_ok are high an
 Ranking
 ~~~~~~~
 
-The ranking used in cycle t is formed in cycle t - 1 from registers and inputs of t - 1. Carriers are placed in two groups:
+Two pairwise orders of the carriers are formed in cycle t - 1 from registers and inputs of t - 1 and used in cycle t: the rotation, which starts with carrier 0 after reset and moves on by one carrier every cycle, and the deficit order, in which carriers with a nonzero weight come before carriers with weight 0, then the larger deficit comes first, and a tie goes to the lower carrier number.
 
-1. the floor group, carriers whose slot count of the interval is seen below FLOOR, in a rotation that starts with carrier 0 after reset and moves on by one carrier every cycle;
-2. the other carriers. Carriers with a nonzero weight come before carriers with weight 0, then the larger deficit comes first, and a tie goes to the lower carrier number.
+Each carrier has a floor-remaining register R, which is FLOOR after reset. In cycle t carrier c is in the floor group of lane l (floor_lane) when its queue in lane l holds a candidate and fewer than R of its queues in lanes 0 to l - 1 hold one. Only the registered queue valid bits are counted, so the prefix counts do not wait for the head check. In lane l the carriers in the floor group come first, in the rotation, and the others follow in the deficit order. A grant in a floor lane is a floor grant and every other grant is a spare slot. R decreases at the end of cycle t by the floor grants of cycle t, so it never goes below zero and a carrier never receives more than FLOOR floor grants in an interval. Slots are counted in the interval of their read, one cycle after the grant, so R is set to FLOOR at the end of the second-last cycle of an interval, for the grants of its last cycle. Every active carrier therefore starts an interval in the floor group.
 
-Slots are counted in the interval of their read, one cycle after the grant. The count seen by the ranking formed in cycle t - 1 covers the grants up to cycle t - 3. It is taken as zero when the grants of cycle t are read in a later interval than cycle t - 1 (in the last two cycles of an interval), so every active carrier starts an interval in the floor group. Because of this lag a carrier can be granted up to 3 LANES - 1 slots past FLOOR while it is still in the floor group.
-
-The deficit is a signed 16-bit value that saturates at -32768. Every slot past FLOOR in the interval is a spare slot and subtracts one from the deficit, whichever group granted it. A carrier is eligible for a refill in a cycle when it is ranked, outside the floor group and has a ready codeword in any lane. The eligibility and the refill amount M W_c are formed in cycle t - 1, where M is the smallest power of two for which M times the sum of the eligible carriers' weights reaches LANES (M is 1 when that sum is LANES or more). In cycle t every eligible carrier adds M W_c when every eligible carrier's deficit is zero or less at the start of t. The spare slots of the grants of cycle t are subtracted at the end of cycle t + 2. An inactive carrier's deficit is held at zero. An unranked carrier neither blocks nor receives a refill, so a carrier without credit cannot stall the spare slots of the others.
+The deficit is a signed 16-bit value that saturates at -32768 and at 32767. Each spare slot subtracts one from it, and the spare slots of the grants of cycle t are subtracted at the end of cycle t + 2. A carrier is backlogged in a cycle when it is ranked and has a ready codeword in any lane, and eligible when it is backlogged and has R = 0. Backlog, eligibility and the refill amount M W_c are formed in cycle t - 1, where M is the smallest power of two for which M times the sum of the backlogged carriers' weights reaches LANES (M is 1 when that sum is LANES or more). In cycle t every backlogged carrier adds M W_c when at least one carrier is eligible and every eligible carrier's deficit is zero or less at the start of t. Only eligible carriers decide when a refill is due, because a carrier in the floor group takes no spare slot and could hold a positive deficit indefinitely. Carriers in the floor group still take every refill, because the carriers leave the floor group at different cycles of an interval, in the same order in every interval when INTERVAL is a multiple of CARRIERS, and a carrier that left it first would otherwise collect more refills. A carrier that keeps work but never reaches its floor therefore collects refills up to 32767, and it ranks first for spare slots once it does reach its floor until the excess is spent. An inactive carrier's deficit is held at zero. An unranked carrier neither blocks nor receives a refill, so a carrier without credit cannot stall the spare slots of the others. A carrier of weight 0 comes after every weighted carrier in the deficit order, so it takes a spare slot only in a lane where no weighted carrier has a head that passes the check.
 
 The factor M matters only for small weights. A lane gives one carrier up to LANES spare slots in a cycle, so with a refill of less than LANES the refill condition holds in every cycle, every deficit falls by the shortfall each cycle, and the spare slots would go round evenly instead of by weight.
 
 Floor
 ~~~~~
 
-An active carrier with ready work gets FLOOR slots in every interval. Ready work means here that in every cycle of the interval every lane holds a candidate of the carrier that passes the check, which holds when each lane keeps at least DEPTH + 1 ready codewords that are not in flight. The only condition that may hold such a carrier below its floor is credit: kb_supd withholds credit_ok when the carrier's own flips exceed its share of the flip budget, and the carrier then throttles only itself. Flushes, leaving sets, write traffic, weights and the behaviour of the other carriers never do. A carrier in the floor group is first among that group at least once in every CARRIERS cycles, and then takes every lane, so it reaches FLOOR within an interval whenever FLOOR <= LANES floor(INTERVAL / CARRIERS).
+An active carrier with ready work gets FLOOR slots in every interval. Ready work means here that in every cycle of the interval every lane holds a candidate of the carrier that passes the check, which holds when each lane keeps at least DEPTH + 1 ready codewords that are not in flight. The only condition that may hold such a carrier below its floor is credit: kb_supd withholds credit_ok when the carrier's own flips exceed its share of the flip budget, and the carrier then throttles only itself. Flushes, leaving sets, write traffic, weights and the behaviour of the other carriers never do. A carrier in the floor group is first in the rotation at least once in every CARRIERS cycles, and then takes every lane in which it holds a candidate, up to its remaining floor, so it reaches FLOOR within an interval whenever FLOOR <= LANES floor(INTERVAL / CARRIERS).
 
 Slot counts and the interval
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -177,7 +178,7 @@ leave_nonzero    out    CARRIERS x NONZERO_W        nonzero codewords of a leavi
 Structure
 ~~~~~~~~~
 
-kb_sched_lane holds the bitmaps, the pointer and the candidate queue of one carrier and lane. Its scan takes the lowest open position at or above the pointer, else the lowest open position, each found with a parallel-prefix OR so that no carry chain runs across the 192 positions, and it checks the queue head against the window. kb_sched_arb forms the ranking (a registered pairwise order of the carriers) one cycle ahead, grants per lane from the checked heads, and keeps the interval counter, the rotation, the slot counts, the remaining floor and the deficits, all updated from the registered grants of the previous cycle. kb_sched registers the window state for the scan and the stamps, registers the reads, carries the sideband for RD_LAT cycles, picks the returned syndrome of the issuing carrier and counts the nonzero bits of a leaving set in two pipelined adder stages.
+kb_sched_lane holds the bitmaps, the pointer and the candidate queue of one carrier and lane. Its search stage finds the first open row of each slot, at or above the pointer and overall, with a parallel-prefix OR over RPL positions and registers both, the take stage picks among the six slots, and it checks the queue head against the window. kb_sched_arb forms the rotation and the deficit order (registered pairwise orders of the carriers) one cycle ahead, works out the floor lanes from the remaining floor and prefix counts of the queue valid bits, grants per lane from the checked heads, and keeps the interval counter, the slot counts and the deficits, updated from the registered grants of the previous cycle, and the remaining floor, updated from the grants of the same cycle. kb_sched registers the window state for the scan and the stamps, registers the reads, carries the sideband for RD_LAT cycles, picks the returned syndrome of the issuing carrier and counts the nonzero bits of a leaving set in two pipelined adder stages.
 
 Checker
 ~~~~~~~
@@ -194,17 +195,19 @@ a_uncredited_never_issued     a grant goes only to an active, credited carrier t
 a_grant_current               a grant names an active slot, the current generation of that slot and the current epoch
 a_grant_checked               a grant takes a head that passes the check
 a_drop_not_grant              a head is never granted and dropped in one cycle
-a_floor_first                 a grant outside the floor group never passes over a ranked carrier of the floor group with a checked head in the lane
+a_floor_first                 a grant outside the floor group of its lane never passes over a ranked carrier in the floor group of the lane with a checked head
+a_floor_exact                 the floor grants of a carrier in an interval, counted by the checker, never exceed FLOOR
+a_weight_zero_last            a spare slot goes to a carrier of weight 0 only when no ranked carrier with a nonzero weight has a checked head in the lane
 a_work_conserving             a lane with a checked head of a ranked carrier grants
 a_read_after_grant            rd_valid follows the grant by one cycle
 a_read_of_candidate           rd_addr is the address of the granted head
 a_interval_aligned            the checker's own interval ends with interval_start
 a_floor_met                   a carrier ranked with a checked head in every lane in every cycle of an interval gets at least FLOOR slots in it
 a_ready_matches               the lane's ready flag equals the checker's own model of the bitmaps
-a_taken_was_open              the scan takes only an open position
+a_taken_was_open              the scan takes only a position that was open in the previous cycle and not taken then, and never one that is held or in flight
 a_push_needs_room             the scan adds a candidate only to a queue with room
-a_scan_order                  no open position lies between the pointer and the position taken
-a_scan_not_idle               the scan takes a position whenever one is open and the queue has room
+a_scan_order                  no position open in the previous cycle and not taken then lies between the pointer and the position taken
+a_scan_not_idle               the scan takes a position whenever one was open in the previous cycle and not taken then, and the queue has room
 a_pointer_moves_past          the pointer moves to the position after the one taken
 a_head_held                   the head is held and not in flight in the checker's model
 a_granted_was_ready           a granted head is ready in the checker's model
@@ -214,8 +217,8 @@ a_set_beats_clear             a set and a clear of one dirty bit in the same cyc
 ==========================  ====================================================================
 cover point                 event
 ==========================  ====================================================================
-cov_floor_grant             a slot granted to a carrier in the floor group
-cov_spare_grant             a slot granted to a carrier outside the floor group, by deficit
+cov_floor_grant             a slot granted in the floor group of the lane
+cov_spare_grant             a slot granted outside the floor group of the lane, by deficit
 cov_unranked_credit         an active carrier with ready work left unranked for lack of credit
 cov_candidate_dropped       a head dropped at a ranked cycle because its epoch or generation changed
 ==========================  ====================================================================
@@ -228,9 +231,9 @@ Formal
 * it is enabled, locked and credited, and it is never flushed (credit held, no flush during the interval);
 * it has SKIP_OFF set and sees a full window (slots 1 to 5 active, slot 1 oldest) that never leaves and whose epoch and generations never change;
 * every codeword issued for any carrier is released on release port 0 six cycles after its issue event, and release port 1 is idle, and the tested carrier has no write reports (SKIP_OFF makes them irrelevant);
-* from the third cycle after reset, when the first candidates can reach the head of a queue, every lane holds a checked candidate of the tested carrier (readiness held, the definition of ready work in the floor above).
+* from the fourth cycle after reset, when the first candidates can reach the head of a queue, every lane holds a checked candidate of the tested carrier (readiness held, the definition of ready work in the floor above).
 
-The other carrier is left entirely free, including its flushes, credit, window and weights. The proof asserts that the tested carrier's interval_slots reaches FLOOR at every interval_start. Three lemmas are asserted on the way and help the solver: the carrier reads in every lane in one of any two consecutive cycles while it is in the floor group, and its count of the interval stays above a bound that grows by LANES every second cycle. The proof is a bounded model check of depth 28, which covers the first interval after reset and its pipeline (the first interval_start comes in step 26). A cover task shows that the assumptions admit a trace to that interval_start, so the bounded proof is not vacuous. Tasks floor0 and floor1 prove the floor for carrier 0 and carrier 1, and reach0 and reach1 are the cover tasks. A task that fails, times out or ends undecided fails the target. The four tasks ran one after another in 5 minutes of wall time on a machine whose eight cores were all busy with other work, and in 15 minutes under a heavier load.
+The other carrier is left entirely free, including its flushes, credit, window and weights. The proof asserts that the tested carrier's interval_slots reaches FLOOR at every interval_start. Three lemmas are asserted on the way and help the solver: the carrier reads in every lane in one of any two consecutive cycles while at least LANES slots of its floor remain, and its count of the interval stays above a bound that grows by LANES every second cycle. The proof is a bounded model check of depth 28, which covers the first interval after reset and its pipeline (the first interval_start comes in step 26). A cover task shows that the assumptions admit a trace to that interval_start, so the bounded proof is not vacuous. Tasks floor0 and floor1 prove the floor for carrier 0 and carrier 1, and reach0 and reach1 are the cover tasks. A task that fails, times out or ends undecided fails the target. The four tasks ran one after another in 5 minutes of wall time on a machine whose eight cores were all busy with other work, and in 15 minutes under a heavier load.
 
 Only the first interval after reset is covered by the proof. Later intervals start from registers that the proof does not constrain, and they are checked in simulation by a_floor_met.
 
@@ -246,16 +249,16 @@ random traffic against the model                 every output against the model,
 set and clear in one cycle                       dense write reports and releases on the granted codewords
 floor met in every interval under contention     every carrier saturated with SKIP_OFF and moving windows, at least FLOOR in every whole interval
 floor within one interval of joining             a carrier that joins a saturated pool gets FLOOR in its first whole interval
-weight 0 gets only the floor under saturation    a weight-0 carrier gets fewer than FLOOR + 3 LANES slots
+weight 0 gets only the floor under saturation    a weight-0 carrier gets exactly FLOOR slots in every interval
 candidate held across a set leave is dropped     candidates held without credit while their set leaves and returns under a new generation are dropped, never granted
 candidate held across a flush is never granted   candidates held without credit across a flush and relock never reach an engine
-weights within 5%                                at four carriers, each carrier's slots over 64 intervals within 5% of FLOOR + (LANES INTERVAL - CARRIERS FLOOR) W_c / sum(W), for weights 1:2:3:4 and 10:255:60:31
+weights within 5%                                at four carriers, each carrier's spare slots (its slots past FLOOR in each interval) over 64 intervals within 5% of 64 (LANES INTERVAL - CARRIERS FLOOR) W_c / sum(W), for weights 1:2:3:4 and 10:255:60:31
 ===============================================  ==========================================================================
 
 Synthesis
 ~~~~~~~~~
 
-``make syn-sched`` (``syn/sched/run.sh``) synthesizes kb_sched at full size with Yosys and ABC against the ASAP7 RVT slow-corner libraries and times it in OpenROAD at 2.5 ns after global placement and buffering, with an ideal clock. Decoders of a position are written as comparisons rather than shifts, so that the resource-sharing pass of Yosys has no shifters to pair up. Until the unit meets the clock, its figures are kept in doc/known_issues.rst.
+``make syn-sched`` (``syn/sched/run.sh``) synthesizes kb_sched at full size with Yosys and ABC against the ASAP7 RVT slow-corner libraries and times it in OpenROAD at 2.5 ns after global placement and buffering, with an ideal clock. Every address of a lane (the head, the take, the write report and the two releases) is decoded once, by a kb_sched_decode instance that crosses a slot one-hot with a row one-hot, and every use shares the decoded vector. The thresholds of the pointer are formed the same way, from the slot and the row of the pointer. Until it has a full-size figure, its timing at a reduced size is kept in doc/known_issues.rst.
 
 
 Syndrome calculator (kb_syn)

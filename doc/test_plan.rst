@@ -44,7 +44,7 @@ Unit tests
      - passing
    * - test-sched-sharing-mid
      - the sharing check of test-sched with weights 10:255:60:31 at the middle size, run alone
-     - fails, listed in ``dv/known_failures.txt``
+     - passing
    * - test-supd-credit
      - the four-carrier case of test-supd in which a carrier's result credits run out, run alone
      - fails, listed in ``dv/known_failures.txt``
@@ -192,7 +192,7 @@ Exclusions
      - reason
    * - ``rtl/tables/kb_rom_cube_root.v``, ``kb_rom_cubic_pair.v``, ``kb_rom_h.v``, ``kb_rom_inv.v``, ``kb_rom_log.v``
      - Generated constant tables. tables-check compares every entry with the generator, and a case item is reached only by its own address.
-   * - functions ``times_alpha``, ``square`` and ``columns`` of kb_bch_frobenius, ``fold_rows`` of kb_gf_mul, ``gf_times_alpha`` and ``right_mask`` of kb_syn, ``exists_mask`` and ``address_mask`` of kb_sched_lane
+   * - functions ``times_alpha``, ``square`` and ``columns`` of kb_bch_frobenius, ``fold_rows`` of kb_gf_mul, ``gf_times_alpha`` and ``right_mask`` of kb_syn, ``exists_mask`` of kb_sched_lane
      - Constant functions that only set localparams at elaboration. Verilator instruments their bodies, which never run in simulation.
 
 Cover points
@@ -208,7 +208,7 @@ Each cover point is a ``cover property`` of the named bound checker, and ``dv/co
      - event
    * - cov_floor_grant
      - kb_sched_chk
-     - a slot granted to a carrier below its floor
+     - a slot granted in the floor group of its lane
    * - cov_spare_grant
      - kb_sched_chk
      - a spare slot granted by deficit

@@ -109,15 +109,18 @@ module kb_sched #(
   wire [CARRIERS*LANES-1:0] head_ok;
   wire [CARRIERS*LANES-1:0] head_drop;
   wire [CARRIERS*LANES-1:0] grant;
-  wire [CARRIERS-1:0] below;
+  wire [CARRIERS*LANES-1:0] floor_lane;
   wire [CARRIERS*LANES*ADDR_W-1:0] head_addr;
   wire [CARRIERS*LANES*EPOCH_W-1:0] head_epoch;
   wire [CARRIERS*LANES*GEN_W-1:0] head_gen;
   wire [CARRIERS*COLUMN_W-1:0] leave_column;
 
-  // window state of the previous cycle, for the scan and the candidate stamps
+  // window state of the previous cycle for the scan search, and of the cycle
+  // before it for the stamps of the positions that the search found
   reg [CARRIERS*SLOTS-1:0] scan_active_reg;
   reg [CARRIERS-1:0] scan_skip_reg;
+  reg [CARRIERS*EPOCH_W-1:0] search_epoch_reg;
+  reg [CARRIERS*SLOTS*GEN_W-1:0] search_gen_reg;
   reg [CARRIERS*EPOCH_W-1:0] stamp_epoch_reg;
   reg [CARRIERS*SLOTS*GEN_W-1:0] stamp_gen_reg;
   wire [CARRIERS*SLOTS-1:0] slot_active;
@@ -133,8 +136,10 @@ module kb_sched #(
   end
 
   always @(posedge clk) begin
-    stamp_epoch_reg <= win_epoch;
-    stamp_gen_reg   <= win_gen;
+    search_epoch_reg <= win_epoch;
+    search_gen_reg   <= win_gen;
+    stamp_epoch_reg  <= search_epoch_reg;
+    stamp_gen_reg    <= search_gen_reg;
   end
 
   genvar c;
@@ -234,9 +239,10 @@ module kb_sched #(
       .ranked         (ranked),
       .weight         (weight),
       .work           (work),
+      .head_valid     (head_valid),
       .head_ok        (head_ok),
       .grant          (grant),
-      .below          (below),
+      .floor_lane     (floor_lane),
       .interval_start (interval_start),
       .interval_slots (interval_slots),
       .interval_active(interval_active),
@@ -244,7 +250,7 @@ module kb_sched #(
   );
 
   // seen only by the bound checker
-  wire unused_checker_view = ^{head_valid, head_drop, below};
+  wire unused_checker_view = ^{head_drop, floor_lane};
 
   // issue stage
   reg [CARRIERS*LANES-1:0] rd_valid_reg;
