@@ -1,7 +1,7 @@
 Update network (kb_supd)
 ========================
 
-kb_supd applies the engine results of all carriers to their windows. Each carrier has its own apply path (``kb_supd_carrier``), and the paths share nothing except the flip budget (``kb_supd_flip``) and the second release port toward kb_sched. An apply path holds the carrier's corrected results in a result queue, judges up to four of them per cycle in the serial order, and puts every write of an applied result into a per-bank write queue in kb_supd, from which the writes leave for kb_wmem one per bank and cycle. Results without a correction release their codeword on port 0 two cycles after res_valid.
+kb_supd applies the engine results of all carriers to their windows. Each carrier has its own apply path (``kb_supd_carrier``), and the paths share nothing except the flip budget (``kb_supd_flip``). An apply path holds the carrier's corrected results in a result queue, judges up to four of them per cycle in the serial order, and puts every write of an applied result into a per-bank write queue in kb_supd, from which the writes leave for kb_wmem one per bank and cycle. Results without a correction release their codeword on port 0 two cycles after res_valid.
 
 Parameters and constants
 ------------------------
@@ -75,7 +75,12 @@ The candidates are judged in the serial order (return cycle, then lane). Candida
 * its change bit is clear, after every delta validated before it, including those of earlier candidates of this cycle,
 * none of its bits is retired.
 
-Otherwise it is discarded, and its release sets dirty while its set is still in the window. The release of a judged result leaves on port 1 of its lane in rotation among the carriers.
+Otherwise it is discarded, and its release sets dirty while its set is still in the window.
+
+Releases
+--------
+
+A judged result waits in the release register of its lane until the carrier's turn on port 1 of that lane. In cycle t, counted from the end of reset, port 1 of lane l belongs to carrier (t + l) mod CARRIERS, and the register leaves in that cycle. The turns follow this fixed rotation whatever any carrier holds, so a release waits at most CARRIERS - 1 cycles, and the judging, release and next issue of a carrier never depend on the state of another carrier. The cost is a wait for the turn even when the other carriers have nothing to release. kb_sched takes the two release ports of a lane with a carrier field, so the lane port is divided in time. A port per carrier and lane at kb_sched would remove the wait.
 
 Change bits
 -----------
@@ -129,7 +134,7 @@ The delta of an apply stage entry is h(j) of every flip lane of the result for a
 Checks
 ------
 
-``kb_supd_chk`` is bound to every apply path. It recomputes the writes of each applied result from its positions and the window state, with its own h(j), and follows each to its port. It asserts that every write offered to kb_wmem was sent by a result of the same carrier and leaves within S_LAT, that no write is lost, that the writes held per bank equal those validated and not yet offered, that no bank ever holds more writes than credits, that no flip lands on a retired bit or twice on one bit in a cycle, that the flip credit is never overspent and holds a head for at most two cycles, and that the carrier loses credit_ok only after its own head was held or a return cycle brought more results than one cycle judges. ``kb_supd_top_chk`` asserts one decode in flight per codeword and one release per decode. The cover points of the specification (cov_flip_credit_hold, cov_stale_discard, cov_cross_forming, cov_cross_out, cov_same_bit, cov_flush_in_flight, cov_multi_validate) sit in ``kb_supd_chk``.
+``kb_supd_chk`` is bound to every apply path. It recomputes the writes of each applied result from its positions and the window state, with its own h(j), and follows each to its port. It asserts that every write offered to kb_wmem was sent by a result of the same carrier and leaves within S_LAT, that no write is lost, that the writes held per bank equal those validated and not yet offered, that no bank ever holds more writes than credits, that no flip lands on a retired bit or twice on one bit in a cycle, that a judged result waits only for its own release register, which leaves in the carrier's turn, that the flip credit is never overspent and holds a head for at most two cycles, and that the carrier loses credit_ok only after its own head was held or a return cycle brought more results than one cycle judges. ``kb_supd_top_chk`` asserts one decode in flight per codeword, one release per decode, and that the turns on port 1 follow the rotation above. The cover points of the specification (cov_flip_credit_hold, cov_stale_discard, cov_cross_forming, cov_cross_out, cov_same_bit, cov_flush_in_flight, cov_multi_validate) sit in ``kb_supd_chk``.
 
 Formal
 ------

@@ -212,10 +212,10 @@ module kb_supd #(
   wire [      CARRIERS*FLIP_W-1:0] flip_spend;
   wire [             CARRIERS-1:0] flip_held;
   wire [             CARRIERS-1:0] flip_waiting;
-  wire [       CARRIERS*LANES-1:0] release_valid;
+  wire [       CARRIERS*LANES-1:0] release_leave;
   wire [CARRIERS*LANES*ADDR_W-1:0] release_addr;
   wire [       CARRIERS*LANES-1:0] release_dirty;
-  reg  [       CARRIERS*LANES-1:0] release_grant;
+  wire [       CARRIERS*LANES-1:0] release_turn;
 
   genvar c;
   generate
@@ -258,10 +258,10 @@ module kb_supd #(
           .flip_spend     (flip_spend[c*FLIP_W+:FLIP_W]),
           .flip_held      (flip_held[c]),
           .flip_waiting   (flip_waiting[c]),
-          .release_valid  (release_valid[c*LANES+:LANES]),
+          .release_turn   (release_turn[c*LANES+:LANES]),
+          .release_leave  (release_leave[c*LANES+:LANES]),
           .release_addr   (release_addr[c*LANES*ADDR_W+:LANES*ADDR_W]),
           .release_dirty  (release_dirty[c*LANES+:LANES]),
-          .release_grant  (release_grant[c*LANES+:LANES]),
           .sd_valid       (sd_valid[c*LANES+:LANES]),
           .sd_addr        (sd_addr[c*LANES*ADDR_W+:LANES*ADDR_W]),
           .sd_gen         (sd_gen[c*LANES*GEN_W+:LANES*GEN_W]),
@@ -289,43 +289,42 @@ module kb_supd #(
       .credit (flip_credit)
   );
 
-  // validated releases, one carrier per lane and cycle in rotation
-  reg [CARRIER_W-1:0] release_rotate_reg;
+  // port 1 of lane l belongs to carrier (t + l) mod CARRIERS in cycle t, whatever any carrier
+  // holds, so a release waits at most CARRIERS - 1 cycles and only for its own turn
+  reg [LANES*CARRIER_W-1:0] turn_reg;
 
-  always @(*) begin : release_pick
-    integer lane;
-    integer step;
-    integer carrier;
-    reg found;
-    release_grant = {CARRIERS * LANES{1'b0}};
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      found = 1'b0;
-      for (step = 0; step < CARRIERS; step = step + 1) begin
-        carrier = {{(32 - CARRIER_W) {1'b0}}, release_rotate_reg} + step;
-        if (carrier >= CARRIERS) begin
-          carrier = carrier - CARRIERS;
-        end
-        if (!found && release_valid[carrier*LANES+lane] && !flush[carrier]) begin
-          found = 1'b1;
-          release_grant[carrier*LANES+lane] = 1'b1;
+  genvar l;
+  generate
+    for (l = 0; l < LANES; l = l + 1) begin : g_turn
+      localparam integer FIRST_VALUE = l % CARRIERS;
+      localparam [CARRIER_W-1:0] FIRST = FIRST_VALUE[CARRIER_W-1:0];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          turn_reg[l*CARRIER_W+:CARRIER_W] <= FIRST;
+        end else if (turn_reg[l*CARRIER_W+:CARRIER_W] == LAST_CARRIER) begin
+          turn_reg[l*CARRIER_W+:CARRIER_W] <= {CARRIER_W{1'b0}};
+        end else begin
+          turn_reg[l*CARRIER_W+:CARRIER_W] <= turn_reg[l*CARRIER_W+:CARRIER_W] + 1'b1;
         end
       end
+
+      for (c = 0; c < CARRIERS; c = c + 1) begin : g_owner
+        assign release_turn[c*LANES+l] = (turn_reg[l*CARRIER_W+:CARRIER_W] == c);
+      end
     end
-  end
+  endgenerate
 
   always @(posedge clk) begin : release_out
     integer lane;
     integer carrier;
     if (!rst_n) begin
-      release_rotate_reg <= {CARRIER_W{1'b0}};
       rel_valid_reg[LANES+:LANES] <= {LANES{1'b0}};
     end else begin
-      release_rotate_reg <= (release_rotate_reg == LAST_CARRIER) ? {CARRIER_W{1'b0}} :
-          release_rotate_reg + 1'b1;
       for (lane = 0; lane < LANES; lane = lane + 1) begin
         rel_valid_reg[LANES+lane] <= 1'b0;
         for (carrier = 0; carrier < CARRIERS; carrier = carrier + 1) begin
-          if (release_grant[carrier*LANES+lane]) begin
+          if (release_leave[carrier*LANES+lane]) begin
             rel_valid_reg[LANES+lane] <= 1'b1;
             rel_carrier_reg[(LANES+lane)*CARRIER_W+:CARRIER_W] <= carrier[CARRIER_W-1:0];
             rel_addr_reg[(LANES+lane)*ADDR_W+:ADDR_W] <= release_addr[(carrier*LANES+lane)*ADDR_W+:ADDR_W];

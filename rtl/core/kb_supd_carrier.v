@@ -49,11 +49,11 @@ module kb_supd_carrier #(
     output wire              flip_held,
     output wire              flip_waiting,
 
-    // releases waiting for the lane port
-    output wire [       LANES-1:0] release_valid,
+    // judged releases, each leaving on port 1 of its lane in the carrier's turn
+    input  wire [       LANES-1:0] release_turn,
+    output wire [       LANES-1:0] release_leave,
     output wire [LANES*ADDR_W-1:0] release_addr,
     output reg  [       LANES-1:0] release_dirty,
-    input  wire [       LANES-1:0] release_grant,
 
     // writes to kb_wmem
     output wire [                 LANES-1:0] sd_valid,
@@ -248,8 +248,9 @@ module kb_supd_carrier #(
   // change-since-issue bit per codeword
   reg  [LANES*BANK_DEPTH-1:0] change_reg;
 
-  // one release per lane waiting for the lane's port
+  // one release per lane waiting for the carrier's turn on the lane port
   reg  [           LANES-1:0] release_valid_reg;
+  wire [           LANES-1:0] release_grant = release_valid_reg & release_turn & {LANES{!flush}};
   reg  [    LANES*ADDR_W-1:0] release_addr_reg;
   reg  [     LANES*GEN_W-1:0] release_gen_reg;
   reg  [           LANES-1:0] release_dirty_reg;
@@ -685,7 +686,7 @@ module kb_supd_carrier #(
       {{(ENTRY_COUNT_W + 1) {1'b0}}, issued} + 1'b1;
   assign credit_ok = (committed <= CAPACITY);
 
-  // releases wait for their lane port
+  // releases wait for the carrier's turn on their lane port
   always @(posedge clk) begin : release_update
     integer index;
     integer lane;
@@ -720,7 +721,7 @@ module kb_supd_carrier #(
     end
   end
 
-  assign release_valid = release_valid_reg;
+  assign release_leave = release_grant;
   assign release_addr  = release_addr_reg;
 
   // a discarded result marks its codeword dirty only while its set is in the window

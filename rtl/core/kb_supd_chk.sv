@@ -45,6 +45,10 @@ module kb_supd_chk #(
     input wire [       LANES*ROOM_W-1:0] sd_held,
     input wire [`KB_FT_BANKS*ROOM_W-1:0] ft_held,
 
+    input wire [LANES-1:0] release_valid_reg,
+    input wire [LANES-1:0] release_turn,
+    input wire [LANES-1:0] release_grant,
+
     input wire [COUNT_W-1:0] entry_count,
     input wire [COUNT_W-1:0] in_flight_reg,
     input wire               credit_ok,
@@ -423,11 +427,22 @@ module kb_supd_chk #(
         ft_held[b*ROOM_W+:ROOM_W] <= `KB_WRITE_DEPTH);
   end
 
+  // a carrier's judging never waits on another carrier: a judged result waits only for the
+  // release register of its lane, which leaves in the carrier's own turn on the lane port, and
+  // kb_supd_top_chk asserts that the turns follow a fixed rotation
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_grant == (release_valid_reg & release_turn & {LANES{!flush}}));
+  for (genvar i = 0; i < V; i++) begin : g_release_wait
+    wire [LANE_W-1:0] lane = cand_entry_reg[i*ENTRY_W+E_LANE+:LANE_W];
+    assert property (@(posedge clk) disable iff (!rst_n)
+        judged[i] |-> !release_valid_reg[lane] || release_grant[lane]);
+  end
+
   // a result entry per return cycle, and never more than the queue holds
   assert property (@(posedge clk) disable iff (!rst_n) int'(entry_count) <= ENTRIES);
 
   // row 5 of the review: a carrier loses credit only through its own results. The causes are
-  // its head held by its flip credit, by its own write queues or by a busy release port, a
+  // its head held by its flip credit, by its own write queues or by its own release register, a
   // return cycle with more results than one cycle judges, and its own flush. Each cause counts
   // until the result queue has drained.
   logic cause_reg;
@@ -484,8 +499,39 @@ module kb_supd_top_chk #(
 
     input wire [          2*LANES-1:0] rel_valid,
     input wire [2*LANES*CARRIER_W-1:0] rel_carrier,
-    input wire [   2*LANES*ADDR_W-1:0] rel_addr
+    input wire [   2*LANES*ADDR_W-1:0] rel_addr,
+
+    input wire [LANES*CARRIER_W-1:0] turn_reg,
+    input wire [ CARRIERS*LANES-1:0] release_turn
 );
+
+  // port 1 of lane l belongs to carrier (t + l) mod CARRIERS in cycle t after reset, whatever any
+  // carrier holds, and to exactly one carrier in every cycle
+  int turn_cycle;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      turn_cycle = 0;
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        int owner;
+        owner = (turn_cycle + lane) % CARRIERS;
+        assert (int'(turn_reg[lane*CARRIER_W+:CARRIER_W]) == owner)
+        else
+          $error(
+              "kb_supd: port 1 of lane %0d belongs to carrier %0d, expected %0d",
+              lane,
+              turn_reg[lane*CARRIER_W+:CARRIER_W],
+              owner
+          );
+        for (int c = 0; c < CARRIERS; c++)
+        assert (release_turn[c*LANES+lane] == (c == owner))
+        else $error("kb_supd: turn of carrier %0d on lane %0d", c, lane);
+      end
+      turn_cycle = (turn_cycle + 1) % CARRIERS;
+    end
+  end
+
 
   // one decode of a codeword at a time, and one release per decode
   bit in_flight[CARRIERS][LANES][1<<ADDR_W];
@@ -543,7 +589,9 @@ bind kb_supd kb_supd_top_chk #(
     .iss_addr   (iss_addr),
     .rel_valid  (rel_valid),
     .rel_carrier(rel_carrier),
-    .rel_addr   (rel_addr)
+    .rel_addr   (rel_addr),
+    .turn_reg   (turn_reg),
+    .release_turn(release_turn)
 );
 
 bind kb_supd_carrier kb_supd_chk #(
@@ -582,6 +630,9 @@ bind kb_supd_carrier kb_supd_chk #(
     .flip_held        (flip_held),
     .sd_held          (sd_held),
     .ft_held          (ft_held),
+    .release_valid_reg(release_valid_reg),
+    .release_turn     (release_turn),
+    .release_grant    (release_grant),
     .entry_count      (entry_count),
     .in_flight_reg    (in_flight_reg),
     .credit_ok        (credit_ok),

@@ -1781,6 +1781,71 @@ void case_flip_starve(uint64_t seed) {
   report(bench);
 }
 
+// one carrier's judged releases against the other three: the victim forces eight corrected
+// results into one lane in consecutive cycles, once beside idle carriers and once while the
+// other three stream corrections with skipping off. Its releases must leave at exactly the same
+// offsets from their issue in both runs.
+std::vector<uint64_t> release_offsets(uint64_t seed, bool aggressors) {
+  Bench bench(seed);
+  Runner runner(bench);
+  runner.wait_clear();
+  const int victim = CARRIERS - 1;
+  for (int c = 0; c < victim; c++) {
+    Carrier& k = bench.carriers[c];
+    k.check_residual = false;
+    k.skip_off_busy = aggressors;
+    if (!aggressors) k.mode = Mode::manual;
+    runner.prepare(c, 8, aggressors ? ROWS * 2 : 0, false);
+  }
+  Carrier& v = bench.carriers[victim];
+  v.mode = Mode::manual;
+  v.check_residual = false;
+  runner.prepare(victim, 8, 0, true);
+  const int lane = 5 % LANES;
+  std::vector<std::pair<int, int>> targets;
+  for (int row = lane, i = 0; row < ROWS && i < 4; row += LANES, i++) {
+    v.blocks.at(v.lock_base + 2).rx[row * ROWS + 1 + i] ^= 1;
+    v.blocks.at(v.lock_base + 3).rx[row * ROWS + 8 + i] ^= 1;
+    targets.push_back({2 % SLOTS, row});
+    targets.push_back({3 % SLOTS, row});
+  }
+  size_t next = 0;
+  std::vector<uint64_t> issued(targets.size(), 0), offsets(targets.size(), 0);
+  bench.on_cycle = [&](Bench& b) {
+    if (next == 0 && !(v.set_active(3 % SLOTS) && v.arriving >= v.lock_base + 4 &&
+                       b.cycle % CARRIERS == 0))
+      return;
+    if (next < targets.size()) {
+      b.forced.push_back({victim, targets[next].first, targets[next].second});
+      issued[next++] = b.cycle;
+    }
+    for (size_t i = 0; i < targets.size(); i++)
+      if (issued[i] && !offsets[i] && released(b, victim, targets[i].first, targets[i].second))
+        offsets[i] = b.cycle - issued[i];
+  };
+  runner.run(false);
+  bench.on_cycle = nullptr;
+  for (size_t i = 0; i < targets.size(); i++)
+    if (!offsets[i]) fail("victim result %zu was never released", i);
+  report(bench);
+  return offsets;
+}
+
+void case_release_isolation(uint64_t seed) {
+  std::vector<uint64_t> alone = release_offsets(seed, false);
+  std::vector<uint64_t> loaded = release_offsets(seed, true);
+  std::string text;
+  for (size_t i = 0; i < alone.size(); i++) {
+    text += " " + std::to_string(alone[i]) + "/" + std::to_string(loaded[i]);
+    if (alone[i] != loaded[i])
+      fail("victim result %zu released %llu cycles after issue beside idle carriers, %llu beside "
+           "loaded ones",
+           i, static_cast<unsigned long long>(alone[i]),
+           static_cast<unsigned long long>(loaded[i]));
+  }
+  std::printf("  release offsets, idle/loaded:%s\n", text.c_str());
+}
+
 // rows of block n below the guard that lie in lane `lane`, skipping `avoid`
 std::vector<int> rows_in_lane(int lane, int count, std::set<int> avoid) {
   std::vector<int> out;
@@ -2120,6 +2185,8 @@ int main(int argc, char** argv) {
     run_case("flush of one carrier in traffic", [] { case_flush(20); });
     run_case("murphi-flip-bank: three carriers stream 3-flip results, a 3-flip head on the fourth",
              [] { case_flip_starve(22); });
+    run_case("judged releases of one carrier keep their timing beside three loaded carriers",
+             [] { case_release_isolation(24); });
   } else {
     run_case("full size smoke", [] { case_random(21, 4, ROWS / 4, 10, 100, 2); });
     run_case("full size same bit", [] { case_same_bit(true, 0); });
