@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part in it. Each finding below was shown with a concrete failing case, and the architecture was changed to fix it. A second reading of the plan added findings 14 to 17. Findings 18 to 22 come from a review of the later change to the update network, the scheduler pipeline and the memory macros, made after the first build measured one carrier at about 0.7 validated results per cycle and both units short of 400 MHz. Finding 28 was found in the built four-carrier design. The last column names the test or run that covers each finding, or says that it is not yet written.
+The architecture was reviewed before design work by reviewers who had no part in it. Each finding below was shown with a concrete failing case, and the architecture was changed to fix it. A second reading of the plan added findings 14 to 17. Findings 18 to 22 come from a review of the later change to the update network, the scheduler pipeline and the memory macros, made after the first build measured one carrier at about 0.7 validated results per cycle and both units short of 400 MHz. Findings 25 and 26 come from a review of the move of the result queue to a RAM macro, and finding 28 was found in the built four-carrier design. The last column names the test or run that covers each finding, or says that it is not yet written.
 
 .. list-table::
    :header-rows: 1
@@ -122,6 +122,16 @@ The architecture was reviewed before design work by reviewers who had no part in
      - high
      - A flip credit per carrier accrues 2 per cycle while flips wait and banks at least one whole result, and a carrier whose head is held by the flip budget is served first.
      - make test-supd (three carriers stream 3-flip results and a 3-flip result waits at the head of the fourth), make model (a credit capped below one whole result holds the head past the bound), make test-top-isolation and test-top-isolation-random (carrier 0 keeps its floor beside three aggressors)
+   * - 25
+     - If the result RAM fills one entry per return cycle with a correction while credits count results, or the credit check sits in the lagging ranking, a carrier is granted into a full RAM. Entries are overwritten or the pointers wrap, results never release their in-flight bits, and those codewords are never decoded again.
+     - high
+     - One credit is one RAM entry, taken for every issue cycle of the carrier and returned when the return cycle writes nothing to the RAM or when its entry is read out of it. ENTRIES covers the grant-to-credit round trip plus a backlog of 10 entries. The credit register is in kb_supd, one cycle behind the grant stage of kb_sched, and credit_ok keeps one credit for the decision of the current cycle.
+     - kb_supd_chk assertions that the credits, the entries in the RAM and the issue cycles in flight add up to ENTRIES and that no entry is written to a full RAM, run by make test-supd; make test-supd-credit (a carrier held by its flip credit while three others stream 3-flip miscorrections runs out of credits and recovers)
+   * - 26
+     - One prefetch register after a synchronous macro cannot deliver an entry every cycle. The read of the next entry must be issued before the judge's take is known, which either puts the judge decision on the macro address path or halves the drain rate below the arrival rate.
+     - medium
+     - A two-entry skid FIFO between the RAM and the judge. Reads are issued while its entries plus the read in flight are fewer than two, the word read is the head entry when the skid FIFO is empty, and a new entry bypasses the RAM when the RAM is empty.
+     - make test-supd (validation rate of one carrier, at least 3 results per cycle), make test-top-rate (judged results per cycle and cycles without credit). The timing of the read path (make syn-supd) has not been measured.
    * - 28
      - The second release port of a lane was shared by the carriers in rotation. A judged result waits in its lane's release register until the port is free, so the releases of other carriers delayed a carrier's judging, release and next issue by up to three cycles, depending on their traffic.
      - medium

@@ -439,7 +439,7 @@ Issue and results
 
 kb_sched issues at most one codeword per lane per cycle, for one carrier, as a read of that carrier's lane bank (``rd_valid``, ``rd_addr`` per lane) in the cycle after the grant. kb_wmem accepts every read and returns the syndrome exactly RD_LAT cycles later. The value returned includes every delta already accepted into the bank's queue or pipeline, so an issued codeword never decodes a syndrome that misses an accepted write. kb_sched forwards the syndrome to the lane's engine with the sideband {carrier, epoch, slot, generation, q, position limit}, where the epoch and generation are the stamps of the granted candidate. The issue event to kb_supd (``iss_valid``, ``iss_carrier``, ``iss_addr`` per lane) leaves with the read, and credit_ok gates the grants of the cycle in which it is seen.
 
-kb_supd receives each engine result. Clean and rejected results release the in-flight bit at once on port 0 (and set dirty under SKIP_OFF). The corrected results of a carrier that return in one cycle take one entry of its result queue, 24 entries per carrier. A judged result releases its in-flight bit on port 1 of its lane and sets dirty when it was discarded in the window. Port 1 of lane l carries the releases of carrier (t + l) mod CARRIERS in cycle t after reset, so a judged release leaves within CARRIERS cycles of its judgment, whatever the other carriers do. Results of one issue cycle return in one cycle, so kb_supd counts the carrier's issue cycles in flight, and it asserts ``credit_ok`` for the carrier while its issue cycles in flight, its queued entries, an issue in the current cycle and one more fit the 24 entries. An issue event comes one cycle after the decision that saw credit_ok.
+kb_supd receives each engine result. Clean and rejected results release the in-flight bit at once on port 0 (and set dirty under SKIP_OFF). The corrected results of a carrier that return in one cycle take one entry of its result queue, a RAM of 24 entries per carrier. A judged result releases its in-flight bit on port 1 of its lane and sets dirty when it was discarded in the window. Port 1 of lane l carries the releases of carrier (t + l) mod CARRIERS in cycle t after reset, so a judged release leaves within CARRIERS cycles of its judgment, whatever the other carriers do. Results of one issue cycle return in one cycle. One result credit is one entry: every issue cycle of the carrier takes one, and it comes back when the return cycle has no entry to store in the RAM or when its entry leaves the RAM, so the credits, the stored entries and the issue cycles in flight always add up to 24. An issue event comes one cycle after the decision that saw credit_ok, so kb_supd asserts ``credit_ok`` for the carrier while its credits, less the issue event of the current cycle, are at least one. The queue delivers one entry per cycle to judging whenever judging takes one, and a carrier granted in every cycle keeps credit_ok with a backlog of up to 10 stored entries.
 
 Statistics and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -62,9 +62,15 @@ rejected         out    CARRIERS x log2(LANES + 1)     rejected results of the c
 Result queue
 ------------
 
-A return cycle with at least one corrected, current result of a carrier writes one entry of LANES slots and a slot mask, so the queue has a single write port. Each slot holds q, slot, generation, count and the three positions. The head entry hands its next four results in lane order to the candidate registers, and the entry is retired once every slot has left it. A carrier takes at most one entry per cycle from the queue.
+A return cycle with at least one corrected, current result of a carrier makes one entry of LANES slots and a slot mask. Each slot holds q, slot, generation, count and the three positions. Entries wait in a 1R1W RAM of ENTRIES words through ``kb_ram_1r1w`` (LANES (RESULT_W + 1) bits wide, 720 bits at full size, which maps to sixteen fakeregfile_32x46 macros per carrier), so the queue has one write port and one read port.
 
-Results of one issue cycle return in one cycle, so the carrier counts its issue cycles in flight. credit_ok is asserted while in-flight issue cycles + queued entries + an issue in this cycle + 1 <= ENTRIES. A flush empties the queue but not the in-flight count, which drains as the old results return.
+A two-entry skid FIFO sits between the RAM and the judge. A read of the oldest RAM entry is issued in every cycle in which the skid entries plus the read in flight number fewer than two, so the read address never depends on what the judge takes in that cycle. The word read arrives one cycle later and joins the skid FIFO, and when the skid FIFO is empty it is the head entry in that cycle. A new entry goes straight into the skid FIFO, without a RAM write, when the RAM is empty and the skid FIFO and the read in flight leave room for it. The head entry hands its next four results in lane order to the candidate registers, and it leaves the skid FIFO once every slot has left it. The queue therefore delivers one entry per cycle while the judge takes one per cycle, whether or not new results arrive.
+
+One result credit is one RAM entry. Each issue cycle of the carrier takes a credit, and the credit comes back when its return cycle writes nothing to the RAM (no corrected, current result, or an entry that bypassed the RAM), or when its entry is read out of the RAM. A flush empties the RAM and the skid FIFO and returns the credits of the dropped entries, and issue cycles still in flight return theirs as their results come back. The credits, the entries in the RAM and the issue cycles in flight always add up to ENTRIES, so no return cycle finds the RAM full.
+
+Issue events come one cycle after the grant decision that saw credit_ok, so credit_ok is asserted while the credit register, less the issue event of this cycle, holds at least one credit for the decision of this cycle. From a grant to the credit_ok that sees its credit again takes 13 cycles when the return cycle bypasses the RAM or has nothing to queue (the issue event, RD_LAT, the engine, the result stage and the credit register), and 14 cycles through the RAM. ENTRIES = 24 covers that round trip and leaves a backlog of 10 entries in the RAM before a carrier granted in every cycle loses credit_ok.
+
+The skid FIFO, the candidate registers, the release registers and the change bits are flops. The change bits are 3,072 bits per carrier at full size, below the 4,096 bits from which arrays go to macros, and every cycle sets up to 16 of them at arbitrary addresses and clears up to 16, which no macro port can serve. No other array of kb_supd exceeds 4,096 bits.
 
 Judging
 -------

@@ -1,6 +1,11 @@
 +incdir+rtl/include
 rtl/tables/kb_rom_h.v
-rtl/common/kb_credit_queue.v
+rtl/ram/models/kb_macro_1r1w_model.v
+rtl/ram/models/fakeregfile_128x64.v
+rtl/ram/models/fakeregfile_64x64.v
+rtl/ram/models/fakeregfile_32x46.v
+rtl/ram/kb_ram_1r1w_tile.v
+rtl/ram/kb_ram_1r1w.v
 rtl/core/kb_supd_derive.v
 rtl/core/kb_supd_results.v
 rtl/core/kb_supd_judge.v

@@ -140,6 +140,12 @@ module kb_supd_carrier #(
   wire [     V*LANE_W-1:0] head_lane;
   wire [   V*RESULT_W-1:0] head_result;
   wire [ENTRY_COUNT_W-1:0] entry_count;
+  wire                     entry_write;
+  wire                     entry_read;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                     entry_bypass;
+  wire                     entry_holding;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg  [       WANT_W-1:0] pop;
 
   kb_supd_results #(
@@ -160,7 +166,11 @@ module kb_supd_carrier #(
       .head_valid(head_valid),
       .head_lane (head_lane),
       .head_data (head_result),
-      .count     (entry_count)
+      .count     (entry_count),
+      .write     (entry_write),
+      .read      (entry_read),
+      .bypass    (entry_bypass),
+      .holding   (entry_holding)
   );
 
   reg [V*ENTRY_W-1:0] head_data;
@@ -664,27 +674,30 @@ module kb_supd_carrier #(
     end
   end
 
-  // result credits toward kb_sched, counted in return cycles: the results of one issue cycle
-  // come back in one cycle and take at most one entry
-  reg [ENTRY_COUNT_W-1:0] in_flight_reg;
-  wire issued = |issue_valid;
+  // result credits toward kb_sched: one credit is one entry of the result RAM. Each issue cycle
+  // takes one, and it comes back with a return cycle that writes nothing to the RAM, or when its
+  // entry leaves the RAM. A flush returns the entries it drops.
+  localparam integer CAPACITY_VALUE = ENTRIES;
+  localparam [ENTRY_COUNT_W-1:0] CAPACITY = CAPACITY_VALUE[ENTRY_COUNT_W-1:0];
+  localparam [ENTRY_COUNT_W-1:0] ONE = 1;
+
+  reg  [ENTRY_COUNT_W-1:0] credit_reg;
+  wire                     issued = |issue_valid;
+  wire                     credit_back = returned && !entry_write;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      in_flight_reg <= {ENTRY_COUNT_W{1'b0}};
+      credit_reg <= CAPACITY;
     end else begin
-      in_flight_reg <= in_flight_reg + {{(ENTRY_COUNT_W - 1) {1'b0}}, issued} -
-          {{(ENTRY_COUNT_W - 1) {1'b0}}, returned};
+      credit_reg <= credit_reg - (issued ? ONE : {ENTRY_COUNT_W{1'b0}}) +
+          (credit_back ? ONE : {ENTRY_COUNT_W{1'b0}}) + (entry_read ? ONE : {ENTRY_COUNT_W{1'b0}}) +
+          (flush ? entry_count : {ENTRY_COUNT_W{1'b0}});
     end
   end
 
-  // issue events come a cycle after the decision that saw credit_ok, so those of this cycle
-  // count as in flight already, and one more entry is kept for the decision of this cycle
-  localparam integer CAPACITY_VALUE = ENTRIES;
-  localparam [ENTRY_COUNT_W+1:0] CAPACITY = CAPACITY_VALUE[ENTRY_COUNT_W+1:0];
-  wire [ENTRY_COUNT_W+1:0] committed = {2'b00, in_flight_reg} + {2'b00, entry_count} +
-      {{(ENTRY_COUNT_W + 1) {1'b0}}, issued} + 1'b1;
-  assign credit_ok = (committed <= CAPACITY);
+  // issue events come a cycle after the decision that saw credit_ok, so the issue of this cycle
+  // is taken already, and one more credit is kept for the decision of this cycle
+  assign credit_ok = (credit_reg > (issued ? ONE : {ENTRY_COUNT_W{1'b0}}));
 
   // releases wait for the carrier's turn on their lane port
   always @(posedge clk) begin : release_update

@@ -50,7 +50,12 @@ module kb_supd_chk #(
     input wire [LANES-1:0] release_grant,
 
     input wire [COUNT_W-1:0] entry_count,
-    input wire [COUNT_W-1:0] in_flight_reg,
+    input wire               entry_write,
+    input wire               entry_read,
+    input wire               entry_holding,
+    input wire [COUNT_W-1:0] credit_reg,
+    input wire               issued,
+    input wire               returned,
     input wire               credit_ok,
     input wire [  LANES-1:0] push_valid,
 
@@ -438,8 +443,12 @@ module kb_supd_chk #(
         judged[i] |-> !release_valid_reg[lane] || release_grant[lane]);
   end
 
-  // a result entry per return cycle, and never more than the queue holds
-  assert property (@(posedge clk) disable iff (!rst_n) int'(entry_count) <= ENTRIES);
+  // row 25 of the review: one result credit is one entry of the result RAM, so the credits, the
+  // entries in the RAM and the issue cycles whose results have not returned always add up to the
+  // depth, and no entry is written to a full RAM. The occupancy and the issue cycles in flight
+  // are counted here from the strobes.
+  int   occupancy;
+  int   outstanding;
 
   // row 5 of the review: a carrier loses credit only through its own results. The causes are
   // its head held by its flip credit, by its own write queues or by its own release register, a
@@ -451,16 +460,42 @@ module kb_supd_chk #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      cause_reg <= 1'b0;
-    end else if (flush || head_held || wide_entry) begin
-      cause_reg <= 1'b1;
-    end else if (entry_count == 0 && !(|cand_valid_reg)) begin
-      cause_reg <= 1'b0;
+      occupancy   = 0;
+      outstanding = 0;
+    end else begin
+      assert (int'(credit_reg) + occupancy + outstanding == ENTRIES)
+      else
+        $error(
+            "kb_supd: %0d result credits, %0d entries in the RAM and %0d issue cycles in flight for a depth of %0d",
+            credit_reg,
+            occupancy,
+            outstanding,
+            ENTRIES
+        );
+      assert (int'(entry_count) == occupancy)
+      else $error("kb_supd: result RAM counts %0d entries, %0d written", entry_count, occupancy);
+      assert (!entry_write || occupancy < ENTRIES)
+      else $error("kb_supd: result entry written to a full RAM");
+      assert (!entry_read || occupancy > 0)
+      else $error("kb_supd: result entry read from an empty RAM");
+      assert (credit_ok || cause_reg || flush || outstanding + 2 > ENTRIES)
+      else $error("kb_supd: credit_ok low without a cause of the carrier's own");
+      occupancy   = flush ? 0 : occupancy + int'(entry_write) - int'(entry_read);
+      outstanding = outstanding + int'(issued) - int'(returned);
+      assert (outstanding >= 0)
+      else $error("kb_supd: return cycle without an issue cycle in flight");
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !credit_ok |-> cause_reg || flush || (int'(in_flight_reg) + 2 > ENTRIES));
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cause_reg <= 1'b0;
+    end else if (flush || head_held || wide_entry) begin
+      cause_reg <= 1'b1;
+    end else if (entry_count == 0 && !entry_holding && !(|cand_valid_reg)) begin
+      cause_reg <= 1'b0;
+    end
+  end
 
   // cover points
   cov_flip_credit_hold :
@@ -475,7 +510,7 @@ module kb_supd_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) same_bit);
   cov_flush_in_flight :
   cover property (@(posedge clk) disable iff (!rst_n)
-      flush && (entry_count != 0 || (|cand_valid_reg) || in_flight_reg != 0));
+      flush && (entry_count != 0 || entry_holding || (|cand_valid_reg) || outstanding != 0));
   cov_multi_validate :
   cover property (@(posedge clk) disable iff (!rst_n) $countones(applied) >= 3);
 
@@ -532,7 +567,6 @@ module kb_supd_top_chk #(
     end
   end
 
-
   // one decode of a codeword at a time, and one release per decode
   bit in_flight[CARRIERS][LANES][1<<ADDR_W];
 
@@ -581,16 +615,16 @@ bind kb_supd kb_supd_top_chk #(
     .CARRIER_W(CARRIER_W),
     .ADDR_W   (ADDR_W)
 ) u_kb_supd_top_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .flush      (flush),
-    .iss_valid  (iss_valid),
-    .iss_carrier(iss_carrier),
-    .iss_addr   (iss_addr),
-    .rel_valid  (rel_valid),
-    .rel_carrier(rel_carrier),
-    .rel_addr   (rel_addr),
-    .turn_reg   (turn_reg),
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .flush       (flush),
+    .iss_valid   (iss_valid),
+    .iss_carrier (iss_carrier),
+    .iss_addr    (iss_addr),
+    .rel_valid   (rel_valid),
+    .rel_carrier (rel_carrier),
+    .rel_addr    (rel_addr),
+    .turn_reg    (turn_reg),
     .release_turn(release_turn)
 );
 
@@ -634,7 +668,12 @@ bind kb_supd_carrier kb_supd_chk #(
     .release_turn     (release_turn),
     .release_grant    (release_grant),
     .entry_count      (entry_count),
-    .in_flight_reg    (in_flight_reg),
+    .entry_write      (entry_write),
+    .entry_read       (entry_read),
+    .entry_holding    (entry_holding),
+    .credit_reg       (credit_reg),
+    .issued           (issued),
+    .returned         (returned),
     .credit_ok        (credit_ok),
     .push_valid       (push_valid),
     .sd_valid         (sd_valid),

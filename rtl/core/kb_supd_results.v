@@ -20,44 +20,79 @@ module kb_supd_results #(
     output reg  [       READS-1:0] head_valid,
     output reg  [READS*LANE_W-1:0] head_lane,
     output reg  [ READS*WIDTH-1:0] head_data,
-    output wire [     COUNT_W-1:0] count
+
+    // entries held in the RAM, and entries written to it or read from it in this cycle
+    output wire [COUNT_W-1:0] count,
+    output wire               write,
+    output wire               read,
+    output wire               bypass,
+    output wire               holding
 );
 
   localparam ENTRY_W = LANES + LANES * WIDTH;
+  localparam PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam SKID = 2;
+  localparam SKID_W = 2;
+  localparam integer LAST_VALUE = DEPTH - 1;
+  localparam [PTR_W-1:0] LAST = LAST_VALUE[PTR_W-1:0];
 
   // one entry per return cycle: slot mask and slots
-  wire                     push = |push_mask;
-  wire                     queued;
-  wire [      ENTRY_W-1:0] head_entry;
-  wire                     advance;
-  wire                     leave;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                     drop;
-  wire [        DEPTH-1:0] entry_valid;
-  wire [        DEPTH-1:0] entry_live;
-  wire [DEPTH*ENTRY_W-1:0] entry_data;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg  [        LANES-1:0] taken_reg;
-  reg  [      COUNT_W-1:0] count_reg;
+  wire                    push = (|push_mask) && !clear;
 
-  kb_credit_queue #(
-      .WIDTH(ENTRY_W),
-      .DEPTH(DEPTH)
-  ) u_queue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .kill       (clear),
-      .push       (push),
-      .push_data  ({push_data, push_mask}),
-      .head_valid (queued),
-      .head_data  (head_entry),
-      .pop        (advance),
-      .drop       (drop),
-      .credit     (leave),
-      .entry_valid(entry_valid),
-      .entry_live (entry_live),
-      .entry_data (entry_data)
+  reg  [       PTR_W-1:0] write_ptr_reg;
+  reg  [       PTR_W-1:0] read_ptr_reg;
+  reg  [     COUNT_W-1:0] count_reg;
+  reg                     reading_reg;
+  reg  [      SKID_W-1:0] skid_count_reg;
+  reg  [SKID*ENTRY_W-1:0] skid_data_reg;
+  reg  [       LANES-1:0] taken_reg;
+  wire [     ENTRY_W-1:0] read_data;
+
+  // the skid entries and the read in flight decide the next read, never the judge's take, so
+  // the judge stays off the macro address path
+  wire [        SKID_W:0] skid_load = {1'b0, skid_count_reg} + {{SKID_W{1'b0}}, reading_reg};
+  wire                    ram_empty = (count_reg == {COUNT_W{1'b0}});
+
+  assign read   = !clear && !ram_empty && (skid_load < SKID);
+  assign bypass = push && ram_empty && (skid_load < SKID);
+  assign write  = push && !bypass;
+
+  kb_ram_1r1w #(
+      .WIDTH (ENTRY_W),
+      .DEPTH (DEPTH),
+      .ADDR_W(PTR_W)
+  ) u_ram (
+      .clk  (clk),
+      .wen  (write),
+      .waddr(write_ptr_reg),
+      .wdata({push_data, push_mask}),
+      .ren  (read),
+      .raddr(read_ptr_reg),
+      .rdata(read_data)
   );
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      write_ptr_reg <= {PTR_W{1'b0}};
+      read_ptr_reg  <= {PTR_W{1'b0}};
+      count_reg     <= {COUNT_W{1'b0}};
+      reading_reg   <= 1'b0;
+    end else begin
+      if (write) begin
+        write_ptr_reg <= (write_ptr_reg == LAST) ? {PTR_W{1'b0}} : write_ptr_reg + 1'b1;
+      end
+      if (read) begin
+        read_ptr_reg <= (read_ptr_reg == LAST) ? {PTR_W{1'b0}} : read_ptr_reg + 1'b1;
+      end
+      count_reg   <= count_reg + {{(COUNT_W - 1) {1'b0}}, write} - {{(COUNT_W - 1) {1'b0}}, read};
+      reading_reg <= read;
+    end
+  end
+
+  // head entry: the oldest skid entry, else the word the RAM returns in this cycle
+  wire queued = (skid_count_reg != {SKID_W{1'b0}}) || reading_reg;
+  wire [ENTRY_W-1:0] head_entry = (skid_count_reg != {SKID_W{1'b0}}) ?
+      skid_data_reg[0+:ENTRY_W] : read_data;
 
   wire [LANES-1:0] left = queued ? (head_entry[LANES-1:0] & ~taken_reg) : {LANES{1'b0}};
 
@@ -94,9 +129,8 @@ module kb_supd_results #(
     end
   end
 
-  assign advance = queued && ((left & ~moved) == {LANES{1'b0}});
+  wire advance = queued && ((left & ~moved) == {LANES{1'b0}});
 
-  // entries count until the cycle after they leave, dead ones included
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       taken_reg <= {LANES{1'b0}};
@@ -107,14 +141,39 @@ module kb_supd_results #(
     end
   end
 
+  // skid entries in age order: those held, the word read in the last cycle, then a bypassed push
+  reg [(SKID+1)*ENTRY_W-1:0] line;
+  reg [          SKID_W-1:0] line_count;
+  reg                        line_start;
+
+  always @(*) begin : skid_line
+    line = {(SKID + 1) * ENTRY_W{1'b0}};
+    line[0+:SKID*ENTRY_W] = skid_data_reg;
+    line_count = skid_count_reg;
+    if (reading_reg) begin
+      line[line_count*ENTRY_W+:ENTRY_W] = read_data;
+      line_count = line_count + 1'b1;
+    end
+    if (bypass) begin
+      line[line_count*ENTRY_W+:ENTRY_W] = {push_data, push_mask};
+      line_count = line_count + 1'b1;
+    end
+    line_start = advance;
+  end
+
   always @(posedge clk) begin
-    if (!rst_n) begin
-      count_reg <= {COUNT_W{1'b0}};
+    if (!rst_n || clear) begin
+      skid_count_reg <= {SKID_W{1'b0}};
     end else begin
-      count_reg <= count_reg + {{(COUNT_W - 1) {1'b0}}, push} - {{(COUNT_W - 1) {1'b0}}, leave};
+      skid_count_reg <= line_count - {{(SKID_W - 1) {1'b0}}, line_start};
     end
   end
 
-  assign count = count_reg;
+  always @(posedge clk) begin
+    skid_data_reg <= line_start ? line[ENTRY_W+:SKID*ENTRY_W] : line[0+:SKID*ENTRY_W];
+  end
+
+  assign count   = count_reg;
+  assign holding = queued;
 
 endmodule

@@ -6,7 +6,7 @@ depth 6
 smtbmc boolector
 
 [script]
-read_slang -I . kb_rom_h_stub.v kb_credit_queue.v kb_supd_derive.v kb_supd_results.v kb_supd_judge.v kb_supd_apply.v kb_supd_wqueue.v kb_supd_flip.v kb_supd_carrier.v kb_supd.v kb_supd_proof_chk.sv kb_supd_proof.sv --top kb_supd_proof
+read_slang -I . kb_rom_h_stub.v kb_ram_1r1w.v kb_supd_derive.v kb_supd_results.v kb_supd_judge.v kb_supd_apply.v kb_supd_wqueue.v kb_supd_flip.v kb_supd_carrier.v kb_supd.v kb_supd_proof_chk.sv kb_supd_proof.sv --top kb_supd_proof
 prep -top kb_supd_proof
 # out-of-range part-selects of free window inputs read as x; let them take any value
 setundef -anyseq
@@ -14,7 +14,7 @@ setundef -anyseq
 [files]
 kb_defs.vh rtl/include/kb_defs.vh
 kb_rom_h_stub.v dv/formal/supd/kb_rom_h_stub.v
-kb_credit_queue.v rtl/common/kb_credit_queue.v
+kb_ram_1r1w.v rtl/ram/kb_ram_1r1w.v
 kb_supd_derive.v rtl/core/kb_supd_derive.v
 kb_supd_results.v rtl/core/kb_supd_results.v
 kb_supd_judge.v rtl/core/kb_supd_judge.v
