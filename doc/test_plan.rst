@@ -46,8 +46,8 @@ Unit tests
      - the sharing check of test-sched with weights 10:255:60:31 at the middle size, run alone
      - fails, listed in ``dv/known_failures.txt``
    * - test-supd-credit
-     - the four-carrier case of test-supd in which a carrier's result credits run out, run alone
-     - fails, listed in ``dv/known_failures.txt``
+     - the four-carrier case of test-supd in which a carrier held by its flip credit, beside three carriers streaming 3-flip miscorrections, runs out of result credits and recovers, run alone
+     - passing
    * - test-wmem-guard-carry
      - toggles for the first rows of the next block chosen while the last rows of the retiring block are read, which must land before their retirement reads
      - fails, listed in ``dv/known_failures.txt``

@@ -26,8 +26,7 @@ $(eval $(call SUPD_BUILD,full,510,16,2,1,24))
 
 TESTS += test-supd test-supd-credit
 
-# the credit exhaustion case of the four-carrier build is a known failure, so it runs as a
-# target of its own
+# the credit exhaustion case of the four-carrier build runs as a target of its own
 SUPD_CREDIT_CASE := result credits run out
 
 .PHONY: test-supd test-supd-credit

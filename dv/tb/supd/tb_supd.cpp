@@ -238,6 +238,7 @@ struct Issue {
   int carrier;
   int slot;
   int row;
+  bool gated = false;  // waits for credit_ok like a grant of kb_sched
 };
 
 struct Result {
@@ -672,6 +673,7 @@ class Bench {
         continue;
       }
       Carrier& k = carriers[item.carrier];
+      if (item.gated && !get(top->credit_ok, item.carrier, 1)) continue;
       if (k.in_flight[item.slot * ROWS + item.row]) {
         fail("forced issue of carrier %d slot %d row %d in flight", item.carrier, item.slot,
              item.row);
@@ -2077,20 +2079,66 @@ void case_flush(uint64_t seed) {
 }
 
 // every carrier issues on every lane with skipping off until kb_supd withholds credit_ok
+// three carriers stream 3-flip miscorrections with skipping off, so the fourth is held to its
+// flip share. The fourth fills its window with codewords of exactly three errors and, once five
+// sets are active, decodes them in every lane in every cycle that its credit allows. Each of its
+// entries needs far more flips than its share, so its head is held by the flip credit and its
+// result credits run out.
 void case_credit(uint64_t seed) {
   Bench bench(seed);
   Runner runner(bench);
   runner.wait_clear();
-  for (int c = 0; c < CARRIERS; c++) {
+  const int held = CARRIERS - 1;
+  for (int c = 0; c < held; c++) {
     Carrier& k = bench.carriers[c];
     k.check_residual = false;
     k.skip_off_busy = true;
-    runner.prepare(c, 10, ROWS * 2, false);
+    runner.prepare(c, 10, ROWS * 3, false);
   }
+  Carrier& v = bench.carriers[held];
+  v.mode = Mode::manual;
+  v.check_residual = false;
+  runner.prepare(held, 10, 0, true);
+
+  // rows below ROWS / 2 hold three errors each in columns from ROWS / 2, three to a column, so
+  // every row of every set has exactly three: its own or those of its column in the block before
+  const int half = ROWS / 2;
+  for (auto& entry : v.blocks)
+    for (int r = 0; r < half; r++)
+      for (int e = 0; e < 3; e++) entry.second.rx[r * ROWS + half + (r + e * (half / 3)) % half] ^= 1;
+
+  uint64_t first_at = 0, low_at = 0, issued = 0, credit_low = 0;
+  int pointer[LANES] = {};
+  bench.on_cycle = [&](Bench& b) {
+    if (!get(b.top->credit_ok, held, 1)) {
+      credit_low++;
+      if (!low_at) low_at = b.cycle;
+    }
+    if (v.arriving < v.lock_base + 6 && !first_at) return;
+    if (!first_at) first_at = b.cycle;
+    if ((low_at && b.cycle > low_at + 400) || b.cycle > first_at + 3000) return;
+    for (int lane = 0; lane < LANES; lane++) {
+      for (int i = 0; i < SLOTS * RPL; i++) {
+        int p = (pointer[lane] + i) % (SLOTS * RPL);
+        int slot = p / RPL, row = (p % RPL) * LANES + lane;
+        if (row >= ROWS || !v.set_active(slot) || v.in_flight[slot * ROWS + row]) continue;
+        b.forced.push_back({held, slot, row, true});
+        pointer[lane] = (p + 1) % (SLOTS * RPL);
+        issued++;
+        break;
+      }
+    }
+  };
   runner.run(true);
+  bench.on_cycle = nullptr;
+  std::printf("  carrier %d: %llu forced decodes offered, credit_ok low in %llu cycles\n", held,
+              static_cast<unsigned long long>(issued),
+              static_cast<unsigned long long>(credit_low));
   bool low = false;
   for (int c = 0; c < CARRIERS; c++) low = low || bench.carriers[c].credit_low_seen;
   if (!low) fail("credit_ok never fell");
+  if (!credit_low) fail("credit_ok of carrier %d never fell", held);
+  if (!get(bench.top->credit_ok, held, 1)) fail("carrier %d ends without credit_ok", held);
   report(bench);
 }
 
