@@ -140,7 +140,7 @@ The delta of an apply stage entry is h(j) of every flip lane of the result for a
 Checks
 ------
 
-``kb_supd_chk`` is bound to every apply path. It recomputes the writes of each applied result from its positions and the window state, with its own h(j), and follows each to its port. It asserts that every write offered to kb_wmem was sent by a result of the same carrier and leaves within S_LAT, that no write is lost, that the writes held per bank equal those validated and not yet offered, that no bank ever holds more writes than credits, that no flip lands on a retired bit or twice on one bit in a cycle, that a judged result waits only for its own release register, which leaves in the carrier's turn, that the flip credit is never overspent and holds a head for at most two cycles, and that the carrier loses credit_ok only after its own head was held or a return cycle brought more results than one cycle judges. ``kb_supd_top_chk`` asserts one decode in flight per codeword, one release per decode, and that the turns on port 1 follow the rotation above. The cover points of the specification (cov_flip_credit_hold, cov_stale_discard, cov_cross_forming, cov_cross_out, cov_same_bit, cov_flush_in_flight, cov_multi_validate) sit in ``kb_supd_chk``.
+``kb_supd_chk`` is bound to every apply path. It recomputes the writes of each applied result from its positions and the window state, with its own h(j), and follows each to its port. It asserts that every write offered to kb_wmem was sent by a result of the same carrier and leaves within S_LAT, that no write is lost, that the writes held per bank equal those validated and not yet offered, that no bank ever holds more writes than credits, that no flip lands on a retired bit or twice on one bit in a cycle, that a judged result waits only for its own release register, which leaves in the carrier's turn, that the flip credit is never overspent and holds a head for at most two cycles, that the result credits, the entries in the result RAM and the issue cycles in flight add up to ENTRIES, that no entry is written to a full RAM or read from an empty one, and that the carrier loses credit_ok only after its own head was held or a return cycle brought more results than one cycle judges. ``kb_supd_top_chk`` asserts one decode in flight per codeword, one release per decode, and that the turns on port 1 follow the rotation above. The cover points of the specification (cov_flip_credit_hold, cov_stale_discard, cov_cross_forming, cov_cross_out, cov_same_bit, cov_flush_in_flight, cov_multi_validate) sit in ``kb_supd_chk``.
 
 Formal
 ------
