@@ -64,6 +64,7 @@ constexpr int Q_W = clog2((ROWS + LANES - 1) / LANES);
 constexpr int RPL = 1 << Q_W;
 constexpr int ADDR_W = SLOT_W + Q_W;
 constexpr int LANE_W = clog2(LANES);
+constexpr int JUDGE = 4;  // results of a carrier judged per cycle, KB_JUDGE
 constexpr int CARRIER_W = CARRIERS > 1 ? clog2(CARRIERS) : 1;
 constexpr int SIDE_W = CARRIER_W + EPOCH_W + SLOT_W + GEN_W + Q_W;
 constexpr int COUNT_W = clog2(LANES + 1);
@@ -1479,6 +1480,19 @@ bool released(Bench& bench, int c, int slot, int row) {
              Bench::addr_of(slot, row);
 }
 
+// a result of carrier c for this codeword is judged in this cycle
+bool judged_now(Bench& bench, int c, int slot, int row) {
+  for (int i = 0; i < JUDGE; i++) {
+    int index = c * JUDGE + i;
+    if (get(bench.top->judged, index, 1) &&
+        static_cast<int>(get(bench.top->judged_lane, index * LANE_W, LANE_W)) == lane_of(row) &&
+        static_cast<int>(get(bench.top->judged_addr, index * ADDR_W, ADDR_W)) ==
+            Bench::addr_of(slot, row))
+      return true;
+  }
+  return false;
+}
+
 // results validated in every cycle from win_leave - SPAN to win_leave + SPAN, for every
 // forming slot, from a left-half flip and a right-half flip of chosen set ages (age 0 is the
 // set that leaves), and every error must end corrected
@@ -1543,13 +1557,13 @@ void case_window_edge(int rounds) {
     }
   }
 
-  // lag from an issue to the release of its corrected result
+  // lag from an issue to the judgment of its corrected result
   d.blocks(6);
   Planted& cal = planted[calibration];
   uint64_t forced_at = d.bench.cycle;
   int lag = -1;
   d.bench.on_cycle = [&](Bench& bench) {
-    if (lag < 0 && released(bench, d.c, d.slot(cal.set), cal.issued_row))
+    if (lag < 0 && judged_now(bench, d.c, d.slot(cal.set), cal.issued_row))
       lag = static_cast<int>(bench.cycle - forced_at);
   };
   d.force(cal.set, cal.issued_row);
@@ -1579,10 +1593,9 @@ void case_window_edge(int rounds) {
     d.bench.on_cycle = [&](Bench& bench) {
       if (k.leave && !leave_at) leave_at = bench.cycle;
       for (Planted* p : list) {
-        // a corrected result is released two cycles after its validation
-        if (bench.cycle + lag == predicted + p->offset + 2)
+        if (bench.cycle + lag == predicted + p->offset)
           bench.forced.push_back({d.c, d.slot(p->set), p->issued_row});
-        if (released(bench, d.c, d.slot(p->set), p->issued_row))
+        if (judged_now(bench, d.c, d.slot(p->set), p->issued_row))
           p->releases.push_back(bench.cycle);
       }
     };
@@ -1628,7 +1641,7 @@ void case_window_edge(int rounds) {
              n, forming, p->left ? "left" : "right", p->set, p->block, p->row, p->col,
              d.toggles(p->block, p->row, p->col));
       for (uint64_t cycle : p->releases) {
-        int index = static_cast<int>(cycle - predicted) - 2 + SPAN;
+        int index = static_cast<int>(cycle - predicted) + SPAN;
         if (index >= 0 && index < TARGETS) covered[p->left][index] = 1;
       }
     }
@@ -1636,8 +1649,8 @@ void case_window_edge(int rounds) {
     for (int kind = 0; kind < 2; kind++)
       for (int index = SPAN - 2; index <= SPAN + 2; index++)
         if (!covered[kind][index])
-          fail("window %d: no %s-half result released %d cycles after win_leave", n,
-               kind ? "left" : "right", index - SPAN + 2);
+          fail("window %d: no %s-half result judged %d cycles after win_leave", n,
+               kind ? "left" : "right", index - SPAN);
   }
   d.bench.on_cycle = nullptr;
   d.finish();

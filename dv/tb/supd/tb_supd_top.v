@@ -79,11 +79,17 @@ CARRIERS
     output wire [                                             CARRIERS*24-1:0] ft_valid,
     output wire [                                   CARRIERS*24*`KB_ROW_W-1:0] ft_row,
     output wire [                                   CARRIERS*24*`KB_ROW_W-1:0] ft_col,
-    output wire [                                   CARRIERS*24*`KB_GEN_W-1:0] ft_gen
+    output wire [                                   CARRIERS*24*`KB_GEN_W-1:0] ft_gen,
+
+    // results judged in this cycle, read from each apply path
+    output wire [                                          CARRIERS*`KB_JUDGE-1:0] judged,
+    output wire [                            CARRIERS*`KB_JUDGE*$clog2(LANES)-1:0] judged_lane,
+    output wire [CARRIERS*`KB_JUDGE*(`KB_SLOT_W+$clog2((ROWS+LANES-1)/LANES))-1:0] judged_addr
 );
 
   localparam ADDR_W = `KB_SLOT_W + $clog2((ROWS + LANES - 1) / LANES);
   localparam SLOTS = `KB_SET_SLOTS;
+  localparam LANE_W = $clog2(LANES);
 
   wire [CARRIERS*LANES-1:0] sd_credit;
   wire [   CARRIERS*24-1:0] ft_credit;
@@ -188,6 +194,12 @@ CARRIERS
           .win_leave      (win_leave[c]),
           .win_clearing   (win_clearing[c])
       );
+
+      assign judged[c*`KB_JUDGE+:`KB_JUDGE] = u_supd.g_carrier[c].u_carrier.judged;
+      assign judged_lane[c*`KB_JUDGE*LANE_W+:`KB_JUDGE*LANE_W] =
+          u_supd.g_carrier[c].u_carrier.cand_lane;
+      assign judged_addr[c*`KB_JUDGE*ADDR_W+:`KB_JUDGE*ADDR_W] =
+          u_supd.g_carrier[c].u_carrier.cand_own_addr_reg;
     end
   endgenerate
 
