@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part in it. Each finding below was shown with a concrete failing case, and the architecture was changed to fix it. A second reading of the plan added findings 14 to 17. Findings 18 to 22 come from a review of the later change to the update network, the scheduler pipeline and the memory macros, made after the first build measured one carrier at about 0.7 validated results per cycle and both units short of 400 MHz. Finding 23 comes from a review of the change that states the guard in cycles. The last column names the test or run that covers each finding, or says that it is not yet written.
+The architecture was reviewed before design work by reviewers who had no part in it. Each finding below was shown with a concrete failing case, and the architecture was changed to fix it. A second reading of the plan added findings 14 to 17. Findings 18 to 22 come from a review of the later change to the update network, the scheduler pipeline and the memory macros, made after the first build measured one carrier at about 0.7 validated results per cycle and both units short of 400 MHz. Findings 25 and 26 come from a review of the move of the result queue to a RAM macro, and finding 28 was found in the built four-carrier design. The last column names the test or run that covers each finding, or says that it is not yet written.
 
 .. list-table::
    :header-rows: 1
@@ -127,3 +127,18 @@ The architecture was reviewed before design work by reviewers who had no part in
      - high
      - The guard is stated in cycles. Row r of a block counts as retired from L = 27 cycles before its scheduled read, for every block whose timer is armed, so it moves through read gaps and across the block boundary. kb_out sends a guard strobe for each row L + 1 cycles before its read, kb_wmem shows the guard block and its retired rows from the strobes, and the model uses the same rule.
      - make test-wmem-guard-carry (toggles for rows 0 to 25 of the next block validated in every cycle from the last rows of a block's reads through read gaps of 0, 20 and 200 cycles), make test-supd at full size (guard carry cases: results for rows 0 to 25 of the next block validated in every cycle of read gaps of 0, 20 and 200 cycles, each applied exactly when its row is not yet retired), the kb_wmem_chk assertions toggle_before_read and read_retired_in_time in every test that binds the checker, the kb_out_chk assertion reads_follow_guard, make test-model (guard cases). The top-level case with errors packed at block boundaries is not yet written.
+   * - 25
+     - If the result RAM fills one entry per return cycle with a correction while credits count results, or the credit check sits in the lagging ranking, a carrier is granted into a full RAM. Entries are overwritten or the pointers wrap, results never release their in-flight bits, and those codewords are never decoded again.
+     - high
+     - One credit is one RAM entry, taken for every issue cycle of the carrier and returned when the return cycle writes nothing to the RAM or when its entry is read out of it. ENTRIES covers the grant-to-credit round trip plus a backlog of 10 entries. The credit register is in kb_supd, one cycle behind the grant stage of kb_sched, and credit_ok keeps one credit for the decision of the current cycle.
+     - kb_supd_chk assertions that the credits, the entries in the RAM and the issue cycles in flight add up to ENTRIES and that no entry is written to a full RAM, run by make test-supd; make test-supd-credit (a carrier held by its flip credit while three others stream 3-flip miscorrections runs out of credits and recovers)
+   * - 26
+     - One prefetch register after a synchronous macro cannot deliver an entry every cycle. The read of the next entry must be issued before the judge's take is known, which either puts the judge decision on the macro address path or halves the drain rate below the arrival rate.
+     - medium
+     - A two-entry skid FIFO between the RAM and the judge. Reads are issued while its entries plus the read in flight are fewer than two, the word read is the head entry when the skid FIFO is empty, and a new entry bypasses the RAM when the RAM is empty.
+     - make test-supd (validation rate of one carrier, at least 3 results per cycle), make test-top-rate (judged results per cycle and cycles without credit). The timing of the read path (make syn-supd) has not been measured.
+   * - 28
+     - The second release port of a lane was shared by the carriers in rotation. A judged result waits in its lane's release register until the port is free, so the releases of other carriers delayed a carrier's judging, release and next issue by up to three cycles, depending on their traffic.
+     - medium
+     - Port 1 of lane l belongs to carrier (t + l) mod CARRIERS in cycle t, a fixed rotation that no carrier's state changes, so a carrier's judging waits only on its own release register. A port per carrier and lane at kb_sched would remove the wait for the turn.
+     - make test-supd (judged releases of one carrier leave at the same offsets from their issue beside idle carriers and beside three carriers streaming corrections), kb_supd_chk and kb_supd_top_chk assertions that a judged result waits only for its own release register and that the turns follow the rotation

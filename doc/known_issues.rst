@@ -9,7 +9,6 @@ Failing and blocked tests
 Each target below runs in CI, is listed in ``dv/known_failures.txt`` and does not fail the run.
 
 * ``test-top-sharing-extreme``: with all four carriers saturated and weights 0, 255, 8 and 32, the carriers with weights 255, 8 and 32 were within 5% of their shares, but the carrier with weight 0 received 1,294 spare slots in 64 intervals where its share is none, from the floor-group slots past its floor that the lagging ranking allowed. kb_sched now stops floor grants at exactly the floor and gives a carrier of weight 0 no spare slot while a weighted carrier has a checked candidate in the lane (doc/sched.rst), but the top-level case has not been run again since.
-* ``test-supd-credit``: the four-carrier case "result credits run out" of test-supd no longer reaches the path it was written for. The result queue of kb_supd now counts issue cycles in flight and entries of corrected results, and the case's heavy errors give too few corrected results per cycle to fill 24 entries, so credit_ok never falls. It needs traffic that holds a carrier's head by its flip credit for long stretches.
 
 * ``test-top-bp-limit``: the client of carrier 1 stalls for 250 cycles (below a BP_LIMIT of 300) in its third delivered block and for 600 cycles in its seventh, and is always ready otherwise. Expected: the words that arrive while the 64-word buffer is full are dropped, so the kept words of each block are one prefix and one suffix in order. Seen: one more word is dropped one word after the first word admitted once the client returned (kept words 0-363, 550 and 552-951 of the first block, 0-113, 643 and 645-951 of the second), although the buffer drains one word per cycle by then. CLIENT_DROP (717) equals the words missing, BACKPRESSURE and DROP behave as specified, and the line never stalls.
 * ``test-top-tx-disable``: TX_CFG of carrier 3 is cleared in service and set again in the first cycle after the disable applies, which is while the transmitter is disabled. Expected: the enable applies at the next interval start and the first line word leaves 16 + 12 = 28 cycles after it. Seen: PENDING clears at that interval start, and the first line word leaves 29 cycles after the cycle in which kb_sched raises interval_start, with the right pacing, SEQUENCE 0 and data. The specification does not say whether a setting applied at an interval start takes effect in that cycle or the next (the transmit disable takes effect in the cycle after a block start), so the specification must fix the cycle before the case or the design is changed.
@@ -29,9 +28,7 @@ Missed targets and weaknesses
 * The correction target table of the specification was produced by ``make ber`` with the earlier guard, which counted 16 rows ahead of the read position and held rows 0 to 15 of block 0 from lock. The model now retires rows by cycle, and the grid has not been run again with it.
 * kb_sched has no full-size timing figure. ``make syn-sched`` at full size was tried twice on the pipelined design before the scan was split and stopped both times (a SAT pass of Yosys that did not finish, then the out-of-memory killer during technology mapping), and it has not been run since. At 4 carriers, 4 lanes and 128 rows (interval 975, floor 960), which keeps the 192 positions of a lane and the four-carrier ranking, ``syn/unit.sh -nordff -place`` with Yosys's synth run with -noshare (a change made to a copy of the script for the run, because the share pass had stalled on kb_sched) gives 130,686 cells and a worst setup slack of +130 ps at 2.5 ns after placement and buffering. The worst path runs from the SKIP_OFF input to the refill register of kb_sched_arb, and the worst register-to-register path (+182 ps) from the registered SKIP_OFF through the search stage of a lane into its row register. Before the scan was split the same size missed by 1,930 ps.
 * The timing of the redesigned kb_supd is not known. ``make syn-supd`` was started twice on the redesigned RTL, and both ended in Yosys (the first was killed after 40 minutes, the second was stopped after 35 minutes to free the shared machine), so there is no slack or cell count. The longest path expected is the judging cycle, from the candidate registers through the window checks, the bank room and the flip credit of four serial candidates to the apply stage, the release registers and the change bits. The design it replaced missed by 1,315 ps with 515,524 cells.
-* The result queue of kb_supd holds 24 entries of 16 result slots per carrier in flops (about 17,000 bits per carrier), not in a RAM macro, and takes at most one entry (one return cycle) per cycle. A backlog of entries with few results each therefore drains only in cycles in which the carrier has no new corrected result.
 * The flip budget of 8 per cycle is a rate. Each carrier banks up to 4 flips, so the four carriers together can apply up to 16 flips in one cycle, and at most 8 N + 16 in any N cycles.
-* The second release port of a lane is shared by the carriers in rotation. A carrier whose judged result still waits for its lane's port cannot judge the next result of that lane, so another carrier's releases can delay it by up to three cycles. This is the one coupling between carriers besides the flip budget, and the floor statement of the specification does not allow for it. No test has shown it to cost a floor slot.
 * With skipping on, a loaded carrier at 4.0e-3 has credit_ok low in about half of its cycles in its first blocks after lock (``test-top-line-stop``: 914 to 1,644 slots per interval, credit_ok low in 3,859 cycles of 8 intervals; ``test-top-relock``: 0 to 1,700 slots per interval after the relock). Those carriers deliver clean blocks, and with skipping off the rate case loses no floor slot (``test-top-rate``), but no test measures whether a carrier with skipping on is held below its floor while it has ready work.
 * ``make formal-supd`` is bounded at 6 cycles from reset, which reaches the write queues but not a full queue. Step 6 of a deeper run did not finish within 15 minutes. ``make formal-sched`` is bounded at depth 28, which covers the first interval after reset at the proof size with two helper lemmas and the readiness of every lane assumed at the candidate level. Later intervals are checked only in simulation (a_floor_met in kb_sched_chk).
 * Coverage. The top-level model counts cover points only, because its line-instrumented build took over an hour on this machine, so the line and branch figures of ``make coverage`` come from the unit tests alone. The four-carrier and full-size kb_supd models count cover points only as well, because their line-instrumented builds were the longest of the unit tests.
@@ -45,6 +42,7 @@ Verification notes
 
 * ``test-top-contention`` plants a miscorrection into rows 0 to 15 of block 0 and checks that every decode of it before set 2 is active is rejected, because the earlier guard counted those rows as retired from lock. With the guard in cycles they count as retired only from 27 cycles before their reads, so that check no longer follows from the specification. The case has not been run since the change.
 
+* The top-level cases have not been run since kb_supd gave each carrier a fixed turn on the judged release port and moved its result queue to a RAM with a skid FIFO, so the figures of ``test-top-rate`` in the README (0.536 judged results per cycle, fewest slots in an interval 9,488) were measured on the design before. ``test-top-rate``, ``test-top-correct4`` and ``test-top-isolation`` must be run on the current design. The cases of ``test-supd`` at all four sizes, the result credit case and ``make formal-supd`` pass on it.
 * Verilator 5.052 can evaluate ``$past``, ``$stable``, ``$rose``, ``$fell``, ``$changed`` and the antecedent of ``|=>`` with the first iteration's value when the operand is a wire or register declared inside a generate loop, and such a property can then miss a fault on any other iteration. Port bits indexed by the genvar and ``##N`` delays are evaluated correctly. Every bound checker was read for this pattern when it was written, and loop properties compare registered copies of each iteration under ``|->``. The checkers of the rebuilt kb_sched and kb_supd have not been read again for it.
 * The waiver of m11 rests on reasoning rather than a proof.
 * The supd window-edge case runs only at 64 rows with one carrier.

@@ -1,7 +1,7 @@
 Update network (kb_supd)
 ========================
 
-kb_supd applies the engine results of all carriers to their windows. Each carrier has its own apply path (``kb_supd_carrier``), and the paths share nothing except the flip budget (``kb_supd_flip``) and the second release port toward kb_sched. An apply path holds the carrier's corrected results in a result queue, judges up to four of them per cycle in the serial order, and puts every write of an applied result into a per-bank write queue in kb_supd, from which the writes leave for kb_wmem one per bank and cycle. Results without a correction release their codeword on port 0 two cycles after res_valid.
+kb_supd applies the engine results of all carriers to their windows. Each carrier has its own apply path (``kb_supd_carrier``), and the paths share nothing except the flip budget (``kb_supd_flip``). An apply path holds the carrier's corrected results in a result queue, judges up to four of them per cycle in the serial order, and puts every write of an applied result into a per-bank write queue in kb_supd, from which the writes leave for kb_wmem one per bank and cycle. Results without a correction release their codeword on port 0 two cycles after res_valid.
 
 Parameters and constants
 ------------------------
@@ -62,9 +62,15 @@ rejected         out    CARRIERS x log2(LANES + 1)     rejected results of the c
 Result queue
 ------------
 
-A return cycle with at least one corrected, current result of a carrier writes one entry of LANES slots and a slot mask, so the queue has a single write port. Each slot holds q, slot, generation, count and the three positions. The head entry hands its next four results in lane order to the candidate registers, and the entry is retired once every slot has left it. A carrier takes at most one entry per cycle from the queue.
+A return cycle with at least one corrected, current result of a carrier makes one entry of LANES slots and a slot mask. Each slot holds q, slot, generation, count and the three positions. Entries wait in a 1R1W RAM of ENTRIES words through ``kb_ram_1r1w`` (LANES (RESULT_W + 1) bits wide, 720 bits at full size, which maps to sixteen fakeregfile_32x46 macros per carrier), so the queue has one write port and one read port.
 
-Results of one issue cycle return in one cycle, so the carrier counts its issue cycles in flight. credit_ok is asserted while in-flight issue cycles + queued entries + an issue in this cycle + 1 <= ENTRIES. A flush empties the queue but not the in-flight count, which drains as the old results return.
+A two-entry skid FIFO sits between the RAM and the judge. A read of the oldest RAM entry is issued in every cycle in which the skid entries plus the read in flight number fewer than two, so the read address never depends on what the judge takes in that cycle. The word read arrives one cycle later and joins the skid FIFO, and when the skid FIFO is empty it is the head entry in that cycle. A new entry goes straight into the skid FIFO, without a RAM write, when the RAM is empty and the skid FIFO and the read in flight leave room for it. The head entry hands its next four results in lane order to the candidate registers, and it leaves the skid FIFO once every slot has left it. The queue therefore delivers one entry per cycle while the judge takes one per cycle, whether or not new results arrive.
+
+One result credit is one RAM entry. Each issue cycle of the carrier takes a credit, and the credit comes back when its return cycle writes nothing to the RAM (no corrected, current result, or an entry that bypassed the RAM), or when its entry is read out of the RAM. A flush empties the RAM and the skid FIFO and returns the credits of the dropped entries, and issue cycles still in flight return theirs as their results come back. The credits, the entries in the RAM and the issue cycles in flight always add up to ENTRIES, so no return cycle finds the RAM full.
+
+Issue events come one cycle after the grant decision that saw credit_ok, so credit_ok is asserted while the credit register, less the issue event of this cycle, holds at least one credit for the decision of this cycle. From a grant to the credit_ok that sees its credit again takes 13 cycles when the return cycle bypasses the RAM or has nothing to queue (the issue event, RD_LAT, the engine, the result stage and the credit register), and 14 cycles through the RAM. ENTRIES = 24 covers that round trip and leaves a backlog of 10 entries in the RAM before a carrier granted in every cycle loses credit_ok.
+
+The skid FIFO, the candidate registers, the release registers and the change bits are flops. The change bits are 3,072 bits per carrier at full size, below the 4,096 bits from which arrays go to macros, and every cycle sets up to 16 of them at arbitrary addresses and clears up to 16, which no macro port can serve. No other array of kb_supd exceeds 4,096 bits.
 
 Judging
 -------
@@ -75,7 +81,12 @@ The candidates are judged in the serial order (return cycle, then lane). Candida
 * its change bit is clear, after every delta validated before it, including those of earlier candidates of this cycle,
 * none of its bits is retired.
 
-Otherwise it is discarded, and its release sets dirty while its set is still in the window. The release of a judged result leaves on port 1 of its lane in rotation among the carriers.
+Otherwise it is discarded, and its release sets dirty while its set is still in the window.
+
+Releases
+--------
+
+A judged result waits in the release register of its lane until the carrier's turn on port 1 of that lane. In cycle t, counted from the end of reset, port 1 of lane l belongs to carrier (t + l) mod CARRIERS, and the register leaves in that cycle. The turns follow this fixed rotation whatever any carrier holds, so a release waits at most CARRIERS - 1 cycles, and the judging, release and next issue of a carrier never depend on the state of another carrier. The cost is a wait for the turn even when the other carriers have nothing to release. kb_sched takes the two release ports of a lane with a carrier field, so the lane port is divided in time. A port per carrier and lane at kb_sched would remove the wait.
 
 Change bits
 -----------
@@ -129,7 +140,7 @@ The delta of an apply stage entry is h(j) of every flip lane of the result for a
 Checks
 ------
 
-``kb_supd_chk`` is bound to every apply path. It recomputes the writes of each applied result from its positions and the window state, with its own h(j), and follows each to its port. It asserts that every write offered to kb_wmem was sent by a result of the same carrier and leaves within S_LAT, that no write is lost, that the writes held per bank equal those validated and not yet offered, that no bank ever holds more writes than credits, that no flip lands on a retired bit or twice on one bit in a cycle, that the flip credit is never overspent and holds a head for at most two cycles, and that the carrier loses credit_ok only after its own head was held or a return cycle brought more results than one cycle judges. ``kb_supd_top_chk`` asserts one decode in flight per codeword and one release per decode. The cover points of the specification (cov_flip_credit_hold, cov_stale_discard, cov_cross_forming, cov_cross_out, cov_same_bit, cov_flush_in_flight, cov_multi_validate) sit in ``kb_supd_chk``.
+``kb_supd_chk`` is bound to every apply path. It recomputes the writes of each applied result from its positions and the window state, with its own h(j), and follows each to its port. It asserts that every write offered to kb_wmem was sent by a result of the same carrier and leaves within S_LAT, that no write is lost, that the writes held per bank equal those validated and not yet offered, that no bank ever holds more writes than credits, that no flip lands on a retired bit or twice on one bit in a cycle, that a judged result waits only for its own release register, which leaves in the carrier's turn, that the flip credit is never overspent and holds a head for at most two cycles, that the result credits, the entries in the result RAM and the issue cycles in flight add up to ENTRIES, that no entry is written to a full RAM or read from an empty one, and that the carrier loses credit_ok only after its own head was held or a return cycle brought more results than one cycle judges. ``kb_supd_top_chk`` asserts one decode in flight per codeword, one release per decode, and that the turns on port 1 follow the rotation above. The cover points of the specification (cov_flip_credit_hold, cov_stale_discard, cov_cross_forming, cov_cross_out, cov_same_bit, cov_flush_in_flight, cov_multi_validate) sit in ``kb_supd_chk``.
 
 Formal
 ------

@@ -46,8 +46,8 @@ Unit tests
      - the sharing check of test-sched with weights 10:255:60:31 at the middle size, run alone
      - passing
    * - test-supd-credit
-     - the four-carrier case of test-supd in which a carrier's result credits run out, run alone
-     - fails, listed in ``dv/known_failures.txt``
+     - the four-carrier case of test-supd in which a carrier held by its flip credit, beside three carriers streaming 3-flip miscorrections, runs out of result credits and recovers, run alone
+     - passing
    * - test-wmem-guard-carry
      - toggles for rows 0 to 25 of the next block chosen in every cycle from the last rows of a block's reads through read gaps of 0, 20 and 200 cycles, each offered 7 cycles later, which must land before their retirement reads
      - passing

@@ -45,8 +45,17 @@ module kb_supd_chk #(
     input wire [       LANES*ROOM_W-1:0] sd_held,
     input wire [`KB_FT_BANKS*ROOM_W-1:0] ft_held,
 
+    input wire [LANES-1:0] release_valid_reg,
+    input wire [LANES-1:0] release_turn,
+    input wire [LANES-1:0] release_grant,
+
     input wire [COUNT_W-1:0] entry_count,
-    input wire [COUNT_W-1:0] in_flight_reg,
+    input wire               entry_write,
+    input wire               entry_read,
+    input wire               entry_holding,
+    input wire [COUNT_W-1:0] credit_reg,
+    input wire               issued,
+    input wire               returned,
     input wire               credit_ok,
     input wire [  LANES-1:0] push_valid,
 
@@ -423,11 +432,26 @@ module kb_supd_chk #(
         ft_held[b*ROOM_W+:ROOM_W] <= `KB_WRITE_DEPTH);
   end
 
-  // a result entry per return cycle, and never more than the queue holds
-  assert property (@(posedge clk) disable iff (!rst_n) int'(entry_count) <= ENTRIES);
+  // a carrier's judging never waits on another carrier: a judged result waits only for the
+  // release register of its lane, which leaves in the carrier's own turn on the lane port, and
+  // kb_supd_top_chk asserts that the turns follow a fixed rotation
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_grant == (release_valid_reg & release_turn & {LANES{!flush}}));
+  for (genvar i = 0; i < V; i++) begin : g_release_wait
+    wire [LANE_W-1:0] lane = cand_entry_reg[i*ENTRY_W+E_LANE+:LANE_W];
+    assert property (@(posedge clk) disable iff (!rst_n)
+        judged[i] |-> !release_valid_reg[lane] || release_grant[lane]);
+  end
+
+  // row 25 of the review: one result credit is one entry of the result RAM, so the credits, the
+  // entries in the RAM and the issue cycles whose results have not returned always add up to the
+  // depth, and no entry is written to a full RAM. The occupancy and the issue cycles in flight
+  // are counted here from the strobes.
+  int   occupancy;
+  int   outstanding;
 
   // row 5 of the review: a carrier loses credit only through its own results. The causes are
-  // its head held by its flip credit, by its own write queues or by a busy release port, a
+  // its head held by its flip credit, by its own write queues or by its own release register, a
   // return cycle with more results than one cycle judges, and its own flush. Each cause counts
   // until the result queue has drained.
   logic cause_reg;
@@ -436,16 +460,42 @@ module kb_supd_chk #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      cause_reg <= 1'b0;
-    end else if (flush || head_held || wide_entry) begin
-      cause_reg <= 1'b1;
-    end else if (entry_count == 0 && !(|cand_valid_reg)) begin
-      cause_reg <= 1'b0;
+      occupancy   = 0;
+      outstanding = 0;
+    end else begin
+      assert (int'(credit_reg) + occupancy + outstanding == ENTRIES)
+      else
+        $error(
+            "kb_supd: %0d result credits, %0d entries in the RAM and %0d issue cycles in flight for a depth of %0d",
+            credit_reg,
+            occupancy,
+            outstanding,
+            ENTRIES
+        );
+      assert (int'(entry_count) == occupancy)
+      else $error("kb_supd: result RAM counts %0d entries, %0d written", entry_count, occupancy);
+      assert (!entry_write || occupancy < ENTRIES)
+      else $error("kb_supd: result entry written to a full RAM");
+      assert (!entry_read || occupancy > 0)
+      else $error("kb_supd: result entry read from an empty RAM");
+      assert (credit_ok || cause_reg || flush || outstanding + 2 > ENTRIES)
+      else $error("kb_supd: credit_ok low without a cause of the carrier's own");
+      occupancy   = flush ? 0 : occupancy + int'(entry_write) - int'(entry_read);
+      outstanding = outstanding + int'(issued) - int'(returned);
+      assert (outstanding >= 0)
+      else $error("kb_supd: return cycle without an issue cycle in flight");
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !credit_ok |-> cause_reg || flush || (int'(in_flight_reg) + 2 > ENTRIES));
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cause_reg <= 1'b0;
+    end else if (flush || head_held || wide_entry) begin
+      cause_reg <= 1'b1;
+    end else if (entry_count == 0 && !entry_holding && !(|cand_valid_reg)) begin
+      cause_reg <= 1'b0;
+    end
+  end
 
   // cover points
   cov_flip_credit_hold :
@@ -460,7 +510,7 @@ module kb_supd_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) same_bit);
   cov_flush_in_flight :
   cover property (@(posedge clk) disable iff (!rst_n)
-      flush && (entry_count != 0 || (|cand_valid_reg) || in_flight_reg != 0));
+      flush && (entry_count != 0 || entry_holding || (|cand_valid_reg) || outstanding != 0));
   cov_multi_validate :
   cover property (@(posedge clk) disable iff (!rst_n) $countones(applied) >= 3);
 
@@ -484,8 +534,38 @@ module kb_supd_top_chk #(
 
     input wire [          2*LANES-1:0] rel_valid,
     input wire [2*LANES*CARRIER_W-1:0] rel_carrier,
-    input wire [   2*LANES*ADDR_W-1:0] rel_addr
+    input wire [   2*LANES*ADDR_W-1:0] rel_addr,
+
+    input wire [LANES*CARRIER_W-1:0] turn_reg,
+    input wire [ CARRIERS*LANES-1:0] release_turn
 );
+
+  // port 1 of lane l belongs to carrier (t + l) mod CARRIERS in cycle t after reset, whatever any
+  // carrier holds, and to exactly one carrier in every cycle
+  int turn_cycle;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      turn_cycle = 0;
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        int owner;
+        owner = (turn_cycle + lane) % CARRIERS;
+        assert (int'(turn_reg[lane*CARRIER_W+:CARRIER_W]) == owner)
+        else
+          $error(
+              "kb_supd: port 1 of lane %0d belongs to carrier %0d, expected %0d",
+              lane,
+              turn_reg[lane*CARRIER_W+:CARRIER_W],
+              owner
+          );
+        for (int c = 0; c < CARRIERS; c++)
+        assert (release_turn[c*LANES+lane] == (c == owner))
+        else $error("kb_supd: turn of carrier %0d on lane %0d", c, lane);
+      end
+      turn_cycle = (turn_cycle + 1) % CARRIERS;
+    end
+  end
 
   // one decode of a codeword at a time, and one release per decode
   bit in_flight[CARRIERS][LANES][1<<ADDR_W];
@@ -535,15 +615,17 @@ bind kb_supd kb_supd_top_chk #(
     .CARRIER_W(CARRIER_W),
     .ADDR_W   (ADDR_W)
 ) u_kb_supd_top_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .flush      (flush),
-    .iss_valid  (iss_valid),
-    .iss_carrier(iss_carrier),
-    .iss_addr   (iss_addr),
-    .rel_valid  (rel_valid),
-    .rel_carrier(rel_carrier),
-    .rel_addr   (rel_addr)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .flush       (flush),
+    .iss_valid   (iss_valid),
+    .iss_carrier (iss_carrier),
+    .iss_addr    (iss_addr),
+    .rel_valid   (rel_valid),
+    .rel_carrier (rel_carrier),
+    .rel_addr    (rel_addr),
+    .turn_reg    (turn_reg),
+    .release_turn(release_turn)
 );
 
 bind kb_supd_carrier kb_supd_chk #(
@@ -582,8 +664,16 @@ bind kb_supd_carrier kb_supd_chk #(
     .flip_held        (flip_held),
     .sd_held          (sd_held),
     .ft_held          (ft_held),
+    .release_valid_reg(release_valid_reg),
+    .release_turn     (release_turn),
+    .release_grant    (release_grant),
     .entry_count      (entry_count),
-    .in_flight_reg    (in_flight_reg),
+    .entry_write      (entry_write),
+    .entry_read       (entry_read),
+    .entry_holding    (entry_holding),
+    .credit_reg       (credit_reg),
+    .issued           (issued),
+    .returned         (returned),
     .credit_ok        (credit_ok),
     .push_valid       (push_valid),
     .sd_valid         (sd_valid),

@@ -66,6 +66,7 @@ constexpr int Q_W = clog2((ROWS + LANES - 1) / LANES);
 constexpr int RPL = 1 << Q_W;
 constexpr int ADDR_W = SLOT_W + Q_W;
 constexpr int LANE_W = clog2(LANES);
+constexpr int JUDGE = 4;  // results of a carrier judged per cycle, KB_JUDGE
 constexpr int CARRIER_W = CARRIERS > 1 ? clog2(CARRIERS) : 1;
 constexpr int SIDE_W = CARRIER_W + EPOCH_W + SLOT_W + GEN_W + Q_W;
 constexpr int COUNT_W = clog2(LANES + 1);
@@ -240,6 +241,7 @@ struct Issue {
   int carrier;
   int slot;
   int row;
+  bool gated = false;  // waits for credit_ok like a grant of kb_sched
 };
 
 struct Result {
@@ -686,6 +688,7 @@ class Bench {
         continue;
       }
       Carrier& k = carriers[item.carrier];
+      if (item.gated && !get(top->credit_ok, item.carrier, 1)) continue;
       if (k.in_flight[item.slot * ROWS + item.row]) {
         fail("forced issue of carrier %d slot %d row %d in flight", item.carrier, item.slot,
              item.row);
@@ -1513,6 +1516,19 @@ bool released(Bench& bench, int c, int slot, int row) {
              Bench::addr_of(slot, row);
 }
 
+// a result of carrier c for this codeword is judged in this cycle
+bool judged_now(Bench& bench, int c, int slot, int row) {
+  for (int i = 0; i < JUDGE; i++) {
+    int index = c * JUDGE + i;
+    if (get(bench.top->judged, index, 1) &&
+        static_cast<int>(get(bench.top->judged_lane, index * LANE_W, LANE_W)) == lane_of(row) &&
+        static_cast<int>(get(bench.top->judged_addr, index * ADDR_W, ADDR_W)) ==
+            Bench::addr_of(slot, row))
+      return true;
+  }
+  return false;
+}
+
 // results validated in every cycle from win_leave - SPAN to win_leave + SPAN, for every
 // forming slot, from a left-half flip and a right-half flip of chosen set ages (age 0 is the
 // set that leaves), and every error must end corrected
@@ -1577,13 +1593,13 @@ void case_window_edge(int rounds) {
     }
   }
 
-  // lag from an issue to the release of its corrected result
+  // lag from an issue to the judgment of its corrected result
   d.blocks(6);
   Planted& cal = planted[calibration];
   uint64_t forced_at = d.bench.cycle;
   int lag = -1;
   d.bench.on_cycle = [&](Bench& bench) {
-    if (lag < 0 && released(bench, d.c, d.slot(cal.set), cal.issued_row))
+    if (lag < 0 && judged_now(bench, d.c, d.slot(cal.set), cal.issued_row))
       lag = static_cast<int>(bench.cycle - forced_at);
   };
   d.force(cal.set, cal.issued_row);
@@ -1613,10 +1629,9 @@ void case_window_edge(int rounds) {
     d.bench.on_cycle = [&](Bench& bench) {
       if (k.leave && !leave_at) leave_at = bench.cycle;
       for (Planted* p : list) {
-        // a corrected result is released two cycles after its validation
-        if (bench.cycle + lag == predicted + p->offset + 2)
+        if (bench.cycle + lag == predicted + p->offset)
           bench.forced.push_back({d.c, d.slot(p->set), p->issued_row});
-        if (released(bench, d.c, d.slot(p->set), p->issued_row))
+        if (judged_now(bench, d.c, d.slot(p->set), p->issued_row))
           p->releases.push_back(bench.cycle);
       }
     };
@@ -1662,7 +1677,7 @@ void case_window_edge(int rounds) {
              n, forming, p->left ? "left" : "right", p->set, p->block, p->row, p->col,
              d.toggles(p->block, p->row, p->col));
       for (uint64_t cycle : p->releases) {
-        int index = static_cast<int>(cycle - predicted) - 2 + SPAN;
+        int index = static_cast<int>(cycle - predicted) + SPAN;
         if (index >= 0 && index < TARGETS) covered[p->left][index] = 1;
       }
     }
@@ -1670,8 +1685,8 @@ void case_window_edge(int rounds) {
     for (int kind = 0; kind < 2; kind++)
       for (int index = SPAN - 2; index <= SPAN + 2; index++)
         if (!covered[kind][index])
-          fail("window %d: no %s-half result released %d cycles after win_leave", n,
-               kind ? "left" : "right", index - SPAN + 2);
+          fail("window %d: no %s-half result judged %d cycles after win_leave", n,
+               kind ? "left" : "right", index - SPAN);
   }
   d.bench.on_cycle = nullptr;
   d.finish();
@@ -1955,6 +1970,71 @@ void case_flip_starve(uint64_t seed) {
   report(bench);
 }
 
+// one carrier's judged releases against the other three: the victim forces eight corrected
+// results into one lane in consecutive cycles, once beside idle carriers and once while the
+// other three stream corrections with skipping off. Its releases must leave at exactly the same
+// offsets from their issue in both runs.
+std::vector<uint64_t> release_offsets(uint64_t seed, bool aggressors) {
+  Bench bench(seed);
+  Runner runner(bench);
+  runner.wait_clear();
+  const int victim = CARRIERS - 1;
+  for (int c = 0; c < victim; c++) {
+    Carrier& k = bench.carriers[c];
+    k.check_residual = false;
+    k.skip_off_busy = aggressors;
+    if (!aggressors) k.mode = Mode::manual;
+    runner.prepare(c, 8, aggressors ? ROWS * 2 : 0, false);
+  }
+  Carrier& v = bench.carriers[victim];
+  v.mode = Mode::manual;
+  v.check_residual = false;
+  runner.prepare(victim, 8, 0, true);
+  const int lane = 5 % LANES;
+  std::vector<std::pair<int, int>> targets;
+  for (int row = lane, i = 0; row < ROWS && i < 4; row += LANES, i++) {
+    v.blocks.at(v.lock_base + 2).rx[row * ROWS + 1 + i] ^= 1;
+    v.blocks.at(v.lock_base + 3).rx[row * ROWS + 8 + i] ^= 1;
+    targets.push_back({2 % SLOTS, row});
+    targets.push_back({3 % SLOTS, row});
+  }
+  size_t next = 0;
+  std::vector<uint64_t> issued(targets.size(), 0), offsets(targets.size(), 0);
+  bench.on_cycle = [&](Bench& b) {
+    if (next == 0 && !(v.set_active(3 % SLOTS) && v.arriving >= v.lock_base + 4 &&
+                       b.cycle % CARRIERS == 0))
+      return;
+    if (next < targets.size()) {
+      b.forced.push_back({victim, targets[next].first, targets[next].second});
+      issued[next++] = b.cycle;
+    }
+    for (size_t i = 0; i < targets.size(); i++)
+      if (issued[i] && !offsets[i] && released(b, victim, targets[i].first, targets[i].second))
+        offsets[i] = b.cycle - issued[i];
+  };
+  runner.run(false);
+  bench.on_cycle = nullptr;
+  for (size_t i = 0; i < targets.size(); i++)
+    if (!offsets[i]) fail("victim result %zu was never released", i);
+  report(bench);
+  return offsets;
+}
+
+void case_release_isolation(uint64_t seed) {
+  std::vector<uint64_t> alone = release_offsets(seed, false);
+  std::vector<uint64_t> loaded = release_offsets(seed, true);
+  std::string text;
+  for (size_t i = 0; i < alone.size(); i++) {
+    text += " " + std::to_string(alone[i]) + "/" + std::to_string(loaded[i]);
+    if (alone[i] != loaded[i])
+      fail("victim result %zu released %llu cycles after issue beside idle carriers, %llu beside "
+           "loaded ones",
+           i, static_cast<unsigned long long>(alone[i]),
+           static_cast<unsigned long long>(loaded[i]));
+  }
+  std::printf("  release offsets, idle/loaded:%s\n", text.c_str());
+}
+
 // rows of block n below the guard that lie in lane `lane`, skipping `avoid`
 std::vector<int> rows_in_lane(int lane, int count, std::set<int> avoid) {
   std::vector<int> out;
@@ -2186,20 +2266,66 @@ void case_flush(uint64_t seed) {
 }
 
 // every carrier issues on every lane with skipping off until kb_supd withholds credit_ok
+// three carriers stream 3-flip miscorrections with skipping off, so the fourth is held to its
+// flip share. The fourth fills its window with codewords of exactly three errors and, once five
+// sets are active, decodes them in every lane in every cycle that its credit allows. Each of its
+// entries needs far more flips than its share, so its head is held by the flip credit and its
+// result credits run out.
 void case_credit(uint64_t seed) {
   Bench bench(seed);
   Runner runner(bench);
   runner.wait_clear();
-  for (int c = 0; c < CARRIERS; c++) {
+  const int held = CARRIERS - 1;
+  for (int c = 0; c < held; c++) {
     Carrier& k = bench.carriers[c];
     k.check_residual = false;
     k.skip_off_busy = true;
-    runner.prepare(c, 10, ROWS * 2, false);
+    runner.prepare(c, 10, ROWS * 3, false);
   }
+  Carrier& v = bench.carriers[held];
+  v.mode = Mode::manual;
+  v.check_residual = false;
+  runner.prepare(held, 10, 0, true);
+
+  // rows below ROWS / 2 hold three errors each in columns from ROWS / 2, three to a column, so
+  // every row of every set has exactly three: its own or those of its column in the block before
+  const int half = ROWS / 2;
+  for (auto& entry : v.blocks)
+    for (int r = 0; r < half; r++)
+      for (int e = 0; e < 3; e++) entry.second.rx[r * ROWS + half + (r + e * (half / 3)) % half] ^= 1;
+
+  uint64_t first_at = 0, low_at = 0, issued = 0, credit_low = 0;
+  int pointer[LANES] = {};
+  bench.on_cycle = [&](Bench& b) {
+    if (!get(b.top->credit_ok, held, 1)) {
+      credit_low++;
+      if (!low_at) low_at = b.cycle;
+    }
+    if (v.arriving < v.lock_base + 6 && !first_at) return;
+    if (!first_at) first_at = b.cycle;
+    if ((low_at && b.cycle > low_at + 400) || b.cycle > first_at + 3000) return;
+    for (int lane = 0; lane < LANES; lane++) {
+      for (int i = 0; i < SLOTS * RPL; i++) {
+        int p = (pointer[lane] + i) % (SLOTS * RPL);
+        int slot = p / RPL, row = (p % RPL) * LANES + lane;
+        if (row >= ROWS || !v.set_active(slot) || v.in_flight[slot * ROWS + row]) continue;
+        b.forced.push_back({held, slot, row, true});
+        pointer[lane] = (p + 1) % (SLOTS * RPL);
+        issued++;
+        break;
+      }
+    }
+  };
   runner.run(true);
+  bench.on_cycle = nullptr;
+  std::printf("  carrier %d: %llu forced decodes offered, credit_ok low in %llu cycles\n", held,
+              static_cast<unsigned long long>(issued),
+              static_cast<unsigned long long>(credit_low));
   bool low = false;
   for (int c = 0; c < CARRIERS; c++) low = low || bench.carriers[c].credit_low_seen;
   if (!low) fail("credit_ok never fell");
+  if (!credit_low) fail("credit_ok of carrier %d never fell", held);
+  if (!get(bench.top->credit_ok, held, 1)) fail("carrier %d ends without credit_ok", held);
   report(bench);
 }
 
@@ -2294,6 +2420,8 @@ int main(int argc, char** argv) {
     run_case("flush of one carrier in traffic", [] { case_flush(20); });
     run_case("murphi-flip-bank: three carriers stream 3-flip results, a 3-flip head on the fourth",
              [] { case_flip_starve(22); });
+    run_case("judged releases of one carrier keep their timing beside three loaded carriers",
+             [] { case_release_isolation(24); });
   } else {
     run_case("full size smoke", [] { case_random(21, 4, ROWS / 4, 10, 100, 2); });
     run_case("full size same bit", [] { case_same_bit(true, 0); });
