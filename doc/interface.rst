@@ -260,7 +260,12 @@ When two results of a carrier would flip the same bit in the same cycle (the two
 
 The flip budget is 8 flips per cycle, shared through a flip credit per carrier of 0 to 4. At the end of each cycle, every carrier with a result to apply accrues 2, and the rest of the 8 goes in rotation among those carriers, first to those whose first result in the serial order was held by the flip credit in that cycle, up to 4 each. A result is applied only when its flips fit the credit left. The first result of a carrier is held by the flip credit in at most two consecutive cycles, whatever the other carriers do. The carriers apply at most 8 N + 16 flips in any N cycles, and one carrier at most 4 in a cycle.
 
-An active carrier with ready work gets 2,550 slots in every interval unless its own flips exceed its share of the flip budget, 2 per cycle over the interval, and then it throttles only itself. No other condition may hold a carrier below its floor.
+The floor is owed and measured per carrier and scheduling interval. Carrier c is owed its floor in an interval when no flush of c falls in the interval and, at the start of every cycle whose grants are read in it (from the cycle before its start to its second-last cycle), each of the 16 lanes holds at least three ready codewords of c, one more than the candidates a lane can hold. A codeword is in flight from its grant, which the issue event (``iss_valid``) shows one cycle later, until its release on either port, and its dirty bit follows the write reports (``wr_valid``, ``wr_nonzero``), the grants, the releases with ``rel_dirty`` and the leaving sets by the rules under Ready codewords. A carrier that is owed its floor receives at least 2,550 slots in the interval, counted at ``slots_used``, unless its own flips exceed its share of the flip budget. They do when both of the following hold for the cycles of the interval in which ``credit_ok`` of c is low:
+
+* they number at least (2,550 - S) / 16, where S is the slots that c received in the interval;
+* the flip toggles of c on ``ft_valid`` in those cycles number at least 2 per cycle, less the 4 that a carrier can bank.
+
+No other condition may hold a carrier that is owed its floor below 2,550 slots, and a carrier held by its own flips throttles only itself. In an interval where the floor is not owed, this rule asks nothing.
 
 kb_supd offers every write of an applied result to kb_wmem on sd_valid or ft_valid within S_LAT = 7 cycles of the cycle in which the result is judged applied. The time from validation to the flip plane and the guard that covers it are given under Guard.
 

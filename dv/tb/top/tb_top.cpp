@@ -778,6 +778,7 @@ constexpr uint64_t kFloor = 2550;
 constexpr uint64_t kSpare = 5400;
 constexpr uint64_t kSharedIntervals = 64;
 constexpr int kFlipShare = 2;
+constexpr uint64_t kFlipBank = 4;
 constexpr int kRowsPerLane = 32;
 
 // one scheduling interval as kb_sched reports it to kb_stat and kb_supd sees it
@@ -792,6 +793,23 @@ struct IntervalRecord {
   std::array<uint64_t, kCarriers> discarded{};
   std::array<uint64_t, kCarriers> credit_low{};
   std::array<uint64_t, kCarriers> flips{};
+  // floor rule: ready work in every cycle, no flush, and the toggles of the credit-low cycles
+  std::array<bool, kCarriers> ready{{true, true, true, true}};
+  std::array<bool, kCarriers> flushed{};
+  std::array<uint64_t, kCarriers> low_flips{};
+  std::array<uint64_t, kCarriers> fewest_ready{{kNever, kNever, kNever, kNever}};
+  std::array<uint64_t, kCarriers> applied{};
+  std::array<uint64_t, kCarriers> positions{};
+};
+
+// skipping mode of a carrier as the floor rule reads it
+enum class Skip { kOn, kOff, kUnknown };
+
+// ready codewords of one carrier and lane, as 192-position bitmaps
+struct LaneMirror {
+  std::array<uint64_t, 3> dirty{};
+  std::array<uint64_t, 3> flight{};
+  std::array<uint64_t, 3> set_now{};
 };
 
 // kb_sched slot increments, kb_supd issue, releases and credit, and the kb_wmem toggles of every
@@ -813,47 +831,97 @@ class PoolProbe {
     rel_addr_ = at("u_supd.rel_addr");
     rel_dirty_ = at("u_supd.rel_dirty");
     credit_ok_ = at("u_supd.credit_ok");
+    res_valid_ = at("u_supd.res_valid");
+    res_status_ = at("u_supd.res_status");
+    res_count_ = at("u_supd.res_count");
+    res_side_ = at("u_supd.res_side");
     for (int c = 0; c < kCarriers; ++c) {
       std::string wmem = "g_carrier[" + std::to_string(c) + "].u_wmem.";
       ft_valid_[c] = at(wmem + "ft_valid");
       active_[c] = at(wmem + "u_ctrl.active_reg");
+      epoch_[c] = at(wmem + "u_ctrl.epoch_reg");
+      forming_[c] = at(wmem + "u_ctrl.forming_reg");
+      leave_[c] = at(wmem + "win_leave");
+      wr_valid_[c] = at(wmem + "wr_valid");
+      wr_addr_[c] = at(wmem + "wr_addr");
+      wr_nonzero_[c] = at(wmem + "wr_nonzero");
     }
     carrier_w_ = iss_carrier_.width() / kLanes;
     addr_w_ = iss_addr_.width() / kLanes;
     used_w_ = slots_used_.width() / kCarriers;
     count_w_ = interval_slots_.width() / kCarriers;
+    side_w_ = res_side_.width() / kLanes;
+    // positions whose row 16 q + lane exists, in every syndrome slot
+    for (int l = 0; l < kLanes; ++l) {
+      for (int p = 0; p < kSlots * kRowsPerLane; ++p) {
+        if (kLanes * (p % kRowsPerLane) + l < kb::kRows) exists_[l][p >> 6] |= uint64_t(1) << (p & 63);
+      }
+    }
+    skip.fill(Skip::kOn);
+  }
+
+  // the bitmaps of kb_sched as the floor rule defines them, from the window state, the issues,
+  // the releases and the syndrome write reports
+  void mirror_window(uint64_t cycle) {
+    for (int c = 0; c < kCarriers; ++c) {
+      uint32_t active = uint32_t(active_[c].value());
+      uint64_t epoch = epoch_[c].value();
+      if (epoch != epoch_seen_[c]) {
+        for (LaneMirror& m : mirror_[c]) m = LaneMirror();
+        epoch_seen_[c] = epoch;
+        current.flushed[c] = true;
+      }
+      uint32_t left = active_seen_[c] & ~active;
+      for (int s = 0; s < kSlots; ++s) {
+        if (!((left >> s) & 1)) continue;
+        for (LaneMirror& m : mirror_[c]) {
+          for (int q = 0; q < kRowsPerLane; ++q) clear_bit(&m.dirty, kRowsPerLane * s + q);
+        }
+      }
+      active_seen_[c] = active;
+      // the oldest set stops being active in the cycle of its leaving strobe
+      window_[c] = active;
+      if (leave_[c].value() && __builtin_popcount(active) == kSlots - 1) {
+        int forming = int(forming_[c].value());
+        for (int k = 1; k < kSlots; ++k) {
+          int s = (forming + k) % kSlots;
+          if ((active >> s) & 1) {
+            window_[c] &= ~(1u << s);
+            break;
+          }
+        }
+      }
+    }
+    (void)cycle;
+  }
+
+  // ready codewords at the start of the cycle, after the grants of the last cycle
+  void mirror_ready() {
+    for (int c = 0; c < kCarriers; ++c) {
+      std::array<uint64_t, 3> slots{};
+      for (int s = 0; s < kSlots; ++s) {
+        if (!((window_[c] >> s) & 1)) continue;
+        for (int q = 0; q < kRowsPerLane; ++q) set_bit(&slots, kRowsPerLane * s + q);
+      }
+      uint64_t fewest = kNever;
+      for (int l = 0; l < kLanes; ++l) {
+        const LaneMirror& m = mirror_[c][l];
+        uint64_t count = 0;
+        for (int w = 0; w < 3; ++w) {
+          uint64_t wanted = skip[c] == Skip::kOff ? ~uint64_t(0) : m.dirty[w];
+          count += __builtin_popcountll(wanted & slots[w] & exists_[l][w] & ~m.flight[w]);
+        }
+        if (skip[c] == Skip::kUnknown) count = 0;
+        fewest = std::min(fewest, count);
+      }
+      ready_now_[c] = fewest;
+    }
   }
 
   void sample(uint64_t cycle) {
-    // slots decided in the last cycle of an interval arrive with its interval_start
-    std::vector<uint64_t> used = slots_used_.read();
-    for (int c = 0; c < kCarriers; ++c) {
-      current.slots[c] += Signal::field(used, c * used_w_, used_w_);
-    }
+    mirror_window(cycle);
 
-    uint64_t released = rel_valid_.value();
-    if (released >> kLanes) {
-      std::vector<uint64_t> carriers = rel_carrier_.read();
-      std::vector<uint64_t> addrs = rel_addr_.read();
-      uint64_t dirty = rel_dirty_.value();
-      std::array<uint64_t, kCarriers> now{};
-      for (int l = 0; l < kLanes; ++l) {
-        int slice = kLanes + l;
-        if (!((released >> slice) & 1)) continue;
-        int c = int(Signal::field(carriers, slice * carrier_w_, carrier_w_));
-        uint32_t addr = uint32_t(Signal::field(addrs, slice * addr_w_, addr_w_));
-        bool discard = (dirty >> slice) & 1;
-        ++now[c];
-        ++current.validated[c];
-        if (discard) {
-          ++current.discarded[c];
-          awaiting[c].emplace((uint64_t(l) << addr_w_) | addr, cycle);
-        }
-        if (c == traced) releases.push_back(Release{cycle, l, addr, discard});
-      }
-      for (int c = 0; c < kCarriers; ++c) most_validated[c] = std::max(most_validated[c], now[c]);
-    }
-
+    // issues of this cycle are the grants of the last one
     uint64_t issued = iss_valid_.value();
     if (issued) {
       std::vector<uint64_t> carriers = iss_carrier_.read();
@@ -861,7 +929,12 @@ class PoolProbe {
       for (int l = 0; l < kLanes; ++l) {
         if (!((issued >> l) & 1)) continue;
         int c = int(Signal::field(carriers, l * carrier_w_, carrier_w_));
-        uint64_t key = (uint64_t(l) << addr_w_) | Signal::field(addrs, l * addr_w_, addr_w_);
+        uint32_t addr = uint32_t(Signal::field(addrs, l * addr_w_, addr_w_));
+        LaneMirror& m = mirror_[c][l];
+        set_bit(&m.flight, int(addr));
+        // a set of a dirty bit in the grant cycle beats the grant's clear
+        if (!get_bit(m.set_now, int(addr))) clear_bit(&m.dirty, int(addr));
+        uint64_t key = (uint64_t(l) << addr_w_) | addr;
         if (c == traced && key == ((uint64_t(watched.first) << addr_w_) | watched.second)) {
           watched_issues.push_back(cycle);
         }
@@ -873,11 +946,90 @@ class PoolProbe {
         awaiting[c].erase(found);
       }
     }
+    mirror_ready();
+
+    // slots decided in the last cycle of an interval arrive with its interval_start
+    std::vector<uint64_t> used = slots_used_.read();
+    for (int c = 0; c < kCarriers; ++c) {
+      current.slots[c] += Signal::field(used, c * used_w_, used_w_);
+      for (LaneMirror& m : mirror_[c]) m.set_now = {};
+    }
+
+    // releases on both ports: in flight ends, and rel_dirty sets dirty while the slot is active
+    uint64_t released = rel_valid_.value();
+    if (released) {
+      std::vector<uint64_t> carriers = rel_carrier_.read();
+      std::vector<uint64_t> addrs = rel_addr_.read();
+      uint64_t dirty = rel_dirty_.value();
+      std::array<uint64_t, kCarriers> now{};
+      for (int slice = 0; slice < 2 * kLanes; ++slice) {
+        if (!((released >> slice) & 1)) continue;
+        int l = slice % kLanes;
+        int c = int(Signal::field(carriers, slice * carrier_w_, carrier_w_));
+        uint32_t addr = uint32_t(Signal::field(addrs, slice * addr_w_, addr_w_));
+        bool discard = (dirty >> slice) & 1;
+        LaneMirror& m = mirror_[c][l];
+        clear_bit(&m.flight, int(addr));
+        if (discard && ((active_seen_[c] >> (addr / kRowsPerLane)) & 1)) {
+          set_bit(&m.set_now, int(addr));
+        }
+        if (slice < kLanes) continue;
+        ++now[c];
+        ++current.validated[c];
+        if (discard) {
+          ++current.discarded[c];
+          awaiting[c].emplace((uint64_t(l) << addr_w_) | addr, cycle);
+        } else {
+          ++current.applied[c];
+        }
+        if (c == traced) releases.push_back(Release{cycle, l, addr, discard});
+      }
+      for (int c = 0; c < kCarriers; ++c) most_validated[c] = std::max(most_validated[c], now[c]);
+    }
+
+    // syndrome write reports: a nonzero result sets dirty, a zero one clears it, and a set wins
+    for (int c = 0; c < kCarriers; ++c) {
+      uint64_t written = wr_valid_[c].value();
+      if (!written) continue;
+      std::vector<uint64_t> addrs = wr_addr_[c].read();
+      uint64_t nonzero = wr_nonzero_[c].value();
+      for (int l = 0; l < kLanes; ++l) {
+        if (!((written >> l) & 1)) continue;
+        int addr = int(Signal::field(addrs, l * addr_w_, addr_w_));
+        LaneMirror& m = mirror_[c][l];
+        if ((nonzero >> l) & 1) {
+          set_bit(&m.set_now, addr);
+        } else {
+          clear_bit(&m.dirty, addr);
+        }
+      }
+    }
+    for (int c = 0; c < kCarriers; ++c) {
+      for (LaneMirror& m : mirror_[c]) {
+        for (int w = 0; w < 3; ++w) m.dirty[w] |= m.set_now[w];
+      }
+    }
+
+    // corrected results as the engines return them, for the positions per result
+    if (count_results) {
+      uint64_t returned = res_valid_.value();
+      if (returned) {
+        std::vector<uint64_t> status = res_status_.read();
+        std::vector<uint64_t> count = res_count_.read();
+        std::vector<uint64_t> side = res_side_.read();
+        for (int l = 0; l < kLanes; ++l) {
+          if (!((returned >> l) & 1) || Signal::field(status, 2 * l, 2) != 1) continue;
+          int c = int(Signal::field(side, l * side_w_ + side_w_ - carrier_w_, carrier_w_));
+          ++corrected[c];
+          corrected_positions[c] += Signal::field(count, 2 * l, 2);
+        }
+      }
+    }
 
     // a discarded codeword whose set has left is not decoded again
     for (int c = 0; c < kCarriers; ++c) {
       if (awaiting[c].empty()) continue;
-      uint64_t active = active_[c].value();
+      uint64_t active = active_seen_[c];
       for (auto entry = awaiting[c].begin(); entry != awaiting[c].end();) {
         int slot = int((entry->first & ((uint64_t(1) << addr_w_) - 1)) / kRowsPerLane);
         if ((active >> slot) & 1) {
@@ -891,9 +1043,13 @@ class PoolProbe {
 
     uint64_t credit = credit_ok_.value();
     for (int c = 0; c < kCarriers; ++c) {
-      if (!((credit >> c) & 1)) ++current.credit_low[c];
       uint64_t flips = __builtin_popcountll(ft_valid_[c].value());
       current.flips[c] += flips;
+      current.positions[c] += flips;
+      if (!((credit >> c) & 1)) {
+        ++current.credit_low[c];
+        current.low_flips[c] += flips;
+      }
       most_flips[c] = std::max(most_flips[c], flips);
     }
 
@@ -909,6 +1065,13 @@ class PoolProbe {
       current.start = cycle;
       current.complete = true;
       last_start = cycle;
+    }
+
+    // the readiness of the last cycle belongs to the interval of its grants' reads, this one
+    for (int c = 0; c < kCarriers; ++c) {
+      current.ready[c] = current.ready[c] && ready_before_[c] >= kReadyDepth;
+      current.fewest_ready[c] = std::min(current.fewest_ready[c], ready_before_[c]);
+      ready_before_[c] = ready_now_[c];
     }
   }
 
@@ -948,8 +1111,22 @@ class PoolProbe {
   std::array<uint64_t, kCarriers> redecode_wait{};
   std::array<uint64_t, kCarriers> left_window{};
   std::array<std::multimap<uint64_t, uint64_t>, kCarriers> awaiting;
+  std::array<Skip, kCarriers> skip;
+  bool count_results = false;
+  std::array<uint64_t, kCarriers> corrected{};
+  std::array<uint64_t, kCarriers> corrected_positions{};
+
+  // ready codewords each lane must hold for the floor to be owed (DEPTH + 1)
+  static constexpr uint64_t kReadyDepth = 3;
 
  private:
+  static constexpr int kSlots = 6;
+  static void set_bit(std::array<uint64_t, 3>* map, int p) { (*map)[p >> 6] |= uint64_t(1) << (p & 63); }
+  static void clear_bit(std::array<uint64_t, 3>* map, int p) {
+    (*map)[p >> 6] &= ~(uint64_t(1) << (p & 63));
+  }
+  static bool get_bit(const std::array<uint64_t, 3>& map, int p) { return (map[p >> 6] >> (p & 63)) & 1; }
+
   Signal slots_used_;
   Signal interval_start_;
   Signal interval_slots_;
@@ -962,12 +1139,31 @@ class PoolProbe {
   Signal rel_addr_;
   Signal rel_dirty_;
   Signal credit_ok_;
+  Signal res_valid_;
+  Signal res_status_;
+  Signal res_count_;
+  Signal res_side_;
   std::array<Signal, kCarriers> ft_valid_;
   std::array<Signal, kCarriers> active_;
+  std::array<Signal, kCarriers> epoch_;
+  std::array<Signal, kCarriers> forming_;
+  std::array<Signal, kCarriers> leave_;
+  std::array<Signal, kCarriers> wr_valid_;
+  std::array<Signal, kCarriers> wr_addr_;
+  std::array<Signal, kCarriers> wr_nonzero_;
   int carrier_w_ = 1;
   int addr_w_ = 1;
   int used_w_ = 1;
   int count_w_ = 1;
+  int side_w_ = 1;
+
+  std::array<std::array<uint64_t, 3>, kLanes> exists_{};
+  std::array<std::array<LaneMirror, kLanes>, kCarriers> mirror_{};
+  std::array<uint64_t, kCarriers> epoch_seen_{};
+  std::array<uint32_t, kCarriers> active_seen_{};
+  std::array<uint32_t, kCarriers> window_{};
+  std::array<uint64_t, kCarriers> ready_now_{};
+  std::array<uint64_t, kCarriers> ready_before_{};
 };
 
 std::unique_ptr<PoolProbe> attach_pool(Bench& b, Results& r) {
@@ -983,6 +1179,69 @@ std::unique_ptr<PoolProbe> attach_pool(Bench& b, Results& r) {
     if (top->rst_n) probe->sample(cycle);
   });
   return pool;
+}
+
+// skipping modes of the floor rule from the receive settings a case applies
+void set_skip(PoolProbe* pool, const std::array<uint32_t, kCarriers>& rx_cfg) {
+  for (int c = 0; c < kCarriers; ++c) {
+    pool->skip[c] = (rx_cfg[c] & KB_RX_CFG_SKIP_OFF) ? Skip::kOff : Skip::kOn;
+  }
+}
+
+// the floor rule of the specification, on every carrier in every completed interval that ends
+// by the given cycle
+bool check_floor_rule(Results& r, const PoolProbe& pool, uint64_t to, const char* what) {
+  bool all = true;
+  for (int c = 0; c < kCarriers; ++c) {
+    uint64_t active = 0;
+    uint64_t owed = 0;
+    uint64_t met = 0;
+    uint64_t held = 0;
+    uint64_t broken = 0;
+    uint64_t unreported = 0;
+    uint64_t fewest = kNever;
+    std::string first = "none";
+    for (const IntervalRecord& i : pool.intervals) {
+      if (!i.complete || i.end > to) continue;
+      active += (i.active >> c) & 1;
+      if (!i.ready[c] || i.flushed[c]) continue;
+      ++owed;
+      unreported += !((i.active >> c) & 1);
+      fewest = std::min(fewest, i.slots[c]);
+      if (i.slots[c] >= kFloor) {
+        ++met;
+        continue;
+      }
+      uint64_t missing = kFloor - i.slots[c];
+      bool own_flips = kLanes * i.credit_low[c] >= missing &&
+                       i.low_flips[c] + kFlipBank >= kFlipShare * i.credit_low[c];
+      if (own_flips) {
+        ++held;
+        continue;
+      }
+      if (!broken++) {
+        first = std::to_string(i.slots[c]) + " slots in the interval from cycle " +
+                std::to_string(i.start) + ", fewest ready codewords in a lane " +
+                std::to_string(i.fewest_ready[c]) + ", credit_ok low in " +
+                std::to_string(i.credit_low[c]) + " cycles with " + std::to_string(i.low_flips[c]) +
+                " toggles in them, " + std::to_string(i.flips[c]) + " toggles in the interval";
+      }
+    }
+    const char* mode = pool.skip[c] == Skip::kOff ? "skipping off" : "skipping on";
+    all &= r.check(broken == 0,
+                   "%s: floor rule on carrier %d (%s): %llu intervals active, floor owed in %llu, "
+                   "met in %llu, held by its own flips in %llu, broken in %llu (fewest slots where "
+                   "owed %llu, first broken: %s)",
+                   what, c, mode, (unsigned long long)active, (unsigned long long)owed,
+                   (unsigned long long)met, (unsigned long long)held, (unsigned long long)broken,
+                   (unsigned long long)(owed ? fewest : 0), first.c_str());
+    if (unreported) {
+      r.note("%s: carrier %d had ready work through %llu intervals that interval_active does not "
+             "mark active",
+             what, c, (unsigned long long)unreported);
+    }
+  }
+  return all;
 }
 
 // the snapshot is taken in the cycle after the APB access phase, so the write starts two cycles
@@ -1180,8 +1439,13 @@ void test_correct4(VerilatedContext* context, Results& r) {
   check_protocol(b, r);
 }
 
+// aggressors of the isolation cases: a mix of failures, all on random payload, or all on random
+// payload with skipping off and weight 255 beside a carrier 0 of weight 0
+enum class Aggressors { kMixed, kRandom, kSaturated };
+
 // carrier 0 at the target rate with skipping off, beside three aggressors
-void run_isolation(VerilatedContext* context, Results& r, bool all_random) {
+void run_isolation(VerilatedContext* context, Results& r, Aggressors kind) {
+  const bool all_random = kind != Aggressors::kMixed;
   const uint64_t seed = 801;
   ImpairConfig impair;
   impair.ber = kTargetBer;
@@ -1222,12 +1486,15 @@ void run_isolation(VerilatedContext* context, Results& r, bool all_random) {
   std::unique_ptr<PoolProbe> pool = attach_pool(b, r);
   if (!pool) return;
   reset_and_identify(b, r);
-  if (!bring_up(b,
-                {KB_RX_CFG_ENABLE | KB_RX_CFG_SKIP_OFF, KB_RX_CFG_ENABLE, KB_RX_CFG_ENABLE,
-                 KB_RX_CFG_ENABLE},
-                0x1)) {
-    return;
+  const uint32_t saturated = KB_RX_CFG_ENABLE | KB_RX_CFG_SKIP_OFF;
+  const uint32_t aggressor = kind == Aggressors::kSaturated ? saturated : KB_RX_CFG_ENABLE;
+  const std::array<uint32_t, kCarriers> rx_cfg = {saturated, aggressor, aggressor, aggressor};
+  if (kind == Aggressors::kSaturated) {
+    b.write(KB_CARRIER_REG(0, KB_REG_WEIGHT), 0);
+    for (int c = 1; c < kCarriers; ++c) b.write(KB_CARRIER_REG(c, KB_REG_WEIGHT), 255);
   }
+  if (!bring_up(b, rx_cfg, 0x1)) return;
+  set_skip(pool.get(), rx_cfg);
 
   // the floor is owed once the first set is active, a block interval after the marker of the
   // second block after lock
@@ -1245,8 +1512,8 @@ void run_isolation(VerilatedContext* context, Results& r, bool all_random) {
   if (!take_delivered(b, 0, kDeliveredTarget + 1, span * kb::kPaceLong + kDelay, &taken)) return;
   const Counters& n = taken.n;
   uint32_t slots_min = b.read(KB_CARRIER_REG(0, KB_REG_SLOTS_MIN));
-  std::array<Counters, kCarriers> aggressor;
-  for (int c = 1; c < kCarriers; ++c) aggressor[c] = read_counters(b, c);
+  std::array<Counters, kCarriers> aggressors;
+  for (int c = 1; c < kCarriers; ++c) aggressors[c] = read_counters(b, c);
   const uint64_t end = b.cycle();
 
   // carrier 0 delivers every block clean, at one latency
@@ -1295,18 +1562,19 @@ void run_isolation(VerilatedContext* context, Results& r, bool all_random) {
     uint32_t state = status(b, c);
     bool random = all_random || c == 1;
     if (random) {
-      r.check(aggressor[c].uncorr > 0 && aggressor[c].lock_loss == 0,
+      r.check(aggressors[c].uncorr > 0 && aggressors[c].lock_loss == 0,
               "carrier %d on random payload: locked throughout, UNCORR %u, SLOTS_MIN %u", c,
-              aggressor[c].uncorr, b.read(KB_CARRIER_REG(c, KB_REG_SLOTS_MIN)));
+              aggressors[c].uncorr, b.read(KB_CARRIER_REG(c, KB_REG_SLOTS_MIN)));
     } else if (c == 2) {
-      r.check(aggressor[c].lock_loss >= 2, "carrier 2 slipping: LOCK_LOSS %u (at least 2)",
-              aggressor[c].lock_loss);
+      r.check(aggressors[c].lock_loss >= 2, "carrier 2 slipping: LOCK_LOSS %u (at least 2)",
+              aggressors[c].lock_loss);
     } else {
-      r.check(aggressor[c].lock_loss == 1 &&
+      r.check(aggressors[c].lock_loss == 1 &&
                   (state & KB_STATUS_RX_STATE_MASK) == KB_RX_STATE_HUNT,
-              "carrier 3 line stopped: LOCK_LOSS %u, STATUS 0x%x", aggressor[c].lock_loss, state);
+              "carrier 3 line stopped: LOCK_LOSS %u, STATUS 0x%x", aggressors[c].lock_loss, state);
     }
   }
+  check_floor_rule(r, *pool, end, "beside the aggressors");
   check_protocol(b, r);
 }
 
@@ -1327,6 +1595,7 @@ void run_sharing(VerilatedContext* context, Results& r, const std::array<uint32_
   for (int c = 0; c < kCarriers; ++c) b.write(KB_CARRIER_REG(c, KB_REG_WEIGHT), w[c]);
   const uint32_t saturated = KB_RX_CFG_ENABLE | KB_RX_CFG_SKIP_OFF;
   if (!bring_up(b, {saturated, saturated, saturated, saturated}, 0)) return;
+  set_skip(pool.get(), {saturated, saturated, saturated, saturated});
 
   // five active sets on every carrier
   for (int c = 0; c < kCarriers; ++c) {
@@ -1396,6 +1665,7 @@ void run_sharing(VerilatedContext* context, Results& r, const std::array<uint32_
   }
   r.note("slots used in 64 intervals: %llu of %llu", (unsigned long long)total,
          (unsigned long long)(kSharedIntervals * kInterval * kLanes));
+  check_floor_rule(r, *pool, to, "saturated");
   check_protocol(b, r);
 }
 
@@ -1628,6 +1898,7 @@ void test_line_stop(VerilatedContext* context, Results& r) {
     if (c == stopped) continue;
     check_looped(b, r, c, lock[c], taken[c], 8);
   }
+  check_floor_rule(r, *pool, b.cycle(), "line stop");
   check_quiet(b, r);
   check_protocol(b, r);
 }
@@ -1649,6 +1920,7 @@ void test_rate(VerilatedContext* context, Results& r) {
   if (!pool) return;
   reset_and_identify(b, r);
   if (!bring_up(b, {KB_RX_CFG_ENABLE | KB_RX_CFG_SKIP_OFF, 0, 0, 0}, 0x1)) return;
+  set_skip(pool.get(), {KB_RX_CFG_ENABLE | KB_RX_CFG_SKIP_OFF, 0, 0, 0});
 
   Impairment* im = b.line[0]->impairment();
   if (!b.run_until([&] { return im->marker_cycle(lock + 2) != kNever; },
@@ -1712,6 +1984,7 @@ void test_rate(VerilatedContext* context, Results& r) {
   report_delivery(r, d, delivered, "skipping off at 4.0e-3");
   r.check(n.lock_loss == 0 && n.nonzero == 0, "LOCK_LOSS %u, NONZERO %u", n.lock_loss,
           n.nonzero);
+  check_floor_rule(r, *pool, end, "rate");
   check_quiet(b, r);
   check_protocol(b, r);
 }
@@ -1824,12 +2097,11 @@ void test_contention(VerilatedContext* context, Results& r) {
   pool->traced = 0;
   pool->watched = codeword(1, wrong_row);
   reset_and_identify(b, r);
-  if (!bring_up(b,
-                {KB_RX_CFG_ENABLE | KB_RX_CFG_SKIP_OFF, KB_RX_CFG_ENABLE, KB_RX_CFG_ENABLE,
-                 KB_RX_CFG_ENABLE},
-                0xE)) {
-    return;
-  }
+  const std::array<uint32_t, kCarriers> rx_cfg = {KB_RX_CFG_ENABLE | KB_RX_CFG_SKIP_OFF,
+                                                  KB_RX_CFG_ENABLE, KB_RX_CFG_ENABLE,
+                                                  KB_RX_CFG_ENABLE};
+  if (!bring_up(b, rx_cfg, 0xE)) return;
+  set_skip(pool.get(), rx_cfg);
   ImpairConfig impair;
   impair.seed = seed;
   impair.inject = inject;
@@ -1954,6 +2226,7 @@ void test_contention(VerilatedContext* context, Results& r) {
             (unsigned long long)left);
   }
   for (int c = 1; c < kCarriers; ++c) check_looped(b, r, c, locks[c], taken[c], delivered);
+  check_floor_rule(r, *pool, end, "contention");
   check_protocol(b, r);
 }
 
@@ -2052,6 +2325,7 @@ void test_relock(VerilatedContext* context, Results& r) {
   b.write(KB_REG_IRQ_ENABLE, KB_ALARM_BIT(relocking, KB_ALARM_LOL));
   const uint32_t saturated = KB_RX_CFG_ENABLE | KB_RX_CFG_SKIP_OFF;
   if (!bring_up(b, {KB_RX_CFG_ENABLE, saturated, saturated, saturated}, 0xE)) return;
+  set_skip(pool.get(), {KB_RX_CFG_ENABLE, saturated, saturated, saturated});
 
   ImpairConfig impair;
   impair.ber = kTargetBer;
@@ -2153,6 +2427,7 @@ void test_relock(VerilatedContext* context, Results& r) {
     uint64_t owed = own->marker_cycle(lock[c] + 2) + kInterval;
     floor_check(r, *pool, c, owed, b.cycle(), what.c_str());
   }
+  check_floor_rule(r, *pool, b.cycle(), "relock");
   check_protocol(b, r);
 }
 
@@ -2197,6 +2472,7 @@ void test_weights_in_service(VerilatedContext* context, Results& r) {
   for (int c = 0; c < kCarriers; ++c) b.write(KB_CARRIER_REG(c, KB_REG_WEIGHT), before[c]);
   const uint32_t saturated = KB_RX_CFG_ENABLE | KB_RX_CFG_SKIP_OFF;
   if (!bring_up(b, {saturated, saturated, saturated, saturated}, 0)) return;
+  set_skip(pool.get(), {saturated, saturated, saturated, saturated});
   for (int c = 0; c < kCarriers; ++c) {
     if (!b.run_until([&] { return (status(b, c) & KB_STATUS_ACTIVE) != 0; },
                      6 * kb::kPaceLong, "carrier active")) {
@@ -2269,6 +2545,7 @@ void test_weights_in_service(VerilatedContext* context, Results& r) {
     std::string what = "carrier " + std::to_string(c);
     floor_check(r, *pool, c, from, stop, what.c_str());
   }
+  check_floor_rule(r, *pool, stop, "weights in service");
   check_protocol(b, r);
 }
 
@@ -2350,7 +2627,9 @@ void test_rx_reconfig(VerilatedContext* context, Results& r) {
   }
   b.write(KB_CARRIER_REG(moved, KB_REG_RX_CFG), KB_RX_CFG_ENABLE | KB_RX_CFG_SKIP_OFF);
   const uint64_t written = b.cycle();
+  pool->skip[moved] = Skip::kUnknown;
   Apply skip = poll_pending(b, moved, KB_PENDING_RX_CFG, 2 * kInterval);
+  pool->skip[moved] = Skip::kOff;
   uint64_t block = 0;
   uint64_t boundary = next_marker(im, written, &block);
   r.check(skip.pending && boundary != kNever && skip.last_pending + 8 >= boundary &&
@@ -2412,7 +2691,9 @@ void test_rx_reconfig(VerilatedContext* context, Results& r) {
   // the enable applies at the next interval start, and the carrier locks again
   b.write(KB_CARRIER_REG(moved, KB_REG_RX_CFG), KB_RX_CFG_ENABLE);
   const uint64_t start = pool->next_start(b.cycle());
+  pool->skip[moved] = Skip::kUnknown;
   Apply on = poll_pending(b, moved, KB_PENDING_RX_CFG, 2 * kInterval);
+  pool->skip[moved] = Skip::kOn;
   r.check(on.pending && on.last_pending + 8 >= start && on.cleared >= start &&
               on.cleared <= start + 8,
           "%s: the enable pending until the interval start at cycle %llu (last seen pending at "
@@ -2451,6 +2732,7 @@ void test_rx_reconfig(VerilatedContext* context, Results& r) {
     check_latencies(r, latencies(b.rx[c], b.line[c]->impairment(), 0, head),
                     ("carrier " + std::to_string(c)).c_str());
   }
+  check_floor_rule(r, *pool, b.cycle(), "rx reconfig");
   check_protocol(b, r);
 }
 
@@ -2752,6 +3034,255 @@ void test_miscorrection_retired(VerilatedContext* context, Results& r) {
   check_protocol(b, r);
 }
 
+// three errors in every row of the blocks from one after lock to a last block, in distinct
+// columns and clear of the marker and header, so that every correction flips three bits
+std::function<void(uint64_t, kb::Block*)> three_per_row(uint64_t seed, uint64_t first,
+                                                        uint64_t last) {
+  return [=](uint64_t k, kb::Block* m) {
+    if (k < first || k > last) return;
+    std::mt19937_64 rng(seed * 1000003 + k);
+    for (int row = 0; row < kb::kRows; ++row) {
+      int low = row ? 0 : kb::kOverhead;
+      int columns[3];
+      for (int i = 0; i < 3; ++i) {
+        bool fresh;
+        do {
+          columns[i] = low + int(rng() % uint64_t(kb::kRows - low));
+          fresh = true;
+          for (int j = 0; j < i; ++j) fresh &= columns[j] != columns[i];
+        } while (!fresh);
+        m->flip(row, columns[i]);
+      }
+    }
+  };
+}
+
+// delivered blocks of a coded source against its words, with the corrected-bit counters against
+// the errors the line carried
+void check_source(Results& r, Bench& b, int c, CodedSource* source, uint64_t lock,
+                  const Taken& taken, size_t at_least, const char* what) {
+  const Counters& n = taken.n;
+  uint64_t first = first_delivered(r, b.rx[c], 0, lock + kPriming,
+                                   [&](uint64_t k) { return source->words(k); });
+  Impairment* im = source->impairment();
+  uint64_t injected = 0;
+  uint64_t ones = 0;
+  for (uint64_t k = first; k < first + taken.delivered; ++k) {
+    injected += im->injected(k);
+    ones += im->ones(k);
+  }
+  Delivery d = compare_delivered(b.rx[c], 0, taken.delivered,
+                                 [&](size_t j) { return source->words(first + j); });
+  report_delivery(r, d, taken.delivered, what);
+  r.check(taken.delivered >= at_least && n.nonzero == 0 && n.lock_loss == 0 &&
+              n.blocks == taken.delivered && n.priming == kPriming,
+          "%s: %zu blocks delivered (at least %zu), BLOCKS %u, PRIMING %u, NONZERO %u, LOCK_LOSS "
+          "%u",
+          what, taken.delivered, at_least, n.blocks, n.priming, n.nonzero, n.lock_loss);
+  r.check(n.corr_ones + n.corr_zeros == injected && n.corr_ones == ones,
+          "%s: CORR_ONES %u and CORR_ZEROS %u equal the errors received as 1 and as 0 (%llu, "
+          "%llu)",
+          what, n.corr_ones, n.corr_zeros, (unsigned long long)ones,
+          (unsigned long long)(injected - ones));
+}
+
+// carrier 0 corrects three bits per result at the rate of a block of such rows per interval,
+// with skipping off, beside three aggressors whose random payload streams miscorrections
+void test_three_flip_victim(VerilatedContext* context, Results& r) {
+  const uint64_t seed = 2101;
+  const size_t delivered = 20;
+  Bench b(context, &r, seed, 80000);
+  for (int c = 1; c < kCarriers; ++c) {
+    uint64_t s = seed + 10 * c;
+    b.line[c].reset(new CodedSource(random_payload(s), s, 0, nullptr));
+    b.sink[c].configure(client_sink(), s + 2);
+  }
+  always_ready(b, 0, seed + 2);
+  std::unique_ptr<PoolProbe> pool = attach_pool(b, r);
+  if (!pool) return;
+  pool->count_results = true;
+  reset_and_identify(b, r);
+  const uint32_t saturated = KB_RX_CFG_ENABLE | KB_RX_CFG_SKIP_OFF;
+  const std::array<uint32_t, kCarriers> rx_cfg = {saturated, saturated, saturated, saturated};
+  if (!bring_up(b, rx_cfg, 0)) return;
+  set_skip(pool.get(), rx_cfg);
+
+  ImpairConfig impair;
+  impair.seed = seed;
+  impair.offset = 700;
+  const uint64_t lock = predicted_lock(impair);
+  if (!r.check(lock != kNever, "carrier 0: lock predicted at block %llu",
+               (unsigned long long)lock)) {
+    return;
+  }
+  const uint64_t last = lock + kPriming + delivered - 1;
+  impair.inject = three_per_row(seed, lock + 1, last);
+  auto* source = new CodedSource(impair, seed + 1, b.cycle() + 16, nullptr);
+  b.line[0].reset(source);
+  Impairment* im = source->impairment();
+
+  // the model corrects the same rows with the floor budget alone
+  kb::LinkConfig link;
+  link.lock = lock;
+  link.delivered = int(delivered);
+  link.inject = impair.inject;
+  link.window.skip_off = true;
+  kb::LinkResult model = kb::run_link(code(), link);
+  uint64_t model_residual = 0;
+  for (const kb::LinkBlock& block : model.blocks) model_residual += block.residual_info;
+  r.check(model_residual == 0 && model.stats.nonzero == 0,
+          "model: %zu blocks with three errors in every row delivered with %llu residual bits, "
+          "NONZERO %llu, %.2f flips per applied result",
+          model.blocks.size(), (unsigned long long)model_residual,
+          (unsigned long long)model.stats.nonzero,
+          model.stats.applied ? double(model.stats.flips) / double(model.stats.applied) : 0.0);
+
+  const uint64_t budget = (lock + kPriming + delivered + 8) * kb::kPaceLong + kDelay;
+  if (!b.run_until([&] { return im->marker_cycle(lock + 2) != kNever; }, budget,
+                   "second block after lock")) {
+    return;
+  }
+  const uint64_t owed = im->marker_cycle(lock + 2) + kInterval;
+  Taken taken;
+  if (!take_delivered(b, 0, delivered, budget, &taken)) return;
+  const uint64_t end = b.cycle();
+
+  check_source(r, b, 0, source, lock, taken, delivered, "carrier 0 with three errors per row");
+  check_latencies(r, latencies(b.rx[0], im, 0, lock + kPriming), "carrier 0");
+
+  // flips per cycle and per result while the rows are corrected
+  const uint64_t errors_from = im->marker_cycle(lock + 2);
+  const uint64_t errors_to = im->marker_cycle(last + 1);
+  std::array<uint64_t, kCarriers> flips{};
+  std::array<uint64_t, kCarriers> applied{};
+  std::array<uint64_t, kCarriers> credit_low{};
+  uint64_t counted = 0;
+  uint64_t busiest = 0;
+  for (const IntervalRecord& i : pool->intervals) {
+    if (!i.complete || i.start < errors_from || i.end > errors_to) continue;
+    ++counted;
+    busiest = std::max(busiest, i.flips[0]);
+    for (int c = 0; c < kCarriers; ++c) {
+      flips[c] += i.flips[c];
+      applied[c] += i.applied[c];
+      credit_low[c] += i.credit_low[c];
+    }
+  }
+  double cycles = double(counted * kInterval);
+  r.note("carrier 0 over %llu intervals: %.3f flips per cycle (at most %llu in an interval, %llu "
+         "in one cycle), %.3f flips per applied result, %.3f positions per corrected result "
+         "returned, credit_ok low in %llu cycles",
+         (unsigned long long)counted, counted ? flips[0] / cycles : 0.0,
+         (unsigned long long)busiest, (unsigned long long)pool->most_flips[0],
+         applied[0] ? double(flips[0]) / double(applied[0]) : 0.0,
+         pool->corrected[0] ? double(pool->corrected_positions[0]) / double(pool->corrected[0])
+                            : 0.0,
+         (unsigned long long)credit_low[0]);
+  for (int c = 1; c < kCarriers; ++c) {
+    r.note("aggressor %d: %.3f flips per cycle, %.3f flips per applied result", c,
+           counted ? flips[c] / cycles : 0.0,
+           applied[c] ? double(flips[c]) / double(applied[c]) : 0.0);
+  }
+  r.check(counted > 0 && applied[0] > 0 && 2 * flips[0] > 5 * applied[0],
+          "carrier 0: the corrections are mostly three-flip results (%llu flips in %llu applied "
+          "results)",
+          (unsigned long long)flips[0], (unsigned long long)applied[0]);
+  floor_check(r, *pool, 0, owed, end, "carrier 0 with three-flip results");
+  check_floor_rule(r, *pool, end, "three-flip victim");
+  check_protocol(b, r);
+}
+
+// errors packed into the first and last rows of consecutive blocks on every carrier. Rows 1 to 15
+// and 494 to 509 hold two errors in columns 0 to 15 and one in the parity columns 494 to 509, so
+// each set corrects them as it becomes active and its crossing deltas reach rows 0 to 15 and 494
+// to 509 of the forming set while those rows arrive.
+std::function<void(uint64_t, kb::Block*)> boundary_rows(uint64_t seed, uint64_t first,
+                                                        uint64_t last) {
+  return [=](uint64_t k, kb::Block* m) {
+    if (k < first || k > last) return;
+    std::mt19937_64 rng(seed * 1000003 + k);
+    const int edge = 16;
+    for (int row = 1; row < kb::kRows; ++row) {
+      if (row >= edge && row < kb::kRows - edge) continue;
+      int a = int(rng() % edge);
+      int c;
+      do {
+        c = int(rng() % edge);
+      } while (c == a);
+      m->flip(row, a);
+      m->flip(row, c);
+      m->flip(row, kb::kRows - edge + int(rng() % edge));
+    }
+  };
+}
+
+void test_guard_boundary(VerilatedContext* context, Results& r) {
+  const uint64_t seed = 2201;
+  const size_t delivered = 12;
+  const int offsets[kCarriers] = {0, 1000, 2 * kb::kLineWidth + 77, 5 * kb::kLineWidth + 301};
+  Bench b(context, &r, seed, 60000);
+  for (int c = 0; c < kCarriers; ++c) always_ready(b, c, seed + 20 + c);
+  std::unique_ptr<PoolProbe> pool = attach_pool(b, r);
+  if (!pool) return;
+  reset_and_identify(b, r);
+  const std::array<uint32_t, kCarriers> rx_cfg = {KB_RX_CFG_ENABLE, KB_RX_CFG_ENABLE,
+                                                  KB_RX_CFG_ENABLE, KB_RX_CFG_ENABLE};
+  if (!bring_up(b, rx_cfg, 0)) return;
+  set_skip(pool.get(), rx_cfg);
+
+  std::array<CodedSource*, kCarriers> source{};
+  std::array<uint64_t, kCarriers> lock{};
+  for (int c = 0; c < kCarriers; ++c) {
+    ImpairConfig impair;
+    impair.seed = seed + c;
+    impair.offset = offsets[c];
+    lock[c] = predicted_lock(impair);
+    if (!r.check(lock[c] != kNever, "carrier %d: lock predicted at block %llu", c,
+                 (unsigned long long)lock[c])) {
+      return;
+    }
+    impair.inject = boundary_rows(seed + c, lock[c] + 1, lock[c] + kPriming + delivered - 1);
+
+    // the model corrects every packed row in time, with the same retirement and guard
+    kb::LinkConfig link;
+    link.lock = lock[c];
+    link.delivered = int(delivered);
+    link.inject = impair.inject;
+    kb::LinkResult model = kb::run_link(code(), link);
+    uint64_t residual = 0;
+    uint64_t corrected = 0;
+    uint64_t injected = 0;
+    for (const kb::LinkBlock& block : model.blocks) {
+      if (block.number < kPriming) continue;
+      residual += block.residual_info;
+      corrected += block.corr_ones + block.corr_zeros;
+      injected += block.injected;
+    }
+    r.check(residual == 0 && corrected == injected && model.stats.nonzero == 0,
+            "carrier %d model: %llu residual bits, %llu of %llu injected errors corrected in the "
+            "delivered blocks, NONZERO %llu",
+            c, (unsigned long long)residual, (unsigned long long)corrected,
+            (unsigned long long)injected, (unsigned long long)model.stats.nonzero);
+    source[c] = new CodedSource(impair, seed + 10 + c, b.cycle() + 16 + 5 * c, nullptr);
+    b.line[c].reset(source[c]);
+  }
+
+  const uint64_t budget = (lock[0] + kPriming + delivered + 10) * kb::kPaceLong + kDelay;
+  std::array<Taken, kCarriers> taken;
+  for (int c = 0; c < kCarriers; ++c) {
+    if (!take_delivered(b, c, delivered, budget, &taken[c])) return;
+  }
+  const uint64_t end = b.cycle();
+  for (int c = 0; c < kCarriers; ++c) {
+    std::string what = "carrier " + std::to_string(c);
+    check_source(r, b, c, source[c], lock[c], taken[c], delivered, what.c_str());
+    check_latencies(r, latencies(b.rx[c], source[c]->impairment(), 0, lock[c] + kPriming),
+                    what.c_str());
+  }
+  check_floor_rule(r, *pool, end, "guard boundary");
+  check_protocol(b, r);
+}
+
 struct Test {
   const char* name;
   void (*run)(VerilatedContext*, Results&);
@@ -2767,11 +3298,16 @@ const Test kTests[] = {
     {"reset", test_reset},
     {"latency", test_latency},
     {"correct4", test_correct4},
-    {"isolation", [](VerilatedContext* c, Results& r) { run_isolation(c, r, false); }},
-    {"isolation-random", [](VerilatedContext* c, Results& r) { run_isolation(c, r, true); }},
+    {"isolation", [](VerilatedContext* c, Results& r) { run_isolation(c, r, Aggressors::kMixed); }},
+    {"isolation-random",
+     [](VerilatedContext* c, Results& r) { run_isolation(c, r, Aggressors::kRandom); }},
+    {"isolation-saturated",
+     [](VerilatedContext* c, Results& r) { run_isolation(c, r, Aggressors::kSaturated); }},
     {"sharing", [](VerilatedContext* c, Results& r) { run_sharing(c, r, {1, 2, 5, 8}, 901); }},
     {"sharing-extreme",
      [](VerilatedContext* c, Results& r) { run_sharing(c, r, {0, 255, 8, 32}, 951); }},
+    {"sharing-weights-1-255",
+     [](VerilatedContext* c, Results& r) { run_sharing(c, r, {1, 255, 1, 255}, 971); }},
     {"contention", test_contention},
     {"syndrome-invariant4", test_syndrome_invariant4},
     {"latency4", test_latency4},
@@ -2782,6 +3318,8 @@ const Test kTests[] = {
     {"rx-reconfig", test_rx_reconfig},
     {"reset-relock", test_reset_relock},
     {"miscorrection-retired", test_miscorrection_retired},
+    {"three-flip-victim", test_three_flip_victim},
+    {"guard-boundary", test_guard_boundary},
 };
 
 }  // namespace

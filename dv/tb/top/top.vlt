@@ -42,11 +42,15 @@ public_flat_rd -module "kb_supd_apply" -var "own_*_reg"
 public_flat_rd -module "kb_supd_apply" -var "flip_*_reg"
 public_flat_rd -module "kb_supd_wqueue" -var "entry_*_reg"
 
+// syndrome write reports to the dirty bitmaps of kb_sched
+public_flat_rd -module "kb_wmem" -var "wr_*"
+
 // slot accounting of kb_sched, as kb_stat receives it
 public_flat_rd -module "kb_sched" -var "slots_used"
 public_flat_rd -module "kb_sched" -var "interval_*"
 
-// issue, releases and result credit at kb_supd
+// engine results, issue, releases and result credit at kb_supd
+public_flat_rd -module "kb_supd" -var "res_*"
 public_flat_rd -module "kb_supd" -var "iss_*"
 public_flat_rd -module "kb_supd" -var "rel_*"
 public_flat_rd -module "kb_supd" -var "credit_ok"
