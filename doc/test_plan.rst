@@ -68,6 +68,8 @@ These run kb_top with DSP, client and APB models and the reference model as scor
 
 The four-carrier cases give each carrier its own DSP and client models. A looped-back carrier sends its own transmit line through the channel, and its client sends at 100 Gb/s and takes the received words with random stalls that stay within the 23 spare cycles of a block interval (975 cycles for 952 words). The latency cases keep the client always ready, because the fixed latency holds only while the previous block was taken without a stall. The pool is observed through VPI at kb_sched's slot increments (``slots_used``, ``interval_start``, ``interval_slots``, ``interval_active``) and at kb_supd's ports (``iss_*``, ``rel_*``, ``credit_ok``), with the flip toggles at each kb_wmem (``ft_valid``). A slot count is checked in every completed interval that starts one block interval after the marker of the carrier's second block after lock, when its first set is active, and ends before the final snapshot.
 
+Every case that counts slots (isolation, isolation-random, isolation-saturated, sharing, sharing-extreme, sharing-weights-1-255, weights-in-service, contention, rate, relock, line-stop, rx-reconfig, three-flip-victim and guard-boundary) also applies the floor rule of the specification (Decoding pool, Decode and update) to every carrier in every completed interval up to the case's last snapshot, with skipping on and off. For this the harness keeps its own copy of the dirty and in-flight bitmaps of kb_sched from the issue events, the releases of both ports, the write reports of each kb_wmem (``wr_valid``, ``wr_addr``, ``wr_nonzero``), its active sets, leaving strobe and epoch, and the skipping mode that the case applied. An interval whose mode is changing is not owed. For each carrier the case reports the intervals in which the floor was owed, met and held by the carrier's own flips, and fails on any other owed interval below 2,550 slots.
+
 .. list-table::
    :header-rows: 1
 
@@ -119,6 +121,12 @@ The four-carrier cases give each carrier its own DSP and client models. A looped
    * - sharing-extreme
      - as sharing with weights 0, 255, 8 and 32. The carrier with weight 0 may receive only the slots beyond 2,550 of the cycle in which it reaches its floor (at most 15 per interval).
      - fails, listed in ``dv/known_failures.txt``
+   * - isolation-saturated
+     - as isolation, with the three aggressors on random payload with skipping off and weight 255, and carrier 0 with weight 0
+     - written, not yet run
+   * - sharing-weights-1-255
+     - as sharing with weights 1, 255, 1 and 255
+     - written, not yet run
    * - contention
      - carrier 0 with skipping off and injected patterns while carriers 1 to 3 run at 4.0e-3: five errors in row 77 of block 1 after lock whose decode points into rows 0 to 15 of block 0 (retired from the start, because block 0 is the oldest block), the 4 x 4 stall of the stall case, and 40 rows of four errors whose columns carry one error each, so that the row and column codewords through each of these bits meet once set 9 is active. The stall stays as received, NONZERO equals the model's 8, every other error is corrected once (exact CORR_ONES and CORR_ZEROS), every decode of row 77 of set 1 before set 2 is active is rejected (no release of it on kb_supd's port 1), and every corrected result that kb_supd discards (a release on port 1 with rel_dirty) is issued again unless its set has left first. The other carriers deliver clean. Whether the two codewords through one bit are judged in the same cycle depends on the scheduling and is not forced here. The case reports how often both left kb_supd in one cycle, and the event itself is left to the cover point cov_same_bit of kb_supd_chk.
      - runs
@@ -140,6 +148,12 @@ The four-carrier cases give each carrier its own DSP and client models. A looped
    * - miscorrection-retired
      - carrier 0 on a clean line with injected patterns. Row r of block 5 after lock holds five errors whose syndrome decodes to a pattern in rows 0 to 15 of block 4 (a delivered block) and a sixth error x that keeps the decode rejected. The five bits are held by a 5 x 3 stall with block 6, and x is freed by a three-level chain of four-error rows through blocks 6 to 8 that resolves only when set 9 becomes active, after block 4 has become the retiring block. The row is then decoded while block 4 retires (issues observed at kb_supd) and no corrected result of it leaves kb_supd. Block 4 is delivered clean, blocks 5 and 6 keep exactly the 5 and 15 stuck bits, CORR_ONES and CORR_ZEROS equal the corrected errors, and NONZERO equals the model (9). The model run of the same pattern gives the residual bits and NONZERO
      - fails, listed in ``dv/known_failures.txt``
+   * - three-flip-victim
+     - carrier 0 with skipping off on a line whose blocks from one after lock carry three errors in every row, in distinct columns, so that each correction flips three bits and the carrier applies one block of such rows per interval. Carriers 1 to 3 run random payload with skipping off, so their miscorrections stream through kb_supd. The model corrects the same pattern with the floor budget. Carrier 0 delivers 20 blocks clean at the latency 5,850 + K_OUT with exact CORR_ONES and CORR_ZEROS, more than 2.5 flips per applied result, and at least 2,550 slots in every completed interval from the slot increments. The case reports flips per cycle, flips per applied result and positions per corrected result of carrier 0 and the flips per cycle of the aggressors
+     - written, not yet run
+   * - guard-boundary
+     - all four carriers on clean lines with different offsets and skipping on. From the block after lock, rows 1 to 15 and 494 to 509 of every block hold two errors in columns 0 to 15 and one in the parity columns 494 to 509, so each set corrects them as it becomes active and its crossing deltas reach rows 0 to 15 and 494 to 509 of the forming set while those rows arrive. The model corrects every delivered block of the same pattern fully. Every carrier delivers 12 blocks clean at the latency 5,850 + K_OUT, with CORR_ONES and CORR_ZEROS equal to the errors received as 1 and as 0 and NONZERO 0. Corrections validated while their rows retire are not forced here, because the pattern resolves as each set becomes active; test-wmem-guard-carry drives them at the unit
+     - written, not yet run
 
 Coverage
 --------
