@@ -44,6 +44,7 @@ Missed targets and weaknesses
 Verification notes
 ------------------
 
+* The floor rule of the specification is checked by every top-level case that counts slots, and the cases isolation-saturated, sharing-weights-1-255, three-flip-victim and guard-boundary are new. None of them has yet been run with the check on the present RTL, because the top-level model did not finish building on the shared machine in the time available, so their results are not known and none of them is listed in ``dv/known_failures.txt``. Until they run, the cases that passed before may fail on the new check.
 * Verilator 5.052 can evaluate ``$past``, ``$stable``, ``$rose``, ``$fell``, ``$changed`` and the antecedent of ``|=>`` with the first iteration's value when the operand is a wire or register declared inside a generate loop, and such a property can then miss a fault on any other iteration. Port bits indexed by the genvar and ``##N`` delays are evaluated correctly. Every bound checker was read for this pattern when it was written, and loop properties compare registered copies of each iteration under ``|->``. The checkers of the rebuilt kb_sched and kb_supd have not been read again for it.
 * The eqy configuration that proves mutant m32 equivalent has not yet been shown to reject a real fault of the same partition, and the waiver of m11 rests on reasoning rather than a proof.
 * The supd window-edge case runs only at 64 rows with one carrier.
