@@ -123,10 +123,10 @@ Every case that counts slots (isolation, isolation-random, isolation-saturated, 
      - fails, listed in ``dv/known_failures.txt``
    * - isolation-saturated
      - as isolation, with the three aggressors on random payload with skipping off and weight 255, and carrier 0 with weight 0
-     - written, not yet run
+     - fails, listed in ``dv/known_failures.txt``
    * - sharing-weights-1-255
      - as sharing with weights 1, 255, 1 and 255
-     - written, not yet run
+     - fails, listed in ``dv/known_failures.txt``
    * - contention
      - carrier 0 with skipping off and injected patterns while carriers 1 to 3 run at 4.0e-3: five errors in row 77 of block 1 after lock whose decode points into rows 0 to 15 of block 0 (retired from the start, because block 0 is the oldest block), the 4 x 4 stall of the stall case, and 40 rows of four errors whose columns carry one error each, so that the row and column codewords through each of these bits meet once set 9 is active. The stall stays as received, NONZERO equals the model's 8, every other error is corrected once (exact CORR_ONES and CORR_ZEROS), every decode of row 77 of set 1 before set 2 is active is rejected (no release of it on kb_supd's port 1), and every corrected result that kb_supd discards (a release on port 1 with rel_dirty) is issued again unless its set has left first. The other carriers deliver clean. Whether the two codewords through one bit are judged in the same cycle depends on the scheduling and is not forced here. The case reports how often both left kb_supd in one cycle, and the event itself is left to the cover point cov_same_bit of kb_supd_chk.
      - runs
@@ -150,10 +150,10 @@ Every case that counts slots (isolation, isolation-random, isolation-saturated, 
      - fails, listed in ``dv/known_failures.txt``
    * - three-flip-victim
      - carrier 0 with skipping off on a line whose blocks from one after lock carry three errors in every row, in distinct columns, so that each correction flips three bits and the carrier applies one block of such rows per interval. Carriers 1 to 3 run random payload with skipping off, so their miscorrections stream through kb_supd. The model corrects the same pattern with the floor budget. Carrier 0 delivers 20 blocks clean at the latency 5,850 + K_OUT with exact CORR_ONES and CORR_ZEROS, more than 2.5 flips per applied result, and at least 2,550 slots in every completed interval from the slot increments. The case reports flips per cycle, flips per applied result and positions per corrected result of carrier 0 and the flips per cycle of the aggressors
-     - written, not yet run
+     - fails, listed in ``dv/known_failures.txt``
    * - guard-boundary
      - all four carriers on clean lines with different offsets and skipping on. From the block after lock, rows 1 to 15 and 494 to 509 of every block hold two errors in columns 0 to 15 and one in the parity columns 494 to 509, so each set corrects them as it becomes active and its crossing deltas reach rows 0 to 15 and 494 to 509 of the forming set while those rows arrive. The model corrects every delivered block of the same pattern fully. Every carrier delivers 12 blocks clean at the latency 5,850 + K_OUT, with CORR_ONES and CORR_ZEROS equal to the errors received as 1 and as 0 and NONZERO 0. Corrections validated while their rows retire are not forced here, because the pattern resolves as each set becomes active; test-wmem-guard-carry drives them at the unit
-     - written, not yet run
+     - runs
 
 Coverage
 --------
