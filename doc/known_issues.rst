@@ -12,6 +12,9 @@ Each target below runs in CI, is listed in ``dv/known_failures.txt`` and does no
 
 * ``test-top-bp-limit``: the client of carrier 1 stalls for 250 cycles (below a BP_LIMIT of 300) in its third delivered block and for 600 cycles in its seventh, and is always ready otherwise. Expected: the words that arrive while the 64-word buffer is full are dropped, so the kept words of each block are one prefix and one suffix in order. Seen: one more word is dropped one word after the first word admitted once the client returned (kept words 0-363, 550 and 552-951 of the first block, 0-113, 643 and 645-951 of the second), although the buffer drains one word per cycle by then. CLIENT_DROP (717) equals the words missing, BACKPRESSURE and DROP behave as specified, and the line never stalls.
 * ``test-top-tx-disable``: TX_CFG of carrier 3 is cleared in service and set again in the first cycle after the disable applies, which is while the transmitter is disabled. Expected: the enable applies at the next interval start and the first line word leaves 16 + 12 = 28 cycles after it. Seen: PENDING clears at that interval start, and the first line word leaves 29 cycles after the cycle in which kb_sched raises interval_start, with the right pacing, SEQUENCE 0 and data. The specification does not say whether a setting applied at an interval start takes effect in that cycle or the next (the transmit disable takes effect in the cycle after a block start), so the specification must fix the cycle before the case or the design is changed.
+* ``test-top-three-flip-victim``: carrier 0 with skipping off takes a line whose blocks from one after lock carry three errors in every row (20 delivered blocks), beside carriers 1 to 3 on random payload with skipping off. The floor rule expects at least 2,550 slots in each of the 26 intervals where the floor is owed, or a shortfall held by the carrier's own flips (credit_ok low in enough cycles, with at least 2 toggles per such cycle less 4). Carrier 0 receives 2,510 slots in the interval from cycle 15,604 and 2,430 in one more, with credit_ok low in 473 cycles of the first and 806 toggles in them, where 942 would excuse it. It applies 1.525 flips per cycle over the run (at most 1,637 in an interval) at 3.000 flips per applied result, so its flips stay within its share. Its 20 blocks are delivered clean at the fixed latency with exact CORR_ONES and CORR_ZEROS, and the aggressors apply about 0.09 flips per cycle each.
+* ``test-top-isolation-saturated``: carrier 0 at 4.0e-3 (channel seed 801) with skipping off and weight 0, beside three aggressors on random payload with skipping off and weight 255. The case expects 65 delivered blocks clean at the latency 5,850 + K_OUT and at least 2,550 slots in every interval. The slots hold (at least 2,558 in each of 71 intervals), but 3 delivered blocks keep 15 residual bits and NONZERO is 36. The reference model with the floor budget alone and skipping off leaves residual bits in 30 of 65 delivered blocks of the same channel (84 bits, 126 nonzero codewords), and none with skipping on, so the correction target is not reachable on the floor alone with skipping off. The specification does not say whether the target holds for a carrier with skipping off and weight 0.
+* ``test-top-sharing-weights-1-255``: four saturated carriers with weights 1, 255, 1 and 255. The expected spare slots over 64 intervals are 675 for each weight-1 carrier and 172,125 for each weight-255 carrier, within 5%. The weight-255 carriers are within 0.5%, but the weight-1 carriers receive 1,388 (+105.63%) and 1,196 (+77.19%). This is the floor-group overshoot of the pipelined ranking, as in test-top-sharing-extreme.
 
 Features not yet built
 ----------------------
@@ -43,6 +46,7 @@ Verification notes
 * ``test-top-contention`` plants a miscorrection into rows 0 to 15 of block 0 and checks that every decode of it before set 2 is active is rejected, because the earlier guard counted those rows as retired from lock. With the guard in cycles they count as retired only from 27 cycles before their reads, so that check no longer follows from the specification. The case has not been run since the change.
 
 * The top-level cases have not been run since kb_supd gave each carrier a fixed turn on the judged release port and moved its result queue to a RAM with a skid FIFO, so the figures of ``test-top-rate`` in the README (0.536 judged results per cycle, fewest slots in an interval 9,488) were measured on the design before. ``test-top-rate``, ``test-top-correct4`` and ``test-top-isolation`` must be run on the current design. The cases of ``test-supd`` at all four sizes, the result credit case and ``make formal-supd`` pass on it.
+* The floor rule of the specification owes the floor only in intervals where every lane holds at least three ready codewords of the carrier in every cycle. In the cases run so far no carrier with skipping on met that condition in any interval (line-stop, relock, guard-boundary), so the rule has been exercised on carriers with skipping off only. On carriers with skipping off it holds in every owed interval of isolation, isolation-random, isolation-saturated, sharing, sharing-extreme, sharing-weights-1-255, weights-in-service, contention, rate, relock and rx-reconfig, and fails only in three-flip-victim.
 * Verilator 5.052 can evaluate ``$past``, ``$stable``, ``$rose``, ``$fell``, ``$changed`` and the antecedent of ``|=>`` with the first iteration's value when the operand is a wire or register declared inside a generate loop, and such a property can then miss a fault on any other iteration. Port bits indexed by the genvar and ``##N`` delays are evaluated correctly. Every bound checker was read for this pattern when it was written, and loop properties compare registered copies of each iteration under ``|->``. The checkers of the rebuilt kb_sched and kb_supd have not been read again for it.
 * The waiver of m11 rests on reasoning rather than a proof.
 * The supd window-edge case runs only at 64 rows with one carrier.
