@@ -484,6 +484,21 @@ kb_sched issues at most one codeword per lane per cycle, for one carrier, as a r
 
 kb_supd receives each engine result. Clean and rejected results release the in-flight bit at once on port 0 (and set dirty under SKIP_OFF). The corrected results of a carrier that return in one cycle take one entry of its result queue, a RAM of 24 entries per carrier. A judged result releases its in-flight bit on port 1 of its lane and sets dirty when it was discarded in the window. Port 1 of lane l carries the releases of carrier (t + l) mod CARRIERS in cycle t after reset, so a judged release leaves within CARRIERS cycles of its judgment, whatever the other carriers do. Results of one issue cycle return in one cycle. One result credit is one entry: every issue cycle of the carrier takes one, and it comes back when the return cycle has no entry to store in the RAM or when its entry leaves the RAM, so the credits, the stored entries and the issue cycles in flight always add up to 24. An issue event comes one cycle after the decision that saw credit_ok, so kb_supd asserts ``credit_ok`` for the carrier while its credits, less the issue event of the current cycle, are at least one. The queue delivers one entry per cycle to judging whenever judging takes one, and a carrier granted in every cycle keeps credit_ok with a backlog of up to 10 stored entries.
 
+Arrays in flops
+~~~~~~~~~~~~~~~
+
+Every array of more than 4,096 bits is held in ASAP7 macros through the RAM wrappers, except the three below. Their access patterns need more ports than any macro has, so they stay in flops.
+
+==================================  =========  ============  ==========================================================================
+array                               unit       bits          access in one cycle
+==================================  =========  ============  ==========================================================================
+column accumulators (two banks)     kb_syn     2 x 510 x 32  an arriving row adds its contribution to all 510 accumulators of one bank, and one accumulator of the other bank is read for the delta
+transpose buffer (two banks)        kb_enc     2 x 510 x 32  a row of B(i) adds to all 510 column parities of one bank while the other bank is read for the parity of the current row
+ingress row buffer                  kb_rxsync  8 x 520       one row written and one read, with no 1R1W macro of 8 words (``syn/config.mk`` raises the flow's memory limit to this size)
+==================================  =========  ============  ==========================================================================
+
+The figures are per carrier at full size. The change bits of kb_supd (3,072 bits per carrier) and the dirty and in-flight bitmaps of kb_sched (192 bits per carrier and lane) are below 4,096 bits in each array, and every cycle sets and clears several of them at arbitrary addresses.
+
 Statistics and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
