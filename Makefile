@@ -107,15 +107,26 @@ syn-syn:
 	sh syn/syn/run.sh $(BUILD)/syn/syn
 
 syn-sched:
-	sh syn/sched/run.sh $(BUILD)/syn/sched
+	DESIGN_NAME=kb_sched KB_PARAMS="CARRIERS=4 LANES=16 ROWS=510 INTERVAL=975 FLOOR=2550" \
+	  SYNTH_KEEP_MODULES= sh syn/synth.sh $(BUILD)/syn/sched
 
 syn-supd:
-	sh syn/supd/run.sh $(BUILD)/syn/supd
+	DESIGN_NAME=kb_supd KB_PARAMS="CARRIERS=4 LANES=16 ROWS=510" \
+	  SYNTH_KEEP_MODULES= sh syn/synth.sh $(BUILD)/syn/supd
 
-# the whole kb_top through the flow's synthesis, then timing at the slow corner
-.PHONY: synth
+# the whole kb_top, one Yosys process per unit, then timing at the slow corner
+.PHONY: synth pnr pnr-report
 synth:
 	sh syn/synth.sh $(BUILD)/synth
+
+# layouts of the units of syn/pnr/units.txt, one at a time (PNR_UNITS picks some)
+PNR_WORK ?= $(BUILD)/pnr
+PNR_UNITS ?=
+pnr:
+	sh syn/pnr/all.sh $(PNR_WORK) $(PNR_UNITS)
+
+pnr-report:
+	$(PYTHON) syn/pnr/report.py $(PNR_WORK) $(or $(PNR_UNITS),$(shell sed -n 's/^\(kb_[a-z_]*\).*/\1/p' syn/pnr/units.txt))
 
 # mutants of the units whose tests pass, each run on a copy of the tree
 MUTANT_UNITS ?= kb_bch,kb_syn,kb_wmem,kb_sched,kb_supd,kb_txfrm,kb_enc,kb_rxsync,kb_out,kb_regs,kb_stat

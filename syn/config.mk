@@ -1,12 +1,15 @@
-# full-design synthesis of kb_top on ASAP7, read by the flow scripts in $FLOW_HOME
-# (make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk synth); syn/synth.sh runs it
+# kb_top or one unit on ASAP7, read by the flow scripts in $FLOW_HOME
+# (make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk ...). DESIGN_NAME picks the
+# unit and KB_PARAMS its size as name=value pairs; syn/synth.sh and syn/pnr/run.sh set them.
 
 KB_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 
 export PLATFORM = asap7
 export DESIGN_NAME ?= kb_top
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
-KB_FILELIST ?= rtl/top/kb_top.f
+KB_FILELIST ?= $(patsubst $(KB_ROOT)/%,%,$(firstword $(wildcard $(KB_ROOT)/rtl/*/$(DESIGN_NAME).f)))
+KB_PARAMS ?=
+export VERILOG_TOP_PARAMS = $(subst =, ,$(KB_PARAMS))
 
 # sources in file-list order
 KB_FILELIST_LINES := $(shell grep -v '^\s*\(//\|$$\)' $(KB_ROOT)/$(KB_FILELIST))
@@ -34,12 +37,17 @@ export ADDER_MAP_FILE =
 # used to keep the full run near an hour.
 export ABC_AREA ?= 1
 
-# Identical instances are merged after elaboration and each unit is kept as one
-# module, so a unit is mapped once whatever its instance count.
+# In kb_top, identical instances are merged after elaboration and each unit is kept as
+# one module, so a unit is mapped once whatever its instance count. A unit alone is
+# flattened.
+ifeq ($(DESIGN_NAME),kb_top)
 export SYNTH_HIERARCHICAL ?= 1
-export SYNTH_CANONICALIZE_TCL = $(KB_ROOT)/syn/canonicalize.tcl
 export SYNTH_KEEP_MODULES ?= kb_txfrm kb_enc kb_rxsync kb_syn kb_wmem kb_out kb_sched kb_bch kb_supd kb_regs kb_stat
 export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
+else
+export SYNTH_HIERARCHICAL ?= 0
+endif
+export SYNTH_CANONICALIZE_TCL = $(KB_ROOT)/syn/canonicalize.tcl
 
 # slow corner for timing, fast corner kept for hold in layout
 export CORNER = WC
@@ -48,3 +56,16 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export MACRO_PLACE_HALO = 2 2
+
+# layout of one unit (make pnr)
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+export TNS_END_PERCENT = 100
+export SETUP_SLACK_MARGIN = 0
+
+# Hold is repaired to 20 ps above zero, because routing and extraction move the fast
+# corner after the last repair.
+export HOLD_SLACK_MARGIN = 20
+
+# per-corner slack and routed net counts for syn/pnr/report.py
+export POST_FINAL_REPORT_TCL = $(KB_ROOT)/syn/pnr/corners.tcl

@@ -1,18 +1,24 @@
 #!/usr/bin/env python3
-"""Summary of make synth: cells and area per unit, macros, worst setup slack, run time
-and peak memory. Any missing report, section or unparsed line fails the run."""
+"""Summary of syn/synth.sh: cells, area, flops and macros per unit, worst setup slack and
+its path, run time and peak memory per Yosys process, and the commit measured. Any missing
+report, section or unparsed line fails the run."""
 
 import re
 import sys
+from collections import defaultdict
 from pathlib import Path
 
 COUNT = re.compile(r"^\s+(\d+)\s+(\S+)( +)(\S.*?)\s*$")
-CHIP_AREA = re.compile(r"^\s+Chip area for module '\\?(\S+)': ([0-9.]+)$")
+CHIP_AREA = re.compile(r"^\s+Chip area for (?:top )?module '\\?(\S+)': ([0-9.]+)$")
 SKIPPED = re.compile(
-    r"^(\s*|\s+\+-+Local Count, excluding submodules\.|\s+\|\s+\+-Local Area, excluding submodules\."
-    r"|\s+\|\s+\|\s*|\s+of which used for sequential elements: .*)$"
+    r"^(\s*|\d+\. Printing statistics\.|\s+\+-+Local Count, excluding submodules\."
+    r"|\s+\|\s+\+-Local Area, excluding submodules\.|\s+\|\s+\|\s*"
+    r"|\s+of which used for sequential elements: .*)$"
 )
 MACRO = re.compile(r"^fake(ram|regfile)")
+FLOP = re.compile(r"^(DFF|SDF|ASYNC_DFF|DHL|DLL)")
+NUMBERS = ("wires", "wire bits", "public wires", "public wire bits", "ports", "port bits",
+           "memories", "memory bits", "processes")
 
 
 def fail(message):
@@ -59,11 +65,12 @@ def module_stats(lines):
             if kind is None:
                 fail("line %d names a cell outside a list: %r" % (number, line))
             module[kind][label.lstrip("\\")] = (value, 0.0 if size == "-" else float(size))
-        elif label in ("wires", "wire bits", "public wires", "public wire bits", "ports", "port bits",
-                       "memories", "memory bits", "processes"):
+        elif label in NUMBERS:
             kind = None
         else:
             fail("line %d of the synthesis statistics does not parse: %r" % (number, line))
+    if not modules:
+        fail("the synthesis statistics hold no module")
     for name, module in modules.items():
         if module["area"] is None:
             fail("module %s has no chip area line" % name)
@@ -74,23 +81,24 @@ def module_stats(lines):
 
 
 def totals(modules, name):
-    """Cells, area, macro count and macro area of one module with everything below it."""
+    """Cells, area, flops, macros and macro area of one module with everything below it.
+    The size column of a cell type is the area of all its cells."""
     module = modules[name]
-    cells, area = module["cells"], module["area"]
-    macros, macro_area = 0, 0.0
+    figures = [module["cells"], 0.0, 0, 0, 0.0]
     for kind, (count, size) in module["types"].items():
+        figures[1] += size
+        if FLOP.match(kind):
+            figures[2] += count
         if MACRO.match(kind):
-            macros += count
-            macro_area += size
+            figures[3] += count
+            figures[4] += size
     for sub, (count, _) in module["submodules"].items():
         if sub not in modules:
             fail("module %s instantiates %s, which has no statistics" % (name, sub))
         below = totals(modules, sub)
-        cells += count * below[0]
-        area += count * below[1]
-        macros += count * below[2]
-        macro_area += count * below[3]
-    return cells, area, macros, macro_area
+        for index in range(5):
+            figures[index] += count * below[index]
+    return figures
 
 
 def time_figures(path):
@@ -136,24 +144,48 @@ def timing(lines):
     return slack, group.group(4), failing
 
 
+def file_name(module):
+    return re.sub(r"[$.\[\]]", "_", module)
+
+
 def main():
     if len(sys.argv) != 3:
         fail("usage: summary.py output-folder design")
     out, design = Path(sys.argv[1]), sys.argv[2]
-    modules = module_stats(read(out / "reports/asap7" / design / "base/synth_stat.txt"))
+    commit = read(out / "commit.txt")
+    if not commit or not re.match(r"^[0-9a-f]{40}$", commit[0]):
+        fail("commit.txt does not parse")
+    modules = module_stats(read(out / "synth_stat.txt"))
     if design not in modules:
         fail("no statistics for %s" % design)
+    units = [line for line in read(out / "units.txt") if line]
     top = modules[design]
 
-    print("%-10s %9s %12s %12s %7s" % ("unit", "instances", "cells", "area um2", "macros"))
-    for name in sorted(top["submodules"]):
-        count = top["submodules"][name][0]
-        cells, area, macros, _ = totals(modules, name)
-        print("%-10s %9d %12d %12.0f %7d" % (name, count, count * cells, count * area, count * macros))
-    glue = (top["cells"], top["area"])
-    print("%-10s %9s %12d %12.0f %7s" % ("top glue", "", glue[0], glue[1], ""))
-    cells, area, macros, macro_area = totals(modules, design)
-    print("%-10s %9s %12d %12.0f %7d" % ("total", "", cells, area, macros))
+    print("commit %s%s" % (commit[0], ", with changes in rtl/" if len(commit) > 1 else ""))
+    print("%-10s %9s %10s %11s %8s %7s %8s %7s" % ("unit", "instances", "cells", "area um2", "flops",
+                                                  "macros", "yosys min", "peak GB"))
+    rows = defaultdict(lambda: [0, 0, 0.0, 0, 0, 0.0, 0.0])
+    for name, (count, _) in top["submodules"].items():
+        figures = totals(modules, name)
+        row = rows[name.split("$", 1)[0]]
+        row[0] += count
+        for index in range(4):
+            row[index + 1] += count * figures[index]
+        if name in units:
+            seconds, memory = time_figures(out / "time" / file_name(name))
+            row[5] = max(row[5], seconds / 60)
+            row[6] = max(row[6], memory)
+    glue = totals(modules, design)
+    for name in sorted(rows):
+        row = rows[name]
+        print("%-10s %9d %10d %11.0f %8d %7d %8.0f %7.1f" % (name, *row))
+        for index in range(4):
+            glue[index] -= row[index + 1]
+    seconds, memory = time_figures(out / "time" / file_name(design))
+    print("%-10s %9s %10d %11.0f %8d %7d %8.0f %7.1f" % ("top glue" if rows else design, "", glue[0], glue[1],
+                                                        glue[2], glue[3], seconds / 60, memory))
+    cells, area, flops, macros, macro_area = totals(modules, design)
+    print("%-10s %9s %10d %11.0f %8d %7d" % ("total", "", cells, area, flops, macros))
     print("macros %d, macro area %.0f um2, standard cells %d, standard cell area %.0f um2"
           % (macros, macro_area, cells - macros, area - macro_area))
 
@@ -164,10 +196,9 @@ def main():
     for line in failing:
         print("  " + line.strip())
 
-    synth_time, synth_memory = time_figures(out / "synth.time")
-    timing_time, timing_memory = time_figures(out / "timing.time")
-    print("synthesis %.0f min, peak memory %.1f GB" % (synth_time / 60, synth_memory))
-    print("timing %.0f min, peak memory %.1f GB" % (timing_time / 60, timing_memory))
+    for step in ("elaboration", "statistics", "timing"):
+        seconds, memory = time_figures(out / "time" / step)
+        print("%s %.0f min, peak memory %.1f GB" % (step, seconds / 60, memory))
 
 
 if __name__ == "__main__":

@@ -1,11 +1,21 @@
-# setup timing of the netlist of make synth at the slow corner; syn/synth.sh sets the environment
-set results $::env(SYN_RESULTS)
+# setup timing of the make synth netlist at the slow corner; syn/synth.sh sets the environment
+set out $::env(SYN_OUT)
+set platform $::env(FLOW_HOME)/platforms/asap7
+
+read_lef $platform/lef/asap7_tech_1x_201209.lef
+read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
+foreach macro $::env(SYN_MACROS) {
+  read_lef $platform/lef/$macro.lef
+}
 
 foreach file $::env(SYN_LIBS) {
   read_liberty $file
 }
-read_db $results/1_synth.odb
-read_sdc $::env(SYN_SDC)
+foreach file [lsort [glob $out/netlist/*.v]] {
+  read_verilog $file
+}
+link_design $::env(DESIGN_NAME)
+read_sdc syn/constraints.sdc
 
 # no placement yet, so nets have no wire load and the clock is ideal
 source [file join [file dirname [info script]] report.tcl]

@@ -1,0 +1,21 @@
+#!/bin/sh
+# layouts of the units named (every unit of syn/pnr/units.txt when none is), one after the
+# other, then the report
+# usage: syn/pnr/all.sh work-folder [unit ...] (from the repository root)
+work=${1:?usage: syn/pnr/all.sh work-folder [unit ...]}
+shift
+units=${*:-$(sed -n 's/^\(kb_[a-z_]*\).*/\1/p' syn/pnr/units.txt)}
+failed=0
+for unit in $units; do
+  line=$(grep "^$unit " syn/pnr/units.txt) || {
+    echo "pnr: $unit is not in syn/pnr/units.txt" >&2
+    exit 1
+  }
+  set -- $line
+  params=$3
+  [ "$params" = - ] && params=
+  echo "pnr $unit $params"
+  CORE_UTILIZATION=$2 sh syn/pnr/run.sh "$unit" "$work/$unit" $params || failed=1
+done
+python3 syn/pnr/report.py "$work" $units || failed=1
+exit $failed

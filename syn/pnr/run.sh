@@ -1,0 +1,19 @@
+#!/bin/sh
+# layout of one unit through the flow in $FLOW_HOME, from synthesis to the final report
+# usage: syn/pnr/run.sh unit work-folder [name=value ...] (from the repository root)
+set -e
+: "${FLOW_HOME:?FLOW_HOME must name the OpenROAD flow scripts}"
+unit=${1:?usage: syn/pnr/run.sh unit work-folder [name=value ...]}
+work=$(mkdir -p "${2:?usage: syn/pnr/run.sh unit work-folder [name=value ...]}" && cd "$2" && pwd)
+shift 2
+root=$(pwd)
+export TMPDIR=/tmp
+
+make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" \
+  DESIGN_NAME="$unit" KB_PARAMS="$*" NUM_CORES="${NUM_CORES:-4}" clean_all >/dev/null
+/usr/bin/time -v -o "$work/flow.time" \
+  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" \
+  DESIGN_NAME="$unit" KB_PARAMS="$*" NUM_CORES="${NUM_CORES:-4}" >"$work/flow.log" 2>&1 || {
+  tail -30 "$work/flow.log" >&2
+  exit 1
+}
