@@ -107,12 +107,10 @@ syn-syn:
 	sh syn/syn/run.sh $(BUILD)/syn/syn
 
 syn-sched:
-	DESIGN_NAME=kb_sched KB_PARAMS="CARRIERS=4 LANES=16 ROWS=510 INTERVAL=975 FLOOR=2550" \
-	  SYNTH_KEEP_MODULES= sh syn/synth.sh $(BUILD)/syn/sched
+	sh syn/sched/run.sh $(BUILD)/syn/sched
 
 syn-supd:
-	DESIGN_NAME=kb_supd KB_PARAMS="CARRIERS=4 LANES=16 ROWS=510" \
-	  SYNTH_KEEP_MODULES= sh syn/synth.sh $(BUILD)/syn/supd
+	sh syn/supd/run.sh $(BUILD)/syn/supd
 
 # the whole kb_top, one Yosys process per unit, then timing at the slow corner
 .PHONY: synth pnr pnr-report

@@ -1,6 +1,7 @@
 # kb_top or one unit on ASAP7, read by the flow scripts in $FLOW_HOME
 # (make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk ...). DESIGN_NAME picks the
-# unit and KB_PARAMS its size as name=value pairs; syn/synth.sh and syn/pnr/run.sh set them.
+# unit and KB_PARAMS its size as name=value pairs. syn/pnr/run.sh runs the flow with it,
+# and syn/synth.sh takes its macro list.
 
 KB_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 

@@ -1,6 +1,7 @@
 #!/bin/sh
 # synthesis of kb_top (or of DESIGN_NAME with KB_PARAMS) on ASAP7, one Yosys process per
-# kept unit, then timing of the whole netlist at the slow corner and the summary
+# kept unit, then timing of the whole netlist at the slow corner with syn/constraints.sdc
+# and the summary
 # usage: syn/synth.sh output-folder (from the repository root)
 set -e
 : "${FLOW_HOME:?FLOW_HOME must name the OpenROAD flow scripts}"
@@ -27,8 +28,11 @@ for name in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_21112
   zcat "$platform/lib/NLDM/asap7sc7p5t_$name.lib.gz" >"$out/lib/$name.lib"
 done
 cp "$platform/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib" "$out/lib/SEQ_RVT_SS_nldm_220123.lib"
-SYN_MACROS=$(grep -v '^\s*\(#\|$\)' rtl/ram/macros.txt | tr '\n' ' ')
-SYN_MACRO_LIBS=$(for macro in $SYN_MACROS; do printf '%s ' "$platform/lib/NLDM/$macro.lib"; done)
+# the macros are those of the layout configuration
+SYN_MACRO_LIBS=$(make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$(pwd)/syn/config.mk" DESIGN_NAME="$design" \
+  print-ADDITIONAL_LIBS | sed -n 's/^ADDITIONAL_LIBS: //p')
+test -n "$SYN_MACRO_LIBS"
+SYN_MACROS=$(for lib in $SYN_MACRO_LIBS; do printf '%s ' "$(basename "$lib" .lib)"; done)
 SYN_LIBS="$(ls "$out"/lib/*.lib | tr '\n' ' ')$SYN_MACRO_LIBS"
 SYN_FILES=$(grep -v '^\s*\(//\|+\|$\)' "$filelist" | tr '\n' ' ')
 SYN_PARAMS=$(echo "${KB_PARAMS:-}" | tr '=' ' ')

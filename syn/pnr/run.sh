@@ -9,8 +9,11 @@ shift 2
 root=$(pwd)
 export TMPDIR=/tmp
 
-make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" \
-  DESIGN_NAME="$unit" KB_PARAMS="$*" NUM_CORES="${NUM_CORES:-4}" clean_all >/dev/null
+# a rerun starts from the sources, unless RESUME=1 asks to go on from the last finished step
+if [ "${RESUME:-0}" != 1 ]; then
+  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" \
+    DESIGN_NAME="$unit" KB_PARAMS="$*" NUM_CORES="${NUM_CORES:-4}" clean_all >/dev/null
+fi
 /usr/bin/time -v -o "$work/flow.time" \
   make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" \
   DESIGN_NAME="$unit" KB_PARAMS="$*" NUM_CORES="${NUM_CORES:-4}" >"$work/flow.log" 2>&1 || {
