@@ -18,9 +18,9 @@ Each target below runs in CI, is listed in ``dv/known_failures.txt`` and does no
 Features not yet built
 ----------------------
 
-* ``make pnr``. No unit has been laid out.
+* ``make pnr``. No unit has been laid out to the end. The first layout, kb_regs, reached detailed routing twice, and the out-of-memory killer stopped the router both times (at 3.1 GB and 2.1 GB) while other builds held the rest of the machine. Its global route had no overflow, with a setup slack of +594 ps and a hold slack of +24.8 ps. kb_sched and kb_supd are left out of the layouts while they are pipelined for timing.
 * The planned top-level case rate-100g of doc/test_plan.rst.
-* The full-design figures of ``make synth``, after two attempts. The first full run was stopped by the out-of-memory killer after 63 minutes at a peak of 5.6 GB while other jobs held the rest of the machine. The second spent more than 20 minutes in Yosys's SAT-based resource sharing (share) at 3.4 GB and was stopped unfinished. The pipelined kb_sched has stalled in the same pass when synthesized alone. The best figures are those of single units through the same flow (kb_bch, kb_syn, kb_enc, kb_rxsync, kb_txfrm, kb_out, kb_regs and kb_stat, all with positive slack, in the README). The cells and area per unit at the top, the macro count and area and the worst slack of the whole design are not measured.
+* The full-design figures of ``make synth``. Two runs through the flow's own synthesis step produced no figure. The first was stopped by the out-of-memory killer after 63 minutes at a peak of 5.6 GB while other jobs held the rest of the machine, and the second spent more than 20 minutes in Yosys's SAT-based resource sharing (share) at 3.4 GB and was stopped unfinished. ``make synth`` now maps each unit in its own Yosys process without share, and has not yet run on the full design, because the machine never had 12 GB free beside the other builds. The best figures are those of single units through the flow (in the README).
 * kb_rxsync, kb_out and kb_txfrm do not build at the proof size (8 rows), and kb_txfrm not at 64 rows either. The gearbox completes at most one row per line word, a frame must hold whole client words, and a row needs 32 parity bits. The proof size is needed only for kb_sched and kb_supd.
 
 Missed targets and weaknesses

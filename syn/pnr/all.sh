@@ -12,10 +12,11 @@ for unit in $units; do
     exit 1
   }
   set -- $line
-  params=$3
-  [ "$params" = - ] && params=
-  echo "pnr $unit $params"
-  CORE_UTILIZATION=$2 sh syn/pnr/run.sh "$unit" "$work/$unit" $params || failed=1
+  utilization=$2
+  shift 2
+  [ "$*" = - ] && shift
+  echo "pnr $unit $*"
+  CORE_UTILIZATION=$utilization sh syn/pnr/run.sh "$unit" "$work/$unit" "$@" || failed=1
 done
 python3 syn/pnr/report.py "$work" $units || failed=1
 exit $failed

@@ -73,13 +73,35 @@ make lint elab && make -j2 COVERAGE=1 mutants test formal coverage
 
 This is the command CI runs. The tests are built with coverage counters and run once, mutants run beside them on plain builds, and the proofs and the coverage report follow. Job counts follow the number of cores. The mutants target applies each of the 30 deliberate one-line faults of dv/mutants/mutants.tsv to a copy of the tree and runs the unit test that must catch it. It needs Verilator 5 with verilator_coverage, slang, Yosys with read_slang, SymbiYosys with yices and boolector, g++ and Python 3 with the packages in dv/model/requirements.txt. Verilated C++ goes through ccache when it is installed. The test target ends with a line of the form `N passed, N failed`. Tests listed in dv/known_failures.txt run and are reported but do not fail the run, and so does a coverage miss listed there.
 
-Other targets, outside CI: `make model` (Murphi, needs the rumur package), `make ber`, `make synth`, `make syn-bch`, `make syn-syn`, `make syn-sched` and `make syn-supd` (need the OpenROAD flow scripts in `$FLOW_HOME`).
+Other targets, outside CI: `make model` (Murphi, needs the rumur package), `make ber`, `make synth`, `make syn-bch`, `make syn-syn`, `make syn-sched`, `make syn-supd`, `make pnr` and `make pnr-report` (need the OpenROAD flow scripts in `$FLOW_HOME`).
 
 ## Synthesis
 
-`make synth` takes the whole kb_top at full size (four carriers, sixteen engines, 510 rows) through the synthesis step of the OpenROAD flow scripts in `$FLOW_HOME` on ASAP7, with syn/config.mk and syn/constraints.sdc. The RAM wrappers map every array over 4,096 bits to the fakeram7 and fakeregfile macros named in rtl/ram/macros.txt, which the flow reads as LEF and Liberty views. read_slang gives every instance a module of its own, so syn/dedupe.py merges identical instances after elaboration and each unit is mapped once, as one kept module. OpenSTA then times the netlist at the slow corner against a 2.5 ns clock, with no wire load, an ideal clock and 30% of the cycle outside the block on every port, and syn/summary.py writes build/synth/summary.txt. The summary fails when a report, a section or a line of it is missing or does not parse.
+`make synth` synthesizes the whole kb_top at full size (four carriers, sixteen engines, 510 rows) on ASAP7 with Yosys and the RVT slow-corner Liberty of the OpenROAD flow scripts in `$FLOW_HOME`, then times it with OpenSTA (syn/synth.sh). read_slang elaborates the design once, and syn/dedupe.py merges the identical copies of each module. Every distinct copy of a unit is then mapped alone by its own Yosys process (syn/synth_unit.tcl), two at a time (`SYNTH_JOBS`), and the top glue is mapped with the units as black boxes. Each process runs `synth -noshare`, so Yosys's SAT-based resource sharing (share), in which an earlier full run stalled for over 20 minutes, is skipped. A single process holds one unit, which keeps the peak memory near that of the largest unit instead of the whole design. The RAM wrappers map every array over 4,096 bits to the fakeram7 and fakeregfile macros of syn/config.mk, which the wrappers list in rtl/ram/macros.txt.
 
-The synthesis step uses the flow's area script for ABC (ABC_AREA = 1), because the speed script took 2.4 times as long on kb_bch for 60 ps more slack.
+OpenSTA times the whole netlist at the slow corner against the 2.5 ns clock of syn/constraints.sdc, with no wire load and an ideal clock, and syn/summary.py writes build/synth/summary.txt: cells, area, flops and macros per unit, the macro count and area, the worst setup slack with its register group, the run time and peak memory of each Yosys process, and the commit measured. The summary fails when a report, a section or a line of it is missing or does not parse. `make syn-sched` and `make syn-supd` run the same script on kb_sched and kb_supd alone at full size. `make syn-bch` and `make syn-syn` keep the single-unit flow of syn/unit.sh.
 
-On this machine (8 cores and 24 GB) the full design has not yet been synthesized. The first run, on a machine shared with other jobs, had not left the synthesis step after 63 minutes, when the out-of-memory killer stopped it at a peak of 5.6 GB. The second, on a quieter machine, spent more than 20 minutes in Yosys's SAT-based resource sharing (share) at 3.4 GB and was stopped with the session (see doc/known_issues.rst). kb_enc alone needs 3.0 GB in ABC, and kb_sched and kb_supd are larger, so the full run should be started while the machine is otherwise quiet. A single unit runs through the same scripts with `DESIGN_NAME`, `KB_FILELIST` and `SYNTH_KEEP_MODULES` set to it (for example `DESIGN_NAME=kb_out KB_FILELIST=rtl/rx/kb_out.f SYNTH_KEEP_MODULES=kb_out sh syn/synth.sh build/synth-out`) in 1 to 23 minutes and at most 3.0 GB (kb_enc), measured with /usr/bin/time -v.
+| figure | value | measured by |
+| --- | --- | --- |
+| kb_top at full size | not measured (see below) | make synth |
+| kb_sched and kb_supd alone at full size | not measured | make syn-sched, make syn-supd |
 
+The full run was not started on this machine, because the available memory stayed below 12 GB, the least at which it may share the machine with a layout, while other builds ran. Two earlier attempts through the flow's own synthesis step produced no figure (see doc/known_issues.rst).
+
+## Layout
+
+`make pnr` takes each unit of syn/pnr/units.txt alone through the stock OpenROAD flow (syn/pnr/all.sh and syn/pnr/run.sh), one unit at a time, from synthesis to the final report, with syn/config.mk and syn/constraints.sdc. `DESIGN_NAME` picks the unit and `KB_PARAMS` its size. The clock is 2.5 ns, setup and hold are repaired and checked at the slow and fast corners (CORNERS = WC BC), and every input and output has the separate minimum and maximum delays of the SDC. Hold is repaired to 20 ps above zero (`HOLD_SLACK_MARGIN`). Macros are placed with a 2 um halo and joined to the power grid by the platform's macro grid from M4 to M5, and the fake macros have no GDS (`GDS_ALLOW_EMPTY`). `PNR_WORK` sets the work folder, `PNR_UNITS` picks units, and `NUM_CORES` sets the threads of a layout. A layout can go on from its last finished step with `RESUME=1` (for example `RESUME=1 sh syn/pnr/run.sh kb_regs build/pnr/kb_regs`).
+
+| unit | size in make pnr | reason |
+| --- | --- | --- |
+| kb_regs | full | 3,616 cells, at 20% utilization so that its 1,970 pins fit on the edge |
+| kb_stat, kb_out, kb_txfrm, kb_bch | full | below 40,000 cells |
+| kb_rxsync, kb_syn, kb_enc | 64 rows per block | 45,391, 337,442 and 276,122 cells at full size |
+| kb_wmem | 256 rows, 4 lanes | the smallest size at which every array is still a macro (48 fakeram7_128x64, 24 fakeregfile_128x64 and 96 fakeregfile_64x64). At 64 and 128 rows the arrays fall below the macro limit and go to flops. |
+| kb_sched, kb_supd | not laid out | both are being pipelined for timing |
+
+`make pnr-report` (syn/pnr/report.py) reads the flow's reports of each unit and prints its cells, area, utilization, worst setup and hold slack at each corner, routed nets and router DRC count. The corner figures come from syn/pnr/corners.tcl, which the flow runs after its final report with the extracted parasitics. The report fails on a missing report or field, an unparsed line or a unit that is not clean.
+
+| unit | result | measured by |
+| --- | --- | --- |
+| every unit | no layout finished | make pnr |
