@@ -126,6 +126,28 @@ pnr:
 pnr-report:
 	$(PYTHON) syn/pnr/report.py $(PNR_WORK) $(or $(PNR_UNITS),$(shell sed -n 's/^\(kb_[a-z_]*\).*/\1/p' syn/pnr/units.txt))
 
+# kb_top from X in Icarus: the make synth netlist on the flow's ASAP7 cell models and the
+# macro models (gl-reset), or the RTL (gl-reset-rtl); outside CI
+ASAP7_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GL_NETLIST ?= $(BUILD)/synth/netlist
+GL_MACROS := $(sort $(wildcard rtl/ram/models/*.v))
+.PHONY: gl-reset gl-reset-rtl
+gl-reset:
+	@test -n "$(FLOW_HOME)" || { echo "gl-reset: FLOW_HOME is not set"; exit 1; }
+	@ls $(GL_NETLIST)/*.v > /dev/null || { echo "gl-reset: no netlist in $(GL_NETLIST), run make synth"; exit 1; }
+	@mkdir -p $(BUILD)/gl
+	iverilog -g2005 -I rtl/include -o $(BUILD)/gl/reset dv/gl/tb_gl_reset.v $(GL_NETLIST)/*.v $(ASAP7_CELLS) $(GL_MACROS)
+	vvp -n $(BUILD)/gl/reset | tee $(BUILD)/gl/reset.log
+	@grep -q "^gl-reset: pass" $(BUILD)/gl/reset.log
+
+gl-reset-rtl:
+	@mkdir -p $(BUILD)/gl
+	iverilog -g2005 -DSYNTHESIS -I rtl/include -o $(BUILD)/gl/reset-rtl dv/gl/tb_gl_reset.v \
+	  $(shell grep -v '^\s*\(//\|+\|$$\)' rtl/top/kb_top.f)
+	vvp -n $(BUILD)/gl/reset-rtl | tee $(BUILD)/gl/reset-rtl.log
+	@grep -q "^gl-reset: pass" $(BUILD)/gl/reset-rtl.log
+
 # mutants of the units whose tests pass, each run on a copy of the tree
 MUTANT_UNITS ?= kb_bch,kb_syn,kb_wmem,kb_sched,kb_supd,kb_txfrm,kb_enc,kb_rxsync,kb_out,kb_regs,kb_stat
 mutants:
