@@ -21,6 +21,7 @@ Features not yet built
 * ``make pnr``. No unit has been laid out to the end. The first layout, kb_regs, reached detailed routing twice, and the out-of-memory killer stopped the router both times (at 3.1 GB and 2.1 GB) while other builds held the rest of the machine. Its global route had no overflow, with a setup slack of +594 ps and a hold slack of +24.8 ps. kb_sched and kb_supd are left out of the layouts while they are pipelined for timing.
 * The planned top-level case rate-100g of doc/test_plan.rst.
 * The full-design figures of ``make synth``. Two runs through the flow's own synthesis step produced no figure. The first was stopped by the out-of-memory killer after 63 minutes at a peak of 5.6 GB while other jobs held the rest of the machine, and the second spent more than 20 minutes in Yosys's SAT-based resource sharing (share) at 3.4 GB and was stopped unfinished. ``make synth`` now maps each unit in its own Yosys process without share, and has not yet run on the full design, because the machine never had 12 GB free beside the other builds. The best figures are those of single units through the flow (in the README).
+* The gate-level checks of the synthesized netlist (one top-level test, and leaving reset from X in Icarus with every control output known) have not run, because there is no full-design netlist yet. The top-level testbench runs at full size only.
 * kb_rxsync, kb_out and kb_txfrm do not build at the proof size (8 rows), and kb_txfrm not at 64 rows either. The gearbox completes at most one row per line word, a frame must hold whole client words, and a row needs 32 parity bits. The proof size is needed only for kb_sched and kb_supd.
 
 Missed targets and weaknesses
@@ -29,6 +30,7 @@ Missed targets and weaknesses
 * Guard carry. The guard G covers the rows of the retiring block only. The reads of the next block begin about 8 cycles after the last read of the retiring block, and until then none of its rows counts as retired, so a toggle validated in the last 27 cycles of a block's reads for one of the first rows (up to about 10) of the next block can reach the flip plane after the read of its row. The bit then leaves uncorrected and uncounted (``test-wmem-guard-carry``). The fix carries the guard into the next block (a limit of N + G - ROWS rows in it) in the specification, kb_wmem, kb_sched, kb_supd and the model.
 * kb_sched misses 400 MHz. ``make syn-sched`` at full size was tried twice on the pipelined design and stopped both times (a SAT pass of Yosys that did not finish, then the out-of-memory killer during technology mapping), so there is no full-size figure. The same flow (``syn/unit.sh -nordff -place``) at 4 carriers, 4 lanes and 128 rows, which keeps the 192 positions of a lane and the four-carrier ranking, gives a worst setup slack of -1,930 ps at 2.5 ns with 126,776 cells. The grant, ranking and accounting paths meet the clock. The failing paths are the scan of one lane, from the registered SKIP_OFF and window through the 192-position search into the candidate queue, the pointer and the held bits, which must be split into two stages. The single-cycle design it replaced missed by 8,985 ps at full size.
 * The timing of the redesigned kb_supd is not known. ``make syn-supd`` was started twice on the redesigned RTL, and both ended in Yosys (the first was killed after 40 minutes, the second was stopped after 35 minutes to free the shared machine), so there is no slack or cell count. The longest path expected is the judging cycle, from the candidate registers through the window checks, the bank room and the flip credit of four serial candidates to the apply stage, the release registers and the change bits. The design it replaced missed by 1,315 ps with 515,524 cells.
+* m_axis_tlast and m_axis_tuser are unknown after reset. ``make gl-reset-rtl`` runs kb_top's RTL from X in Icarus with every input held known, and for 256 cycles after reset both outputs of every carrier stay X while m_axis_tvalid is low. They are bits of the output register of kb_out_buffer (out0_reg), which holds data and is not reset. Every other control output (m_line_valid, s_axis_tready, m_axis_tvalid, PREADY, PSLVERR and irq) is known.
 * The result queue of kb_supd holds 24 entries of 16 result slots per carrier in flops (about 17,000 bits per carrier), not in a RAM macro, and takes at most one entry (one return cycle) per cycle. A backlog of entries with few results each therefore drains only in cycles in which the carrier has no new corrected result.
 * The flip budget of 8 per cycle is a rate. Each carrier banks up to 4 flips, so the four carriers together can apply up to 16 flips in one cycle, and at most 8 N + 16 in any N cycles.
 * The second release port of a lane is shared by the carriers in rotation. A carrier whose judged result still waits for its lane's port cannot judge the next result of that lane, so another carrier's releases can delay it by up to three cycles. This is the one coupling between carriers besides the flip budget, and the floor statement of the specification does not allow for it. No test has shown it to cost a floor slot.
