@@ -102,6 +102,9 @@ The full run was not started on this machine, because the available memory staye
 
 `make pnr-report` (syn/pnr/report.py) reads the flow's reports of each unit and prints its cells, area, utilization, worst setup and hold slack at each corner, routed nets and router DRC count. The corner figures come from syn/pnr/corners.tcl, which the flow runs after its final report with the extracted parasitics. The report fails on a missing report or field, an unparsed line or a unit that is not clean.
 
-| unit | result | measured by |
-| --- | --- | --- |
-| every unit | no layout finished | make pnr |
+No layout has finished yet. The first, kb_regs, was stopped twice in detailed routing by the out-of-memory killer while other builds held the machine, and was resumed from its global route with two threads. The figures before detailed routing are the flow's own, the worst of both corners.
+
+| unit | step reached | figures | measured by |
+| --- | --- | --- | --- |
+| kb_regs | detailed routing, 1,257 violations after the first pass | 5,963 instances (174 hold buffers and the tap cells included), 638 um2, 27.0% utilization, global route without overflow, worst setup slack +594 ps, worst hold slack +24.8 ps | make pnr PNR_UNITS=kb_regs |
+| kb_stat, kb_out, kb_txfrm, kb_rxsync, kb_bch, kb_wmem, kb_syn, kb_enc | not started | | make pnr |
