@@ -11,7 +11,7 @@ foreach corner $::env(CORNERS) {
     }
     set path [lindex $paths 0]
     puts $report [format "corner %s %s %.1f from %s to %s" $corner $check \
-      [sta::time_sta_ui [get_property $path slack]] \
+      [get_property $path slack] \
       [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
   }
 }
