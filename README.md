@@ -102,9 +102,10 @@ The full run was not started on this machine, because the available memory staye
 
 `make pnr-report` (syn/pnr/report.py) reads the flow's reports of each unit and prints its cells, area, utilization, worst setup and hold slack at each corner, routed nets and router DRC count. The corner figures come from syn/pnr/corners.tcl, which the flow runs after its final report with the extracted parasitics. The report fails on a missing report or field, an unparsed line or a unit that is not clean.
 
-No layout has finished yet. The first, kb_regs, was stopped twice in detailed routing by the out-of-memory killer while other builds held the machine, and was resumed from its global route with two threads. The figures before detailed routing are the flow's own, the worst of both corners.
+kb_regs is laid out clean. Its detailed route was twice stopped by the out-of-memory killer while other builds held the machine, and was resumed from the global route with two threads (`RESUME=1 NUM_CORES=2`). The router took 44 minutes and 2.7 GB, and reached no violation in its fifth pass. The other units have not been laid out.
 
-| unit | step reached | figures | measured by |
-| --- | --- | --- | --- |
-| kb_regs | detailed routing, 1,257 violations after the first pass | 5,963 instances (174 hold buffers and the tap cells included), 638 um2, 27.0% utilization, global route without overflow, worst setup slack +594 ps, worst hold slack +24.8 ps | make pnr PNR_UNITS=kb_regs |
-| kb_stat, kb_out, kb_txfrm, kb_rxsync, kb_bch, kb_wmem, kb_syn, kb_enc | not started | | make pnr |
+| unit | instances | area um2 | utilization | WC setup | WC hold | BC setup | BC hold | nets routed | DRC | measured by |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| kb_regs | 5,963 | 638 | 27.0% | +634.9 ps | +32.9 ps | +843.2 ps | +31.1 ps | 7,317 of 7,317 | 0 | make pnr PNR_UNITS=kb_regs, make pnr-report |
+
+The instance count includes the tap cells and the 174 hold buffers of the clock tree step. The worst setup path at the slow corner runs from the APB address register to PRDATA, and the worst hold path at both corners from an alarm input into the interrupt status register.
