@@ -86,7 +86,7 @@ OpenSTA times the whole netlist at the slow corner against the 2.5 ns clock of s
 | kb_top at full size | not measured (see below) | make synth |
 | kb_sched and kb_supd alone at full size | not measured | make syn-sched, make syn-supd |
 
-The full run was not started on this machine, because the available memory stayed below 12 GB, the least at which it may share the machine with a layout, while other builds ran. Two earlier attempts through the flow's own synthesis step produced no figure (see doc/known_issues.rst).
+The first full run of this script, on the RTL of commit c1e3d4b, has no figure yet. Elaboration and merging took 4 minutes at a peak of 1.3 GB, and nine of the eleven units were mapped in 0.5 to 6.5 minutes each, at most 1.2 GB per process (kb_wmem), while a layout ran beside them. kb_sched and kb_supd were still in Yosys's synth pass when this table was written, so the cells, area, flops and slack of kb_top are not measured. Two earlier attempts through the flow's own synthesis step produced no figure (see doc/known_issues.rst).
 
 ## Layout
 
