@@ -174,7 +174,10 @@ module kb_out_buffer #(
   // nothing is offered while reset is applied
   assign m_axis_tvalid = rst_n && (out_count_reg != 2'd0);
   assign m_axis_tdata  = out0_reg[CLIENT_W-1:0];
-  assign m_axis_tlast  = out0_reg[CLIENT_W];
-  assign m_axis_tuser  = out0_reg[CLIENT_W+1];
+
+  // the output word is loaded from the RAM while nothing is offered, so the flags are
+  // gated to stay known after reset
+  assign m_axis_tlast  = m_axis_tvalid && out0_reg[CLIENT_W];
+  assign m_axis_tuser  = m_axis_tvalid && out0_reg[CLIENT_W+1];
 
 endmodule

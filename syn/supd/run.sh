@@ -1,5 +1,5 @@
 #!/bin/sh
-# kb_supd at full size through global placement; run from the repository root
+# kb_supd at full size through syn/synth.sh; run from the repository root
 # usage: syn/supd/run.sh [output folder]
-exec sh syn/unit.sh -nordff -place kb_supd rtl/core/kb_supd.f "${1:-build/syn/supd}" \
-  CARRIERS=4 LANES=16 ROWS=510
+DESIGN_NAME=kb_supd KB_PARAMS="CARRIERS=4 LANES=16 ROWS=510" SYNTH_KEEP_MODULES= \
+  exec sh syn/synth.sh "${1:-build/syn/supd}"
