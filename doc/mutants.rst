@@ -1,7 +1,7 @@
 RTL mutants
 ===========
 
-A mutant is a one-line fault in the shipped RTL that the unit's own test is expected to catch. Mutants are deliberate test bugs. Each one is applied to a copy of the tree in the build folder and run against one test target, and no file, parameter or build option of the product selects one. The set holds 30 mutants, 15 in control logic and 15 in data logic, drawn by ``scripts/mutants.py`` and kept in ``dv/mutants/mutants.tsv``.
+A mutant is a one-line fault in the shipped RTL that the unit's own test is expected to catch. Mutants are deliberate test bugs. Each one is applied to a copy of the tree in the build folder and run against one test target, and no file, parameter or build option of the product selects one. The first draw held 30 mutants, 15 in control logic and 15 in data logic, drawn by ``scripts/mutants.py`` and kept in ``dv/mutants/mutants.tsv``.
 
 Table
 -----
@@ -117,7 +117,7 @@ In m32 the good count is cleared on the entry into CONFIRM and read only in CONF
 Results
 -------
 
-Five rows of the first draw (m05, m07, m08, m09 and m27) left the table because their lines were gone: they were drawn while kb_supd and kb_enc were still being written. Five rows were added by ``draw --add 5`` (m31 to m35). The redesign of kb_supd removed the lines of m06 and m31, and the pipelined kb_sched those of m04 and m23, so those four rows left the table and ``draw --add 4`` added m36 to m39. The table holds 14 control and 16 data mutants. Rows whose lines moved keep their text and follow the new line number.
+Five rows of the first draw (m05, m07, m08, m09 and m27) left the table because their lines were gone: they were drawn while kb_supd and kb_enc were still being written. Five rows were added by ``draw --add 5`` (m31 to m35). The redesign of kb_supd removed the lines of m06 and m31, and the pipelined kb_sched those of m04 and m23, so those four rows left the table and ``draw --add 4`` added m36 to m39. The hold stage added in front of the client buffer of kb_out removed the line of m13, so that row left the table, and no row has been drawn in its place yet. The table holds 13 control and 16 data mutants. Rows whose lines moved keep their text and follow the new line number.
 
 Each row was run once with ``python3 scripts/mutants.py run``, and ``make mutants`` runs them all in CI.
 
@@ -132,9 +132,9 @@ kb_supd     none
 kb_txfrm    m24                                    killed
 kb_enc      m25 m26                                all killed
 kb_rxsync   m10 m11 m32 m36                        m10 and m36 killed, m11 waived, m32 proved equivalent
-kb_out      m12 m13 m14 m15 m28 m29 m33 m37        all killed
+kb_out      m12 m14 m15 m28 m29 m33 m37            all killed
 kb_regs     m30                                    killed
 kb_stat     none
 ==========  =====================================  ===================================================
 
-A row that has a proof in ``dv/mutants/eqy`` runs only that proof in ``make mutants``, since no test can kill an equivalent mutant, and it counts as survived unless eqy proves it again. In all, 28 mutants are killed, 1 is proved equivalent and 1 is waived (``dv/mutants/waivers.tsv``). The draw is random over the candidate lines of all units, and none of the four new rows fell in kb_sched or kb_supd, so the rebuilt units carry no mutant at present. The waiver of m11 rests on reasoning and not on a proof: the marker countdown restarts from all ones instead of zero after a loss of lock, reaches its due value 30 cycles later, and a mark needs the LOCK state, which takes at least two block intervals to regain. The eqy configuration of m32 rejects a real fault of the same partition. ``dv/mutants/eqy/prove.sh --reject m32`` applies the deliberate test bug of ``dv/mutants/eqy/m32.reject`` (the good count starts from all ones instead of zero on the entry into CONFIRM, so lock takes more good compares) to the gate copy instead of the mutant and passes only when PDR finds the partition not equivalent. It did so for the partition of ``speculating_reg`` in about 10 minutes on a loaded machine, while every other partition was still proved equivalent. This check runs outside ``make mutants``.
+A row that has a proof in ``dv/mutants/eqy`` runs only that proof in ``make mutants``, since no test can kill an equivalent mutant, and it counts as survived unless eqy proves it again. In all, 27 mutants are killed, 1 is proved equivalent and 1 is waived (``dv/mutants/waivers.tsv``). The draw is random over the candidate lines of all units, and none of the four new rows fell in kb_sched or kb_supd, so the rebuilt units carry no mutant at present. The waiver of m11 rests on reasoning and not on a proof: the marker countdown restarts from all ones instead of zero after a loss of lock, reaches its due value 30 cycles later, and a mark needs the LOCK state, which takes at least two block intervals to regain. The eqy configuration of m32 rejects a real fault of the same partition. ``dv/mutants/eqy/prove.sh --reject m32`` applies the deliberate test bug of ``dv/mutants/eqy/m32.reject`` (the good count starts from all ones instead of zero on the entry into CONFIRM, so lock takes more good compares) to the gate copy instead of the mutant and passes only when PDR finds the partition not equivalent. It did so for the partition of ``speculating_reg`` in about 10 minutes on a loaded machine, while every other partition was still proved equivalent. This check runs outside ``make mutants``.
