@@ -92,7 +92,7 @@ OpenSTA times the whole netlist at the slow corner against the 2.5 ns clock of s
 | kb_top at full size | not measured (see below) | make synth |
 | kb_sched and kb_supd alone at full size | not measured | make syn-sched, make syn-supd |
 
-The first full run of this script, on the RTL of commit c1e3d4b, has no figure yet. Elaboration and merging took 4 minutes at a peak of 1.3 GB, and nine of the eleven units were mapped in 0.5 to 6.5 minutes each, at most 1.2 GB per process (kb_wmem), while a layout ran beside them. kb_sched and kb_supd were still in Yosys's synth pass when this table was written, so the cells, area, flops and slack of kb_top are not measured. Two earlier attempts through the flow's own synthesis step produced no figure (see doc/known_issues.rst).
+The first full run of this script, on the RTL of commit c1e3d4b, has no figure yet. Elaboration and merging took 4 minutes at a peak of 1.3 GB, and nine of the eleven units were mapped in 0.5 to 6.5 minutes each, at most 1.2 GB per process (kb_wmem), while a layout ran beside them. kb_sched and kb_supd were still in Yosys's technology mapping, about 9 minutes after they started, when the run was stopped, so the cells, area, flops and slack of kb_top are not measured. Two earlier attempts through the flow's own synthesis step produced no figure (see doc/known_issues.rst).
 
 ## Layout
 
@@ -108,7 +108,7 @@ The first full run of this script, on the RTL of commit c1e3d4b, has no figure y
 
 `make pnr-report` (syn/pnr/report.py) reads the flow's reports of each unit and prints its cells, area, utilization, worst setup and hold slack at each corner, routed nets and router DRC count. The corner figures come from syn/pnr/corners.tcl, which the flow runs after its final report with the extracted parasitics. The report fails on a missing report or field, an unparsed line or a unit that is not clean.
 
-kb_regs is laid out clean. Its detailed route was twice stopped by the out-of-memory killer while other builds held the machine, and was resumed from the global route with two threads (`RESUME=1 NUM_CORES=2`). The router took 44 minutes and 2.7 GB, and reached no violation in its fifth pass. The other units have not been laid out.
+kb_regs is laid out clean. Its detailed route was twice stopped by the out-of-memory killer while other builds held the machine, and was resumed from the global route with two threads (`RESUME=1 NUM_CORES=2`). The router took 44 minutes and 2.7 GB, and reached no violation in its fifth pass. A layout of kb_stat reached detailed routing with a worst slack of +768 ps (setup) and +20 ps (hold) after clock tree synthesis, and was stopped there unfinished. The other units have not been laid out.
 
 | unit | instances | area um2 | utilization | WC setup | WC hold | BC setup | BC hold | nets routed | DRC | measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
