@@ -26,13 +26,13 @@ The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP 
 | unit | own test | what the test covers |
 | --- | --- | --- |
 | kb_bch | make test-bch | every galois vector of weight 0 to 5, every single and double error, random weights 0 to 4 at full and proof size |
-| kb_wmem | make test-wmem | syndrome store deltas, forwarding and merging, issue reads, flip toggles with their block generation, toggles at the guard, retirement reads, row gating, flush and clear from random RAM contents |
+| kb_wmem | make test-wmem | syndrome store deltas, forwarding and merging, issue reads, flip toggles with their block generation, toggles at the guard, the guard in cycles across block boundaries and read gaps of 0, 20 and 200 cycles (make test-wmem-guard-carry), retirement reads, row gating, flush and clear from random RAM contents |
 | RAM wrappers | make test-ram | every wrapper size the units use, on the macro models, against a behavioural array |
-| kb_sched | make test-sched | scan order, ranking, floor, deficit, sharing and held candidates across a set leave and a flush, against a cycle-level C++ model at three sizes |
-| kb_supd | make test-supd | kb_supd with kb_wmem at four sizes: judging order, same-bit and double-crossing races, stale discards, the Murphi counterexamples, flip credit under three streaming carriers, validation rate |
+| kb_sched | make test-sched | two-stage scan order, ranking, floor grants that stop exactly at the floor, deficit, sharing of spare slots and held candidates across a set leave and a flush, against a cycle-level C++ model at three sizes |
+| kb_supd | make test-supd | kb_supd with kb_wmem at four sizes: judging order, same-bit and double-crossing races, stale discards, the Murphi counterexamples, flip credit under three streaming carriers, result credit exhaustion, release turns beside loaded carriers, the guard in cycles, validation rate |
 | kb_syn | make test-syn | row syndromes and column accumulator deltas against an independent C++ computation at three sizes |
 | kb_txfrm, kb_enc | make test-tx | the model's transmitter bit for bit, justification, underrun, reset and disable |
-| kb_rxsync, kb_out | make test-rx | marker search at every offset, lock rules, line stop, rate alarm, retirement schedule, descrambling, packing, justification, backpressure, drops and flush |
+| kb_rxsync, kb_out | make test-rx | marker search at every offset, lock rules, line stop, rate alarm, retirement schedule, descrambling, packing, justification, backpressure, drops of exactly one run of words in a long client stall, guard strobes, flush |
 | kb_regs, kb_stat | make test-regs | every register, PSLVERR, strobes, W1C, pending and apply, snapshot atomicity, counter wrap, reset in traffic |
 | reference model | make test-model | encoder and decoder against the galois vectors, stall, guard and budget cases |
 
