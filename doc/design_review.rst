@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part in it. Each finding below was shown with a concrete failing case, and the architecture was changed to fix it. A second reading of the plan added findings 14 to 17. Findings 18 to 22 come from a review of the later change to the update network, the scheduler pipeline and the memory macros, made after the first build measured one carrier at about 0.7 validated results per cycle and both units short of 400 MHz. Findings 25 and 26 come from a review of the move of the result queue to a RAM macro, and finding 28 was found in the built four-carrier design. The last column names the test or run that covers each finding, or says that it is not yet written.
+The architecture was reviewed before design work by reviewers who had no part in it. Each finding below was shown with a concrete failing case, and the architecture was changed to fix it. A second reading of the plan added findings 14 to 17. Findings 18 to 22 come from a review of the later change to the update network, the scheduler pipeline and the memory macros, made after the first build measured one carrier at about 0.7 validated results per cycle and both units short of 400 MHz. Findings 23 to 27 come from a review of the change to the guard, the floor grants, the result queue and the release paths, and finding 28 was found in the built four-carrier design. The last column names the test or run that covers each finding, or says that it is not yet written.
 
 .. list-table::
    :header-rows: 1
@@ -126,7 +126,12 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A guard counted in rows from the read position stands still in the gap between two blocks' reads, so a result validated in the gap for an early row of the next block lands after that row's read. A gap longer than the guard leaves the first rows of the next block unprotected.
      - high
      - The guard is stated in cycles. Row r of a block counts as retired from L = 27 cycles before its scheduled read, for every block whose timer is armed, so it moves through read gaps and across the block boundary. kb_out sends a guard strobe for each row L + 1 cycles before its read, kb_wmem shows the guard block and its retired rows from the strobes, and the model uses the same rule.
-     - make test-wmem-guard-carry (toggles for rows 0 to 25 of the next block validated in every cycle from the last rows of a block's reads through read gaps of 0, 20 and 200 cycles), make test-supd at full size (guard carry cases: results for rows 0 to 25 of the next block validated in every cycle of read gaps of 0, 20 and 200 cycles, each applied exactly when its row is not yet retired), the kb_wmem_chk assertions toggle_before_read and read_retired_in_time in every test that binds the checker, the kb_out_chk assertion reads_follow_guard, make test-model (guard cases). The top-level case with errors packed at block boundaries is not yet written.
+     - make test-wmem-guard-carry (toggles for rows 0 to 25 of the next block validated in every cycle from the last rows of a block's reads through read gaps of 0, 20 and 200 cycles), make test-supd at full size (guard carry cases: results for rows 0 to 25 of the next block validated in every cycle of read gaps of 0, 20 and 200 cycles, each applied exactly when its row is not yet retired), the kb_wmem_chk assertions toggle_before_read and read_retired_in_time in every test that binds the checker, the kb_out_chk assertion reads_follow_guard, make test-model (guard cases). make test-top-guard-boundary (errors packed into the first and last rows of consecutive blocks on four carriers, delivered bits and corrected-bit counts against the model).
+   * - 24
+     - The exact check only relabels grants. The lane choice still uses the lagging rank, so in the crossing cycle the remaining lanes and the next one or two cycles still go to the carrier that just met its floor, now charged as spare, and a weight-0 or weight-1 carrier takes 10 to 42 spare slots per interval at floor priority.
+     - medium
+     - A floor-remaining count per carrier updated by the grant stage itself. In the crossing cycle a carrier is in the floor group only in its first remaining candidate lanes (a prefix count over its registered queue valid bits), its other lanes go to the deficit order, and from the next cycle it ranks by deficit. The deficit saturates at both ends.
+     - make test-sched at three sizes and make test-sched-sharing-mid (spare slots alone against weights, 5%), kb_sched_chk assertions a_floor_exact and a_weight_zero_last, make test-top-sharing-extreme (weights 0, 255, 8 and 32) and make test-top-sharing-weights-1-255
    * - 25
      - If the result RAM fills one entry per return cycle with a correction while credits count results, or the credit check sits in the lagging ranking, a carrier is granted into a full RAM. Entries are overwritten or the pointers wrap, results never release their in-flight bits, and those codewords are never decoded again.
      - high
@@ -137,6 +142,11 @@ The architecture was reviewed before design work by reviewers who had no part in
      - medium
      - A two-entry skid FIFO between the RAM and the judge. Reads are issued while its entries plus the read in flight are fewer than two, the word read is the head entry when the skid FIFO is empty, and a new entry bypasses the RAM when the RAM is empty.
      - make test-supd (validation rate of one carrier, at least 3 results per cycle), make test-top-rate (judged results per cycle and cycles without credit). The timing of the read path (make syn-supd) has not been measured.
+   * - 27
+     - Claimed: results enter the 8-flip budget whole, so at most two 3-flip results fit in a cycle, and a victim whose corrections are all 3-flip gets 1.5 flips per cycle against aggressors and falls below its floor.
+     - none as built
+     - No change. Each carrier's flip credit accrues 2 per cycle on its own and banks a whole result, so the budget is a rate per carrier and the remainder of a cycle is not lost.
+     - make test-top-three-flip-victim (carrier 0's corrections all 3-flip at about 1.5 flips per cycle beside three aggressors streaming with skipping off, its floor rule checked in every interval)
    * - 28
      - The second release port of a lane was shared by the carriers in rotation. A judged result waits in its lane's release register until the port is free, so the releases of other carriers delayed a carrier's judging, release and next issue by up to three cycles, depending on their traffic.
      - medium
