@@ -27,18 +27,20 @@ Features not yet built
 Missed targets and weaknesses
 -----------------------------
 
-* The top-level case with errors packed at block boundaries, which design review finding 23 asks for beside the unit cases of the guard in cycles, is not yet written.
-* The kb_out figures of the README (cells and slack through the flow's synthesis) were measured before kb_out gained its guard strobes, the lead shift registers and the handoff registers (about 60 flops), and have not been measured again.
+* The kb_out figures of the README (cells and slack through the flow's synthesis) were measured before kb_out gained its guard strobes, the lead shift registers, the handoff registers and the two-word hold stage of the client buffer, and have not been measured again.
 * The correction target table of the specification was produced by ``make ber`` with the earlier guard, which counted 16 rows ahead of the read position and held rows 0 to 15 of block 0 from lock. The model now retires rows by cycle, and the grid has not been run again with it.
 * kb_sched has no full-size timing figure. ``make syn-sched`` at full size was tried twice on the pipelined design before the scan was split and stopped both times (a SAT pass of Yosys that did not finish, then the out-of-memory killer during technology mapping), and it has not been run since. At 4 carriers, 4 lanes and 128 rows (interval 975, floor 960), which keeps the 192 positions of a lane and the four-carrier ranking, ``syn/unit.sh -nordff -place`` with Yosys's synth run with -noshare (a change made to a copy of the script for the run, because the share pass had stalled on kb_sched) gives 130,686 cells and a worst setup slack of +130 ps at 2.5 ns after placement and buffering. The worst path runs from the SKIP_OFF input to the refill register of kb_sched_arb, and the worst register-to-register path (+182 ps) from the registered SKIP_OFF through the search stage of a lane into its row register. Before the scan was split the same size missed by 1,930 ps.
 * The timing of the redesigned kb_supd is not known. ``make syn-supd`` was started twice on the redesigned RTL, and both ended in Yosys (the first was killed after 40 minutes, the second was stopped after 35 minutes to free the shared machine), so there is no slack or cell count. The longest path expected is the judging cycle, from the candidate registers through the window checks, the bank room and the flip credit of four serial candidates to the apply stage, the release registers and the change bits. The design it replaced missed by 1,315 ps with 515,524 cells.
+* The judged release port of a lane is shared by the carriers in a fixed rotation (port 1 of lane l belongs to carrier (t + l) mod 4 in cycle t). No carrier's state delays another, but a judged result can wait up to three cycles for its carrier's turn even when the other carriers are idle. A port per carrier and lane, which needs a wider release interface in kb_sched, tb_sched and the formal-sched harness, is not built.
+* The result credit register of kb_supd runs one cycle behind the grant stage of kb_sched and keeps one credit for the decision of the current cycle, where the architecture places the register in the grant stage itself.
+* Refills of the deficit go to every carrier with ready work, including carriers still in the floor group, and only carriers past their floor decide when a refill is due. With exact floor grants, refills only to carriers past their floor gave the first carrier to cross its floor extra refills at the middle size of test-sched. A carrier that keeps work but never reaches its floor can build its deficit up to 32,767 and then ranks first for spare slots until that is spent. This rule differs from the architecture's text and has had no design review.
 * The flip budget of 8 per cycle is a rate. Each carrier banks up to 4 flips, so the four carriers together can apply up to 16 flips in one cycle, and at most 8 N + 16 in any N cycles.
 * With skipping on, a loaded carrier at 4.0e-3 has credit_ok low in about half of its cycles in its first blocks after lock (``test-top-line-stop``: 914 to 1,644 slots per interval, credit_ok low in 3,859 cycles of 8 intervals; ``test-top-relock``: 0 to 1,700 slots per interval after the relock). Those carriers deliver clean blocks, and with skipping off the rate case loses no floor slot (``test-top-rate``), but no test measures whether a carrier with skipping on is held below its floor while it has ready work.
 * ``make formal-supd`` is bounded at 6 cycles from reset, which reaches the write queues but not a full queue. Step 6 of a deeper run did not finish within 15 minutes. ``make formal-sched`` is bounded at depth 28, which covers the first interval after reset at the proof size with two helper lemmas and the readiness of every lane assumed at the candidate level. Later intervals are checked only in simulation (a_floor_met in kb_sched_chk).
 * Coverage. The top-level model counts cover points only, because its line-instrumented build took over an hour on this machine, so the line and branch figures of ``make coverage`` come from the unit tests alone. The four-carrier and full-size kb_supd models count cover points only as well, because their line-instrumented builds were the longest of the unit tests.
 * The ingress buffer of kb_rxsync (8 rows of 520 bits, 4,160 bits) is an array above 4,096 bits that stays in flops. No 1R1W macro of 8 words exists, so ``syn/config.mk`` raises the flow's memory limit (``SYNTH_MEMORY_MAX_BITS``) to exactly that size.
 * The first delivered block is the weakest block after lock. The model itself leaves residual errors in it at 4.0e-3 for 13 of 600 seeds with two priming blocks, and for seed 210 at some line offsets, through a miscorrection that ping-pongs with the crossing codewords until the row retires. With three priming blocks it leaves none of 600 seeds (``make ber``).
-* The mutant draw that restored the table to 30 rows placed no row in kb_sched or kb_supd, so the two rebuilt units carry no mutant at present.
+* The mutant draws placed no row in kb_sched or kb_supd, so the two rebuilt units carry no mutant. Row m13 left the table because the hold stage of the client buffer removed its line, and no row has been drawn in its place, so the table holds 29 rows. A mutant of kb_supd runs test-supd, which builds four models, so the rows for kb_sched and kb_supd also need a narrower target to keep CI within its time.
 * CI time has not been measured end to end, and neither has the cost of most test runs and unit builds, because the shared machine ran at a load of 20 to 40 while the pool of ``make ci`` was written. The estimate rests on what was measured in CPU seconds (lint, the elab of eleven units, the proofs, four of the mutants, and lower bounds for the builds of the top-level model and of kb_supd) and on the last CI run of the serial flow, whose 23 top-level cases ran one after another within 67 to 76 minutes. On that basis CI is expected to take about 40 minutes on eight cores, above its thirty-minute aim, and about 2 hours 30 minutes on two cores, above the 120-minute limit. The pool is then bound by the total CPU time, about 300 minutes, and not by its longest chain, the top-level build (more than 40 CPU minutes in four compile jobs) and its longest case, about 20 minutes. The ten top-level cases being added raise this by about a tenth. Compiling a test-rx mutant at -O1 saved at most a fifth of its CPU time and -O0 quadrupled it, so the next cuts must come from the builds of the large models and from the unit test runs, which are not yet measured.
 
 Verification notes
