@@ -46,7 +46,6 @@ Missed targets and weaknesses
 Verification notes
 ------------------
 
-* ``test-top-contention`` plants a miscorrection into rows 0 to 15 of block 0 and checks that every decode of it before set 2 is active is rejected, because the earlier guard counted those rows as retired from lock. With the guard in cycles they count as retired only from 27 cycles before their reads, so that check no longer follows from the specification. The case has not been run since the change.
 
 * The top-level cases have not been run since kb_supd gave each carrier a fixed turn on the judged release port and moved its result queue to a RAM with a skid FIFO, so the figures of ``test-top-rate`` in the README (0.536 judged results per cycle, fewest slots in an interval 9,488) were measured on the design before. ``test-top-rate``, ``test-top-correct4`` and ``test-top-isolation`` must be run on the current design. The cases of ``test-supd`` at all four sizes, the result credit case and ``make formal-supd`` pass on it.
 * The floor rule of the specification owes the floor only in intervals where every lane holds at least three ready codewords of the carrier in every cycle. In the cases run so far no carrier with skipping on met that condition in any interval (line-stop, relock, guard-boundary), so the rule has been exercised on carriers with skipping off only. On carriers with skipping off it holds in every owed interval of isolation, isolation-random, isolation-saturated, sharing, sharing-extreme, sharing-weights-1-255, weights-in-service, contention, rate, relock and rx-reconfig, and fails only in three-flip-victim.

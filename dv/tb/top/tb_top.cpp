@@ -2189,8 +2189,9 @@ void test_contention(VerilatedContext* context, Results& r) {
     }
   }
   // the row with the five errors, from the activation of set 1 until set 2 becomes active with
-  // the marker of block 3 after lock. Until then its syndrome is that of the five errors, and
-  // the engine must reject the decode because of the guard.
+  // the marker of block 3 after lock. Rows 0 to 15 of block 0 count as retired only from 27
+  // cycles before their reads, long after this, so the miscorrection is applied once, which
+  // zeroes the row's syndrome, and block 0 is a priming block that is never delivered.
   uint64_t wrong_applied = 0;
   uint64_t wrong_discarded = 0;
   auto wrong_codeword = by_codeword.equal_range(codeword(1, wrong_row));
@@ -2201,9 +2202,9 @@ void test_contention(VerilatedContext* context, Results& r) {
   uint64_t wrong_issues = std::count_if(
       pool->watched_issues.begin(), pool->watched_issues.end(),
       [&](uint64_t cycle) { return cycle < im->marker_cycle(lock + 3); });
-  r.check(wrong_issues > 0 && wrong_applied == 0 && wrong_discarded == 0,
-          "carrier 0: the miscorrection of set 1 row %d into rows 0 to 15 of block 0 is rejected "
-          "by the engine, no corrected result of the row in %llu decodes before set 2 is active "
+  r.check(wrong_issues > 0 && wrong_applied == 1 && wrong_discarded == 0,
+          "carrier 0: the miscorrection of set 1 row %d into rows 0 to 15 of block 0, which are "
+          "not yet retired, is applied exactly once in %llu decodes before set 2 is active "
           "(%llu applied, %llu discarded)",
           wrong_row, (unsigned long long)wrong_issues, (unsigned long long)wrong_applied,
           (unsigned long long)wrong_discarded);
