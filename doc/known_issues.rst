@@ -8,9 +8,8 @@ Failing and blocked tests
 
 Each target below runs in CI, is listed in ``dv/known_failures.txt`` and does not fail the run.
 
-* ``test-top-sharing-extreme``: with all four carriers saturated and weights 0, 255, 8 and 32, the carriers with weights 255, 8 and 32 were within 5% of their shares, but the carrier with weight 0 received 1,294 spare slots in 64 intervals where its share is none, from the floor-group slots past its floor that the lagging ranking allowed. kb_sched now stops floor grants at exactly the floor and gives a carrier of weight 0 no spare slot while a weighted carrier has a checked candidate in the lane (doc/sched.rst), but the top-level case has not been run again since.
 
-* ``test-top-bp-limit``: the client of carrier 1 stalls for 250 cycles (below a BP_LIMIT of 300) in its third delivered block and for 600 cycles in its seventh, and is always ready otherwise. Expected: the words that arrive while the 64-word buffer is full are dropped, so the kept words of each block are one prefix and one suffix in order. Seen: one more word is dropped one word after the first word admitted once the client returned (kept words 0-363, 550 and 552-951 of the first block, 0-113, 643 and 645-951 of the second), although the buffer drains one word per cycle by then. CLIENT_DROP (717) equals the words missing, BACKPRESSURE and DROP behave as specified, and the line never stalls.
+* ``test-top-relock``: carrier 0 loses lock and relocks while carriers 1 to 3 run at 4.0e-3 with skipping off. Expected: every delivered block of carriers 1 to 3 clean, with exact corrected-bit counts. Seen: carriers 1 and 2 keep 2 and 1 residual bits in their first delivered block (NONZERO 1 each, CORR_ONES one and two short), while they get at least 4,232 slots in every interval and meet the floor rule. The case passed before the guard in cycles, the two-stage scan and exact floor grants of kb_sched, and the release turns and result RAM of kb_supd were merged together, and each of them was tested only at unit level before the merge, so the change that costs these bits is not known. This is a data fault at the target input error rate and blocks a release.
 * ``test-top-tx-disable``: TX_CFG of carrier 3 is cleared in service and set again in the first cycle after the disable applies, which is while the transmitter is disabled. Expected: the enable applies at the next interval start and the first line word leaves 16 + 12 = 28 cycles after it. Seen: PENDING clears at that interval start, and the first line word leaves 29 cycles after the cycle in which kb_sched raises interval_start, with the right pacing, SEQUENCE 0 and data. The specification does not say whether a setting applied at an interval start takes effect in that cycle or the next (the transmit disable takes effect in the cycle after a block start), so the specification must fix the cycle before the case or the design is changed.
 * ``test-top-three-flip-victim``: carrier 0 with skipping off takes a line whose blocks from one after lock carry three errors in every row (20 delivered blocks), beside carriers 1 to 3 on random payload with skipping off. The floor rule expects at least 2,550 slots in each of the 26 intervals where the floor is owed, or a shortfall held by the carrier's own flips (credit_ok low in enough cycles, with at least 2 toggles per such cycle less 4). Carrier 0 receives 2,510 slots in the interval from cycle 15,604 and 2,430 in one more, with credit_ok low in 473 cycles of the first and 806 toggles in them, where 942 would excuse it. It applies 1.525 flips per cycle over the run (at most 1,637 in an interval) at 3.000 flips per applied result, so its flips stay within its share. Its 20 blocks are delivered clean at the fixed latency with exact CORR_ONES and CORR_ZEROS, and the aggressors apply about 0.09 flips per cycle each.
 * ``test-top-isolation-saturated``: carrier 0 at 4.0e-3 (channel seed 801) with skipping off and weight 0, beside three aggressors on random payload with skipping off and weight 255. The case expects 65 delivered blocks clean at the latency 5,850 + K_OUT and at least 2,550 slots in every interval. The slots hold (at least 2,558 in each of 71 intervals), but 3 delivered blocks keep 15 residual bits and NONZERO is 36. The reference model with the floor budget alone and skipping off leaves residual bits in 30 of 65 delivered blocks of the same channel (84 bits, 126 nonzero codewords), and none with skipping on, so the correction target is not reachable on the floor alone with skipping off. The specification does not say whether the target holds for a carrier with skipping off and weight 0.

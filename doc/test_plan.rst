@@ -96,7 +96,7 @@ Every case that counts slots (isolation, isolation-random, isolation-saturated, 
      - runs
    * - bp-limit
      - four carriers looped back at 4.0e-3, BP_LIMIT of carrier 1 written to 300 before its enable (PENDING until it applies with RX_CFG). The client of carrier 1 stalls 250 cycles in its third delivered block (words dropped, no BACKPRESSURE, DROP set, irq low) and 600 cycles in its seventh (ALARM.BACKPRESSURE clear before the limit, set past it and clear after the client returns, irq enabled for BACKPRESSURE rises no earlier than the cycle after m_axis_tvalid has waited 300 cycles, W1C drops it). Each stalled block is a prefix and a suffix of its words in order, and CLIENT_DROP equals the words missing. The line never stalls (no LOL, RATE or LINE_STOP, exact CORR_ONES and CORR_ZEROS), the other blocks of carrier 1 are clean, the latency is 5,850 + K_OUT before the stalls and again within four blocks after the long one, and the other carriers deliver 16 blocks clean at that latency with exact counts
-     - fails, listed in ``dv/known_failures.txt``
+     - runs
    * - tx-underrun
      - four carriers looped back at 4.0e-3. The client of carrier 2 stops for 300 cycles centred on a transmit block start and then offers a word in every cycle. The far client receives every accepted word in order with zero fill words between, TX_UNDERRUN equals the fill words, the block that starts in the gap is justified (951 words), TX_JUSTIFY equals the justified headers sent, UNDERRUN raises irq, the receive side of carrier 2 keeps its latency and exact counts, and the others deliver 16 blocks clean
      - runs
@@ -123,7 +123,7 @@ Every case that counts slots (isolation, isolation-random, isolation-saturated, 
      - runs
    * - relock
      - carrier 0 at 4.0e-3 (skipping on) has 12 marker bits inverted in transmit blocks 11 to 14, so it loses lock at the fourth bad marker and relocks as the lock rules predict, while carriers 1 to 3 run looped back at 4.0e-3 with skipping off. Clients are always ready. Carrier 0 delivers clean blocks before the loss, at most one block cut by the flush, and after the relock three priming blocks and then three clean blocks, all at the latency 5,850 + K_OUT. LOCK_LOSS is 1, PRIMING 6, and LOL raises irq. Carriers 1 to 3 deliver 20 blocks clean at the same latency with exact corrected-bit counts and LOCK_LOSS 0, and have at least 2,550 slots in every completed interval while active
-     - runs
+     - fails, listed in ``dv/known_failures.txt``
    * - rate-100g
      - four carriers looped back at 4.0e-3 with clients sending exactly 125 words in 128 cycles (100 Gb/s). No client falls more than 16 words (its own queue) behind that rate once its transmitter runs, the transmit line equals the model with JUSTIFY exactly when fewer than 8 words wait, and 30 delivered blocks per carrier equal the words taken, clean at the latency 5,850 + K_OUT with exact corrected-bit counts. The clients start with a full queue, so no block of the 42 sent needs justification in this run
      - runs
@@ -141,7 +141,7 @@ Every case that counts slots (isolation, isolation-random, isolation-saturated, 
      - runs
    * - sharing-extreme
      - as sharing with weights 0, 255, 8 and 32. The carrier with weight 0 may receive only the slots beyond 2,550 of the cycle in which it reaches its floor (at most 15 per interval).
-     - fails, listed in ``dv/known_failures.txt``
+     - runs
    * - isolation-saturated
      - as isolation, with the three aggressors on random payload with skipping off and weight 255, and carrier 0 with weight 0
      - fails, listed in ``dv/known_failures.txt``

@@ -43,15 +43,17 @@ The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP 
 | correction target of the floor-budget model | input BER 4.0e-3, 64 delivered blocks clean for 5 seeds | make ber |
 | seeds whose first delivered block keeps errors at 4.0e-3, with 1, 2 and 3 priming blocks, of 600 | 600, 13 and 0 | make ber |
 | four carriers at 4.0e-3, channel seeds 201 to 204 | 65 delivered blocks clean on each, CORR_ONES and CORR_ZEROS equal the errors received as 1 and as 0, NONZERO 0 | make test-top-correct4 |
-| carrier 0 at 4.0e-3 with skipping off beside a random-payload, a slipping and a stopped carrier | clean blocks, fewest slots in an interval 7,422 (70 intervals) | make test-top-isolation |
-| the same beside three random-payload carriers | clean blocks, fewest slots in an interval 6,528 | make test-top-isolation-random |
-| spare slots of four saturated carriers, weights 1, 2, 5 and 8, over 64 intervals | +1.80%, +1.76%, -0.16% and -0.57% of 5,400 W_c / (W_0 + W_1 + W_2 + W_3) | make test-top-sharing |
-| the same after a weight changes in service (1, 16, 5, 8), over 24 intervals | within 2.1% | make test-top-weights-in-service |
-| one carrier at 4.0e-3 with skipping off, 70 intervals | 0.536 judged results per cycle on average, at most 4 in a cycle, fewest slots in an interval 9,488, no floor slot lost | make test-top-rate |
+| carrier 0 at 4.0e-3 with skipping off beside a random-payload, a slipping and a stopped carrier | clean blocks, fewest slots in an interval 7,540 (70 intervals) | make test-top-isolation |
+| the same beside three random-payload carriers | clean blocks, fewest slots in an interval 6,259 | make test-top-isolation-random |
+| spare slots of four saturated carriers, weights 1, 2, 5 and 8, over 64 intervals | -0.02%, +0.03%, -0.01% and -0.03% of 5,400 W_c / (W_0 + W_1 + W_2 + W_3) | make test-top-sharing |
+| the same with weights 0, 255, 8 and 32 | 18 spare slots to the weight-0 carrier in 64 intervals, the others within -0.17% to +0.08% | make test-top-sharing-extreme |
+| the same with weights 1, 255, 1 and 255 | weight 1: 742 spare slots against 675 (+9.93%, misses 5%) | make test-top-sharing-weights-1-255 |
+| the same after a weight changes in service (1, 16, 5, 8), over 24 intervals | within 0.74% | make test-top-weights-in-service |
+| one carrier at 4.0e-3 with skipping off, 70 intervals | 0.537 judged results per cycle on average, at most 4 in a cycle, fewest slots in an interval 8,752 (9,488 before the release turns and the result RAM), no floor slot lost | make test-top-rate |
 | marker word to first client word | 5,860 cycles (K_OUT = 10) for every delivered block on four carriers, clean and at 4.0e-3, and on carrier 0 in the isolation case | make test-top-latency4 |
 | syndromes against H times the stored bits, 12 window boundaries on each of four carriers | 50 active sets and 7 leaving sets per carrier, no row differs | make test-top-syndrome-invariant4 |
 | 4 x 4 stall at the top | stays uncorrected, NONZERO = UNCORR = 8, no hang | make test-top-stall |
-| relock of one carrier while three run at 4.0e-3 | three priming blocks, clean blocks, latency unchanged, the other three at least 4,068 slots in every interval | make test-top-relock |
+| relock of one carrier while three run at 4.0e-3 with skipping off | three priming blocks and latency unchanged; the other three at least 3,959 slots in every interval, but carriers 1 and 2 keep 2 and 1 residual bits in their first delivered block (fails) | make test-top-relock |
 | spare slots against weights over 64 intervals, 1:2:3:4 and 10:255:60:31, full and middle size | within 0.2% at full size, within 1.1% at the middle size | make test-sched, make test-sched-sharing-mid |
 | floor at the proof size (two carriers, four lanes, 8 rows, interval 24, floor 40) | proved, bounded at depth 28 | make formal-sched |
 | no flip or syndrome delta lost or duplicated by kb_supd and its write queues, proof size | proved, bounded at depth 6 | make formal-supd |
@@ -62,7 +64,7 @@ The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP 
 | kb_bch, kb_syn, kb_enc, kb_rxsync, kb_txfrm, kb_out, kb_regs and kb_stat, each alone through the flow's synthesis, ASAP7 slow corner, 2.5 ns, no wire load, ideal clock, 750 ps outside the block on each port | 15,202, 337,442, 276,122, 45,391, 33,147, 34,066 (12 macros), 3,616 and 17,148 cells, worst slack +1,155, +949, +778, +982, +837, +881, +808 and +1,371 ps | syn/synth.sh with DESIGN_NAME set to the unit |
 | macros of one carrier's window memory | 24 fakeram7_256x256 (data plane), 256 fakeregfile_128x64 (flip plane and two syndrome copies) | rtl/ram wrappers, make test-ram |
 | kb_top at full size through the flow's synthesis | not measured | make synth |
-| mutants | 28 killed, 1 proved equivalent with eqy, 1 waived, of 30 | make mutants |
+| mutants | 27 killed, 1 proved equivalent with eqy, 1 waived, of 29 | make mutants |
 | line and branch coverage of the shipped RTL over the unit tests (test-supd at its 64-row size only), and the 14 cover points over the unit and top-level tests | 93.9% of lines, 98.3% of branches, every cover point hit (cov_flush_in_flight only in the top-level cases) | scripts/coverage.py of make coverage, on the data of an instrumented test run |
 
 ## Test
