@@ -1722,13 +1722,13 @@ void case_guard_carry(int gap) {
   uint64_t forced_at = d.bench.cycle;
   int lag = -1;
   d.bench.on_cycle = [&](Bench& bench) {
-    if (lag < 0 && released(bench, d.c, d.slot(3), cal_row))
+    if (lag < 0 && judged_now(bench, d.c, d.slot(3), cal_row))
       lag = static_cast<int>(bench.cycle - forced_at);
   };
   d.force(3, cal_row);
   d.runner.settle(d.c);
   if (lag < 0) {
-    fail("calibration result never released");
+    fail("calibration result never judged");
     return;
   }
 
@@ -1748,16 +1748,18 @@ void case_guard_carry(int gap) {
   // while its row is open: in the gap the rows in turn, at the guard the first row still open
   // at validation, the last one retired or the one before it. The plan reaches one
   // cycle past each end of the window, and the outcome of each result is judged from the cycle
-  // in which it was actually validated, two cycles before its release.
+  // in which it was actually judged. A judged result can wait for its carrier's turn on the
+  // release port, so the judgment is read from the apply path, not from the release.
   struct Planned {
     uint64_t validate;
     int row, col;
+    uint64_t judged = 0;
     uint64_t release = 0;
     bool dirty = false;
   };
   std::vector<Planned> plan;
   for (uint64_t t = first - 1; t <= end; t++) {
-    uint64_t issue = t + 2 - lag;
+    uint64_t issue = t - lag;
     int open = 0;
     while (open < CARRY_ROWS && retired1(issue, open)) open++;
     int edge = 0;
@@ -1784,11 +1786,12 @@ void case_guard_carry(int gap) {
   k.read_gap = gap;
   size_t next_issue = 0;
   d.bench.on_cycle = [&](Bench& bench) {
-    while (next_issue < plan.size() && plan[next_issue].validate + 2 - lag == bench.cycle) {
+    while (next_issue < plan.size() && plan[next_issue].validate - lag == bench.cycle) {
       bench.forced.push_back({d.c, d.slot(2), plan[next_issue].col});
       next_issue++;
     }
     for (auto& p : plan) {
+      if (!p.judged && judged_now(bench, d.c, d.slot(2), p.col)) p.judged = bench.cycle;
       if (p.release || !released(bench, d.c, d.slot(2), p.col)) continue;
       p.release = bench.cycle;
       p.dirty = get(bench.top->rel_dirty, LANES + lane_of(p.col), 1);
@@ -1803,11 +1806,11 @@ void case_guard_carry(int gap) {
   std::set<uint64_t> validated;
   for (auto& p : plan) {
     int toggled = d.toggles(1, p.row, p.col);
-    if (!p.release) {
-      fail("gap %d: result for row %d col %d never left kb_supd", gap, p.row, p.col);
+    if (!p.release || !p.judged) {
+      fail("gap %d: result for row %d col %d never judged and released", gap, p.row, p.col);
       continue;
     }
-    uint64_t v = p.release - 2;
+    uint64_t v = p.judged;
     bool open = !retired1(v, p.row);
     validated.insert(v);
     if (open == p.dirty || toggled != (open ? 1 : 0))
