@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part in it. Each finding below was shown with a concrete failing case, and the architecture was changed to fix it. A second reading of the plan added findings 14 to 17. Findings 18 to 22 come from a review of the later change to the update network, the scheduler pipeline and the memory macros, made after the first build measured one carrier at about 0.7 validated results per cycle and both units short of 400 MHz. Findings 23 to 27 come from a review of the change to the guard, the floor grants, the result queue and the release paths, and finding 28 was found in the built four-carrier design. The last column names the test or run that covers each finding, or says that it is not yet written.
+The architecture was reviewed before design work by reviewers who had no part in it. Each finding below was shown with a concrete failing case, and the architecture was changed to fix it. A second reading of the plan added findings 14 to 17. Findings 18 to 22 come from a review of the later change to the update network, the scheduler pipeline and the memory macros, made after the first build measured one carrier at about 0.7 validated results per cycle and both units short of 400 MHz. Findings 23 to 27 come from a review of the change to the guard, the floor grants, the result queue and the release paths, and finding 28 was found in the built four-carrier design. Findings 29 to 34 come from a review of the design as built after that change: the refill rule of kb_sched, the release turns and result credits of kb_supd and the hold stage of the client buffer. The last column names the test or run that covers each finding, or says that it is not yet written.
 
 .. list-table::
    :header-rows: 1
@@ -152,3 +152,33 @@ The architecture was reviewed before design work by reviewers who had no part in
      - medium
      - Port 1 of lane l belongs to carrier (t + l) mod CARRIERS in cycle t, a fixed rotation that no carrier's state changes, so a carrier's judging waits only on its own release register. A port per carrier and lane at kb_sched would remove the wait for the turn.
      - make test-supd (judged releases of one carrier leave at the same offsets from their issue beside idle carriers and beside three carriers streaming corrections), kb_supd_chk and kb_supd_top_chk assertions that a judged result waits only for its own release register and that the turns follow the rotation
+   * - 29
+     - Carrier A has ready work in every lane while B, C and D have none in lane 15. A takes lane 15 in every cycle, its result RAM fills with one-result entries of lane 15, and each needs a release turn that comes once in 4 cycles. Judging is serial, so A judges about 1.66 results per cycle with 70% single-flip corrections, its credits run out, and it gets 2,237 to 2,467 slots per interval with its flips inside its share. Sparse entries in every cycle give the same 1.66 judged per cycle against the 3 the architecture requires.
+     - high
+     - Not yet fixed. A judged release port per carrier and lane at kb_sched (CARRIERS x LANES ports), so a release leaves in the cycle after its judgment.
+     - Not yet written: the lane-15 case above at the top with the floor rule, and a kb_supd case of sparse entries in every cycle that expects at least 3 judged results per cycle. make test-top-three-flip-victim fails with credit_ok low in the intervals below the floor.
+   * - 30
+     - Carrier 0 has light work (about 1,000 slots per interval) beside three saturated carriers of equal weight. It takes every refill but spends none, because all its grants are floor grants, and its deficit reaches 32,767 after about 20 intervals. When it becomes saturated it takes all 5,400 spare slots of the next six intervals, and over 64 intervals it gets +28.7% of its share and the others -9.6%.
+     - high
+     - Not yet fixed. Cap the refills of a carrier in the floor group at CARRIERS x M x W_c.
+     - Not yet written: a carrier below its floor for 32 intervals, then saturated, with the shares of the next 64 intervals within 5%, and an assertion of the cap.
+   * - 31
+     - Weights 255, 1, 2 and 4, carrier 0 below its floor with work in two lanes, carriers 1 to 3 saturated. M is formed with carrier 0's weight, so a refill gives the eligible carriers 7 slots while they spend 14 per cycle, a refill falls due every cycle, and the spare shares of carriers 1 to 3 become 0.208, 0.302 and 0.490 against 0.143, 0.286 and 0.571.
+     - medium
+     - Not yet fixed. Form M from the weights of the eligible carriers only.
+     - Not yet written: this case in test-sched with shares within 5% and no deficit at its clamp.
+   * - 32
+     - The Ranking section left a carrier unranked below 16 free result credits, while Issue and results and doc/supd.rst keep credit_ok while one credit is left for the current decision, so a model written from Ranking would unrank a carrier that the RTL still grants.
+     - medium
+     - Ranking now refers to credit_ok as Issue and results states it, and doc/sched.rst no longer names a lag of LANES per cycle.
+     - make test-supd-credit (credit exhaustion and recovery); the model has no credit case yet.
+   * - 33
+     - The client stalls and the 64-word buffer fills, then a loss of lock flushes the carrier. The zero word with tlast and tuser that closes the cut block finds the buffer full, so the block is never closed, and after relock the first delivered block follows its kept words as one packet.
+     - medium
+     - Not yet fixed. Keep a close-pending flag that sends the closing word as soon as a place frees, ahead of any later word.
+     - Not yet written: a top-level flush during a client stall with the buffer full.
+   * - 34
+     - A 300-cycle stall drops about 300 words of a block, whose last word still reaches the buffer at its fixed time, so BLOCKS counts the block while the client has taken about 588 of its words, against the bound of 888 that the specification gave.
+     - low
+     - The bound is now stated for blocks with no dropped word, and a block whose last word is dropped is counted in the cycle after that word reached the buffer.
+     - Not yet written: BLOCKS read in make test-top-bp-limit.

@@ -242,7 +242,7 @@ Carriers are ranked in every cycle and lane. The order among carriers is formed 
 
 Let R be the number of slots a carrier still needs to reach 2,550 in the current interval. A carrier is in the floor group of a lane when it holds a candidate in that lane and fewer than R of its lower-numbered lanes hold one. With R of 16 or more this is every lane in which it holds a candidate. In the cycle in which a carrier reaches its floor it is in the floor group only in its first R lanes that hold a candidate, and it ranks by its deficit in the others. Because held candidates are counted, whether or not they pass the check, a carrier never receives more than R floor-group slots in a cycle, and so exactly 2,550 in an interval when it has enough ready work. From the next cycle R is 0 and the carrier ranks by its deficit in every lane.
 
-A carrier is not ranked while kb_supd holds fewer than 16 free result credits for it, so a carrier whose results are slow to apply throttles only itself. A slot belongs to the interval in which its syndrome is read, one cycle after its grant, so R returns to 2,550 for the grants of the last cycle of every interval, and every active carrier enters an interval in the floor group.
+A carrier is not ranked while kb_supd holds credit_ok low for it (see Issue and results), so a carrier whose results are slow to apply throttles only itself. A slot belongs to the interval in which its syndrome is read, one cycle after its grant, so R returns to 2,550 for the grants of the last cycle of every interval, and every active carrier enters an interval in the floor group.
 
 Each carrier has a 16-bit signed deficit that saturates at -32768 and at 32767. Every slot granted outside the floor group is a spare slot and decrements the deficit by one, two cycles after its grant. A carrier is backlogged when it is active, credited, not being flushed and has ready work, and it is eligible when it is backlogged and has R = 0. A refill is due in a cycle when at least one carrier was eligible in the previous cycle and every carrier that was eligible then holds a deficit of zero or less. Every carrier that was backlogged in the previous cycle then adds M times its weight (WEIGHT, 0 to 255) to its deficit, including a carrier that is still in the floor group, so that a carrier which reaches its floor later in an interval than the others misses no refill. M is the smallest power of two for which M times the sum of the backlogged weights is at least 16, so that one refill covers at least one cycle of spare slots and the shares follow the weights even when the weights are small. A carrier with weight 0 receives a spare slot only in a lane where no carrier with a nonzero weight has a head that passes the check. The deficit of an inactive carrier is zero.
 
@@ -402,7 +402,7 @@ offset   name            access  fields
 
 Counters are 32 bits (SLOTS 48 bits) and wrap. SLOTS_MIN starts at all ones and is reset by SNAP_CLEAR. CORR_ONES and CORR_ZEROS count every delivered bit of a block, including its marker, header and parity bits, so on a block whose errors were all corrected they sum to the number of errors received in that block. A priming block's bits are not counted. A block is counted in BLOCKS or PRIMING after the retirement read of its row 509 and before the first client word of the next block is presented, so a snapshot taken while a block's words are being delivered does not yet count that block.
 
-BLOCKS counts a delivered block in the cycle after kb_out writes its last client word (the word with m_axis_tlast) into the client buffer, whether or not the client has taken the earlier words. A block closed by a flush is not counted. The buffer holds at most 64 words, so a snapshot counts a block whose last word the client has taken, and never a block of which the client has taken fewer than 888 words (887 for a justified block). A snapshot taken while the client has taken between 888 and 951 words of a block counts it exactly when its last word has entered the buffer.
+BLOCKS counts a delivered block in the cycle after kb_out writes its last client word (the word with m_axis_tlast) into the client buffer, whether or not the client has taken the earlier words. A block closed by a flush is not counted. The buffer holds at most 64 words, so for a block of which no word was dropped a snapshot counts it once the client has taken its last word, and never while the client has taken fewer than 888 of its words (887 for a justified block). A snapshot taken while the client has taken between 888 and 951 words of such a block counts it exactly when its last word has entered the buffer. A block whose last word was dropped is counted all the same, in the cycle after that word reached the buffer and was dropped.
 
 A snapshot copies every counter of every carrier in one cycle, the cycle after the write to CTRL. An event in that cycle is counted in the snapshot. With SNAP_CLEAR the live counters restart from zero in the next cycle, so no event is lost or counted twice. A read of a counter register returns its value at the last snapshot.
 

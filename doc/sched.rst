@@ -107,7 +107,7 @@ t + 2 + RD_LAT             eng_valid, eng_syndrome, eng_limit and eng_side (t + 
 
 A leaving strobe in cycle t gives the nonzero count of the leaving set on leave_nonzero in cycle t + 3, and leave_nonzero is zero in every other cycle. The count is taken from the nonzero bits at the start of cycle t. The first three sets that leave after reset or a flush are sets 1, 2 and 3, which hold a priming block, and their count is not given.
 
-credit_ok of cycle t gates the grants of t, whose issue events reach kb_supd in t + 1, so kb_supd must count as in flight every issue that can be granted before its credit_ok reflects it (up to LANES per cycle of that lag).
+credit_ok of cycle t gates the grants of t, whose issue events reach kb_supd in t + 1, so kb_supd keeps one credit for the grant decision of the current cycle (doc/supd.rst).
 
 Engine sideband
 ~~~~~~~~~~~~~~~
