@@ -44,7 +44,7 @@ Missed targets and weaknesses
 * The ingress buffer of kb_rxsync (8 rows of 520 bits, 4,160 bits) is an array above 4,096 bits that stays in flops. No 1R1W macro of 8 words exists, so ``syn/config.mk`` raises the flow's memory limit (``SYNTH_MEMORY_MAX_BITS``) to exactly that size.
 * The first delivered block is the weakest block after lock. The model itself leaves residual errors in it at 4.0e-3 for 13 of 600 seeds with two priming blocks, and for seed 210 at some line offsets, through a miscorrection that ping-pongs with the crossing codewords until the row retires. With three priming blocks it leaves none of 600 seeds (``make ber``).
 * The mutant draws placed no row in kb_sched or kb_supd, so the two rebuilt units carry no mutant. Row m13 left the table because the hold stage of the client buffer removed its line, and no row has been drawn in its place, so the table holds 29 rows. A mutant of kb_supd runs test-supd, which builds four models, so the rows for kb_sched and kb_supd also need a narrower target to keep CI within its time.
-* CI time has not been measured end to end, and neither has the cost of most test runs and unit builds, because the shared machine ran at a load of 20 to 40 while the pool of ``make ci`` was written. The estimate rests on what was measured in CPU seconds (lint, the elab of eleven units, the proofs, four of the mutants, and lower bounds for the builds of the top-level model and of kb_supd) and on the last CI run of the serial flow, whose 23 top-level cases ran one after another within 67 to 76 minutes. On that basis CI is expected to take about 40 minutes on eight cores, above its thirty-minute aim, and about 2 hours 30 minutes on two cores, above the 120-minute limit. The pool is then bound by the total CPU time, about 300 minutes, and not by its longest chain, the top-level build (more than 40 CPU minutes in four compile jobs) and its longest case, about 20 minutes. The ten top-level cases being added raise this by about a tenth. Compiling a test-rx mutant at -O1 saved at most a fifth of its CPU time and -O0 quadrupled it, so the next cuts must come from the builds of the large models and from the unit test runs, which are not yet measured.
+* CI time misses its thirty-minute aim. ``bash .ci/run`` on a clean clone with an empty HOME took 45 minutes 8 seconds of wall time on this machine's eight cores, while a review process and, in its first minutes, a synthesis run shared it. The pool kept only about four cores busy for its first half hour, because it reserves 2 GB per compile job for each Verilator build and let the top-level model (28 minutes to build with four compile jobs), the four kb_supd models and the first mutants hold its memory budget, so no test could start beside them. The full-size kb_supd model (15 minutes with one compile job) started only after 28 minutes and ended the run. CI on two cores has not been measured. From the total CPU time of about 300 minutes it is expected to take about 2 hours 30 minutes there, above the 120-minute limit. The next cuts are a smaller memory reservation for the builds, the full-size kb_supd build started first, and cheaper builds of the large models.
 
 Verification notes
 ------------------

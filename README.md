@@ -79,7 +79,7 @@ The mutants target applies each of the 30 deliberate one-line faults of dv/mutan
 
 The checks need Verilator 5 with verilator_coverage, slang, Yosys with read_slang, SymbiYosys with yices and boolector, g++ and Python 3 with the packages in dv/model/requirements.txt. The test part ends with a line of the form `N passed, N failed`. Tests listed in dv/known_failures.txt run and are reported but do not fail the run, and so does a coverage miss listed there.
 
-CI time has not been measured end to end. doc/known_issues.rst gives the expected time on eight and on two cores and its basis.
+`bash .ci/run` took 45 minutes of wall time on a clean clone with an empty HOME on eight cores (measured here, with the machine not otherwise idle), above the thirty-minute aim. CI on two cores has not been measured and is expected to exceed its 120-minute limit (doc/known_issues.rst).
 
 Other targets, outside CI: `make model` (Murphi, needs the rumur package), `make ber`, `make synth`, `make syn-bch`, `make syn-syn`, `make syn-sched`, `make syn-supd`, `make pnr` and `make pnr-report` (need the OpenROAD flow scripts in `$FLOW_HOME`).
 
