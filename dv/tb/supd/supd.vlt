@@ -1,3 +1,7 @@
 `verilator_config
 // kb_wmem is built here as a partner; its own warnings belong to its unit test
 lint_off -rule VARHIDDEN -file "*rtl/core/kb_wmem*"
+
+// one class per carrier unit, so the four-carrier models compile in a fraction of the time
+no_inline -module "kb_wmem"
+no_inline -module "kb_supd_carrier"

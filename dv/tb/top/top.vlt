@@ -64,3 +64,15 @@ public_flat_rd -module "kb_supd_carrier" -var "applied"
 public_flat_rd -module "kb_supd_carrier" -var "in_window"
 public_flat_rd -module "kb_supd_carrier" -var "change_reg"
 public_flat_rd -module "kb_wmem" -var "win_*"
+
+// units instantiated per carrier, lane or engine stay one class each; inlining them
+// repeats their code for every instance and the model takes several times as long to compile
+no_inline -module "kb_txfrm"
+no_inline -module "kb_enc"
+no_inline -module "kb_rxsync"
+no_inline -module "kb_syn"
+no_inline -module "kb_wmem"
+no_inline -module "kb_out"
+no_inline -module "kb_bch"
+no_inline -module "kb_sched_lane"
+no_inline -module "kb_supd_carrier"
