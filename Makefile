@@ -20,9 +20,10 @@ VERILATOR_JOBS ?= $(shell echo $$(( $(NPROC) < 2 ? $(NPROC) : 2 )))
 export VERILATOR_JOBS
 POOL = $(PYTHON) scripts/pool.py --jobs $(JOBS)
 
-# verilated C++: the code run every cycle at -O2, and the constructors and coverage
-# tables, which run once, unoptimized because they are about a third of the code
-VERILATOR_CFLAGS ?= -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
+# verilated C++: the code run every cycle at -O1, which compiles in less than half the
+# time of -O2 for a few percent of run time, and the constructors and coverage tables,
+# which run once, unoptimized because they are about a third of the code
+VERILATOR_CFLAGS ?= -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 INCDIRS := +incdir+rtl/include
 export BUILD PYTHON

@@ -27,12 +27,14 @@ units                         test target
 kb_bch                        test-bch
 kb_syn                        test-syn
 kb_wmem                       test-wmem
-kb_sched                      test-sched
-kb_supd                       test-supd
+kb_sched                      test-sched-mid
+kb_supd                       test-supd-reduced
 kb_txfrm, kb_enc              test-tx
 kb_rxsync, kb_out             test-rx
 kb_regs, kb_stat              test-regs
 ============================  ============
+
+test-sched-mid runs every case of test-sched at the middle size (4 carriers, 16 lanes, 64 rows), and test-supd-reduced every case of test-supd's two-carrier build of 64 rows except the credit exhaustion case, which has its own target. Each builds one model, where test-sched and test-supd build three and four, so a mutant of these units costs about a quarter of the CI time it would take against the whole test.
 
 Drawing lines
 -------------
@@ -70,7 +72,7 @@ order  operator
 18     the right-hand side of a nonblocking assignment becomes its first operand
 =====  ========================================================================
 
-``python3 scripts/mutants.py draw`` writes the table and refuses to run when it exists. ``draw --add N`` appends N rows, half of them control (the odd one goes to control), drawn from lines not yet in the table and numbered on from the last id. ``draw --list`` prints the candidates with their class and fault and writes nothing.
+``python3 scripts/mutants.py draw`` writes the table and refuses to run when it exists. ``draw --add N`` appends N rows, half of them control (the odd one goes to control), drawn from lines not yet in the table and numbered on from the last id. ``draw --list`` prints the candidates with their class and fault and writes nothing. ``--units`` limits a draw or a listing to the named units.
 
 Running
 -------

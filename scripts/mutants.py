@@ -28,8 +28,8 @@ UNITS = {
     "kb_bch": "test-bch",
     "kb_syn": "test-syn",
     "kb_wmem": "test-wmem",
-    "kb_sched": "test-sched",
-    "kb_supd": "test-supd",
+    "kb_sched": "test-sched-mid",
+    "kb_supd": "test-supd-reduced",
     "kb_txfrm": "test-tx",
     "kb_enc": "test-tx",
     "kb_rxsync": "test-rx",
@@ -439,6 +439,8 @@ def draw(arguments):
     if arguments.add and not os.path.exists(table):
         sys.exit("draw: --add needs an existing %s" % TABLE)
     pool, missing = candidates()
+    if arguments.units:
+        pool = [row for row in pool if row[0] in arguments.units.split(",")]
     for unit in missing:
         print("draw: no file list for %s, its lines are not drawn" % unit, file=sys.stderr)
     if arguments.list:
@@ -619,6 +621,7 @@ def main():
     draw_parser = commands.add_parser("draw", help="draw the lines and write the table")
     draw_parser.add_argument("--add", type=int, default=0, metavar="N", help="append N rows to the table")
     draw_parser.add_argument("--list", action="store_true", help="print the candidate lines only")
+    draw_parser.add_argument("--units", help="comma-separated units whose lines are drawn, all when not given")
     run_parser = commands.add_parser("run", help="run mutants against their test targets")
     run_parser.add_argument("ids", nargs="*", help="mutant ids, all rows when none are given")
     run_parser.add_argument("--units", help="comma-separated units whose rows run")

@@ -22,23 +22,23 @@ GB = 1 << 30
 # made and estimated elsewhere; they only order the pool and bound its memory, and the
 # first pattern that matches a job wins
 COSTS = [
-    ("build */top/Vkb_top", 2700, 2.0),
-    ("build */supd/*", 700, 2.0),
-    ("build */sched/full/*", 400, 2.0),
-    ("build *", 150, 1.5),
-    ("test-top-*", 160, 0.5),
-    ("test-supd", 300, 0.5),
-    ("test-sched", 200, 0.5),
-    ("test-*", 60, 0.5),
-    ("mutant test-rx", 50, 0.5),
-    ("mutant test-regs", 100, 0.5),
-    ("mutant *", 200, 1.5),
+    ("build */top/Vkb_top", 1700, 0.8),
+    ("build */supd/*", 700, 1.0),
+    ("build */sched/full/*", 400, 1.0),
+    ("build *", 150, 0.8),
+    ("test-top-*", 160, 0.3),
+    ("test-supd", 300, 0.3),
+    ("test-sched", 200, 0.3),
+    ("test-*", 60, 0.3),
+    ("mutant test-rx", 50, 0.8),
+    ("mutant test-regs", 100, 0.8),
+    ("mutant *", 200, 1.0),
     ("formal-sched", 150, 1.0),
     ("formal-*", 70, 1.0),
-    ("elab-kb_top", 400, 5.0),
-    ("elab-kb_s*", 90, 1.5),
-    ("elab-*", 15, 0.5),
-    ("lint-*", 10, 0.5),
+    ("elab-kb_top", 400, 3.0),
+    ("elab-kb_s*", 90, 1.0),
+    ("elab-*", 15, 0.3),
+    ("lint-*", 10, 0.3),
 ]
 DEFAULT_COST = (30, 0.5)
 

@@ -43,3 +43,8 @@ test-sched: $(foreach size,$(SCHED_SIZES),$(SCHED_BUILD)/$(size)/Vkb_sched)
 
 test-sched-sharing-mid: $(SCHED_BUILD)/mid/Vkb_sched
 	$(SCHED_BUILD)/mid/Vkb_sched +verilator+seed+1 +verilator+rand+reset+2 "+case=$(SCHED_MID_SHARING)"
+
+# the mutants of kb_sched run against the middle size alone, every case of it
+.PHONY: test-sched-mid
+test-sched-mid: $(SCHED_BUILD)/mid/Vkb_sched
+	$(SCHED_BUILD)/mid/Vkb_sched +verilator+seed+1 +verilator+rand+reset+2

@@ -38,3 +38,8 @@ test-supd: $(SUPD_BINS)
 
 test-supd-credit: $(SUPD_DIR)/four/Vtb_supd_top
 	$(SUPD_DIR)/four/Vtb_supd_top "+case=$(SUPD_CREDIT_CASE)"
+
+# the mutants of kb_supd run against the two-carrier build of 64 rows alone
+.PHONY: test-supd-reduced
+test-supd-reduced: $(SUPD_DIR)/reduced/Vtb_supd_top
+	$(SUPD_DIR)/reduced/Vtb_supd_top "+skip=$(SUPD_CREDIT_CASE)"
