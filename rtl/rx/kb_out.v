@@ -354,7 +354,10 @@ module kb_out #(
   // strip, descramble and pack
   wire word0_valid;
   wire [CLIENT_W-1:0] word0_data;
+  // the close after a flush follows the admitted words, so the first-word flag is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
   wire word0_first;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire word0_last;
   wire word1_valid;
   wire [CLIENT_W-1:0] word1_data;
@@ -379,7 +382,6 @@ module kb_out #(
   );
 
   // client buffer, with the closing word of a flushed block ahead of new words
-  reg  delivering_reg;
   reg  close_reg;
 
   wire offer0 = word0_valid && !flush;
@@ -387,6 +389,7 @@ module kb_out #(
   wire closing = close_reg && !flush;
   wire push0_taken;
   wire buffer_drop;
+  wire packet_open;
 
   kb_out_buffer #(
       .WORDS(BUFFER_WORDS)
@@ -403,6 +406,7 @@ module kb_out #(
       .push1_last   (word1_last),
       .push0_taken  (push0_taken),
       .drop         (buffer_drop),
+      .packet_open  (packet_open),
       .m_axis_tdata (m_axis_tdata),
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
@@ -413,24 +417,21 @@ module kb_out #(
   // words of the next block that meet a waiting closing word find the buffer full
   wire lost0 = offer0 && close_reg;
   wire lost1 = offer1 && close_reg;
-  wire block_start = offer0 && word0_first;
   wire block_end = (offer0 && word0_last) || (offer1 && word1_last);
 
+  // The close is owed when the client holds an open packet, not when a block was offered.
+  // A last word still in the hold stage at the flush is discarded with it, and a block whose
+  // last word was dropped leaves the packet open, so both are closed as well.
   always @(posedge clk) begin
     if (!rst_n) begin
-      delivering_reg  <= 1'b0;
       close_reg       <= 1'b0;
       block_delivered <= 1'b0;
       client_drop     <= 2'd0;
     end else begin
       if (flush) begin
-        delivering_reg <= 1'b0;
-        close_reg      <= close_reg || delivering_reg;
-      end else begin
-        delivering_reg <= (delivering_reg || block_start) && !block_end;
-        if (closing && push0_taken) begin
-          close_reg <= 1'b0;
-        end
+        close_reg <= packet_open;
+      end else if (closing && push0_taken) begin
+        close_reg <= 1'b0;
       end
       block_delivered <= block_end;
       client_drop     <= {1'b0, lost0} + {1'b0, lost1} + {1'b0, buffer_drop};

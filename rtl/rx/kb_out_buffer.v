@@ -16,6 +16,7 @@ module kb_out_buffer #(
     input  wire                    push1_last,
     output wire                    push0_taken,
     output wire                    drop,
+    output wire                    packet_open,
 
     output wire [`KB_CLIENT_W-1:0] m_axis_tdata,
     output wire                    m_axis_tvalid,
@@ -170,6 +171,20 @@ module kb_out_buffer #(
       inflight_bank_reg <= read_reg[0];
     end
   end
+
+  // a packet is open at the client while the last admitted word had no tlast, whether or not
+  // the words before it were dropped
+  reg packet_open_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      packet_open_reg <= 1'b0;
+    end else if (admit) begin
+      packet_open_reg <= !head[CLIENT_W];
+    end
+  end
+
+  assign packet_open   = packet_open_reg;
 
   // nothing is offered while reset is applied
   assign m_axis_tvalid = rst_n && (out_count_reg != 2'd0);

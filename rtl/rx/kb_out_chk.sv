@@ -28,7 +28,9 @@ module kb_out_chk #(
     input wire                m_axis_tuser,
     input wire [ LEVEL_W-1:0] buffer_level,
     input wire                buffer_drop,
-    input wire [         2:0] buffer_waiting
+    input wire [         2:0] buffer_waiting,
+    input wire                buffer_admit,
+    input wire [CLIENT_W+1:0] buffer_head
 );
 
   localparam [ROW_W-1:0] LAST_ROW = ROWS - 1;
@@ -80,6 +82,43 @@ module kb_out_chk #(
   hold_stage_within_limit :
   assert property (disable iff (!rst_n) buffer_waiting <= 3'd3)
   else $error("kb_out: %0d client words waiting to be judged", buffer_waiting);
+
+  // closing word of a flushed packet
+  wire head_last = buffer_head[CLIENT_W];
+  wire head_user = buffer_head[CLIENT_W+1];
+  reg  packet_open_reg;
+  reg  close_owed_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      packet_open_reg <= 1'b0;
+      close_owed_reg  <= 1'b0;
+    end else begin
+      if (buffer_admit) begin
+        packet_open_reg <= !head_last;
+      end
+      if (flush) begin
+        close_owed_reg <= packet_open_reg;
+      end else if (buffer_admit) begin
+        close_owed_reg <= 1'b0;
+      end
+    end
+  end
+
+  nothing_admitted_in_flush :
+  assert property (disable iff (!rst_n) flush |-> !buffer_admit);
+
+  closing_word_first_after_flush :
+  assert property (disable iff (!rst_n) close_owed_reg && buffer_admit |-> head_user && head_last)
+  else $error("kb_out: a word entered the client buffer ahead of the closing word");
+
+  closing_word_only_when_owed :
+  assert property (disable iff (!rst_n) buffer_admit && head_user |-> close_owed_reg)
+  else $error("kb_out: closing word with no open packet to close");
+
+  closing_word_never_dropped :
+  assert property (disable iff (!rst_n) buffer_drop |-> !head_user)
+  else $error("kb_out: closing word dropped");
 
   // timers
   timer_queue_never_full_on_arm :
@@ -182,5 +221,7 @@ bind kb_out kb_out_chk #(
     .m_axis_tuser  (m_axis_tuser),
     .buffer_level  (u_buffer.level_reg),
     .buffer_drop   (u_buffer.drop),
-    .buffer_waiting(u_buffer.total)
+    .buffer_waiting(u_buffer.total),
+    .buffer_admit  (u_buffer.admit),
+    .buffer_head   (u_buffer.head)
 );

@@ -862,6 +862,198 @@ void test_flush(uint64_t seed) {
   finish(bench);
 }
 
+// a flush with the buffer full and the client stalled on through the relock: the closing word
+// waits for the first free place, and the next delivered block is a packet of its own
+void test_flush_full(uint64_t seed) {
+  OutBench bench("flush_full", seed);
+  bench.apply_reset(4);
+  const int p = kPriming;
+  uint64_t stall_from = ~0ull;
+  uint64_t stall_to = ~0ull;
+  bench.ready = [&](uint64_t c) { return c < stall_from || c >= stall_to; };
+
+  // lock 1: the stall starts 100 words into the first delivered block and fills the buffer
+  bench.lock();
+  uint64_t t = bench.cycle + 10;
+  for (int k = 0; k < p + 2; ++k) {
+    bench.add_block(t, false, 300, 0);
+    t += pace(k);
+  }
+  stall_from = bench.blocks[p].marker_cycle + kDelay + kOutLat + 100;
+  const uint64_t flush = stall_from + 200;
+  bench.flush_at(flush);
+  bench.run_until(flush + 20);
+  const uint64_t drops_before = bench.drops;
+
+  // lock 2: the client returns 300 words into its first delivered block
+  const uint64_t base = p + 2;
+  bench.lock();
+  t = bench.cycle + 10;
+  for (int k = 0; k < p + 2; ++k) {
+    bench.add_block(t, k == p + 1, 300, 0);
+    t += pace(k);
+  }
+  stall_to = bench.blocks[base + p].marker_cycle + kDelay + kOutLat + 300;
+  bench.run_until(t + kDelay + 1100);
+
+  std::vector<Delivery> got = split_blocks(bench.client);
+  bench.log.check(got.size() == 3, "%zu client blocks, expected 3", got.size());
+  if (got.size() != 3) {
+    finish(bench);
+    return;
+  }
+
+  // the cut block: a prefix, the 64 held words and the closing word back to back from the return
+  const Stored& cut = bench.blocks[p];
+  const auto& w0 = got[0].words;
+  bool prefix = w0.size() >= size_t(kBufferWords) + 2;
+  for (size_t k = 0; prefix && k + 1 < w0.size(); ++k) {
+    prefix = w0[k].data == cut.expected[k] && !w0[k].last && !w0[k].user;
+  }
+  bench.log.check(prefix, "cut block: %zu words, expected a prefix of the block", w0.size() - 1);
+  bool closed = !w0.empty() && w0.back().last && w0.back().user && w0.back().data == kb::Word256();
+  bench.log.check(closed, "cut block closed by a zero word with tlast and tuser");
+  bool drained = prefix;
+  for (int k = 0; drained && k <= kBufferWords; ++k) {
+    drained = w0[w0.size() - 1 - kBufferWords + k].cycle == stall_to + uint64_t(k);
+  }
+  bench.log.check(drained, "held words and the closing word presented from the return, back to back");
+
+  // the first delivered block of lock 2: one suffix of its words, in order, closed by its own tlast
+  const Stored& next = bench.blocks[base + p];
+  const auto& w1 = got[1].words;
+  std::vector<int> index;
+  bool known = true;
+  for (size_t k = 0; k < w1.size(); ++k) {
+    auto it = std::find(next.expected.begin(), next.expected.end(), w1[k].data);
+    index.push_back(it == next.expected.end() ? -1 : int(it - next.expected.begin()));
+    known = known && index.back() >= 0 && !w1[k].user && w1[k].last == (k + 1 == w1.size());
+  }
+  bool suffix = known && !index.empty() && index.front() > 0 &&
+                index.back() == int(next.expected.size()) - 1;
+  for (size_t k = 1; suffix && k < index.size(); ++k) suffix = index[k] == index[k - 1] + 1;
+  bench.log.check(suffix, "block %" PRIu64 ": %zu words from word %d, expected one suffix with "
+                  "tlast on the last word only", base + p, w1.size(), index.empty() ? -1 : index[0]);
+  bench.log.check(!w1.empty() && w1.front().cycle == stall_to + kBufferWords + 1,
+                  "block %" PRIu64 ": first kept word presented right after the closing word",
+                  base + p);
+  bench.log.check(bench.drops - drops_before == next.expected.size() - w1.size(),
+                  "%" PRIu64 " drops counted after the relock, %zu words missing",
+                  bench.drops - drops_before, next.expected.size() - w1.size());
+
+  // the block after it is whole, behind the backlog the stall left
+  const Stored& last = bench.blocks[base + p + 1];
+  bool same = got[2].words.size() == last.expected.size();
+  for (size_t k = 0; same && k < last.expected.size(); ++k) {
+    same = got[2].words[k].data == last.expected[k] && !got[2].words[k].user;
+  }
+  bench.log.check(same, "block %" PRIu64 " complete", base + p + 1);
+  bench.log.check(bench.delivered == 2 && bench.priming == uint64_t(2 * p),
+                  "delivered %" PRIu64 " priming %" PRIu64 ", expected 2 and %d", bench.delivered,
+                  bench.priming, 2 * p);
+  finish(bench);
+}
+
+// flushes in every cycle around the last word of a block, and after a dropped last word: each
+// client packet is one whole block or one prefix closed by the zero word
+void test_flush_edges(uint64_t seed) {
+  OutBench bench("flush_edges", seed);
+  bench.watchdog = 400000;
+  bench.apply_reset(4);
+  const int p = kPriming;
+  uint64_t stall_from = ~0ull;
+  uint64_t stall_to = ~0ull;
+  bench.ready = [&](uint64_t c) { return c < stall_from || c >= stall_to; };
+
+  // one lock with one delivered block, flushed at a cycle given from its marker word
+  std::vector<uint64_t> delivered_blocks;
+  auto episode = [&](int64_t flush_after, uint64_t stall_after, uint64_t stall_length) {
+    bench.lock();
+    uint64_t t = bench.cycle + 10;
+    uint64_t first = 0;
+    for (int k = 0; k <= p; ++k) {
+      first = bench.blocks.empty() ? 0 : bench.blocks.rbegin()->first + 1;
+      bench.add_block(t, false, 300, 0);
+      t += pace(k);
+    }
+    delivered_blocks.push_back(first);
+    const uint64_t marker = bench.blocks[first].marker_cycle;
+    if (stall_length) {
+      stall_from = marker + stall_after;
+      stall_to = stall_from + stall_length;
+    }
+    uint64_t end = marker + kDelay + 1200;
+    if (flush_after >= 0) {
+      bench.flush_at(marker + uint64_t(flush_after));
+      end = std::max(end, marker + uint64_t(flush_after) + 20);
+    }
+    end = std::max(end, stall_to == ~0ull ? 0 : stall_to + 100);
+    bench.run_until(end);
+  };
+
+  // a clean block gives the cycle of its last word
+  episode(-1, 0, 0);
+  const Stored& reference = bench.blocks[delivered_blocks[0]];
+  uint64_t last_offset = bench.client.empty() ? 0 : bench.client.back().cycle - reference.marker_cycle;
+  bench.log.check(bench.client.size() == size_t(kWords), "reference block: %zu words",
+                  bench.client.size());
+  bench.flush_at(bench.cycle + 5);
+  bench.run_until(bench.cycle + 20);
+
+  // flushes from 12 cycles before the last word is presented to 2 cycles after it
+  for (int64_t d = -12; d <= 2; ++d) {
+    episode(int64_t(last_offset) + d, 0, 0);
+    bench.flush_at(bench.cycle + 5);
+    bench.run_until(bench.cycle + 20);
+  }
+
+  // a stall of 400 cycles from 200 before the last word drops it, and the flush comes while
+  // the client is still stalled
+  const uint64_t dropped_episode = delivered_blocks.size();
+  episode(int64_t(last_offset) + 100, last_offset - 200, 400);
+  bench.flush_at(bench.cycle + 5);
+  bench.run_until(bench.cycle + 20);
+
+  // a last clean block
+  stall_from = ~0ull;
+  stall_to = ~0ull;
+  episode(-1, 0, 0);
+
+  std::vector<Delivery> got = split_blocks(bench.client);
+  bench.log.check(got.size() == delivered_blocks.size(), "%zu client packets, expected %zu",
+                  got.size(), delivered_blocks.size());
+  int closed = 0;
+  for (size_t i = 0; i < got.size() && i < delivered_blocks.size(); ++i) {
+    const Stored& s = bench.blocks[delivered_blocks[i]];
+    const auto& w = got[i].words;
+    bool whole = w.size() == s.expected.size() && !w.back().user;
+    for (size_t k = 0; whole && k < w.size(); ++k) whole = w[k].data == s.expected[k];
+    bool cut = w.size() >= 1 && w.back().last && w.back().user && w.back().data == kb::Word256();
+    if (cut) {
+      // kept words in order, from word 0, with the dropped run missing
+      size_t next = 0;
+      for (size_t k = 0; cut && k + 1 < w.size(); ++k) {
+        while (next < s.expected.size() && s.expected[next] != w[k].data) ++next;
+        cut = next < s.expected.size() && !w[k].last && !w[k].user;
+        ++next;
+      }
+    }
+    closed += cut;
+    bench.log.check(whole || cut, "packet %zu (block %" PRIu64 "): %zu words, neither the whole "
+                    "block nor its kept words closed by the zero word", i, delivered_blocks[i],
+                    w.size());
+  }
+  if (got.size() > dropped_episode) {
+    const auto& w = got[dropped_episode].words;
+    bench.log.check(w.back().user && w.size() < size_t(kWords),
+                    "block with its last word dropped is closed by the zero word");
+  }
+  printf("    %d of %zu packets closed by the zero word\n", closed, delivered_blocks.size());
+  bench.log.check(closed > 1 && closed < int(delivered_blocks.size()) - 2,
+                  "%d of %zu packets closed by the zero word", closed, delivered_blocks.size());
+  finish(bench);
+}
+
 // reset in mid delivery, then a new lock
 void test_reset(uint64_t seed) {
   OutBench bench("reset", seed);
@@ -914,6 +1106,7 @@ int main(int argc, char** argv) {
       {"stream", test_stream, 21},     {"backpressure", test_backpressure, 22},
       {"stall", test_stall, 23},       {"flush", test_flush, 24},
       {"reset", test_reset, 25},       {"long_stall", test_long_stall, 26},
+      {"flush_full", test_flush_full, 27},  {"flush_edges", test_flush_edges, 28},
   };
   for (const Case& c : cases) {
     if (!only.empty() && only.find(c.name) == std::string::npos) continue;
