@@ -128,7 +128,7 @@ The first block of a transmission is encoded against an all-zero B(-1), and its 
 Transmit path
 -------------
 
-The transmitter of a carrier starts a block every 975 or 974 cycles, in the repeating pattern 975, 975, 975, 975, 974. The average interval of 974.8 cycles carries 243,712 payload bits in 2,437 ns, which is 100.005 Gb/s, so a client at exactly 100 Gb/s is never held back for long. The line words of consecutive blocks form one unbroken bit stream. A line word is sent on a cycle chosen by a rate accumulator so that exactly 260,100 bits leave in each block interval on average. The first block starts 16 cycles after the transmitter is enabled, so that the FIFO can fill, and the first valid line word carries its marker at bit 0. A word whose first bit is at offset o of block k, of length L (975 or 974 cycles), is sent 12 + ceil(o L / 260,100) cycles after the start of the block.
+The transmitter of a carrier starts a block every 975 or 974 cycles, in the repeating pattern 975, 975, 975, 975, 974. The average interval of 974.8 cycles carries 243,712 payload bits in 2,437 ns, which is 100.005 Gb/s, so a client at exactly 100 Gb/s is never held back for long. The line words of consecutive blocks form one unbroken bit stream. A line word is sent on a cycle chosen by a rate accumulator so that exactly 260,100 bits leave in each block interval on average. The first block starts 16 cycles after the first cycle in which the transmitter is enabled, so that the FIFO can fill, and the first valid line word carries its marker at bit 0. A word whose first bit is at offset o of block k, of length L (975 or 974 cycles), is sent 12 + ceil(o L / 260,100) cycles after the start of the block.
 
 Client words enter a 16-word FIFO. A block takes 952 words, or 951 when the framer justifies it. At the start of each block the framer looks at the FIFO level. When fewer than 8 words are waiting, the block is justified: header bit JUSTIFY is set, client word 951 of the block is a fixed fill word (zero before scrambling), and the receiver drops it. This keeps the transmit FIFO near half full for any client between 99.98 and 100.005 Gb/s.
 
@@ -332,6 +332,8 @@ WEIGHT                  at the start of the next scheduling interval
 Each setting has a bit in PENDING that is set by a write to its shadow register and cleared when the shadow value takes effect. A write to a shadow register while its apply is pending replaces the pending value. A write in the cycle of the apply itself is not applied then. The apply takes the value from before that write, and the new value stays pending for the next apply. A receive setting applies at the block boundary while the applied RX_CFG.ENABLE is set and the receiver is in LOCK, and a transmit setting at the block start while the applied TX_CFG.ENABLE is set and the transmitter is running.
 
 The receive block boundary is confirmed a fixed MARK_LAT = 16 cycles after the marker (``KB_MARK_LAT``), because the marker compare and the lock decision are pipelined. Let T be the cycle in which the line word holding bit 0 of a block's marker is taken. A receive setting written in access cycle w applies at the end of cycle T + 16 of the first such block with T + 16 > w, so the new value acts from cycle T + 17, and PENDING.RX_CFG and PENDING.BP_LIMIT read 1 in an access in cycle T + 16 and 0 in an access in cycle T + 17. A write with T + 16 = w is the write in the cycle of the apply above.
+
+A setting that applies at a transmit block start or at the start of a scheduling interval follows the same rule. It applies at the end of that cycle (the cycle of the block start, or the first cycle of the interval) and acts from the next cycle, and its PENDING bit reads 1 in an access in that cycle and 0 in an access in the next. The first scheduling interval begins in the first cycle after rst_n rises, and every later one 975 cycles after the one before. An enable written to TX_CFG while the transmitter is disabled therefore acts from the second cycle of the next interval. s_axis_tready rises in that cycle, the first block starts 16 cycles later, and the first line word of that block is sent 12 cycles after the block start, 29 cycles after the first cycle of the interval.
 
 Registers
 ---------
