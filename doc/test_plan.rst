@@ -107,8 +107,8 @@ Every case that counts slots (isolation, isolation-random, isolation-saturated, 
      - four carriers looped back at 4.0e-3 with channel errors in rows 0 to 399 only, so that no counted correction retires within about 100 cycles of a snapshot taken while rows 450 to 490 of a block are read. Four snapshots are written to land in chosen cycles (the second with SNAP_CLEAR). Every counter of every carrier is checked (no transmit block of the run is justified, so TX_JUSTIFY stays 0): CORR_ONES, CORR_ZEROS, BLOCKS, PRIMING and TX_JUSTIFY against the channel and the transmit headers by the retirement and header timing of the specification, SLOTS and UNCORR against the increments that kb_sched and kb_supd hand to kb_stat (read through VPI) up to and including the snapshot cycle, SLOTS_MIN against the fewest slots of an active interval, the rest zero. After SNAP_CLEAR the counts start from the cycle after the snapshot, and a later snapshot without it does not clear
      - runs
    * - tx-disable
-     - four carriers looped back at 4.0e-3. TX_CFG of carrier 3 is cleared in service: it is PENDING until the next transmit block start, and from the cycle after it m_line_valid and s_axis_tready stay low and that block sends no header. An enable written in that first cycle applies at the next interval start, the first line word leaves 28 cycles after it with SEQUENCE 0 and equals the model, and the client word waiting since the disable is the first taken. The receiver of carrier 3 raises LINE_STOP, relocks and delivers clean at the same latency, TX_JUSTIFY counts only the headers sent, and the others deliver 20 blocks clean
-     - fails, listed in ``dv/known_failures.txt``
+     - four carriers looped back at 4.0e-3. TX_CFG of carrier 3 is cleared in service: it is PENDING until the next transmit block start, and from the cycle after it m_line_valid and s_axis_tready stay low and that block sends no header. An enable written in that first cycle applies at the end of the first cycle of the next interval, s_axis_tready rises in the cycle after it, the first line word leaves 29 cycles after the first cycle of the interval with SEQUENCE 0 and equals the model, and the client word waiting since the disable is the first taken. The receiver of carrier 3 raises LINE_STOP, relocks and delivers clean at the same latency, TX_JUSTIFY counts only the headers sent, and the others deliver 20 blocks clean
+     - runs
    * - reset-traffic
      - four carriers looped back at 4.0e-3, rst_n low for 6 cycles at a random point of the fourth delivered block with an APB access held on the bus. Every output required low is low in reset. In the first cycle after it an APB read of ID completes and every carrier offers a client word with m_axis_tready high. Every register of every carrier reads its reset value, every counter zero after a snapshot (SLOTS_MIN all ones), and after the bring-up each carrier takes the word offered in that first cycle first and delivers 3 blocks clean at the latency 5,850 + K_OUT with exact counts
      - runs

@@ -25,6 +25,8 @@ constexpr int64_t kOut = 10;
 constexpr uint64_t kPriming = 3;
 constexpr double kTargetBer = 4.0e-3;
 constexpr uint64_t kStartLag = 16;
+// a setting applied at a strobe (block start, interval start) acts from the next cycle
+constexpr uint64_t kApplyLag = 1;
 // row r of a block is read at T + 5850 + floor(19 r / 10) + K_READ
 constexpr uint64_t kRowRead[2] = {19, 10};
 
@@ -1067,9 +1069,15 @@ void test_tx_disable(VerilatedContext* context, Results& r) {
   uint64_t ready_late = 0;
   uint64_t line_late = 0;
   uint64_t quiet_until = kNever;
+  uint64_t ready_again = kNever;
   b.probes.push_back([&, top](uint64_t cycle) {
-    if (cycle < off || cycle >= quiet_until) return;
-    ready_late += (top->s_axis_tready >> moved) & 1;
+    if (cycle < off) return;
+    bool ready = (top->s_axis_tready >> moved) & 1;
+    if (cycle >= quiet_until) {
+      if (ready && ready_again == kNever) ready_again = cycle;
+      return;
+    }
+    ready_late += ready;
     line_late += (top->m_line_valid >> moved) & 1;
   });
   b.run_until([&] { return b.cycle() >= off; }, 2 * kPace, "disable applied");
@@ -1108,20 +1116,26 @@ void test_tx_disable(VerilatedContext* context, Results& r) {
   for (uint64_t j = 0; j < tx.blocks_framed(); ++j) old_framed.push_back(tx.block_words(j));
   tx.restart();
 
-  // the enable applies at the next interval start, the first block 16 cycles later
+  // the enable applies at the end of the first cycle of the next interval and acts from the
+  // cycle after it, the first block starts 16 cycles later
   const uint64_t interval = probe.next_start(b.cycle());
-  quiet_until = interval;
+  quiet_until = interval + kApplyLag;
   if (!b.run_until([&] { return tx.active(); }, 3 * kInterval, "first line word after enable")) {
     return;
   }
   const int64_t first_word = int64_t(tx.first_cycle()) - int64_t(interval);
-  r.check(first_word == int64_t(kStartLag + kLineDelay),
-          "carrier 3: first line word %lld cycles after the interval start at %llu (expect 28)",
-          (long long)first_word, (unsigned long long)interval);
+  const int64_t expect_word = int64_t(kApplyLag + kStartLag + kLineDelay);
+  r.check(first_word == expect_word,
+          "carrier 3: first line word %lld cycles after the interval start at %llu (expect %lld)",
+          (long long)first_word, (unsigned long long)interval, (long long)expect_word);
   r.check(ready_late == 0 && line_late == 0,
-          "carrier 3: s_axis_tready and m_line_valid low from the cycle after the block start to "
-          "the enable (%llu and %llu cycles high)",
+          "carrier 3: s_axis_tready and m_line_valid low from the cycle after the block start "
+          "through the first cycle of the interval (%llu and %llu cycles high)",
           (unsigned long long)ready_late, (unsigned long long)line_late);
+  r.check(ready_again == interval + kApplyLag,
+          "carrier 3: s_axis_tready rises %lld cycles after the interval start (expect %llu)",
+          ready_again == kNever ? -1LL : (long long)(ready_again - interval),
+          (unsigned long long)kApplyLag);
   r.check(holding && !tx.accepted_words().empty() && tx.accepted_words().front() == offered,
           "carrier 3: the word waiting in the first cycle after the disable is the first taken "
           "after the enable");
@@ -1537,5 +1551,6 @@ void test_carrier_disable(VerilatedContext* context, Results& r) {
   check_others(b, r, 0xF & ~(1u << moved), lock, delivered);
   check_protocol(b, r);
 }
+
 
 }  // namespace top
