@@ -175,8 +175,8 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - 33
      - The client stalls and the 64-word buffer fills, then a loss of lock flushes the carrier. The zero word with tlast and tuser that closes the cut block finds the buffer full, so the block is never closed, and after relock the first delivered block follows its kept words as one packet.
      - medium
-     - Not yet fixed. Keep a close-pending flag that sends the closing word as soon as a place frees, ahead of any later word.
-     - Not yet written: a top-level flush during a client stall with the buffer full.
+     - kb_out already held the closing word in a close-pending flag until a place freed, ahead of every later word. Working the case through the RTL found two holes of the same kind, because the flag followed the offered block: a last word still in the hold stage at the flush was discarded and no closing word followed, and a block whose last word was dropped left the packet open into the next lock. The close is now owed to the open client packet (the last admitted word has no tlast), and the specification states when the closing word enters a full buffer and which later words are dropped.
+     - make test-rx (cases flush_full, with the client stalled through the relock into the first delivered block, and flush_edges, with a flush in every cycle around the last word of a block and after a dropped last word); make test-top-flush-full; the kb_out_chk assertions that the first word admitted after such a flush is the closing word and that a closing word is admitted only when owed and never dropped.
    * - 34
      - A 300-cycle stall drops about 300 words of a block, whose last word still reaches the buffer at its fixed time, so BLOCKS counts the block while the client has taken about 588 of its words, against the bound of 888 that the specification gave.
      - low

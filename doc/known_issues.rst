@@ -33,7 +33,6 @@ Missed targets and weaknesses
 * Design review finding 29: a carrier whose corrected results fall in one lane, one per return cycle, waits for a release turn every 4 cycles and judges about 1.66 results per cycle, so its result credits run out and it can fall below its floor with its flips inside its share. The fix is a judged release port per carrier and lane at kb_sched.
 * Design review finding 30: a carrier that stays below its floor with ready work takes every deficit refill without spending it, reaches a deficit of 32,767 and then takes all spare slots for about six intervals, breaking the 5% sharing target and isolation. The fix is a cap on the refills of a carrier in the floor group.
 * Design review finding 31: M is formed with the weights of carriers still in the floor group, so with weights 255, 1, 2 and 4 and the weight-255 carrier below its floor, refills fall due every cycle and the spare shares of the others drift toward equal.
-* Design review finding 33: a flush while the client buffer is full drops the zero word that closes the cut block, so that block is never closed and the next delivered block runs on in the same packet.
 * The result credit register of kb_supd runs one cycle behind the grant stage of kb_sched and keeps one credit for the decision of the current cycle, where the architecture places the register in the grant stage itself.
 * Refills of the deficit go to every carrier with ready work, including carriers still in the floor group, and only carriers past their floor decide when a refill is due. With exact floor grants, refills only to carriers past their floor gave the first carrier to cross its floor extra refills at the middle size of test-sched. A carrier that keeps work but never reaches its floor can build its deficit up to 32,767 and then ranks first for spare slots until that is spent. This rule differs from the architecture's text and has had no design review.
 * The flip budget of 8 per cycle is a rate. Each carrier banks up to 4 flips, so the four carriers together can apply up to 16 flips in one cycle, and at most 8 N + 16 in any N cycles.

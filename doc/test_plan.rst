@@ -55,7 +55,7 @@ Unit tests
      - kb_txfrm and kb_enc against the model's transmitter bit for bit, justification, underrun, reset and disable, TX_JUSTIFY at disables from two cycles before to three after a justified block start and around the line word that ends its header, fill words of a block cut short
      - passing
    * - test-rx
-     - kb_rxsync and kb_out: lock rules, every offset, line stop, rate, retirement, client output
+     - kb_rxsync and kb_out: lock rules, every offset, line stop, rate, retirement, client output. Flushes during delivery, during priming, between blocks, in every cycle from 12 before to 2 after the last word of a block is presented, after a dropped last word, and with the buffer full while the client stays stalled into the first delivered block of the next lock. Every client packet is one whole block or a prefix of one closed by the zero word, and the words lost behind a waiting closing word are counted in CLIENT_DROP
      - passing
    * - test-regs
      - kb_regs and kb_stat: register map, apply rules, snapshot, wrap, reset in traffic
@@ -114,6 +114,9 @@ Every case that counts slots (isolation, isolation-random, isolation-saturated, 
      - runs
    * - carrier-disable
      - four carriers looped back at 4.0e-3. RX_CFG of carrier 1 is cleared twice in service. The first disable gives the delay from the marker to the flush (the epoch of kb_wmem read through VPI), and the second is followed by an RX_CFG enable whose setup phase falls in the first cycle of its flush. That write is taken and pending, STATUS shows HUNT, inactive and clearing, the enable applies at the next interval start, and carrier 1 relocks. Each flush closes the block in delivery with a zero word with tlast and tuser, the whole blocks are clean at the latency 5,850 + K_OUT, LOCK_LOSS is 2, PRIMING 9, the transmitter of carrier 1 never changes, and the others deliver 30 blocks clean
+     - runs
+   * - flush-full
+     - four carriers looped back at 4.0e-3. The client of carrier 1 stalls 300 words into its fourth delivered block, RX_CFG is cleared 200 cycles later and set again after the flush, and the client returns 300 words into the first block delivered after the relock that the lock rules predict. No packet ends during the stall. The cut block is a prefix of its words closed by the zero word with tlast and tuser, the next block is one packet of its last words ending with its own tlast, the two blocks after it are clean, CLIENT_DROP grows after the flush by exactly the words missing from that block, LOCK_LOSS is 1, and the others deliver 24 blocks clean
      - runs
    * - line-stop
      - with the other three carriers at 4.0e-3, carrier 2 (4.0e-3, channel seed 1303) stops with 400 words of its fourth delivered block out: the cut block is a clean prefix closed by one zero word with tlast and tuser, LINE_STOP raises irq, STATUS returns to HUNT, LOCK_LOSS counts the stop and then the disable, nothing more is delivered, the disable applies at the next interval start (INTERVAL advances by one), and the other carriers deliver clean with exact corrected-bit counts

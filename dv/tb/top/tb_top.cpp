@@ -3574,6 +3574,7 @@ const Test kTests[] = {
     {"rate-100g", test_rate_100g},
     {"reset-traffic", test_reset_traffic},
     {"carrier-disable", test_carrier_disable},
+    {"flush-full", test_flush_full},
     {"latency", test_latency},
     {"correct4", test_correct4},
     {"isolation", [](VerilatedContext* c, Results& r) { run_isolation(c, r, Aggressors::kMixed); }},

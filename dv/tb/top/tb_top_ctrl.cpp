@@ -1553,4 +1553,103 @@ void test_carrier_disable(VerilatedContext* context, Results& r) {
 }
 
 
+// the client of carrier 1 stalls until its buffer is full, the receive direction is disabled and
+// enabled again, and the client returns only in the first delivered block after the relock
+void test_flush_full(VerilatedContext* context, Results& r) {
+  const uint64_t seed = 2901;
+  const int moved = 1;
+  const size_t delivered = 24;
+  const uint64_t kept_after = 300;
+  Bench b(context, &r, seed, 90000);
+  std::array<uint64_t, kCarriers> lock = loop_all(b, seed, delivered);
+  CountProbe probe(b, r);
+  if (!probe.ok) return;
+  b.reset(kResetCycles);
+  if (!bring_up(b, kAllEnabled, 0xF)) return;
+  RxMonitor& rx = b.rx[moved];
+  TxMonitor& tx = b.tx[moved];
+  Impairment* im = b.line[moved]->impairment();
+  std::vector<uint64_t>& flushes = probe.flushes[moved];
+  auto sent = [&](uint64_t k) { return sent_words(tx, k); };
+
+  // the stall starts 300 words into the fourth delivered block and the disable follows it
+  if (!b.run_until([&] { return rx.blocks().size() >= 3 && rx.words_in_current() >= 300; },
+                   (lock[moved] + kPriming + 5) * kPace + kDelay, "three delivered blocks")) {
+    return;
+  }
+  const size_t cut_index = rx.blocks().size();
+  const uint64_t stall_from = b.cycle();
+  b.sink[moved].hold(stall_from, kNever);
+  b.run(200);
+  b.write(KB_CARRIER_REG(moved, KB_REG_RX_CFG), 0);
+  const size_t base = flushes.size();
+  if (!b.run_until([&] { return flushes.size() > base; }, 2 * kPace, "flush")) return;
+  const uint64_t flush = flushes[base];
+  b.write(KB_REG_CTRL, KB_CTRL_SNAP);
+  const uint32_t drops_at_flush = b.read(KB_CARRIER_REG(moved, KB_REG_CLIENT_DROP));
+  b.write(KB_CARRIER_REG(moved, KB_REG_RX_CFG), KB_RX_CFG_ENABLE);
+  if (!b.wait_applied(moved, KB_PENDING_RX_CFG, 2 * kInterval)) return;
+
+  // the lock rules give the relock block, and the client returns 300 words into the first
+  // block delivered after it, markers arriving on the transmit pacing plus a fixed loop delay
+  const uint64_t interval = probe.next_start(flush);
+  auto marker_of = [&](uint64_t k) {
+    const int64_t loop = int64_t(im->marker_cycle(0)) -
+                         int64_t(tx.first_cycle() + kb::Pacing::word_cycle(0));
+    return uint64_t(int64_t(tx.first_cycle() +
+                            kb::Pacing::word_cycle(k * kBlockBits / kb::kLineWidth)) +
+                    loop);
+  };
+  uint64_t hunt = 0;
+  while (marker_of(hunt) < interval) ++hunt;
+  const uint64_t relock = predict_lock([&](uint64_t k) { return im->marker_errors(k); }, hunt,
+                                       hunt + 20);
+  const uint64_t first_after = relock + kPriming;
+  const uint64_t stall_to = marker_of(first_after) + kDelay + uint64_t(kOut) + kept_after;
+  b.sink[moved].hold(stall_from, stall_to);
+  r.check(rx.blocks().size() == cut_index,
+          "carrier 1: no packet ends while the client is stalled (%zu, expect %zu)",
+          rx.blocks().size(), cut_index);
+  if (!b.run_until([&] { return rx.blocks().size() >= cut_index + 4; },
+                   stall_to - b.cycle() + 4 * kPace, "packets after the return")) {
+    return;
+  }
+
+  // the cut block: its kept words, then the zero word with tlast and tuser
+  const std::vector<Word256> cut_sent = sent(lock[moved] + kPriming + cut_index);
+  const RxBlock& cut = rx.blocks()[cut_index];
+  bool prefix = cut.words.size() >= 2 && cut.words.size() <= cut_sent.size();
+  for (size_t i = 0; prefix && i + 1 < cut.words.size(); ++i) prefix = cut.words[i] == cut_sent[i];
+  r.check(prefix && cut.user && cut.words.back() == Word256(),
+          "carrier 1: the block cut by the flush is %zu kept words and the closing zero word with "
+          "tlast and tuser (words kept: %s)",
+          cut.words.size() - 1, kept_runs(cut, cut_sent).c_str());
+
+  // the first block after the relock is a packet of its own, its words from the return on
+  const std::vector<Word256> next_sent = sent(first_after);
+  const RxBlock& next = rx.blocks()[cut_index + 1];
+  bool suffix = !next.user && !next.words.empty() && next.words.size() < next_sent.size();
+  const size_t skipped = next_sent.size() - std::min(next.words.size(), next_sent.size());
+  for (size_t i = 0; suffix && i < next.words.size(); ++i) {
+    suffix = next.words[i] == next_sent[skipped + i];
+  }
+  r.check(suffix, "carrier 1: transmit block %llu after the relock is one packet of its last %zu "
+          "words, tlast on its own last word (words kept: %s)",
+          (unsigned long long)first_after, next.words.size(), kept_runs(next, next_sent).c_str());
+
+  // then whole blocks again
+  uint64_t first = first_delivered(r, rx, cut_index + 2, first_after + 1, sent, "carrier 1");
+  check_blocks(r, rx, cut_index + 2, 2, [&](size_t j) { return sent(first + j); },
+               "carrier 1 after the return");
+  b.write(KB_REG_CTRL, KB_CTRL_SNAP);
+  Counters n = read_counters(b, moved);
+  r.check(n.client_drop - drops_at_flush == skipped && n.lock_loss == 1,
+          "carrier 1: CLIENT_DROP grows by %u after the flush (expect %zu, the words missing from "
+          "the first block after the relock), LOCK_LOSS %u (expect 1)",
+          n.client_drop - drops_at_flush, skipped, n.lock_loss);
+
+  check_others(b, r, 0xF & ~(1u << moved), lock, delivered);
+  check_protocol(b, r);
+}
+
 }  // namespace top

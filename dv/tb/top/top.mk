@@ -57,7 +57,7 @@ $(TOP_BUILD)/Vkb_top: $(TOP_OBJ) $(TOP_LIB)/libVkb_top.a
 
 # control and client cases
 TOP_CASES += bp-limit tx-underrun uncorr-irq snapshot tx-disable rate-100g reset-traffic \
-	carrier-disable
+	carrier-disable flush-full
 
 define top_case
 .PHONY: test-top-$(1)

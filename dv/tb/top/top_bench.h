@@ -407,6 +407,7 @@ void test_tx_disable(VerilatedContext* context, Results& r);
 void test_rate_100g(VerilatedContext* context, Results& r);
 void test_reset_traffic(VerilatedContext* context, Results& r);
 void test_carrier_disable(VerilatedContext* context, Results& r);
+void test_flush_full(VerilatedContext* context, Results& r);
 
 }  // namespace top
 
