@@ -128,7 +128,7 @@ The first block of a transmission is encoded against an all-zero B(-1), and its 
 Transmit path
 -------------
 
-The transmitter of a carrier starts a block every 975 or 974 cycles, in the repeating pattern 975, 975, 975, 975, 974. The average interval of 974.8 cycles carries 243,712 payload bits in 2,437 ns, which is 100.005 Gb/s, so a client at exactly 100 Gb/s is never held back for long. The line words of consecutive blocks form one unbroken bit stream. A line word is sent on a cycle chosen by a rate accumulator so that exactly 260,100 bits leave in each block interval on average. The first block starts 16 cycles after the transmitter is enabled, so that the FIFO can fill, and the first valid line word carries its marker at bit 0. A word whose first bit is at offset o of block k, of length L (975 or 974 cycles), is sent 12 + ceil(o L / 260,100) cycles after the start of the block.
+The transmitter of a carrier starts a block every 975 or 974 cycles, in the repeating pattern 975, 975, 975, 975, 974. The average interval of 974.8 cycles carries 243,712 payload bits in 2,437 ns, which is 100.005 Gb/s, so a client at exactly 100 Gb/s is never held back for long. The line words of consecutive blocks form one unbroken bit stream. A line word is sent on a cycle chosen by a rate accumulator so that exactly 260,100 bits leave in each block interval on average. The first block starts 16 cycles after the first cycle in which the transmitter is enabled, so that the FIFO can fill, and the first valid line word carries its marker at bit 0. A word whose first bit is at offset o of block k, of length L (975 or 974 cycles), is sent 12 + ceil(o L / 260,100) cycles after the start of the block.
 
 Client words enter a 16-word FIFO. A block takes 952 words, or 951 when the framer justifies it. At the start of each block the framer looks at the FIFO level. When fewer than 8 words are waiting, the block is justified: header bit JUSTIFY is set, client word 951 of the block is a fixed fill word (zero before scrambling), and the receiver drops it. This keeps the transmit FIFO near half full for any client between 99.98 and 100.005 Gb/s.
 
@@ -203,7 +203,7 @@ Client output
 
 Each retired row of a delivered block contributes its information columns (478 bits, or 410 for row 0), after correction and descrambling, to the client stream. The 952 client words of a block (951 when its header has JUSTIFY set) are presented in order, and the last has m_axis_tlast set. A corrected bit is the received bit XOR the XOR of all flips applied to it.
 
-The client output has a 64-word elastic buffer, and retirement never waits for it. When m_axis_tvalid has been high without m_axis_tready for more than BP_LIMIT cycles, the BACKPRESSURE alarm is raised. Words enter the buffer one per cycle in stream order, and a word completed in the same cycle as an earlier one waits up to two cycles to enter. A word that finds the buffer full when it enters is dropped and counted in CLIENT_DROP. The buffer is full when it holds 64 words that the client has not taken, the word presented on m_axis_tdata included, and the place of a word taken by the client is free from the next cycle. A stall that fills the buffer therefore drops one run of consecutive words, and every word that enters after the first cycle in which the client takes a word again is kept, as long as the client stays ready. When the last word of a block is dropped, no word of that block carries m_axis_tlast, and the next block follows its kept words directly. When a carrier is flushed while a block is being delivered, the words of that block not yet in the buffer are dropped, and one zero word with m_axis_tlast and m_axis_tuser set closes the block.
+The client output has a 64-word elastic buffer, and retirement never waits for it. When m_axis_tvalid has been high without m_axis_tready for more than BP_LIMIT cycles, the BACKPRESSURE alarm is raised. Words enter the buffer one per cycle in stream order, and a word completed in the same cycle as an earlier one waits up to two cycles to enter. A word that finds the buffer full when it enters is dropped and counted in CLIENT_DROP. The buffer is full when it holds 64 words that the client has not taken, the word presented on m_axis_tdata included, and the place of a word taken by the client is free from the next cycle. A stall that fills the buffer therefore drops one run of consecutive words, and every word that enters after the first cycle in which the client takes a word again is kept, as long as the client stays ready. When the last word of a block is dropped, no word of that block carries m_axis_tlast, and the next block follows its kept words directly. When a carrier is flushed while a packet is open at the client, that is while the last word that entered the buffer did not carry m_axis_tlast, one zero word with m_axis_tlast and m_axis_tuser set closes the packet. This also closes a packet left open by a dropped last word. The words of the flushed block that have not entered the buffer by the flush are discarded and not counted. The closing word enters the buffer in the first cycle after the flush in which the buffer is not full, ahead of every later word, and a word of a later block that reaches the buffer from the cycle after the flush up to and including that cycle is dropped and counted in CLIENT_DROP. A flush while no packet is open sends no closing word.
 
 Decoding pool
 -------------
@@ -333,6 +333,8 @@ Each setting has a bit in PENDING that is set by a write to its shadow register 
 
 The receive block boundary is confirmed a fixed MARK_LAT = 16 cycles after the marker (``KB_MARK_LAT``), because the marker compare and the lock decision are pipelined. Let T be the cycle in which the line word holding bit 0 of a block's marker is taken. A receive setting written in access cycle w applies at the end of cycle T + 16 of the first such block with T + 16 > w, so the new value acts from cycle T + 17, and PENDING.RX_CFG and PENDING.BP_LIMIT read 1 in an access in cycle T + 16 and 0 in an access in cycle T + 17. A write with T + 16 = w is the write in the cycle of the apply above.
 
+A setting that applies at a transmit block start or at the start of a scheduling interval follows the same rule. It applies at the end of that cycle (the cycle of the block start, or the first cycle of the interval) and acts from the next cycle, and its PENDING bit reads 1 in an access in that cycle and 0 in an access in the next. The first scheduling interval begins in the first cycle after rst_n rises, and every later one 975 cycles after the one before. An enable written to TX_CFG while the transmitter is disabled therefore acts from the second cycle of the next interval. s_axis_tready rises in that cycle, the first block starts 16 cycles later, and the first line word of that block is sent 12 cycles after the block start, 29 cycles after the first cycle of the interval.
+
 Registers
 ---------
 
@@ -422,8 +424,8 @@ m_line_valid         low                                       no change        
                                                                                                           at which the disable applies, so the
                                                                                                           words still due are not sent
 s_axis_tready        low                                       no change                                  low from the same cycle, FIFO dropped
-m_axis_*             tvalid low, buffer emptied                the block in delivery is closed by one     no change
-                                                               zero word with tlast and tuser
+m_axis_*             tvalid low, buffer emptied                an open packet is closed by one zero word  no change
+                                                               with tlast and tuser (see Client output)
 irq, IRQ_STATUS      low, cleared                              the alarm of its cause (LOL, RATE or       no change
                                                                LINE_STOP), none for a disable
 counters             zero                                      LOCK_LOSS counts the flush                 no change

@@ -21,7 +21,7 @@ The specification is doc/interface.rst. The window memory, the scheduler, the pr
 
 All units are written and wired into kb_top (rtl/top) with its final ports for four carriers. The update network (kb_supd) judges up to four corrected results per carrier and cycle against credits and a changed-since-issue bit per codeword, with per-bank write queues, a flip credit per carrier, a result queue in a RAM macro with a two-entry skid FIFO, and judged releases in a fixed rotation of the carriers. The scheduler (kb_sched) is pipelined, with a two-stage scan per carrier and lane, candidates stamped with epoch and generation, and floor grants that stop exactly at the floor. The retirement guard is stated in cycles and runs across block boundaries and read gaps. The RAM wrappers map every array over 4,096 bits to the ASAP7 fakeram7 and fakeregfile macros, with simulation models in rtl/ram/models, and every test runs on them. The arrays that stay in flops are listed with their reasons in doc/interface.rst.
 
-The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP and client model, and an APB host. Four carriers at the recorded input error rate deliver clean blocks with exact corrected-bit counts, a carrier at that rate keeps its floor beside three aggressor carriers, spare slots divide by weight within 5% for the weight sets of the sharing cases, every block on every carrier sees the same latency, and the register map, alarms, snapshots, resets and client backpressure are exercised at the top. Five top-level cases fail and are listed in doc/known_issues.rst, among them test-top-relock, where two carriers keep residual bits in their first delivered block: a data fault that blocks a release. kb_sched meets 2.5 ns at a reduced size only, the timing of kb_supd and the full design are not measured, and only kb_regs has been laid out (see doc/known_issues.rst).
+The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP and client model, and an APB host. Four carriers at the recorded input error rate deliver clean blocks with exact corrected-bit counts, a carrier at that rate keeps its floor beside three aggressor carriers, spare slots divide by weight within 5% for the weight sets of the sharing cases, every block on every carrier sees the same latency, and the register map, alarms, snapshots, resets and client backpressure are exercised at the top. Four top-level cases fail and are listed in doc/known_issues.rst, among them test-top-relock, where two carriers keep residual bits in their first delivered block: a data fault that blocks a release. kb_sched meets 2.5 ns at a reduced size only, the timing of kb_supd and the full design are not measured, and only kb_regs has been laid out (see doc/known_issues.rst).
 
 | unit | own test | what the test covers |
 | --- | --- | --- |
@@ -32,7 +32,7 @@ The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP 
 | kb_supd | make test-supd | kb_supd with kb_wmem at four sizes: judging order, same-bit and double-crossing races, stale discards, the Murphi counterexamples, flip credit under three streaming carriers, result credit exhaustion, release turns beside loaded carriers, the guard in cycles, validation rate |
 | kb_syn | make test-syn | row syndromes and column accumulator deltas against an independent C++ computation at three sizes |
 | kb_txfrm, kb_enc | make test-tx | the model's transmitter bit for bit, justification, underrun, reset and disable |
-| kb_rxsync, kb_out | make test-rx | marker search at every offset, lock rules, line stop, rate alarm, retirement schedule, descrambling, packing, justification, backpressure, drops of exactly one run of words in a long client stall, guard strobes, flush |
+| kb_rxsync, kb_out | make test-rx | marker search at every offset, lock rules, line stop, rate alarm, retirement schedule, descrambling, packing, justification, backpressure, drops of exactly one run of words in a long client stall, guard strobes, flushes (with the buffer full through a relock, in every cycle around the end of a block, after a dropped last word) |
 | kb_regs, kb_stat | make test-regs | every register, PSLVERR, strobes, W1C, pending and apply, snapshot atomicity, counter wrap, reset in traffic |
 | reference model | make test-model | encoder and decoder against the galois vectors, stall, guard and budget cases |
 
@@ -61,7 +61,9 @@ The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP 
 | kb_bch engine, ASAP7 slow corner, 2.5 ns, no wire parasitics | 11,300 cells, worst slack +1,187 ps, latency 7 cycles | make syn-bch |
 | kb_syn at full size, ASAP7 slow corner, 2.5 ns, after global placement and buffering, ideal clock | 261,622 cells, worst slack +543 ps | make syn-syn |
 | kb_sched at 4 carriers, 4 lanes and 128 rows, same conditions | 130,686 cells, worst slack +130 ps | syn/unit.sh -nordff -place, with -noshare given to synth |
-| kb_bch, kb_syn, kb_enc, kb_rxsync, kb_txfrm, kb_out, kb_regs and kb_stat, each alone through the flow's synthesis, ASAP7 slow corner, 2.5 ns, no wire load, ideal clock, 750 ps outside the block on each port | 15,202, 337,442, 276,122, 45,391, 33,147, 34,066 (12 macros), 3,616 and 17,148 cells, worst slack +1,155, +949, +778, +982, +837, +881, +808 and +1,371 ps | syn/synth.sh with DESIGN_NAME set to the unit |
+| kb_bch, kb_syn, kb_enc, kb_rxsync, kb_txfrm, kb_regs and kb_stat, each alone through the flow's synthesis, ASAP7 slow corner, 2.5 ns, no wire load, ideal clock, 750 ps outside the block on each port | 15,202, 337,442, 276,122, 45,391, 33,147, 3,616 and 17,148 cells, worst slack +1,155, +949, +778, +982, +837, +808 and +1,371 ps | syn/synth.sh with DESIGN_NAME set to the unit, while that script still ran the flow's synthesis |
+| kb_out alone at full size through the flow's synthesis, same conditions, RTL of commit 23da997 | 35,810 cells (12 macros), worst slack +878 ps (rst_n to m_axis_tvalid), +1,791 ps from register to register | the flow's synth target with syn/config.mk (`make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk DESIGN_NAME=kb_out synth`, the first step of make pnr), its 1_synth.odb timed by OpenSTA with syn/report.tcl and syn/constraints.sdc |
+| kb_out alone at full size through the mapping of make synth, same timing conditions and RTL | 31,136 cells (12 macros), worst slack -1,774 ps on the unbuffered select nets of the packer's fine shift and of the client buffer's hold stage | make synth DESIGN_NAME=kb_out |
 | macros of one carrier's window memory | 24 fakeram7_256x256 (data plane), 256 fakeregfile_128x64 (flip plane and two syndrome copies) | rtl/ram wrappers, make test-ram |
 | kb_top at full size through the flow's synthesis | not measured | make synth |
 | mutants | 27 killed, 1 proved equivalent with eqy, 1 waived, of 29 | make mutants |
