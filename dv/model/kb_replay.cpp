@@ -1,4 +1,5 @@
-// Replays the channel of the top-level case test-top-correct on the reference model.
+// Replays the channel of a looped-back top-level case (test-top-correct, carrier 0 of the isolation
+// cases) on the reference model.
 // The stream is the harness's: Impairment masks drawn block after block from one Channel
 // seeded with the seed (errors up to block lock + priming + 64), the rate client seeded with seed + 1
 // (no block justified), lock from the marker errors, and line word w of the loopback taken
@@ -20,6 +21,7 @@ struct Options {
   uint64_t seed = 201;
   double ber = 4.0e-3;
   bool unlimited = false;
+  bool skip_off = false;
   uint64_t offset = 29;
   int64_t lock = -1;
   int delivered = 65;
@@ -88,6 +90,7 @@ Outcome run(const Code& code, const Options& o, bool report) {
 
   WindowConfig wc;
   wc.floor_only = !o.unlimited;
+  wc.skip_off = o.skip_off;
   Window window(code, wc);
   // wrong flips of the first delivered block: (row, column) -> (first cycle, count, decoding codeword)
   std::map<std::pair<int, int>, std::string> wrong;
@@ -167,11 +170,11 @@ Outcome run(const Code& code, const Options& o, bool report) {
     if (l.set > priming && l.set < priming + uint64_t(o.delivered)) out.nonzero += l.nonzero;
   if (!report) return out;
 
-  std::printf("seed %llu, %.2e, %s budget, offset %llu: lock at block %llu, first delivered %llu\n"
+  std::printf("seed %llu, %.2e, %s budget, skipping %s, offset %llu: lock at block %llu, first delivered %llu\n"
               "injected %llu into %d delivered blocks, %llu received as 1\n"
               "CORR_ONES %llu CORR_ZEROS %llu NONZERO %llu, %llu blocks with %llu residual bits%s\n",
               (unsigned long long)o.seed, o.ber, o.unlimited ? "unlimited" : "floor",
-              (unsigned long long)o.offset, (unsigned long long)lock, (unsigned long long)first,
+              o.skip_off ? "off" : "on", (unsigned long long)o.offset, (unsigned long long)lock, (unsigned long long)first,
               (unsigned long long)out.injected, o.delivered, (unsigned long long)out.ones,
               (unsigned long long)out.corr_ones, (unsigned long long)out.corr_zeros,
               (unsigned long long)out.nonzero, (unsigned long long)out.bad_blocks,
@@ -193,6 +196,7 @@ int main(int argc, char** argv) {
     if (a == "--seed" && more) o.seed = std::strtoull(argv[++i], nullptr, 0);
     else if (a == "--ber" && more) o.ber = std::atof(argv[++i]);
     else if (a == "--unlimited") o.unlimited = true;
+    else if (a == "--skip-off") o.skip_off = true;
     else if (a == "--offset" && more) o.offset = std::strtoull(argv[++i], nullptr, 0);
     else if (a == "--lock" && more) o.lock = std::atoll(argv[++i]);
     else if (a == "--blocks" && more) o.delivered = std::atoi(argv[++i]);
@@ -200,7 +204,7 @@ int main(int argc, char** argv) {
     else if (a == "--sweep" && i + 2 < argc) from = std::atoi(argv[++i]), to = std::atoi(argv[++i]);
     else if (a == "--expect-clean") o.expect_clean = true;
     else {
-      std::fprintf(stderr, "usage: kb_replay [--seed N] [--ber P] [--unlimited] [--offset C] [--lock K] "
+      std::fprintf(stderr, "usage: kb_replay [--seed N] [--ber P] [--unlimited] [--skip-off] [--offset C] [--lock K] "
                            "[--blocks N] [--follow BLOCK ROW] [--sweep FROM TO] [--expect-clean]\n");
       return 2;
     }

@@ -23,11 +23,12 @@ $(REFMODEL_BUILD)/kb_replay: $(REFMODEL_LIB_SRC) $(REFMODEL_DIR)/kb_replay.cpp $
 	@mkdir -p $(REFMODEL_BUILD)
 	$(REFMODEL_CXX) $(REFMODEL_CXXFLAGS) -I$(REFMODEL_DIR) $(REFMODEL_DIR)/kb_model.cpp $(REFMODEL_DIR)/kb_replay.cpp -o $@
 
-# the channel of test-top-correct (seed 201) on the model, both budgets: the specified decoder
-# delivers it clean
+# the channel of test-top-correct (seed 201) on the model, both budgets, and the channel of the
+# isolation cases (seed 801) on the floor alone: the specified decoder delivers them clean
 test-model-replay: $(REFMODEL_BUILD)/kb_replay
 	$(REFMODEL_BUILD)/kb_replay --seed 201 --expect-clean
 	$(REFMODEL_BUILD)/kb_replay --seed 201 --unlimited --expect-clean
+	$(REFMODEL_BUILD)/kb_replay --seed 801 --expect-clean
 
 test-model: $(REFMODEL_BUILD)/kb_model_test
 	$(REFMODEL_BUILD)/kb_model_test $(REFMODEL_CASES)
