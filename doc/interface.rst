@@ -1,7 +1,7 @@
 Keelback-FEC interface specification
 ====================================
 
-Keelback-FEC encodes and decodes four independent carriers with a hard-decision staircase code of rate 239/255. Each carrier has a 320-bit line interface toward the DSP and a 256-bit AXI4-Stream interface toward the client in each direction. All carriers share one pool of sixteen syndrome decoders. A carrier that loses lock, is reconfigured or carries only noise never changes the slots, latency or data of the other three. The block runs on one clock of 400 MHz (2.5 ns) and has one synchronous, active-low reset.
+Keelback-FEC encodes and decodes four independent carriers with a hard-decision staircase code of rate 239/255. Each carrier has a 320-bit line interface toward the DSP and a 256-bit AXI4-Stream interface toward the client in each direction. All carriers share one pool of sixteen syndrome decoders. A carrier that loses lock, is reconfigured or carries only noise never takes the floor slots of the other three or changes their latency, and it never changes the data of a carrier that decodes with skipping on (see Correction target). The block runs on one clock of 400 MHz (2.5 ns) and has one synchronous, active-low reset.
 
 This document fixes everything seen at the ports and registers. Numbers that appear here are also defined in ``rtl/include/kb_defs.vh`` and, for software, in ``sw/kb_regs.h``.
 
@@ -246,7 +246,7 @@ A carrier is not ranked while kb_supd holds credit_ok low for it (see Issue and 
 
 Each carrier has a 16-bit signed deficit that saturates at -32768 and at 32767. Every slot granted outside the floor group is a spare slot and decrements the deficit by one, two cycles after its grant. A carrier is backlogged when it is active, credited, not being flushed and has ready work, and it is eligible when it is backlogged and has R = 0. A refill is due in a cycle when at least one carrier was eligible in the previous cycle and every carrier that was eligible then holds a deficit of zero or less. Every carrier that was backlogged in the previous cycle then adds M times its weight (WEIGHT, 0 to 255) to its deficit, including a carrier that is still in the floor group, so that a carrier which reaches its floor later in an interval than the others misses no refill. M is the smallest power of two for which M times the sum of the backlogged weights is at least 16, so that one refill covers at least one cycle of spare slots and the shares follow the weights even when the weights are small. A carrier with weight 0 receives a spare slot only in a lane where no carrier with a nonzero weight has a head that passes the check. The deficit of an inactive carrier is zero.
 
-An active carrier whose ready work keeps a checked candidate in every lane in every cycle of an interval receives at least 2,550 slots in it. The only condition that can hold such a carrier below its floor is the withdrawal of credit_ok by kb_supd, which happens when its own flips exceed its share of the flip budget, so it throttles only itself.
+An active carrier whose ready work keeps a checked candidate in every lane in every cycle of an interval receives at least 2,550 slots in it. A carrier with less ready work is still served in every lane: in the cycles in which it holds credit_ok and is at least 32 slots short of its floor, a ready codeword of the carrier is issued within 768 such cycles of becoming ready. The scan reaches it after at most the other positions of its lane, and the floor-group rotation puts the carrier first in the lane at least once in every 4 cycles, so each queue position before it is granted or dropped within 4 of those cycles. The only condition that can hold such a carrier below its floor is the withdrawal of credit_ok by kb_supd, which happens when its own flips exceed its share of the flip budget, so it throttles only itself.
 
 Under saturation (all four carriers active with skipping off) each carrier receives its 2,550 floor slots in every interval, and its spare slots over 64 intervals are within 5% of 64 x 5,400 W_c / (W_0 + W_1 + W_2 + W_3). A carrier with weight 0 receives no spare slot.
 
@@ -288,7 +288,9 @@ Correction target
 
 The correction target is an input bit error rate of 4.0e-3 on a binary symmetric channel. At that rate each carrier must deliver 64 consecutive blocks after its priming blocks with no residual error, with all four carriers loaded.
 
-The figure was fixed with the reference model before any RTL result existed, by ``make ber``. The model ran one carrier with the floor budget only (at most 2,550 decodes per scheduling interval), a decode latency of 24 cycles, and retirement as specified with the guard of that time, which counted 16 rows ahead of the read position. The grid has not been run again with the guard in cycles. Each run locks, passes the two priming blocks, and delivers 64 blocks, for five fixed channel seeds at each point of a grid from 3.0e-3 to 5.5e-3 in steps of 0.25e-3. The recorded rate is the largest grid value at which every seed delivers all 64 blocks without a residual error, with every smaller grid value doing the same.
+The figure was fixed with the reference model before any RTL result existed, by ``make ber``. The model ran one carrier with skipping on and the floor budget only (at most 2,550 decodes per scheduling interval), a decode latency of 24 cycles, and retirement as specified with the guard of that time, which counted 16 rows ahead of the read position. Each run locks, passes the two priming blocks, and delivers 64 blocks, for five fixed channel seeds at each point of a grid from 3.0e-3 to 5.5e-3 in steps of 0.25e-3. The recorded rate is the largest grid value at which every seed delivers all 64 blocks without a residual error, with every smaller grid value doing the same.
+
+The table below is the same grid run again on the model with the guard in cycles (L = 27), which is the retirement of this document. The recorded rate does not move. The residual bits at 4.5e-3 and above differ slightly from the first run, and the count of failing blocks per seed is unchanged at every grid point.
 
 =========  ================================================  =====================
 input BER  delivered blocks with residual errors, seeds 1-5  residual bits, total
@@ -299,9 +301,9 @@ input BER  delivered blocks with residual errors, seeds 1-5  residual bits, tota
 3.75e-3    0 0 0 0 0                                         0
 4.00e-3    0 0 0 0 0                                         0
 4.25e-3    1 0 0 0 1                                         8
-4.50e-3    2 2 2 1 2                                         1,371
-4.75e-3    13 28 9 3 9                                       24,935
-5.00e-3    64 64 64 64 64                                    235,825
+4.50e-3    2 2 2 1 2                                         1,239
+4.75e-3    13 28 9 3 9                                       24,710
+5.00e-3    64 64 64 64 64                                    235,767
 =========  ================================================  =====================
 
 Every grid point above 5.0e-3 also fails all 64 blocks. Between 4.25e-3 and 4.5e-3 only the first two delivered blocks fail, and the later blocks stay clean up to 4.5e-3. The grid was run with two priming blocks, and ``make ber`` still runs it that way to reproduce the table. The first delivered block is the weakest, and a study of it alone at 4.0e-3 over 600 channel seeds (``make ber``) gives the counts below, so the design uses three priming blocks.
@@ -309,10 +311,26 @@ Every grid point above 5.0e-3 also fails all 64 blocks. Between 4.25e-3 and 4.5e
 ===============  ======================================================
 priming blocks   seeds whose first delivered block keeps residual errors
 ===============  ======================================================
-1                600 of 600
-2                13 of 600
+1                598 of 600
+2                10 of 600
 3                0 of 600
 ===============  ======================================================
+
+Skipping and the targets
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The correction target holds for a carrier with skipping on (RX_CFG.SKIP_OFF clear), which is the setting of the model that recorded it, and it holds with the floor alone, whatever the weights and the load of the other carriers. The isolation target is owed to such a carrier in the same terms: beside three carriers on random bits or misaligned data, at any weights, it delivers every block after its priming blocks with no residual error at 4.0e-3 and at the fixed latency, its corrected-bit counters equal the errors it received, and its slots follow the floor rule under Decode and update and the ready-codeword bound under Ranking. With skipping on, a carrier at 4.0e-3 has less ready work than its floor in most intervals, so it is not owed 2,550 slots in them.
+
+With skipping off a carrier issues every active codeword in turn, clean or not, so its floor buys about one decode of each active codeword per interval, and a correction that depends on another waits for the scan to come round. The floor-budget model with skipping off does not reach the correction target. On channel seed 801 at 4.0e-3 it leaves residual errors in 26 to 55 of 65 delivered blocks (79 to 504 bits) over 39 phases of the line against the scheduling interval, 25 cycles apart (``kb_replay --seed 801 --skip-off --offset``), where with skipping on it leaves none at any of them. Skipping off is meant for measuring the floor and sharing rules under saturation.
+
+A carrier with skipping off is owed:
+
+* 2,550 slots in every interval in which the floor rule under Decode and update owes its floor;
+* spare slots by its weight, so with weight 0 a spare slot only in a lane where no carrier of nonzero weight has a head that passes the check;
+* the fixed latency and the rules of the client output;
+* counters as defined under Registers, so CORR_ONES and CORR_ZEROS count the delivered bits that differ from the received bits, and NONZERO and UNCORR count what was left.
+
+Its residual errors are not bounded by the correction target. With weight 0 beside saturated carriers of nonzero weight it receives its floor and no more, so it decodes as the floor-budget model with skipping off does and keeps residual errors at 4.0e-3. With a nonzero weight its spare slots, and so its residual errors, depend on the load of the other carriers.
 
 Errors, flush and reconfiguration
 ---------------------------------

@@ -12,7 +12,7 @@ Each target below runs in CI, is listed in ``dv/known_failures.txt`` and does no
 * ``test-top-relock``: carrier 0 loses lock and relocks while carriers 1 to 3 run at 4.0e-3 with skipping off. Expected: every delivered block of carriers 1 to 3 clean, with exact corrected-bit counts. Seen: carriers 1 and 2 keep 2 and 1 residual bits in their first delivered block (NONZERO 1 each, CORR_ONES one and two short), while they get at least 4,232 slots in every interval and meet the floor rule. The case passed before the guard in cycles, the two-stage scan and exact floor grants of kb_sched, and the release turns and result RAM of kb_supd were merged together, and each of them was tested only at unit level before the merge, so the change that costs these bits is not known. This is a data fault at the target input error rate and blocks a release.
 * ``test-top-tx-disable``: TX_CFG of carrier 3 is cleared in service and set again in the first cycle after the disable applies, which is while the transmitter is disabled. Expected: the enable applies at the next interval start and the first line word leaves 16 + 12 = 28 cycles after it. Seen: PENDING clears at that interval start, and the first line word leaves 29 cycles after the cycle in which kb_sched raises interval_start, with the right pacing, SEQUENCE 0 and data. The specification does not say whether a setting applied at an interval start takes effect in that cycle or the next (the transmit disable takes effect in the cycle after a block start), so the specification must fix the cycle before the case or the design is changed.
 * ``test-top-three-flip-victim``: carrier 0 with skipping off takes a line whose blocks from one after lock carry three errors in every row (20 delivered blocks), beside carriers 1 to 3 on random payload with skipping off. The floor rule expects at least 2,550 slots in each of the 26 intervals where the floor is owed, or a shortfall held by the carrier's own flips (credit_ok low in enough cycles, with at least 2 toggles per such cycle less 4). Carrier 0 receives 2,510 slots in the interval from cycle 15,604 and 2,430 in one more, with credit_ok low in 473 cycles of the first and 806 toggles in them, where 942 would excuse it. It applies 1.525 flips per cycle over the run (at most 1,637 in an interval) at 3.000 flips per applied result, so its flips stay within its share. Its 20 blocks are delivered clean at the fixed latency with exact CORR_ONES and CORR_ZEROS, and the aggressors apply about 0.09 flips per cycle each.
-* ``test-top-isolation-saturated``: carrier 0 at 4.0e-3 (channel seed 801) with skipping off and weight 0, beside three aggressors on random payload with skipping off and weight 255. The case expects 65 delivered blocks clean at the latency 5,850 + K_OUT and at least 2,550 slots in every interval. The slots hold (at least 2,558 in each of 71 intervals), but 3 delivered blocks keep 15 residual bits and NONZERO is 36. The reference model with the floor budget alone and skipping off leaves residual bits in 30 of 65 delivered blocks of the same channel (84 bits, 126 nonzero codewords), and none with skipping on, so the correction target is not reachable on the floor alone with skipping off. The specification does not say whether the target holds for a carrier with skipping off and weight 0.
+* ``test-top-isolation-saturated``: carrier 0 at 4.0e-3 (channel seed 801) with skipping off and weight 0, beside three aggressors on random payload with skipping off and weight 255. The case expects 65 delivered blocks clean at the latency 5,850 + K_OUT and at least 2,550 slots in every interval. The slots hold (at least 2,558 in each of 71 intervals), but 3 delivered blocks keep 15 residual bits and NONZERO is 36. The reference model with the floor budget alone and skipping off leaves residual bits in 27 of 65 delivered blocks of the same channel at the phase of the case (120 bits, NONZERO 175, ``kb_replay --seed 801 --skip-off``) and in 26 to 55 over 39 phases 25 cycles apart, and none with skipping on at any of them. The specification (Correction target, Skipping and the targets) now owes the correction target and the error-free part of the isolation target only to a carrier with skipping on, and owes a carrier with skipping off and weight 0 its floor, the fixed latency and its counters, but not error-free blocks. The case therefore expects more than the specification owes. It stays as written, and ``test-top-isolation-saturated-skip`` is the case that the specification owes.
 * ``test-top-sharing-weights-1-255``: four saturated carriers with weights 1, 255, 1 and 255. The expected spare slots over 64 intervals are 675 for each weight-1 carrier and 172,125 for each weight-255 carrier, within 5%. The weight-255 carriers are within 0.5%, but the weight-1 carriers receive 1,388 (+105.63%) and 1,196 (+77.19%). This is the floor-group overshoot of the pipelined ranking, as in test-top-sharing-extreme.
 
 Features not yet built
@@ -27,7 +27,6 @@ Missed targets and weaknesses
 -----------------------------
 
 * The kb_out figures of the README (cells and slack through the flow's synthesis) were measured before kb_out gained its guard strobes, the lead shift registers, the handoff registers and the two-word hold stage of the client buffer, and have not been measured again.
-* The correction target table of the specification was produced by ``make ber`` with the earlier guard, which counted 16 rows ahead of the read position and held rows 0 to 15 of block 0 from lock. The model now retires rows by cycle, and the grid has not been run again with it.
 * kb_sched has no full-size timing figure. ``make syn-sched`` at full size was tried twice on the pipelined design before the scan was split and stopped both times (a SAT pass of Yosys that did not finish, then the out-of-memory killer during technology mapping), and it has not been run since. At 4 carriers, 4 lanes and 128 rows (interval 975, floor 960), which keeps the 192 positions of a lane and the four-carrier ranking, ``syn/unit.sh -nordff -place`` with Yosys's synth run with -noshare (a change made to a copy of the script for the run, because the share pass had stalled on kb_sched) gives 130,686 cells and a worst setup slack of +130 ps at 2.5 ns after placement and buffering. The worst path runs from the SKIP_OFF input to the refill register of kb_sched_arb, and the worst register-to-register path (+182 ps) from the registered SKIP_OFF through the search stage of a lane into its row register. Before the scan was split the same size missed by 1,930 ps.
 * The timing of the redesigned kb_supd is not known. ``make syn-supd`` was started twice on the redesigned RTL, and both ended in Yosys (the first was killed after 40 minutes, the second was stopped after 35 minutes to free the shared machine), so there is no slack or cell count. The longest path expected is the judging cycle, from the candidate registers through the window checks, the bank room and the flip credit of four serial candidates to the apply stage, the release registers and the change bits. The design it replaced missed by 1,315 ps with 515,524 cells.
 * The judged release port of a lane is shared by the carriers in a fixed rotation (port 1 of lane l belongs to carrier (t + l) mod 4 in cycle t). No carrier's state delays another, but a judged result can wait up to three cycles for its carrier's turn even when the other carriers are idle. A port per carrier and lane, which needs a wider release interface in kb_sched, tb_sched and the formal-sched harness, is not built.
@@ -42,7 +41,7 @@ Missed targets and weaknesses
 * ``make formal-supd`` is bounded at 6 cycles from reset, which reaches the write queues but not a full queue. Step 6 of a deeper run did not finish within 15 minutes. ``make formal-sched`` is bounded at depth 28, which covers the first interval after reset at the proof size with two helper lemmas and the readiness of every lane assumed at the candidate level. Later intervals are checked only in simulation (a_floor_met in kb_sched_chk).
 * Coverage. The top-level model counts cover points only, because its line-instrumented build took over an hour on this machine, so the line and branch figures of ``make coverage`` come from the unit tests alone. The four-carrier and full-size kb_supd models count cover points only as well, because their line-instrumented builds were the longest of the unit tests.
 * The ingress buffer of kb_rxsync (8 rows of 520 bits, 4,160 bits) is an array above 4,096 bits that stays in flops. No 1R1W macro of 8 words exists, so ``syn/config.mk`` raises the flow's memory limit (``SYNTH_MEMORY_MAX_BITS``) to exactly that size.
-* The first delivered block is the weakest block after lock. The model itself leaves residual errors in it at 4.0e-3 for 13 of 600 seeds with two priming blocks, and for seed 210 at some line offsets, through a miscorrection that ping-pongs with the crossing codewords until the row retires. With three priming blocks it leaves none of 600 seeds (``make ber``).
+* The first delivered block is the weakest block after lock. The model itself leaves residual errors in it at 4.0e-3 for 10 of 600 seeds with two priming blocks, and for seed 210 at some line offsets, through a miscorrection that ping-pongs with the crossing codewords until the row retires. With three priming blocks it leaves none of 600 seeds (``make ber``).
 * The mutant draws placed no row in kb_sched or kb_supd, so the two rebuilt units carry no mutant. Row m13 left the table because the hold stage of the client buffer removed its line, and no row has been drawn in its place, so the table holds 29 rows. A mutant of kb_supd runs test-supd, which builds four models, so the rows for kb_sched and kb_supd also need a narrower target to keep CI within its time.
 * CI time misses its thirty-minute aim. ``bash .ci/run`` on a clean clone with an empty HOME took 45 minutes 8 seconds of wall time on this machine's eight cores, while a review process and, in its first minutes, a synthesis run shared it. The pool kept only about four cores busy for its first half hour, because it reserves 2 GB per compile job for each Verilator build and let the top-level model (28 minutes to build with four compile jobs), the four kb_supd models and the first mutants hold its memory budget, so no test could start beside them. The full-size kb_supd model (15 minutes with one compile job) started only after 28 minutes and ended the run. CI on two cores has not been measured. From the total CPU time of about 300 minutes it is expected to take about 2 hours 30 minutes there, above the 120-minute limit. The next cuts are a smaller memory reservation for the builds, the full-size kb_supd build started first, and cheaper builds of the large models.
 

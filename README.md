@@ -40,8 +40,8 @@ The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP 
 
 | figure | value | measured by |
 | --- | --- | --- |
-| correction target of the floor-budget model | input BER 4.0e-3, 64 delivered blocks clean for 5 seeds | make ber |
-| seeds whose first delivered block keeps errors at 4.0e-3, with 1, 2 and 3 priming blocks, of 600 | 600, 13 and 0 | make ber |
+| correction target of the floor-budget model with skipping on | input BER 4.0e-3, 64 delivered blocks clean for 5 seeds | make ber |
+| seeds whose first delivered block keeps errors at 4.0e-3, with 1, 2 and 3 priming blocks, of 600 | 598, 10 and 0 | make ber |
 | four carriers at 4.0e-3, channel seeds 201 to 204 | 65 delivered blocks clean on each, CORR_ONES and CORR_ZEROS equal the errors received as 1 and as 0, NONZERO 0 | make test-top-correct4 |
 | carrier 0 at 4.0e-3 with skipping off beside a random-payload, a slipping and a stopped carrier | clean blocks, fewest slots in an interval 7,540 (70 intervals) | make test-top-isolation |
 | the same beside three random-payload carriers | clean blocks, fewest slots in an interval 6,259 | make test-top-isolation-random |
