@@ -22,7 +22,7 @@ Unit tests
      - reference model against the galois vectors, stall, guard, budget and clean-line cases
      - passing
    * - test-model-replay
-     - the channel of test-top-correct (seed 201, lock at block 2) replayed on the model, floor budget and unlimited, delivers every block clean
+     - the channel of test-top-correct (seed 201, lock at block 2) replayed on the model, floor budget and unlimited, delivers every block clean, and so does the channel of carrier 0 of the isolation cases (seed 801) on the floor budget with skipping on
      - passing
    * - test-bch
      - kb_bch against every galois vector and every single and double error, full and proof size
@@ -68,7 +68,7 @@ These run kb_top with DSP, client and APB models and the reference model as scor
 
 The four-carrier cases give each carrier its own DSP and client models. A looped-back carrier sends its own transmit line through the channel, and its client sends at 100 Gb/s and takes the received words with random stalls that stay within the 23 spare cycles of a block interval (975 cycles for 952 words). The latency cases keep the client always ready, because the fixed latency holds only while the previous block was taken without a stall. The pool is observed through VPI at kb_sched's slot increments (``slots_used``, ``interval_start``, ``interval_slots``, ``interval_active``) and at kb_supd's ports (``iss_*``, ``rel_*``, ``credit_ok``), with the flip toggles at each kb_wmem (``ft_valid``). A slot count is checked in every completed interval that starts one block interval after the marker of the carrier's second block after lock, when its first set is active, and ends before the final snapshot.
 
-Every case that counts slots (isolation, isolation-random, isolation-saturated, sharing, sharing-extreme, sharing-weights-1-255, weights-in-service, contention, rate, relock, line-stop, rx-reconfig, three-flip-victim and guard-boundary) also applies the floor rule of the specification (Decoding pool, Decode and update) to every carrier in every completed interval up to the case's last snapshot, with skipping on and off. For this the harness keeps its own copy of the dirty and in-flight bitmaps of kb_sched from the issue events, the releases of both ports, the write reports of each kb_wmem (``wr_valid``, ``wr_addr``, ``wr_nonzero``), its active sets, leaving strobe and epoch, and the skipping mode that the case applied. An interval whose mode is changing is not owed. For each carrier the case reports the intervals in which the floor was owed, met and held by the carrier's own flips, and fails on any other owed interval below 2,550 slots.
+Every case that counts slots (isolation, isolation-random, isolation-saturated, isolation-saturated-skip, sharing, sharing-extreme, sharing-weights-1-255, weights-in-service, contention, rate, relock, line-stop, rx-reconfig, three-flip-victim and guard-boundary) also applies the floor rule of the specification (Decoding pool, Decode and update) to every carrier in every completed interval up to the case's last snapshot, with skipping on and off. For this the harness keeps its own copy of the dirty and in-flight bitmaps of kb_sched from the issue events, the releases of both ports, the write reports of each kb_wmem (``wr_valid``, ``wr_addr``, ``wr_nonzero``), its active sets, leaving strobe and epoch, and the skipping mode that the case applied. An interval whose mode is changing is not owed. For each carrier the case reports the intervals in which the floor was owed, met and held by the carrier's own flips, and fails on any other owed interval below 2,550 slots.
 
 .. list-table::
    :header-rows: 1
@@ -143,8 +143,11 @@ Every case that counts slots (isolation, isolation-random, isolation-saturated, 
      - as sharing with weights 0, 255, 8 and 32. The carrier with weight 0 may receive only the slots beyond 2,550 of the cycle in which it reaches its floor (at most 15 per interval).
      - runs
    * - isolation-saturated
-     - as isolation, with the three aggressors on random payload with skipping off and weight 255, and carrier 0 with weight 0
+     - as isolation, with the three aggressors on random payload with skipping off and weight 255, and carrier 0 with weight 0. The case expects clean blocks, which the specification does not owe to a carrier with skipping off and weight 0 (Correction target, Skipping and the targets)
      - fails, listed in ``dv/known_failures.txt``
+   * - isolation-saturated-skip
+     - as isolation-saturated with skipping on for carrier 0, the isolation target as the specification owes it. Carrier 0 delivers 65 blocks clean at the latency 5,850 + K_OUT with CORR_ONES and CORR_ZEROS equal to the errors received as 1 and as 0, NONZERO 0, PRIMING 3 and BLOCKS equal to the blocks delivered. Its slots follow the floor rule, and, from the harness's copy of its dirty and in-flight bitmaps, every ready codeword is issued within 768 of the cycles in which carrier 0 holds credit_ok and is at least 32 slots short of its floor (the bound of Ranking). The slots per interval and SLOTS_MIN are reported
+     - runs
    * - sharing-weights-1-255
      - as sharing with weights 1, 255, 1 and 255
      - fails, listed in ``dv/known_failures.txt``

@@ -947,6 +947,7 @@ class PoolProbe {
       }
     }
     mirror_ready();
+    time_ready(cycle);
 
     // slots decided in the last cycle of an interval arrive with its interval_start
     std::vector<uint64_t> used = slots_used_.read();
@@ -1075,6 +1076,40 @@ class PoolProbe {
     }
   }
 
+  // how long each ready codeword of one carrier waits for its issue, counting only the cycles in
+  // which the carrier is credited and at least 32 slots short of its floor. Slot increments arrive
+  // two cycles after their grants, so the count here allows two more cycles of grants.
+  void time_ready(uint64_t cycle) {
+    if (waits_for < 0) return;
+    const int c = waits_for;
+    const bool counted =
+        ((credit_ok_.value() >> c) & 1) && current.slots[c] + 4 * kLanes <= kFloor;
+    for (int l = 0; l < kLanes; ++l) {
+      const LaneMirror& m = mirror_[c][l];
+      std::array<uint64_t, 3> ready_now{};
+      for (int p = 0; p < kSlots * kRowsPerLane; ++p) {
+        const int w = p >> 6;
+        const uint64_t bit = uint64_t(1) << (p & 63);
+        const bool in_window = (window_[c] >> (p / kRowsPerLane)) & 1;
+        const bool ready = in_window && (exists_[l][w] & m.dirty[w] & ~m.flight[w] & bit);
+        uint64_t& waited = wait_[l][p];
+        if (!ready) {
+          if ((waiting_[l][w] & bit) && (m.flight[w] & bit)) ++timed_issues;
+          waited = 0;
+          continue;
+        }
+        ready_now[w] |= bit;
+        waited += counted;
+        if (waited > longest_wait) {
+          longest_wait = waited;
+          longest_wait_at = "lane " + std::to_string(l) + " position " + std::to_string(p) +
+                            " in cycle " + std::to_string(cycle);
+        }
+      }
+      waiting_[l] = ready_now;
+    }
+  }
+
   // the next cycle with interval_start at or after the given one
   uint64_t next_start(uint64_t cycle) const {
     uint64_t start = last_start;
@@ -1115,6 +1150,11 @@ class PoolProbe {
   bool count_results = false;
   std::array<uint64_t, kCarriers> corrected{};
   std::array<uint64_t, kCarriers> corrected_positions{};
+  // ready waits of one carrier (none when negative)
+  int waits_for = -1;
+  uint64_t longest_wait = 0;
+  std::string longest_wait_at = "none";
+  uint64_t timed_issues = 0;
 
   // ready codewords each lane must hold for the floor to be owed (DEPTH + 1)
   static constexpr uint64_t kReadyDepth = 3;
@@ -1164,6 +1204,8 @@ class PoolProbe {
   std::array<uint32_t, kCarriers> window_{};
   std::array<uint64_t, kCarriers> ready_now_{};
   std::array<uint64_t, kCarriers> ready_before_{};
+  std::array<std::array<uint64_t, kSlots * kRowsPerLane>, kLanes> wait_{};
+  std::array<std::array<uint64_t, 3>, kLanes> waiting_{};
 };
 
 std::unique_ptr<PoolProbe> attach_pool(Bench& b, Results& r) {
@@ -1242,6 +1284,25 @@ bool check_floor_rule(Results& r, const PoolProbe& pool, uint64_t to, const char
     }
   }
   return all;
+}
+
+// slots of a carrier per interval between two cycles, for the report
+void note_slots(Results& r, const PoolProbe& pool, int c, uint64_t from, uint64_t to,
+                const char* what) {
+  uint64_t fewest = kNever;
+  uint64_t most = 0;
+  uint64_t credit_low = 0;
+  uint64_t counted = 0;
+  for (const IntervalRecord& i : pool.intervals) {
+    if (!i.complete || i.start < from || i.end > to) continue;
+    ++counted;
+    fewest = std::min(fewest, i.slots[c]);
+    most = std::max(most, i.slots[c]);
+    credit_low += i.credit_low[c];
+  }
+  r.note("%s: %llu to %llu slots in each of %llu intervals, credit_ok low in %llu of their cycles",
+         what, (unsigned long long)(counted ? fewest : 0), (unsigned long long)most,
+         (unsigned long long)counted, (unsigned long long)credit_low);
 }
 
 // the snapshot is taken in the cycle after the APB access phase, so the write starts two cycles
@@ -1442,12 +1503,19 @@ void test_correct4(VerilatedContext* context, Results& r) {
 }
 
 // aggressors of the isolation cases: a mix of failures, all on random payload, or all on random
-// payload with skipping off and weight 255 beside a carrier 0 of weight 0
-enum class Aggressors { kMixed, kRandom, kSaturated };
+// payload with skipping off and weight 255 beside a carrier 0 of weight 0, which has skipping off
+// or on
+enum class Aggressors { kMixed, kRandom, kSaturated, kSaturatedSkipping };
 
-// carrier 0 at the target rate with skipping off, beside three aggressors
+// a ready codeword waits at most for every other position of its lane, each granted within one
+// turn of the floor-group rotation
+constexpr uint64_t kReadyWait = uint64_t(kCarriers) * 6 * kRowsPerLane;
+
+// carrier 0 at the target rate beside three aggressors
 void run_isolation(VerilatedContext* context, Results& r, Aggressors kind) {
   const bool all_random = kind != Aggressors::kMixed;
+  const bool saturating = kind == Aggressors::kSaturated || kind == Aggressors::kSaturatedSkipping;
+  const bool skipping = kind == Aggressors::kSaturatedSkipping;
   const uint64_t seed = 801;
   ImpairConfig impair;
   impair.ber = kTargetBer;
@@ -1487,11 +1555,13 @@ void run_isolation(VerilatedContext* context, Results& r, Aggressors kind) {
   }
   std::unique_ptr<PoolProbe> pool = attach_pool(b, r);
   if (!pool) return;
+  if (skipping) pool->waits_for = 0;
   reset_and_identify(b, r);
   const uint32_t saturated = KB_RX_CFG_ENABLE | KB_RX_CFG_SKIP_OFF;
-  const uint32_t aggressor = kind == Aggressors::kSaturated ? saturated : KB_RX_CFG_ENABLE;
-  const std::array<uint32_t, kCarriers> rx_cfg = {saturated, aggressor, aggressor, aggressor};
-  if (kind == Aggressors::kSaturated) {
+  const uint32_t aggressor = saturating ? saturated : KB_RX_CFG_ENABLE;
+  const uint32_t victim = skipping ? KB_RX_CFG_ENABLE : saturated;
+  const std::array<uint32_t, kCarriers> rx_cfg = {victim, aggressor, aggressor, aggressor};
+  if (saturating) {
     b.write(KB_CARRIER_REG(0, KB_REG_WEIGHT), 0);
     for (int c = 1; c < kCarriers; ++c) b.write(KB_CARRIER_REG(c, KB_REG_WEIGHT), 255);
   }
@@ -1508,6 +1578,12 @@ void run_isolation(VerilatedContext* context, Results& r, Aggressors kind) {
   const uint64_t owed = im->marker_cycle(lock + 2) + kInterval;
   uint64_t cleared = pool->next_start(owed);
   snapshot_at(b, cleared, KB_CTRL_SNAP | KB_CTRL_SNAP_CLEAR);
+  // the line phase against the scheduling interval, as kb_replay --offset takes it
+  uint64_t phase = (im->marker_cycle(lock) + kInterval * kInterval - pool->last_start -
+                    kb::Pacing::bit_cycle(lock * uint64_t(kb::kBlockBits))) %
+                   kInterval;
+  r.note("carrier 0: lock at transmit block %llu, line phase %llu cycles", (unsigned long long)lock,
+         (unsigned long long)phase);
   if (stopping) stopping->stop_at(b.cycle() + 20 * kb::kPaceLong);
 
   Taken taken;
@@ -1530,14 +1606,38 @@ void run_isolation(VerilatedContext* context, Results& r, Aggressors kind) {
           n.lock_loss, n.nonzero, n.client_drop);
   check_latencies(r, latencies(b.rx[0], im, 0, first), "carrier 0 beside the aggressors");
 
-  // floor in every completed interval from the slot increments
+  // with skipping on, exact counts, and the floor through the floor rule and the ready waits
+  if (skipping) {
+    uint64_t injected = 0;
+    uint64_t ones = 0;
+    for (uint64_t k = first; k < first + delivered; ++k) {
+      injected += im->injected(k);
+      ones += im->ones(k);
+    }
+    r.check(n.corr_ones + n.corr_zeros == injected && n.corr_ones == ones,
+            "carrier 0: CORR_ONES %u and CORR_ZEROS %u equal the errors received as 1 and as 0 "
+            "(%llu, %llu)",
+            n.corr_ones, n.corr_zeros, (unsigned long long)ones,
+            (unsigned long long)(injected - ones));
+    r.check(n.blocks == delivered && n.priming == kPriming,
+            "carrier 0: BLOCKS %u (expect %zu), PRIMING %u", n.blocks, delivered, n.priming);
+    note_slots(r, *pool, 0, owed, end, "carrier 0 with skipping on");
+    r.note("carrier 0: SLOTS_MIN %u", slots_min);
+    r.check(pool->timed_issues > 0 && pool->longest_wait <= kReadyWait,
+            "carrier 0: every ready codeword issued within %llu credited cycles below its floor "
+            "(%llu issues timed, longest wait %llu at %s)",
+            (unsigned long long)kReadyWait, (unsigned long long)pool->timed_issues,
+            (unsigned long long)pool->longest_wait, pool->longest_wait_at.c_str());
+  }
+
+  // with skipping off, the floor in every completed interval from the slot increments
   uint64_t checked = 0;
   uint64_t short_intervals = 0;
   uint64_t fewest = kNever;
   uint64_t disagree = 0;
   std::string first_short = "none";
   for (const IntervalRecord& i : pool->intervals) {
-    if (!i.complete || i.start < owed || i.end > end) continue;
+    if (skipping || !i.complete || i.start < owed || i.end > end) continue;
     ++checked;
     fewest = std::min(fewest, i.slots[0]);
     disagree += i.slots[0] != i.reported[0];
@@ -1549,15 +1649,17 @@ void run_isolation(VerilatedContext* context, Results& r, Aggressors kind) {
       }
     }
   }
-  r.check(checked >= kDeliveredTarget && short_intervals == 0,
-          "carrier 0: at least 2550 slots in each of %llu completed intervals from the slot "
-          "increments (%llu short, fewest %llu, first %s)",
-          (unsigned long long)checked, (unsigned long long)short_intervals,
-          (unsigned long long)fewest, first_short.c_str());
-  r.note("carrier 0: interval_slots differs from the summed increments in %llu intervals",
-         (unsigned long long)disagree);
-  r.check(slots_min >= kFloor, "carrier 0: SLOTS_MIN %u over the same intervals (at least 2550)",
-          slots_min);
+  if (!skipping) {
+    r.check(checked >= kDeliveredTarget && short_intervals == 0,
+            "carrier 0: at least 2550 slots in each of %llu completed intervals from the slot "
+            "increments (%llu short, fewest %llu, first %s)",
+            (unsigned long long)checked, (unsigned long long)short_intervals,
+            (unsigned long long)fewest, first_short.c_str());
+    r.note("carrier 0: interval_slots differs from the summed increments in %llu intervals",
+           (unsigned long long)disagree);
+    r.check(slots_min >= kFloor,
+            "carrier 0: SLOTS_MIN %u over the same intervals (at least 2550)", slots_min);
+  }
 
   // the aggressors did what they were set up to do
   for (int c = 1; c < kCarriers; ++c) {
@@ -2266,25 +2368,6 @@ uint64_t floor_check(Results& r, const PoolProbe& pool, int c, uint64_t from, ui
           what, (unsigned long long)checked, (unsigned long long)short_intervals,
           (unsigned long long)fewest, first_short.c_str());
   return fewest;
-}
-
-// slots of a carrier per interval between two cycles, for the report
-void note_slots(Results& r, const PoolProbe& pool, int c, uint64_t from, uint64_t to,
-                const char* what) {
-  uint64_t fewest = kNever;
-  uint64_t most = 0;
-  uint64_t credit_low = 0;
-  uint64_t counted = 0;
-  for (const IntervalRecord& i : pool.intervals) {
-    if (!i.complete || i.start < from || i.end > to) continue;
-    ++counted;
-    fewest = std::min(fewest, i.slots[c]);
-    most = std::max(most, i.slots[c]);
-    credit_low += i.credit_low[c];
-  }
-  r.note("%s: %llu to %llu slots in each of %llu intervals, credit_ok low in %llu of their cycles",
-         what, (unsigned long long)(counted ? fewest : 0), (unsigned long long)most,
-         (unsigned long long)counted, (unsigned long long)credit_low);
 }
 
 // delivered blocks of a carrier from index on, named by transmit block from first on
@@ -3581,6 +3664,10 @@ const Test kTests[] = {
      [](VerilatedContext* c, Results& r) { run_isolation(c, r, Aggressors::kRandom); }},
     {"isolation-saturated",
      [](VerilatedContext* c, Results& r) { run_isolation(c, r, Aggressors::kSaturated); }},
+    {"isolation-saturated-skip",
+     [](VerilatedContext* c, Results& r) {
+       run_isolation(c, r, Aggressors::kSaturatedSkipping);
+     }},
     {"sharing", [](VerilatedContext* c, Results& r) { run_sharing(c, r, {1, 2, 5, 8}, 901); }},
     {"sharing-extreme",
      [](VerilatedContext* c, Results& r) { run_sharing(c, r, {0, 255, 8, 32}, 951); }},
