@@ -45,6 +45,7 @@ The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP 
 | four carriers at 4.0e-3, channel seeds 201 to 204 | 65 delivered blocks clean on each, CORR_ONES and CORR_ZEROS equal the errors received as 1 and as 0, NONZERO 0 | make test-top-correct4 |
 | carrier 0 at 4.0e-3 with skipping off beside a random-payload, a slipping and a stopped carrier | clean blocks, fewest slots in an interval 7,540 (70 intervals) | make test-top-isolation |
 | the same beside three random-payload carriers | clean blocks, fewest slots in an interval 6,259 | make test-top-isolation-random |
+| carrier 0 at 4.0e-3 with skipping on and weight 0 beside three saturated random-payload carriers of weight 255 | 65 clean blocks with exact CORR_ONES and CORR_ZEROS, 0 to 1,658 slots per interval, longest wait of a ready codeword 151 cycles against the bound of 768 | make test-top-isolation-saturated-skip |
 | spare slots of four saturated carriers, weights 1, 2, 5 and 8, over 64 intervals | -0.02%, +0.03%, -0.01% and -0.03% of 5,400 W_c / (W_0 + W_1 + W_2 + W_3) | make test-top-sharing |
 | the same with weights 0, 255, 8 and 32 | 18 spare slots to the weight-0 carrier in 64 intervals, the others within -0.17% to +0.08% | make test-top-sharing-extreme |
 | the same with weights 1, 255, 1 and 255 | weight 1: 742 spare slots against 675 (+9.93%, misses 5%) | make test-top-sharing-weights-1-255 |
