@@ -89,7 +89,7 @@ Every case that counts slots (isolation, isolation-random, isolation-saturated, 
      - at each of 12 window boundaries, every syndrome of every active set, and of the set that leaves in the cycle it leaves, equals H times the stored bits (data XOR flip), read through the testbench views of doc/wmem.rst and doc/supd.rst, which include the writes still queued in kb_wmem and kb_supd, with the leaving set's left half taken from the rows retirement read, and both copies of every entry agree
      - runs
    * - reset
-     - reset in mid-traffic, every port quiet in reset, an APB and an AXI transfer in the first cycle after it
+     - reset in mid-traffic with an APB access held on the bus, every port quiet in reset, an APB read in the first cycle after it and a write in the first cycle after a second reset, and RX_CFG, TX_CFG, WEIGHT, BP_LIMIT, PENDING, STATUS, BLOCKS, PRIMING and CORR_ONES of carrier 0, IRQ_STATUS and IRQ_ENABLE at their reset values. A client word offered in the first cycle after reset is the first word taken once the transmitter is enabled, because no client word moves while the transmitter is disabled, and carrier 0 delivers three clean blocks at the latency it had before the reset
      - runs
    * - latency
      - every delivered block sees the same marker-to-first-word latency at light load and with errors
@@ -122,7 +122,7 @@ Every case that counts slots (isolation, isolation-random, isolation-saturated, 
      - four carriers looped back at 4.0e-3 with clients always ready. Reset falls in the cycle in which the fourth set of carrier 0 becomes active (``win_leave``), and an RX_CFG write to carrier 0 starts in the first cycle after it and applies at the next interval start. The syndrome RAMs keep what the traffic and the random initial contents (``+verilator+rand+reset+2``) left in them. Every carrier relocks, and its first three delivered blocks are clean at the latency 5,850 + K_OUT with exact CORR_ONES and CORR_ZEROS and NONZERO 0
      - runs
    * - relock
-     - carrier 0 at 4.0e-3 (skipping on) has 12 marker bits inverted in transmit blocks 11 to 14, so it loses lock at the fourth bad marker and relocks as the lock rules predict, while carriers 1 to 3 run looped back at 4.0e-3 with skipping off. Clients are always ready. Carrier 0 delivers clean blocks before the loss, at most one block cut by the flush, and after the relock three priming blocks and then three clean blocks, all at the latency 5,850 + K_OUT. LOCK_LOSS is 1, PRIMING 6, and LOL raises irq. Carriers 1 to 3 deliver 20 blocks clean at the same latency with exact corrected-bit counts and LOCK_LOSS 0, and have at least 2,550 slots in every completed interval while active
+     - carrier 0 at 4.0e-3 (skipping on) has 12 marker bits inverted in transmit blocks 11 to 14, so it loses lock at the fourth bad marker and relocks as the lock rules predict, while carriers 1 to 3 run looped back at 4.0e-3 with skipping off. Clients are always ready. Carrier 0 delivers clean blocks before the loss, at most one block cut by the flush (a clean prefix closed by one zero word with tlast and tuser), and after the relock three priming blocks and then three clean blocks, all at the latency 5,850 + K_OUT. LOCK_LOSS is 1, PRIMING 6, and LOL raises irq. Carriers 1 to 3 deliver 20 blocks clean at the same latency with exact corrected-bit counts and LOCK_LOSS 0, and have at least 2,550 slots in every completed interval while active
      - fails, listed in ``dv/known_failures.txt``
    * - rate-100g
      - four carriers looped back at 4.0e-3 with clients sending exactly 125 words in 128 cycles (100 Gb/s). No client falls more than 16 words (its own queue) behind that rate once its transmitter runs, the transmit line equals the model with JUSTIFY exactly when fewer than 8 words wait, and 30 delivered blocks per carrier equal the words taken, clean at the latency 5,850 + K_OUT with exact corrected-bit counts. The clients start with a full queue, so no block of the 42 sent needs justification in this run
@@ -164,7 +164,7 @@ Every case that counts slots (isolation, isolation-random, isolation-saturated, 
      - carrier 0 alone at 4.0e-3 with skipping off from lock through 65 delivered blocks. Reports validated results per cycle (kb_supd release port 1), cycles with credit_ok low, flip toggles per cycle and the fewest slots in an interval, and fails when an interval has fewer than 2,550 slots while the carrier's toggles in it average no more than 2 per cycle
      - runs
    * - rx-reconfig
-     - carrier 1 on a clean line beside three carriers looped back at 4.0e-3, clients always ready. RX_CFG written with SKIP_OFF in the middle of a block is PENDING in an access 16 cycles after the next marker word of carrier 1 and clear in an access 18 cycles after it, flushes nothing, and raises the slots of carrier 1 from below 2,550 to at least 2,550 per interval. A disable written while locked is PENDING 15 cycles after the next marker word and clear 17 cycles after it, which together with the first change pins the apply at 16 cycles, and flushes carrier 1 alone (LOCK_LOSS 1, HUNT, at most one block cut), and a later enable applies at the next interval start. Carrier 1 relocks and delivers two clean blocks at the latency 5,850 + K_OUT, and the other carriers deliver 22 blocks clean at the same latency with exact corrected-bit counts and LOCK_LOSS 0. Their snapshots are taken while the client has taken 476 to 880 words of a block, where BLOCKS equals the whole blocks out on the client port
+     - carrier 1 on a clean line beside three carriers looped back at 4.0e-3, clients always ready. RX_CFG written with SKIP_OFF in the middle of a block is PENDING in an access 16 cycles after the next marker word of carrier 1 and clear in an access 18 cycles after it, flushes nothing, and raises the slots of carrier 1 from below 2,550 to at least 2,550 per interval. A disable written while locked is PENDING 15 cycles after the next marker word and clear 17 cycles after it, which together with the first change pins the apply at 16 cycles, and flushes carrier 1 alone (LOCK_LOSS 1, HUNT, at most one block cut, which is a clean prefix closed by one zero word with tlast and tuser), and a later enable applies at the next interval start. Carrier 1 relocks and delivers two clean blocks at the latency 5,850 + K_OUT, and the other carriers deliver 22 blocks clean at the same latency with exact corrected-bit counts and LOCK_LOSS 0. Their snapshots are taken while the client has taken 476 to 880 words of a block, where BLOCKS equals the whole blocks out on the client port
      - runs
    * - weights-in-service
      - four saturated carriers (skipping off, clean lines) with weights 1, 2, 5 and 8. WEIGHT of carrier 1 is written to 16 in the middle of an interval, is PENDING until the next interval start and clear within 8 cycles after it. Over 24 intervals before the change and 24 intervals from the interval after the apply (fewer than the 64 of the sharing target, to keep the run short), the spare slots of each carrier (from the SLOTS counters at snapshots taken in interval start cycles) are within 5% of 24 x 5,400 W_c / (W_0 + W_1 + W_2 + W_3) for the weights then applied, and every carrier meets its floor in every interval

@@ -1777,7 +1777,7 @@ void test_latency4(VerilatedContext* context, Results& r) {
   const uint64_t seed = 1001;
   const uint64_t lock = 2;
   const uint64_t clean = 4;
-  const uint64_t noisy = 4;
+  const uint64_t noisy = 5;
   const int offsets[kCarriers] = {2 * kb::kLineWidth + 137, 0, 1000, 5 * kb::kLineWidth + 3};
   // the latency holds while the client takes every word, so the sinks never stall here
   Bench b(context, &r, seed, 40000);
@@ -2378,6 +2378,19 @@ bool check_span(Results& r, const RxMonitor& rx, size_t index, size_t count, uin
   return d.bad_blocks == 0;
 }
 
+// a block cut by a flush: a clean prefix of its words, closed by one zero word with tlast and tuser
+bool check_cut(Results& r, const RxBlock& cut, const std::vector<Word256>& expect,
+               const char* what) {
+  size_t kept = cut.words.empty() ? 0 : cut.words.size() - 1;
+  std::vector<Word256> prefix(cut.words.begin(), cut.words.begin() + kept);
+  std::vector<Word256> want(expect.begin(), expect.begin() + std::min(kept, expect.size()));
+  bool zero = !cut.words.empty() && cut.words.back() == Word256();
+  return r.check(cut.user && zero && kept < expect.size() && bit_errors(prefix, want) == 0,
+                 "%s: the block cut by the flush has %zu clean words and a zero word with tlast "
+                 "and tuser (tuser %d, zero %d)",
+                 what, kept, cut.user, zero);
+}
+
 // four marker bits in twelve, so every compare of these markers sees 12 differing bits
 void corrupt_marker(kb::Block* m) {
   for (int b = 0; b < kb::kMarkerWidth; b += 4) m->flip(0, b);
@@ -2479,6 +2492,7 @@ void test_relock(VerilatedContext* context, Results& r) {
           "carrier 0: %zu whole blocks delivered before the loss, then %zu cut by the flush",
           whole, cut);
   check_span(r, rx, 0, whole, first, words, "carrier 0 before the loss");
+  if (cut) check_cut(r, rx.blocks()[whole], words(first + whole), "carrier 0");
   std::vector<int64_t> lat = latencies(rx, im, 0, first);
   lat.resize(std::min(lat.size(), whole));
 
@@ -2809,6 +2823,7 @@ void test_rx_reconfig(VerilatedContext* context, Results& r) {
           "%s: %zu whole blocks before the disable, %zu cut by the flush as the last", what.c_str(),
           whole, cut);
   check_span(r, rx, 0, whole, first, words, (what + " before the disable").c_str());
+  if (cut) check_cut(r, rx.blocks()[before - 1], words(first + whole), what.c_str());
 
   // the enable applies at the next interval start, and the carrier locks again
   b.write(KB_CARRIER_REG(moved, KB_REG_RX_CFG), KB_RX_CFG_ENABLE);
@@ -2869,10 +2884,20 @@ void test_reset_relock(VerilatedContext* context, Results& r) {
   Bench b(context, &r, seed, 60000);
   std::string missing;
   Signal leave(std::string(b.top()->name()) + ".kb_top.g_carrier[0].u_wmem.win_leave", &missing);
-  if (!r.check(missing.empty(), "win_leave of carrier 0 bound through VPI (missing: %s)",
+  Signal interval(std::string(b.top()->name()) + ".kb_top.u_sched.interval_start", &missing);
+  if (!r.check(missing.empty(), "win_leave and interval_start bound through VPI (missing: %s)",
                missing.empty() ? "none" : missing.c_str())) {
     return;
   }
+  // the first interval start from a given cycle on
+  uint64_t watch_from = kNever;
+  uint64_t next_start = kNever;
+  Vkb_top* top = b.top();
+  b.probes.push_back([&, top](uint64_t cycle) {
+    if (top->rst_n && next_start == kNever && cycle >= watch_from && interval.value()) {
+      next_start = cycle;
+    }
+  });
   std::array<ImpairConfig, kCarriers> impair;
   for (int c = 0; c < kCarriers; ++c) {
     impair[c].ber = kTargetBer;
@@ -2898,7 +2923,9 @@ void test_reset_relock(VerilatedContext* context, Results& r) {
   b.quiet = 0xF;
   b.reset(kResetCycles);
 
-  // an RX_CFG write in the first cycle after reset applies at the next interval start
+  // an RX_CFG write in the first cycle after reset applies at the next interval start after its
+  // access cycle
+  watch_from = b.cycle() + 2;
   b.write(KB_CARRIER_REG(0, KB_REG_RX_CFG), KB_RX_CFG_ENABLE);
   bool error = b.apb.slverr;
   uint32_t readback = b.read(KB_CARRIER_REG(0, KB_REG_RX_CFG));
@@ -2924,6 +2951,13 @@ void test_reset_relock(VerilatedContext* context, Results& r) {
   }
   b.quiet = 0;
   for (int c = 1; c < kCarriers; ++c) b.write(KB_CARRIER_REG(c, KB_REG_RX_CFG), all[c]);
+  Apply first = poll_pending(b, 0, KB_PENDING_RX_CFG, 2 * kInterval);
+  r.check(first.pending && next_start != kNever && first.last_pending + 8 >= next_start &&
+              first.cleared >= next_start && first.cleared <= next_start + 8,
+          "RX_CFG of carrier 0 pending until the first interval start after reset at cycle %llu "
+          "(last seen pending at %llu, clear at %llu)",
+          (unsigned long long)next_start, (unsigned long long)first.last_pending,
+          (unsigned long long)first.cleared);
   for (int c = 0; c < kCarriers; ++c) {
     if (!b.wait_applied(c, KB_PENDING_RX_CFG, kApplyBudget)) return;
   }
