@@ -37,7 +37,7 @@ Missed targets and weaknesses
 * The result credit register of kb_supd runs one cycle behind the grant stage of kb_sched and keeps one credit for the decision of the current cycle, where the architecture places the register in the grant stage itself.
 * Refills of the deficit go to every carrier with ready work, including carriers still in the floor group, and only carriers past their floor decide when a refill is due. With exact floor grants, refills only to carriers past their floor gave the first carrier to cross its floor extra refills at the middle size of test-sched. A carrier that keeps work but never reaches its floor can build its deficit up to 32,767 and then ranks first for spare slots until that is spent. This rule differs from the architecture's text and has had no design review.
 * The flip budget of 8 per cycle is a rate. Each carrier banks up to 4 flips, so the four carriers together can apply up to 16 flips in one cycle, and at most 8 N + 16 in any N cycles.
-* With skipping on, a loaded carrier at 4.0e-3 has credit_ok low in about half of its cycles in its first blocks after lock (``test-top-line-stop``: 914 to 1,644 slots per interval, credit_ok low in 3,859 cycles of 8 intervals; ``test-top-relock``: 0 to 1,700 slots per interval after the relock). Those carriers deliver clean blocks, and with skipping off the rate case loses no floor slot (``test-top-rate``), ``test-top-isolation-saturated-skip`` bounds how long a ready codeword of a carrier with skipping on and weight 0 waits below its floor beside three saturated carriers (longest 151 of the 768 credited cycles of the specification's bound), and that carrier has credit_ok low in 10,472 cycles of 70 intervals. No case measures this bound for the carriers of the other cases.
+* With skipping on, a loaded carrier at 4.0e-3 has credit_ok low in about half of its cycles in its first blocks after lock (``test-top-line-stop``: 914 to 1,644 slots per interval, credit_ok low in 3,859 cycles of 8 intervals; ``test-top-relock``: 0 to 1,700 slots per interval after the relock). Those carriers deliver clean blocks, and with skipping off the rate case loses no floor slot (``test-top-rate``). ``test-top-isolation-saturated-skip`` bounds how long a ready codeword of a carrier with skipping on and weight 0 waits below its floor beside three saturated carriers (longest 151 of the 768 credited cycles of the specification's bound), and that carrier has credit_ok low in 10,472 cycles of 70 intervals. No case measures this bound for the carriers of the other cases.
 * ``make formal-supd`` is bounded at 6 cycles from reset, which reaches the write queues but not a full queue. Step 6 of a deeper run did not finish within 15 minutes. ``make formal-sched`` is bounded at depth 28, which covers the first interval after reset at the proof size with two helper lemmas and the readiness of every lane assumed at the candidate level. Later intervals are checked only in simulation (a_floor_met in kb_sched_chk).
 * Coverage. The top-level model counts cover points only, because its line-instrumented build took over an hour on this machine, so the line and branch figures of ``make coverage`` come from the unit tests alone. The four-carrier and full-size kb_supd models count cover points only as well, because their line-instrumented builds were the longest of the unit tests.
 * The ingress buffer of kb_rxsync (8 rows of 520 bits, 4,160 bits) is an array above 4,096 bits that stays in flops. No 1R1W macro of 8 words exists, so ``syn/config.mk`` raises the flow's memory limit (``SYNTH_MEMORY_MAX_BITS``) to exactly that size.
