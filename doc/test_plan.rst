@@ -22,7 +22,7 @@ Unit tests
      - reference model against the galois vectors, stall, guard, budget and clean-line cases
      - passing
    * - test-model-replay
-     - the channel of test-top-correct (seed 201, lock at block 2) replayed on the model, floor budget and unlimited, delivers every block clean
+     - the channel of test-top-correct (seed 201, lock at block 2) replayed on the model, floor budget and unlimited, delivers every block clean, and so does the channel of carrier 0 of the isolation cases (seed 801) on the floor budget with skipping on
      - passing
    * - test-bch
      - kb_bch against every galois vector and every single and double error, full and proof size
@@ -68,7 +68,7 @@ These run kb_top with DSP, client and APB models and the reference model as scor
 
 The four-carrier cases give each carrier its own DSP and client models. A looped-back carrier sends its own transmit line through the channel, and its client sends at 100 Gb/s and takes the received words with random stalls that stay within the 23 spare cycles of a block interval (975 cycles for 952 words). The latency cases keep the client always ready, because the fixed latency holds only while the previous block was taken without a stall. The pool is observed through VPI at kb_sched's slot increments (``slots_used``, ``interval_start``, ``interval_slots``, ``interval_active``) and at kb_supd's ports (``iss_*``, ``rel_*``, ``credit_ok``), with the flip toggles at each kb_wmem (``ft_valid``). A slot count is checked in every completed interval that starts one block interval after the marker of the carrier's second block after lock, when its first set is active, and ends before the final snapshot.
 
-Every case that counts slots (isolation, isolation-random, isolation-saturated, sharing, sharing-extreme, sharing-weights-1-255, weights-in-service, contention, rate, relock, line-stop, rx-reconfig, three-flip-victim and guard-boundary) also applies the floor rule of the specification (Decoding pool, Decode and update) to every carrier in every completed interval up to the case's last snapshot, with skipping on and off. For this the harness keeps its own copy of the dirty and in-flight bitmaps of kb_sched from the issue events, the releases of both ports, the write reports of each kb_wmem (``wr_valid``, ``wr_addr``, ``wr_nonzero``), its active sets, leaving strobe and epoch, and the skipping mode that the case applied. An interval whose mode is changing is not owed. For each carrier the case reports the intervals in which the floor was owed, met and held by the carrier's own flips, and fails on any other owed interval below 2,550 slots.
+Every case that counts slots (isolation, isolation-random, isolation-saturated, isolation-saturated-skip, sharing, sharing-extreme, sharing-weights-1-255, weights-in-service, contention, rate, relock, line-stop, rx-reconfig, three-flip-victim and guard-boundary) also applies the floor rule of the specification (Decoding pool, Decode and update) to every carrier in every completed interval up to the case's last snapshot, with skipping on and off. For this the harness keeps its own copy of the dirty and in-flight bitmaps of kb_sched from the issue events, the releases of both ports, the write reports of each kb_wmem (``wr_valid``, ``wr_addr``, ``wr_nonzero``), its active sets, leaving strobe and epoch, and the skipping mode that the case applied. An interval whose mode is changing is not owed. For each carrier the case reports the intervals in which the floor was owed, met and held by the carrier's own flips, and fails on any other owed interval below 2,550 slots.
 
 .. list-table::
    :header-rows: 1
@@ -89,7 +89,7 @@ Every case that counts slots (isolation, isolation-random, isolation-saturated, 
      - at each of 12 window boundaries, every syndrome of every active set, and of the set that leaves in the cycle it leaves, equals H times the stored bits (data XOR flip), read through the testbench views of doc/wmem.rst and doc/supd.rst, which include the writes still queued in kb_wmem and kb_supd, with the leaving set's left half taken from the rows retirement read, and both copies of every entry agree
      - runs
    * - reset
-     - reset in mid-traffic, every port quiet in reset, an APB and an AXI transfer in the first cycle after it
+     - reset in mid-traffic with an APB access held on the bus, every port quiet in reset, an APB read in the first cycle after it and a write in the first cycle after a second reset, and RX_CFG, TX_CFG, WEIGHT, BP_LIMIT, PENDING, STATUS, BLOCKS, PRIMING and CORR_ONES of carrier 0, IRQ_STATUS and IRQ_ENABLE at their reset values. A client word offered in the first cycle after reset is the first word taken once the transmitter is enabled, because no client word moves while the transmitter is disabled, and carrier 0 delivers three clean blocks at the latency it had before the reset
      - runs
    * - latency
      - every delivered block sees the same marker-to-first-word latency at light load and with errors
@@ -125,7 +125,7 @@ Every case that counts slots (isolation, isolation-random, isolation-saturated, 
      - four carriers looped back at 4.0e-3 with clients always ready. Reset falls in the cycle in which the fourth set of carrier 0 becomes active (``win_leave``), and an RX_CFG write to carrier 0 starts in the first cycle after it and applies at the next interval start. The syndrome RAMs keep what the traffic and the random initial contents (``+verilator+rand+reset+2``) left in them. Every carrier relocks, and its first three delivered blocks are clean at the latency 5,850 + K_OUT with exact CORR_ONES and CORR_ZEROS and NONZERO 0
      - runs
    * - relock
-     - carrier 0 at 4.0e-3 (skipping on) has 12 marker bits inverted in transmit blocks 11 to 14, so it loses lock at the fourth bad marker and relocks as the lock rules predict, while carriers 1 to 3 run looped back at 4.0e-3 with skipping off. Clients are always ready. Carrier 0 delivers clean blocks before the loss, at most one block cut by the flush, and after the relock three priming blocks and then three clean blocks, all at the latency 5,850 + K_OUT. LOCK_LOSS is 1, PRIMING 6, and LOL raises irq. Carriers 1 to 3 deliver 20 blocks clean at the same latency with exact corrected-bit counts and LOCK_LOSS 0, and have at least 2,550 slots in every completed interval while active
+     - carrier 0 at 4.0e-3 (skipping on) has 12 marker bits inverted in transmit blocks 11 to 14, so it loses lock at the fourth bad marker and relocks as the lock rules predict, while carriers 1 to 3 run looped back at 4.0e-3 with skipping off. Clients are always ready. Carrier 0 delivers clean blocks before the loss, at most one block cut by the flush (a clean prefix closed by one zero word with tlast and tuser), and after the relock three priming blocks and then three clean blocks, all at the latency 5,850 + K_OUT. LOCK_LOSS is 1, PRIMING 6, and LOL raises irq. Carriers 1 to 3 deliver 20 blocks clean at the same latency with exact corrected-bit counts and LOCK_LOSS 0, and have at least 2,550 slots in every completed interval while active
      - fails, listed in ``dv/known_failures.txt``
    * - rate-100g
      - four carriers looped back at 4.0e-3 with clients sending exactly 125 words in 128 cycles (100 Gb/s). No client falls more than 16 words (its own queue) behind that rate once its transmitter runs, the transmit line equals the model with JUSTIFY exactly when fewer than 8 words wait, and 30 delivered blocks per carrier equal the words taken, clean at the latency 5,850 + K_OUT with exact corrected-bit counts. The clients start with a full queue, so no block of the 42 sent needs justification in this run
@@ -146,8 +146,11 @@ Every case that counts slots (isolation, isolation-random, isolation-saturated, 
      - as sharing with weights 0, 255, 8 and 32. The carrier with weight 0 may receive only the slots beyond 2,550 of the cycle in which it reaches its floor (at most 15 per interval).
      - runs
    * - isolation-saturated
-     - as isolation, with the three aggressors on random payload with skipping off and weight 255, and carrier 0 with weight 0
+     - as isolation, with the three aggressors on random payload with skipping off and weight 255, and carrier 0 with weight 0. The case expects clean blocks, which the specification does not owe to a carrier with skipping off and weight 0 (Correction target, Skipping and the targets)
      - fails, listed in ``dv/known_failures.txt``
+   * - isolation-saturated-skip
+     - as isolation-saturated with skipping on for carrier 0, the isolation target as the specification owes it. Carrier 0 delivers 65 blocks clean at the latency 5,850 + K_OUT with CORR_ONES and CORR_ZEROS equal to the errors received as 1 and as 0, NONZERO 0, PRIMING 3 and BLOCKS equal to the blocks delivered. Its slots follow the floor rule, and, from the harness's copy of its dirty and in-flight bitmaps, every ready codeword is issued within 768 of the cycles in which carrier 0 holds credit_ok and is at least 32 slots short of its floor (the bound of Ranking). The slots per interval and SLOTS_MIN are reported
+     - runs
    * - sharing-weights-1-255
      - as sharing with weights 1, 255, 1 and 255
      - fails, listed in ``dv/known_failures.txt``
@@ -164,7 +167,7 @@ Every case that counts slots (isolation, isolation-random, isolation-saturated, 
      - carrier 0 alone at 4.0e-3 with skipping off from lock through 65 delivered blocks. Reports validated results per cycle (kb_supd release port 1), cycles with credit_ok low, flip toggles per cycle and the fewest slots in an interval, and fails when an interval has fewer than 2,550 slots while the carrier's toggles in it average no more than 2 per cycle
      - runs
    * - rx-reconfig
-     - carrier 1 on a clean line beside three carriers looped back at 4.0e-3, clients always ready. RX_CFG written with SKIP_OFF in the middle of a block is PENDING in an access 16 cycles after the next marker word of carrier 1 and clear in an access 18 cycles after it, flushes nothing, and raises the slots of carrier 1 from below 2,550 to at least 2,550 per interval. A disable written while locked is PENDING 15 cycles after the next marker word and clear 17 cycles after it, which together with the first change pins the apply at 16 cycles, and flushes carrier 1 alone (LOCK_LOSS 1, HUNT, at most one block cut), and a later enable applies at the next interval start. Carrier 1 relocks and delivers two clean blocks at the latency 5,850 + K_OUT, and the other carriers deliver 22 blocks clean at the same latency with exact corrected-bit counts and LOCK_LOSS 0. Their snapshots are taken while the client has taken 476 to 880 words of a block, where BLOCKS equals the whole blocks out on the client port
+     - carrier 1 on a clean line beside three carriers looped back at 4.0e-3, clients always ready. RX_CFG written with SKIP_OFF in the middle of a block is PENDING in an access 16 cycles after the next marker word of carrier 1 and clear in an access 18 cycles after it, flushes nothing, and raises the slots of carrier 1 from below 2,550 to at least 2,550 per interval. A disable written while locked is PENDING 15 cycles after the next marker word and clear 17 cycles after it, which together with the first change pins the apply at 16 cycles, and flushes carrier 1 alone (LOCK_LOSS 1, HUNT, at most one block cut, which is a clean prefix closed by one zero word with tlast and tuser), and a later enable applies at the next interval start. Carrier 1 relocks and delivers two clean blocks at the latency 5,850 + K_OUT, and the other carriers deliver 22 blocks clean at the same latency with exact corrected-bit counts and LOCK_LOSS 0. Their snapshots are taken while the client has taken 476 to 880 words of a block, where BLOCKS equals the whole blocks out on the client port
      - runs
    * - weights-in-service
      - four saturated carriers (skipping off, clean lines) with weights 1, 2, 5 and 8. WEIGHT of carrier 1 is written to 16 in the middle of an interval, is PENDING until the next interval start and clear within 8 cycles after it. Over 24 intervals before the change and 24 intervals from the interval after the apply (fewer than the 64 of the sharing target, to keep the run short), the spare slots of each carrier (from the SLOTS counters at snapshots taken in interval start cycles) are within 5% of 24 x 5,400 W_c / (W_0 + W_1 + W_2 + W_3) for the weights then applied, and every carrier meets its floor in every interval
