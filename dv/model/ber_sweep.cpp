@@ -26,6 +26,7 @@ struct Options {
   int latency = 24;
   bool unlimited = false;
   int study_seeds = 600;
+  int skip_off_seeds = 200;
   double study_ber = 0.0;
   bool study = true;
 };
@@ -34,6 +35,8 @@ struct Run {
   double ber = 0.0;
   uint64_t seed = 0;
   int priming = 2;
+  // slots per interval with skipping off, 0 for skipping on with the option's budget
+  int skip_off_budget = 0;
   int delivered = 0;
   int bad_blocks = 0;
   uint64_t residual = 0;
@@ -48,7 +51,7 @@ void usage() {
   std::fprintf(stderr,
                "usage: ber_sweep [--from P] [--to P] [--step P] [--seeds N] "
                "[--jobs N] [--blocks N] [--lock N] [--priming N] [--latency N] [--unlimited] "
-               "[--study-seeds N] [--study-ber P] [--no-study]\n");
+               "[--study-seeds N] [--study-ber P] [--no-study] [--skip-off-seeds N]\n");
   std::exit(2);
 }
 
@@ -73,6 +76,7 @@ Options parse(int argc, char** argv) {
     else if (a == "--study-seeds") o.study_seeds = std::atoi(value());
     else if (a == "--study-ber") o.study_ber = std::atof(value());
     else if (a == "--no-study") o.study = false;
+    else if (a == "--skip-off-seeds") o.skip_off_seeds = std::atoi(value());
     else usage();
   }
   if (o.step <= 0 || o.priming < 1 || o.latency < 1 || o.seeds < 1 || o.jobs < 1 || o.delivered < 1) usage();
@@ -93,6 +97,11 @@ void run_all(const Code& code, const Options& o, std::vector<Run>* runs) {
       c.delivered = run.delivered;
       c.window.priming = run.priming;
       c.window.floor_only = !o.unlimited;
+      if (run.skip_off_budget != 0) {
+        c.window.skip_off = true;
+        c.window.floor_only = run.skip_off_budget > 0;
+        if (run.skip_off_budget > 0) c.window.floor = run.skip_off_budget;
+      }
       c.window.decode_latency = o.latency;
       LinkResult r = run_link(code, c);
       for (const auto& b : r.blocks) {
@@ -211,6 +220,40 @@ int main(int argc, char** argv) {
                     "residual errors (%llu bits)\n",
                     p, priming, priming > 1 ? "s" : "", bad, o.study_seeds,
                     (unsigned long long)residual);
+      }
+    }
+  }
+
+  // the first delivered block with skipping off, at the slots a carrier gets beside others
+  if (o.study && o.skip_off_seeds > 0) {
+    double p = o.study_ber > 0.0 ? o.study_ber : recorded;
+    const int budgets[] = {2550, 3900, 4232, 5200, -1};
+    if (p > 0.0) {
+      std::vector<Run> study;
+      for (int budget : budgets) {
+        for (int s = 0; s < o.skip_off_seeds; ++s) {
+          Run run;
+          run.ber = p;
+          run.seed = 101 + uint64_t(s);
+          run.priming = 3;
+          run.skip_off_budget = budget;
+          run.delivered = 1;
+          study.push_back(run);
+        }
+      }
+      run_all(code, o, &study);
+      for (int budget : budgets) {
+        int bad = 0;
+        uint64_t residual = 0;
+        for (const auto& run : study) {
+          if (run.skip_off_budget != budget) continue;
+          bad += run.first_bad;
+          residual += run.residual;
+        }
+        std::string slots = budget > 0 ? std::to_string(budget) + " slots" : "unlimited slots";
+        std::printf("first delivered block at %.3e, 3 priming blocks, skipping off, %s per "
+                    "interval: %d of %d seeds with residual errors (%llu bits)\n",
+                    p, slots.c_str(), bad, o.skip_off_seeds, (unsigned long long)residual);
       }
     }
   }

@@ -20,6 +20,8 @@ struct Options {
   uint64_t seed = 201;
   double ber = 4.0e-3;
   bool unlimited = false;
+  bool skip_off = false;
+  int floor = 0;
   uint64_t offset = 29;
   int64_t lock = -1;
   int delivered = 65;
@@ -39,6 +41,9 @@ int weight(const std::vector<Block>& e, uint64_t k, int r) {
   for (int i = 0; i < kRows; ++i) w += e[k - 1].get(i, r) + e[k].get(r, i);
   return w;
 }
+
+// slots per interval of the floor budget
+int floor_slots(const Options& o) { return o.floor > 0 ? o.floor : WindowConfig().floor; }
 
 Outcome run(const Code& code, const Options& o, bool report) {
   Outcome out;
@@ -88,6 +93,8 @@ Outcome run(const Code& code, const Options& o, bool report) {
 
   WindowConfig wc;
   wc.floor_only = !o.unlimited;
+  wc.skip_off = o.skip_off;
+  wc.floor = floor_slots(o);
   Window window(code, wc);
   // wrong flips of the first delivered block: (row, column) -> (first cycle, count, decoding codeword)
   std::map<std::pair<int, int>, std::string> wrong;
@@ -167,10 +174,11 @@ Outcome run(const Code& code, const Options& o, bool report) {
     if (l.set > priming && l.set < priming + uint64_t(o.delivered)) out.nonzero += l.nonzero;
   if (!report) return out;
 
-  std::printf("seed %llu, %.2e, %s budget, offset %llu: lock at block %llu, first delivered %llu\n"
+  const std::string budget = o.unlimited ? "unlimited" : std::to_string(floor_slots(o)) + " slot";
+  std::printf("seed %llu, %.2e, %s budget%s, offset %llu: lock at block %llu, first delivered %llu\n"
               "injected %llu into %d delivered blocks, %llu received as 1\n"
               "CORR_ONES %llu CORR_ZEROS %llu NONZERO %llu, %llu blocks with %llu residual bits%s\n",
-              (unsigned long long)o.seed, o.ber, o.unlimited ? "unlimited" : "floor",
+              (unsigned long long)o.seed, o.ber, budget.c_str(), o.skip_off ? ", skipping off" : "",
               (unsigned long long)o.offset, (unsigned long long)lock, (unsigned long long)first,
               (unsigned long long)out.injected, o.delivered, (unsigned long long)out.ones,
               (unsigned long long)out.corr_ones, (unsigned long long)out.corr_zeros,
@@ -193,6 +201,8 @@ int main(int argc, char** argv) {
     if (a == "--seed" && more) o.seed = std::strtoull(argv[++i], nullptr, 0);
     else if (a == "--ber" && more) o.ber = std::atof(argv[++i]);
     else if (a == "--unlimited") o.unlimited = true;
+    else if (a == "--skip-off") o.skip_off = true;
+    else if (a == "--floor" && more) o.floor = std::atoi(argv[++i]);
     else if (a == "--offset" && more) o.offset = std::strtoull(argv[++i], nullptr, 0);
     else if (a == "--lock" && more) o.lock = std::atoll(argv[++i]);
     else if (a == "--blocks" && more) o.delivered = std::atoi(argv[++i]);
@@ -200,7 +210,8 @@ int main(int argc, char** argv) {
     else if (a == "--sweep" && i + 2 < argc) from = std::atoi(argv[++i]), to = std::atoi(argv[++i]);
     else if (a == "--expect-clean") o.expect_clean = true;
     else {
-      std::fprintf(stderr, "usage: kb_replay [--seed N] [--ber P] [--unlimited] [--offset C] [--lock K] "
+      std::fprintf(stderr, "usage: kb_replay [--seed N] [--ber P] [--unlimited] [--skip-off] [--floor N] "
+                           "[--offset C] [--lock K] "
                            "[--blocks N] [--follow BLOCK ROW] [--sweep FROM TO] [--expect-clean]\n");
       return 2;
     }
