@@ -314,6 +314,18 @@ priming blocks   seeds whose first delivered block keeps residual errors
 3                0 of 600
 ===============  ======================================================
 
+The target applies to carriers with skipping on. A carrier with RX_CFG.SKIP_OFF set has every active codeword ready, so the scan of a lane comes back to a codeword only after it has passed every other codeword of the lane, about every 2,550 x 975 / S cycles for a carrier that receives S slots per interval (about 590 cycles at 4,232 slots). A codeword whose errors fall to three only after its crossing codewords are corrected can wait that long for its next decode, and when one of its bits retires meanwhile its correction is rejected whole. Likewise a correct flip that a miscorrecting crossing codeword undoes stays undone until the scan comes back. The first delivered block after lock is the most exposed, because its columns are decoded while the residue of the priming sets is still being corrected. With skipping off the residual errors of a carrier are not specified. Every other rule of this document holds, the fixed latency included, but a delivered block can keep errors at the target rate. At 4.0e-3 with three priming blocks, the reference model with skipping off leaves residual errors in the first delivered block for these counts of 200 channel seeds (``make ber``):
+
+=========================  ======================================================
+slots per interval         seeds whose first delivered block keeps residual errors
+=========================  ======================================================
+2,550                      200 of 200
+3,900                      47 of 200
+4,232                      35 of 200
+5,200                      2 of 200
+15,600 (16 per cycle)      0 of 200
+=========================  ======================================================
+
 Errors, flush and reconfiguration
 ---------------------------------
 

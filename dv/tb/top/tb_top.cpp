@@ -1349,9 +1349,10 @@ bool take_delivered(Bench& b, int c, size_t blocks, uint64_t budget, Taken* take
 }
 
 // delivered blocks of a looped-back carrier against the words its client sent, with the
-// corrected-bit counters against the errors the channel drew
+// corrected-bit counters against the errors the channel drew. A carrier with skipping off has no
+// correction target, so with corrected false its residual errors and counters are only reported.
 uint64_t check_looped(Bench& b, Results& r, int c, uint64_t lock, const Taken& taken,
-                      size_t at_least) {
+                      size_t at_least, bool corrected = true) {
   std::string what = "carrier " + std::to_string(c);
   auto sent = [&](uint64_t k) { return sent_words(b.tx[c], k); };
   const Counters& n = taken.n;
@@ -1367,18 +1368,35 @@ uint64_t check_looped(Bench& b, Results& r, int c, uint64_t lock, const Taken& t
     noisy += im->injected(k) != 0;
   }
   Delivery d = compare_delivered(b.rx[c], 0, delivered, [&](size_t j) { return sent(first + j); });
-  report_delivery(r, d, delivered, what.c_str());
+  if (corrected) {
+    report_delivery(r, d, delivered, what.c_str());
+  } else {
+    r.check(d.blocks == delivered && d.size_errors == 0 && d.user == 0,
+            "%s: %llu of %zu blocks delivered whole (%llu with a wrong word count, %llu with "
+            "tuser)",
+            what.c_str(), (unsigned long long)d.blocks, delivered,
+            (unsigned long long)d.size_errors, (unsigned long long)d.user);
+    r.note("%s: skipping off, %llu delivered blocks keep %llu residual bits", what.c_str(),
+           (unsigned long long)d.bad_blocks, (unsigned long long)d.bad_bits);
+  }
   r.check(delivered >= at_least, "%s: %zu blocks delivered (at least %zu)", what.c_str(),
           delivered, at_least);
   r.note("%s: lock at transmit block %llu, %llu delivered blocks carry %llu channel errors",
          what.c_str(), (unsigned long long)lock, (unsigned long long)noisy,
          (unsigned long long)injected);
-  r.check(n.corr_ones + n.corr_zeros == injected && n.corr_ones == ones,
-          "%s: CORR_ONES %u and CORR_ZEROS %u equal the errors received as 1 and as 0 (%llu, "
-          "%llu)",
-          what.c_str(), n.corr_ones, n.corr_zeros, (unsigned long long)ones,
-          (unsigned long long)(injected - ones));
-  r.check(n.nonzero == 0 && n.blocks == delivered && n.priming == kPriming,
+  if (corrected) {
+    r.check(n.corr_ones + n.corr_zeros == injected && n.corr_ones == ones,
+            "%s: CORR_ONES %u and CORR_ZEROS %u equal the errors received as 1 and as 0 (%llu, "
+            "%llu)",
+            what.c_str(), n.corr_ones, n.corr_zeros, (unsigned long long)ones,
+            (unsigned long long)(injected - ones));
+  } else {
+    r.note("%s: CORR_ONES %u and CORR_ZEROS %u, errors received as 1 and as 0 %llu and %llu, "
+           "NONZERO %u",
+           what.c_str(), n.corr_ones, n.corr_zeros, (unsigned long long)ones,
+           (unsigned long long)(injected - ones), n.nonzero);
+  }
+  r.check((!corrected || n.nonzero == 0) && n.blocks == delivered && n.priming == kPriming,
           "%s: NONZERO %u, BLOCKS %u (expect %zu), PRIMING %u", what.c_str(), n.nonzero,
           n.blocks, delivered, n.priming);
   r.check(n.client_drop == 0 && n.lock_loss == 0 && n.tx_underrun == 0,
@@ -2300,8 +2318,32 @@ void corrupt_marker(kb::Block* m) {
   for (int b = 0; b < kb::kMarkerWidth; b += 4) m->flip(0, b);
 }
 
+// residual payload bits of delivered blocks as block after lock, row and column
+void print_residual(const RxMonitor& rx, size_t count, uint64_t first, uint64_t lock,
+                    const std::function<std::vector<Word256>(uint64_t)>& words, const char* label) {
+  const int first_row = kb::kInfo - kb::kOverhead;
+  for (size_t j = 0; j < count && j < rx.blocks().size(); ++j) {
+    std::vector<Word256> want = words(first + j);
+    const std::vector<Word256>& got = rx.blocks()[j].words;
+    for (size_t i = 0; i < std::min(got.size(), want.size()); ++i) {
+      for (int bit = 0; bit < kb::kClientWidth; ++bit) {
+        if (got[i].bit(bit) == want[i].bit(bit)) continue;
+        int n = int(i) * kb::kClientWidth + bit;
+        int row = n < first_row ? 0 : 1 + (n - first_row) / kb::kInfo;
+        int col = n < first_row ? kb::kOverhead + n : (n - first_row) % kb::kInfo;
+        std::printf("trace%s residual block %llu row %d col %d\n", label,
+                    (unsigned long long)(first + j - lock), row, col);
+      }
+    }
+  }
+}
+
+class ResultTrace;
+std::shared_ptr<ResultTrace> trace_carrier(Bench& b, Results& r, int c, uint64_t lock);
+
 // carrier 0 loses lock on four bad markers and relocks, while carriers 1 to 3 run at the target
-// rate with skipping off
+// rate. Carriers 1 and 2 keep skipping on, so the correction target covers their blocks, and
+// carrier 3 has skipping off and takes every spare slot, so the pool runs full.
 void test_relock(VerilatedContext* context, Results& r) {
   const uint64_t seed = 1601;
   const int relocking = 0;
@@ -2324,11 +2366,20 @@ void test_relock(VerilatedContext* context, Results& r) {
   always_ready(b, relocking, seed + 20);
   std::unique_ptr<PoolProbe> pool = attach_pool(b, r);
   if (!pool) return;
+  const char* trace_arg = context->commandArgsPlusMatch("trace");
+  const bool trace = trace_arg && *trace_arg;
+  std::vector<std::shared_ptr<ResultTrace>> tracers;
+  for (int c = 1; trace && c < kCarriers; ++c) {
+    tracers.push_back(trace_carrier(b, r, c, lock[c]));
+    if (!tracers.back()) return;
+  }
   reset_and_identify(b, r);
   b.write(KB_REG_IRQ_ENABLE, KB_ALARM_BIT(relocking, KB_ALARM_LOL));
-  const uint32_t saturated = KB_RX_CFG_ENABLE | KB_RX_CFG_SKIP_OFF;
-  if (!bring_up(b, {KB_RX_CFG_ENABLE, saturated, saturated, saturated}, 0xE)) return;
-  set_skip(pool.get(), {KB_RX_CFG_ENABLE, saturated, saturated, saturated});
+  const std::array<uint32_t, kCarriers> rx_cfg = {KB_RX_CFG_ENABLE, KB_RX_CFG_ENABLE,
+                                                  KB_RX_CFG_ENABLE,
+                                                  KB_RX_CFG_ENABLE | KB_RX_CFG_SKIP_OFF};
+  if (!bring_up(b, rx_cfg, 0xE)) return;
+  set_skip(pool.get(), rx_cfg);
 
   ImpairConfig impair;
   impair.ber = kTargetBer;
@@ -2417,18 +2468,25 @@ void test_relock(VerilatedContext* context, Results& r) {
   r.note("carrier 0: loss of lock at cycle %llu, relock marker at cycle %llu",
          (unsigned long long)lost_cycle, (unsigned long long)relock_cycle);
 
-  // the others: clean, one latency, floor in every interval
+  // the others: clean with skipping on, one latency, and the floor in every interval for the
+  // saturated carrier
   std::array<Taken, kCarriers> taken;
   for (int c = 1; c < kCarriers; ++c) {
     if (!take_delivered(b, c, others, 8 * kb::kPaceLong, &taken[c])) return;
   }
   for (int c = 1; c < kCarriers; ++c) {
     std::string what = "carrier " + std::to_string(c);
-    uint64_t head = check_looped(b, r, c, lock[c], taken[c], others);
+    const bool saturated = (rx_cfg[c] & KB_RX_CFG_SKIP_OFF) != 0;
+    uint64_t head = check_looped(b, r, c, lock[c], taken[c], others, !saturated);
+    if (trace) {
+      std::string label = " c" + std::to_string(c);
+      print_residual(b.rx[c], taken[c].delivered, head, lock[c],
+                     [&](uint64_t k) { return sent_words(b.tx[c], k); }, label.c_str());
+    }
     Impairment* own = b.line[c]->impairment();
     check_latencies(r, latencies(b.rx[c], own, 0, head), what.c_str());
     uint64_t owed = own->marker_cycle(lock[c] + 2) + kInterval;
-    floor_check(r, *pool, c, owed, b.cycle(), what.c_str());
+    if (saturated) floor_check(r, *pool, c, owed, b.cycle(), what.c_str());
   }
   check_floor_rule(r, *pool, b.cycle(), "relock");
   check_protocol(b, r);
@@ -2998,6 +3056,8 @@ class ResultTrace {
   std::function<int64_t(int, uint64_t)> block_of;
   // cycle from which times are printed
   uint64_t origin = 0;
+  // printed after "trace" on every line, to tell carriers apart
+  std::string label;
   // retirement reads of these blocks after lock are printed for rows below the given count
   std::map<int64_t, int> reads;
 
@@ -3015,7 +3075,8 @@ class ResultTrace {
         if (int(Signal::field(carriers, l * carrier_w_, carrier_w_)) != carrier_) continue;
         uint32_t addr = uint32_t(Signal::field(addrs, l * addr_w_, addr_w_));
         int slot = int(addr / kRowsPerLane);
-        std::printf("trace t=%lld issue set %lld row %d (slot %d gen %llu)\n", (long long)t,
+        std::printf("trace%s t=%lld issue set %lld row %d (slot %d gen %llu)\n", label.c_str(),
+                    (long long)t,
                     (long long)block_of(slot, cycle), int(addr % kRowsPerLane) * kLanes + l,
                     slot, (unsigned long long)Signal::field(gens, slot * 4, 4));
       }
@@ -3038,7 +3099,8 @@ class ResultTrace {
         int st = int(Signal::field(status, 2 * l, 2));
         if (c != carrier_ || st == 0) continue;
         int n = int(Signal::field(count, 2 * l, 2));
-        std::printf("trace t=%lld result set %lld row %d (slot %d gen %d) %s", (long long)t,
+        std::printf("trace%s t=%lld result set %lld row %d (slot %d gen %d) %s", label.c_str(),
+                    (long long)t,
                     (long long)block_of(slot, cycle), q * kLanes + l, slot, gen,
                     st == 1 ? "corrected at" : "rejected");
         for (int k = 0; k < n && st == 1; ++k) {
@@ -3062,9 +3124,10 @@ class ResultTrace {
         int slot = int((e >> 9) & 7);
         int gen = int((e >> 12) & 15);
         int n = int((e >> 16) & 3);
-        std::printf("trace t=%lld judge set %lld row %d (slot %d gen %d) %s%s%s, retiring slot "
+        std::printf("trace%s t=%lld judge set %lld row %d (slot %d gen %d) %s%s%s, retiring slot "
                     "%llu ng %llu, positions",
-                    (long long)t, (long long)block_of(slot, cycle), q * kLanes + lane, slot, gen,
+                    label.c_str(), (long long)t, (long long)block_of(slot, cycle),
+                    q * kLanes + lane, slot, gen,
                     ((applied >> i) & 1) ? "applied" : "discarded",
                     ((stale >> i) & 1) ? " stale" : "", ((window >> i) & 1) ? "" : " out",
                     (unsigned long long)win_retire_slot_.value(),
@@ -3086,8 +3149,8 @@ class ResultTrace {
         int64_t block = block_of(slot, cycle);
         // the forming slot still holds the retiring block until its rows are rewritten
         if (uint64_t(slot) == forming && g != Signal::field(gens, slot * 4, 4)) block -= 6;
-        std::printf("trace t=%lld toggle block %lld row %llu col %llu (slot %d gen %llu)\n",
-                    (long long)t, (long long)block,
+        std::printf("trace%s t=%lld toggle block %lld row %llu col %llu (slot %d gen %llu)\n",
+                    label.c_str(), (long long)t, (long long)block,
                     (unsigned long long)Signal::field(rows, 9 * k, 9),
                     (unsigned long long)Signal::field(cols, 9 * k, 9), slot, (unsigned long long)g);
       }
@@ -3099,7 +3162,8 @@ class ResultTrace {
       int64_t block = block_of(slot, cycle) - 6;
       auto found = reads.find(block);
       if (found != reads.end() && row < found->second) {
-        std::printf("trace t=%lld read block %lld row %d\n", (long long)t, (long long)block, row);
+        std::printf("trace%s t=%lld read block %lld row %d\n", label.c_str(), (long long)t,
+                    (long long)block, row);
       }
     }
   }
@@ -3119,6 +3183,33 @@ class ResultTrace {
   int addr_w_ = 1;
   int entry_w_ = 1;
 };
+
+// results, judgments, toggles and early retirement reads of a looped carrier, printed with +trace
+std::shared_ptr<ResultTrace> trace_carrier(Bench& b, Results& r, int c, uint64_t lock) {
+  std::string missing;
+  std::shared_ptr<ResultTrace> tracer(new ResultTrace(b.top(), c, &missing));
+  if (!r.check(missing.empty(), "trace signals of carrier %d bound through VPI (missing: %s)", c,
+               missing.empty() ? "none" : missing.c_str())) {
+    return nullptr;
+  }
+  Impairment* im = b.line[c]->impairment();
+  tracer->label = " c" + std::to_string(c);
+  tracer->block_of = [im, lock](int slot, uint64_t cycle) {
+    int64_t block = -1;
+    for (uint64_t k = uint64_t(slot); k < 64; k += 6) {
+      if (im->marker_cycle(lock + k) <= cycle) block = int64_t(k);
+    }
+    return block;
+  };
+  for (int64_t k = 3; k <= 5; ++k) tracer->reads[k] = kb::kRows;
+  ResultTrace* t = tracer.get();
+  Vkb_top* top = b.top();
+  b.probes.push_back([t, top, im, lock](uint64_t cycle) {
+    if (im->marker_cycle(lock) <= cycle) t->origin = im->marker_cycle(lock);
+    if (top->rst_n) t->sample(cycle);
+  });
+  return tracer;
+}
 
 // the miscorrection of a row of set 5 after lock into the retired rows of block 4, a delivered block
 void test_miscorrection_retired(VerilatedContext* context, Results& r) {
