@@ -332,6 +332,18 @@ A carrier with skipping off is owed:
 
 Its residual errors are not bounded by the correction target. With weight 0 beside saturated carriers of nonzero weight it receives its floor and no more, so it decodes as the floor-budget model with skipping off does and keeps residual errors at 4.0e-3. With a nonzero weight its spare slots, and so its residual errors, depend on the load of the other carriers.
 
+With skipping off the scan of a lane comes back to a codeword only after it has passed every other codeword of the lane, about every 2,550 x 975 / S cycles for a carrier that receives S slots per interval (about 590 cycles at 4,232 slots). A codeword whose errors fall to three only after its crossing codewords are corrected can wait that long for its next decode, and when one of its bits retires meanwhile its correction is rejected whole. A correct flip that a miscorrecting crossing codeword undoes likewise stays undone until the scan comes back. The first delivered block after lock is the most exposed, because its columns are decoded while the residue of the priming sets is still being corrected. At 4.0e-3 with three priming blocks, the reference model with skipping off leaves residual errors in the first delivered block for these counts of 200 channel seeds (``make ber``):
+
+=========================  ======================================================
+slots per interval         seeds whose first delivered block keeps residual errors
+=========================  ======================================================
+2,550                      200 of 200
+3,900                      47 of 200
+4,232                      35 of 200
+5,200                      2 of 200
+15,600 (16 per cycle)      0 of 200
+=========================  ======================================================
+
 Errors, flush and reconfiguration
 ---------------------------------
 
