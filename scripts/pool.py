@@ -159,6 +159,9 @@ def mutant_jobs(arguments):
             return mutants.run_one(row, build, arguments.timeout, jobs=1, environment=environment)
         job = Job("mutant " + row["target"], run, build=True)
         job.row = row
+        # an equivalence proof runs eqy for minutes instead of a unit test
+        if os.path.exists(os.path.join(ROOT, mutants.EQUIVALENCE, row["id"] + ".eqy")):
+            job.cost = 450
         jobs.append(job)
     return jobs, rows, waivers
 
