@@ -43,12 +43,12 @@ drop of the candidate p                   unchanged              unchanged   cle
 wr_valid for p, wr_nonzero high           set                    unchanged   unchanged   set
 wr_valid for p, wr_nonzero low            clear                  unchanged   unchanged   clear
 release of p                              unchanged              clear       unchanged   unchanged
-release of p with rel_dirty, slot active  set                    clear       unchanged   unchanged
+release of p marked dirty, slot active    set                    clear       unchanged   unchanged
 leaving strobe, p in the leaving slot     clear                  unchanged   unchanged   clear
 flush of the carrier                      clear                  clear       clear       clear
 ========================================  =====================  ==========  ==========  ==============
 
-A set of a dirty bit beats a clear of it in the same cycle. A leaving slot or a flush beats every other event on the dirty and nonzero bits, because any report or release for the leaving slot in the strobe cycle belongs to the old generation. A release with rel_dirty for a slot that is not active does not set dirty, because its set has left the window. In-flight bits of a leaving set are kept until their releases arrive, and held bits until their candidates leave the queue. A flush also empties the candidate queues and returns the scan pointers to 0. Write reports of the old epoch can still arrive in the two cycles after a flush. They mark codewords of slots that are not active, and kb_syn writes every row of a forming set, which rewrites those bits before the set becomes active.
+A set of a dirty bit beats a clear of it in the same cycle. A leaving slot or a flush beats every other event on the dirty and nonzero bits, because any report or release for the leaving slot in the strobe cycle belongs to the old generation. A release marked dirty for a slot that is not active does not set dirty, because its set has left the window. In-flight bits of a leaving set are kept until their releases arrive, and held bits until their candidates leave the queue. A flush also empties the candidate queues and returns the scan pointers to 0. Write reports of the old epoch can still arrive in the two cycles after a flush. They mark codewords of slots that are not active, and kb_syn writes every row of a forming set, which rewrites those bits before the set becomes active.
 
 Scan
 ~~~~
@@ -131,49 +131,52 @@ carrier      SIDE_W - 1 : SIDE_W - CARRIER_W      CARRIER_W    17:16
 Ports
 ~~~~~
 
-Per-carrier vectors hold carrier c in slice c. Vectors per carrier and lane hold carrier c, lane l in slice c LANES + l. The release ports hold port k of lane l in slice k LANES + l, where port 0 carries results without a correction and port 1 validated results.
+Per-carrier vectors hold carrier c in slice c. Vectors per carrier and lane hold carrier c, lane l in slice c LANES + l. Port 0 of the releases carries results without a correction, one per lane with the carrier in rel_carrier. Port 1 carries judged results, and every carrier has its own port 1 in every lane (``judged_rel_*``, carrier c, lane l in slice c LANES + l).
 
-===============  =====  ==========================  ==============================================================
-port             dir    width                       description
-===============  =====  ==========================  ==============================================================
-clk              in     1                           clock
-rst_n            in     1                           synchronous reset, active low
-flush            in     CARRIERS                    flush of the carrier's receive side
-rx_enable        in     CARRIERS                    applied RX_CFG.ENABLE
-rx_lock          in     CARRIERS                    receiver in LOCK
-skip_off         in     CARRIERS                    applied RX_CFG.SKIP_OFF
-weight           in     CARRIERS x WEIGHT_W         applied WEIGHT
-credit_ok        in     CARRIERS                    kb_supd holds enough free result entries
-win_epoch        in     CARRIERS x EPOCH_W          window state of each kb_wmem
-win_gen          in     CARRIERS x 6 x GEN_W
-win_active       in     CARRIERS x 6
-win_oldest       in     CARRIERS x SLOT_W
-win_retire_slot  in     CARRIERS x SLOT_W
-win_retire_ng    in     CARRIERS x (ROW_W + 1)
-win_leave        in     CARRIERS
-wr_valid         in     CARRIERS x LANES            syndrome write report of kb_wmem
-wr_addr          in     CARRIERS x LANES x ADDR_W
-wr_nonzero       in     CARRIERS x LANES
-rel_valid        in     2 x LANES                   release of an in-flight codeword
-rel_carrier      in     2 x LANES x CARRIER_W
-rel_addr         in     2 x LANES x ADDR_W
-rel_dirty        in     2 x LANES                   the release also sets dirty
-rd_valid         out    CARRIERS x LANES            syndrome read of the issued codeword
-rd_addr          out    CARRIERS x LANES x ADDR_W
-rd_data          in     CARRIERS x LANES x SYN_W    syndrome, RD_LAT cycles after rd_valid
-eng_valid        out    LANES                       request to the lane's kb_bch (s_valid)
-eng_syndrome     out    LANES x SYN_W               s_syndrome
-eng_limit        out    LANES x POS_W               s_limit
-eng_side         out    LANES x SIDE_W              s_side
-iss_valid        out    LANES                       issue event to kb_supd, with rd_valid
-iss_carrier      out    LANES x CARRIER_W
-iss_addr         out    LANES x ADDR_W
-interval_start   out    1                           first cycle of an interval after the first
-interval_slots   out    CARRIERS x COUNT_W          slots of the interval just ended
-interval_active  out    CARRIERS                    the carrier was active for all of it
-slots_used       out    CARRIERS x USED_W           slots of the carrier per cycle
-leave_nonzero    out    CARRIERS x NONZERO_W        nonzero codewords of a leaving set
-===============  =====  ==========================  ==============================================================
+==================  =====  ==========================  ==============================================================
+port                dir    width                       description
+==================  =====  ==========================  ==============================================================
+clk                 in     1                           clock
+rst_n               in     1                           synchronous reset, active low
+flush               in     CARRIERS                    flush of the carrier's receive side
+rx_enable           in     CARRIERS                    applied RX_CFG.ENABLE
+rx_lock             in     CARRIERS                    receiver in LOCK
+skip_off            in     CARRIERS                    applied RX_CFG.SKIP_OFF
+weight              in     CARRIERS x WEIGHT_W         applied WEIGHT
+credit_ok           in     CARRIERS                    kb_supd holds enough free result entries
+win_epoch           in     CARRIERS x EPOCH_W          window state of each kb_wmem
+win_gen             in     CARRIERS x 6 x GEN_W
+win_active          in     CARRIERS x 6
+win_oldest          in     CARRIERS x SLOT_W
+win_retire_slot     in     CARRIERS x SLOT_W
+win_retire_ng       in     CARRIERS x (ROW_W + 1)
+win_leave           in     CARRIERS
+wr_valid            in     CARRIERS x LANES            syndrome write report of kb_wmem
+wr_addr             in     CARRIERS x LANES x ADDR_W
+wr_nonzero          in     CARRIERS x LANES
+rel_valid           in     LANES                       release of an in-flight codeword on port 0
+rel_carrier         in     LANES x CARRIER_W
+rel_addr            in     LANES x ADDR_W
+rel_dirty           in     LANES                       the release also sets dirty
+judged_rel_valid    in     CARRIERS x LANES            release of an in-flight codeword on port 1
+judged_rel_addr     in     CARRIERS x LANES x ADDR_W
+judged_rel_dirty    in     CARRIERS x LANES            the release also sets dirty
+rd_valid            out    CARRIERS x LANES            syndrome read of the issued codeword
+rd_addr             out    CARRIERS x LANES x ADDR_W
+rd_data             in     CARRIERS x LANES x SYN_W    syndrome, RD_LAT cycles after rd_valid
+eng_valid           out    LANES                       request to the lane's kb_bch (s_valid)
+eng_syndrome        out    LANES x SYN_W               s_syndrome
+eng_limit           out    LANES x POS_W               s_limit
+eng_side            out    LANES x SIDE_W              s_side
+iss_valid           out    LANES                       issue event to kb_supd, with rd_valid
+iss_carrier         out    LANES x CARRIER_W
+iss_addr            out    LANES x ADDR_W
+interval_start      out    1                           first cycle of an interval after the first
+interval_slots      out    CARRIERS x COUNT_W          slots of the interval just ended
+interval_active     out    CARRIERS                    the carrier was active for all of it
+slots_used          out    CARRIERS x USED_W           slots of the carrier per cycle
+leave_nonzero       out    CARRIERS x NONZERO_W        nonzero codewords of a leaving set
+==================  =====  ==========================  ==============================================================
 
 Structure
 ~~~~~~~~~
@@ -230,10 +233,10 @@ Formal
 
 * it is enabled, locked and credited, and it is never flushed (credit held, no flush during the interval);
 * it has SKIP_OFF set and sees a full window (slots 1 to 5 active, slot 1 oldest) that never leaves and whose epoch and generations never change;
-* every codeword issued for any carrier is released on release port 0 six cycles after its issue event, and release port 1 is idle, and the tested carrier has no write reports (SKIP_OFF makes them irrelevant);
+* every codeword issued for any carrier is released on port 0 six cycles after its issue event, the judged release ports of the tested carrier are idle, and the tested carrier has no write reports (SKIP_OFF makes them irrelevant);
 * from the fourth cycle after reset, when the first candidates can reach the head of a queue, every lane holds a checked candidate of the tested carrier (readiness held, the definition of ready work in the floor above).
 
-The other carrier is left entirely free, including its flushes, credit, window and weights. The proof asserts that the tested carrier's interval_slots reaches FLOOR at every interval_start. Three lemmas are asserted on the way and help the solver: the carrier reads in every lane in one of any two consecutive cycles while at least LANES slots of its floor remain, and its count of the interval stays above a bound that grows by LANES every second cycle. The proof is a bounded model check of depth 28, which covers the first interval after reset and its pipeline (the first interval_start comes in step 26). A cover task shows that the assumptions admit a trace to that interval_start, so the bounded proof is not vacuous. Tasks floor0 and floor1 prove the floor for carrier 0 and carrier 1, and reach0 and reach1 are the cover tasks. A task that fails, times out or ends undecided fails the target. The four tasks ran one after another in 5 minutes of wall time on a machine whose eight cores were all busy with other work, and in 15 minutes under a heavier load.
+The other carrier is left entirely free, including its flushes, credit, window, weights and judged releases. The proof asserts that the tested carrier's interval_slots reaches FLOOR at every interval_start. Three lemmas are asserted on the way and help the solver: the carrier reads in every lane in one of any two consecutive cycles while at least LANES slots of its floor remain, and its count of the interval stays above a bound that grows by LANES every second cycle. The proof is a bounded model check of depth 28, which covers the first interval after reset and its pipeline (the first interval_start comes in step 26). A cover task shows that the assumptions admit a trace to that interval_start, so the bounded proof is not vacuous. Tasks floor0 and floor1 prove the floor for carrier 0 and carrier 1, and reach0 and reach1 are the cover tasks. A task that fails, times out or ends undecided fails the target. The four tasks ran one after another in 5 minutes of wall time on a machine whose eight cores were all busy with other work, and in 15 minutes under a heavier load.
 
 Only the first interval after reset is covered by the proof. Later intervals start from registers that the proof does not constrain, and they are checked in simulation by a_floor_met.
 

@@ -35,29 +35,32 @@ Ports
 
 Vectors per carrier hold carrier c in slice c. Per-carrier bank vectors hold lane bank l of carrier c in slice c LANES + l and flip bank k = 4 s + (r mod 4) (block slot s, row r) in slice 24 c + k.
 
-===============  =====  =============================  ==========================================================
-port             dir    width                          description
-===============  =====  =============================  ==========================================================
-clk              in     1                              clock
-rst_n            in     1                              synchronous reset, active low
-res_valid        in     LANES                          engine result
-res_status       in     2 LANES                        0 clean, 1 corrected, 2 rejected
-res_count        in     2 LANES                        positions of a corrected result
-res_pos0..2      in     LANES x POS_W                  corrected positions
-res_side         in     LANES x SIDE_W                 {carrier, epoch, slot, generation, q} of the issue
-iss_valid        in     LANES                          issue of kb_sched, with iss_carrier and iss_addr
-win_*            in     per carrier                    window state of every carrier (see the specification)
-sd_valid         out    CARRIERS x LANES               syndrome delta, with sd_addr, sd_gen and sd_delta
-sd_credit        in     CARRIERS x LANES               one credit per delta that left a kb_wmem queue
-ft_valid         out    CARRIERS x 24                  flip toggle, with ft_row, ft_col and ft_gen
-ft_credit        in     CARRIERS x 24                  one credit per toggle that left a kb_wmem queue
-rel_valid        out    2 LANES                        release, port 0 in slices 0 to LANES - 1, port 1 above
-rel_carrier      out    2 LANES x CARRIER_W            carrier of the release
-rel_addr         out    2 LANES x ADDR_W               codeword of the release
-rel_dirty        out    2 LANES                        the release also marks the codeword dirty
-credit_ok        out    CARRIERS                       the carrier may be ranked
-rejected         out    CARRIERS x log2(LANES + 1)     rejected results of the carrier in the previous cycle
-===============  =====  =============================  ==========================================================
+==================  =====  =============================  ==========================================================
+port                dir    width                          description
+==================  =====  =============================  ==========================================================
+clk                 in     1                              clock
+rst_n               in     1                              synchronous reset, active low
+res_valid           in     LANES                          engine result
+res_status          in     2 LANES                        0 clean, 1 corrected, 2 rejected
+res_count           in     2 LANES                        positions of a corrected result
+res_pos0..2         in     LANES x POS_W                  corrected positions
+res_side            in     LANES x SIDE_W                 {carrier, epoch, slot, generation, q} of the issue
+iss_valid           in     LANES                          issue of kb_sched, with iss_carrier and iss_addr
+win_*               in     per carrier                    window state of every carrier (see the specification)
+sd_valid            out    CARRIERS x LANES               syndrome delta, with sd_addr, sd_gen and sd_delta
+sd_credit           in     CARRIERS x LANES               one credit per delta that left a kb_wmem queue
+ft_valid            out    CARRIERS x 24                  flip toggle, with ft_row, ft_col and ft_gen
+ft_credit           in     CARRIERS x 24                  one credit per toggle that left a kb_wmem queue
+rel_valid           out    LANES                          release of a result without a correction (port 0)
+rel_carrier         out    LANES x CARRIER_W              carrier of the release
+rel_addr            out    LANES x ADDR_W                 codeword of the release
+rel_dirty           out    LANES                          the release also marks the codeword dirty, low on port 0
+judged_rel_valid    out    CARRIERS x LANES               release of a judged result (port 1), carrier c lane l in slice c LANES + l
+judged_rel_addr     out    CARRIERS x LANES x ADDR_W      codeword of the judged release
+judged_rel_dirty    out    CARRIERS x LANES               the judged result was discarded while its set was in the window
+credit_ok           out    CARRIERS                       the carrier may be ranked
+rejected            out    CARRIERS x log2(LANES + 1)     rejected results of the carrier in the previous cycle
+==================  =====  =============================  ==========================================================
 
 Result queue
 ------------
@@ -75,7 +78,7 @@ The skid FIFO, the candidate registers, the release registers and the change bit
 Judging
 -------
 
-The candidates are judged in the serial order (return cycle, then lane). Candidate i is judged when every earlier candidate of the cycle was judged, its lane is above the lane of candidate i - 1, its lane's release register is free or leaving, and, if it would be applied, its writes fit the room of each bank and its flips fit the flip credit. Room and flip credit are counted against every earlier candidate of the cycle that would be applied. A judged result is applied when
+The candidates are judged in the serial order (return cycle, then lane). Candidate i is judged when every earlier candidate of the cycle was judged, its lane is above the lane of candidate i - 1, and, if it would be applied, its writes fit the room of each bank and its flips fit the flip credit. Room and flip credit are counted against every earlier candidate of the cycle that would be applied. A judged result is applied when
 
 * its set is active with the generation of its issue and is not leaving in this cycle,
 * its change bit is clear, after every delta validated before it, including those of earlier candidates of this cycle,
@@ -86,7 +89,9 @@ Otherwise it is discarded, and its release sets dirty while its set is still in 
 Releases
 --------
 
-A judged result waits in the release register of its lane until the carrier's turn on port 1 of that lane. In cycle t, counted from the end of reset, port 1 of lane l belongs to carrier (t + l) mod CARRIERS, and the register leaves in that cycle. The turns follow this fixed rotation whatever any carrier holds, so a release waits at most CARRIERS - 1 cycles, and the judging, release and next issue of a carrier never depend on the state of another carrier. The cost is a wait for the turn even when the other carriers have nothing to release. kb_sched takes the two release ports of a lane with a carrier field, so the lane port is divided in time. A port per carrier and lane at kb_sched would remove the wait.
+Every carrier has its own judged release port in every lane, and kb_sched takes each of them into the bitmaps of that carrier and lane beside port 0. A judged result is written into the release register of its carrier and lane at the end of its judging cycle and is on the port in the next cycle, for one cycle. The judged candidates of a cycle lie in strictly increasing lanes, so a release register never holds two results, and judging never waits for a release. The judging, release and next issue of a carrier therefore never depend on the state of another carrier, and the flip budget is the only resource the carriers share.
+
+judged_rel_dirty is set when the result was discarded while its set was active, with the generation of its issue, and not leaving in the judging cycle. kb_sched sets dirty only for a slot that is still active in the release cycle, so a set that leaves between the judgment and the release takes the mark with it. A flush drops the release of the cycle in which the carrier sees the new epoch.
 
 Change bits
 -----------
@@ -140,7 +145,7 @@ The delta of an apply stage entry is h(j) of every flip lane of the result for a
 Checks
 ------
 
-``kb_supd_chk`` is bound to every apply path. It recomputes the writes of each applied result from its positions and the window state, with its own h(j), and follows each to its port. It asserts that every write offered to kb_wmem was sent by a result of the same carrier and leaves within S_LAT, that no write is lost, that the writes held per bank equal those validated and not yet offered, that no bank ever holds more writes than credits, that no flip lands on a retired bit or twice on one bit in a cycle, that a judged result waits only for its own release register, which leaves in the carrier's turn, that the flip credit is never overspent and holds a head for at most two cycles, that the result credits, the entries in the result RAM and the issue cycles in flight add up to ENTRIES, that no entry is written to a full RAM or read from an empty one, and that the carrier loses credit_ok only after its own head was held or a return cycle brought more results than one cycle judges. ``kb_supd_top_chk`` asserts one decode in flight per codeword, one release per decode, and that the turns on port 1 follow the rotation above. The cover points of the specification (cov_flip_credit_hold, cov_stale_discard, cov_cross_forming, cov_cross_out, cov_same_bit, cov_flush_in_flight, cov_multi_validate) sit in ``kb_supd_chk``.
+``kb_supd_chk`` is bound to every apply path. It recomputes the writes of each applied result from its positions and the window state, with its own h(j), and follows each to its port. It asserts that every write offered to kb_wmem was sent by a result of the same carrier and leaves within S_LAT, that no write is lost, that the writes held per bank equal those validated and not yet offered, that no bank ever holds more writes than credits, that no flip lands on a retired bit or twice on one bit in a cycle, that every judged result leaves on its own port in the next cycle whatever the other carriers do and that nothing else leaves on it, that the flip credit is never overspent and holds a head for at most two cycles, that the result credits, the entries in the result RAM and the issue cycles in flight add up to ENTRIES, that no entry is written to a full RAM or read from an empty one, and that the carrier loses credit_ok only after its own head was held or a return cycle brought more results than one cycle judges. ``kb_supd_top_chk`` asserts one decode in flight per codeword and one release per decode, over port 0 and the judged ports of every carrier. The cover points of the specification (cov_flip_credit_hold, cov_stale_discard, cov_cross_forming, cov_cross_out, cov_same_bit, cov_flush_in_flight, cov_multi_validate) sit in ``kb_supd_chk``.
 
 Formal
 ------
