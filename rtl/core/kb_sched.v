@@ -42,11 +42,16 @@ module kb_sched #(
     input wire [CARRIERS*LANES*ADDR_W-1:0] wr_addr,
     input wire [       CARRIERS*LANES-1:0] wr_nonzero,
 
-    // releases from kb_supd, port k of lane l in slice k LANES + l
-    input wire [          2*LANES-1:0] rel_valid,
-    input wire [2*LANES*CARRIER_W-1:0] rel_carrier,
-    input wire [   2*LANES*ADDR_W-1:0] rel_addr,
-    input wire [          2*LANES-1:0] rel_dirty,
+    // releases from kb_supd on port 0, lane l in slice l
+    input wire [          LANES-1:0] rel_valid,
+    input wire [LANES*CARRIER_W-1:0] rel_carrier,
+    input wire [   LANES*ADDR_W-1:0] rel_addr,
+    input wire [          LANES-1:0] rel_dirty,
+
+    // judged releases on port 1, carrier c lane l in slice c LANES + l
+    input wire [       CARRIERS*LANES-1:0] judged_rel_valid,
+    input wire [CARRIERS*LANES*ADDR_W-1:0] judged_rel_addr,
+    input wire [       CARRIERS*LANES-1:0] judged_rel_dirty,
 
     // syndrome reads, carrier c lane l in slice c LANES + l
     output wire [          CARRIERS*LANES-1:0] rd_valid,
@@ -177,9 +182,8 @@ module kb_sched #(
         localparam INDEX = c * LANES + l;
 
         wire [CARRIER_W-1:0] release0_carrier = rel_carrier[l*CARRIER_W+:CARRIER_W];
-        wire [CARRIER_W-1:0] release1_carrier = rel_carrier[(LANES+l)*CARRIER_W+:CARRIER_W];
         wire [1:0] release_valid = {
-          rel_valid[LANES+l] & (release1_carrier == c), rel_valid[l] & (release0_carrier == c)
+          judged_rel_valid[INDEX], rel_valid[l] & (release0_carrier == c)
         };
 
         kb_sched_lane #(
@@ -207,8 +211,8 @@ module kb_sched #(
             .wr_addr      (wr_addr[INDEX*ADDR_W+:ADDR_W]),
             .wr_nonzero   (wr_nonzero[INDEX]),
             .rel_valid    (release_valid),
-            .rel_addr     ({rel_addr[(LANES+l)*ADDR_W+:ADDR_W], rel_addr[l*ADDR_W+:ADDR_W]}),
-            .rel_dirty    ({rel_dirty[LANES+l], rel_dirty[l]}),
+            .rel_addr     ({judged_rel_addr[INDEX*ADDR_W+:ADDR_W], rel_addr[l*ADDR_W+:ADDR_W]}),
+            .rel_dirty    ({judged_rel_dirty[INDEX], rel_dirty[l]}),
             .ranked       (ranked[c]),
             .grant        (grant[INDEX]),
             .head_valid   (head_valid[INDEX]),

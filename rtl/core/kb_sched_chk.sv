@@ -22,9 +22,12 @@ module kb_sched_chk #(
     input wire [CARRIERS*`KB_SET_SLOTS*`KB_GEN_W-1:0] win_gen,
     input wire [          CARRIERS*`KB_SET_SLOTS-1:0] slot_active,
 
-    input wire [          2*LANES-1:0] rel_valid,
-    input wire [2*LANES*CARRIER_W-1:0] rel_carrier,
-    input wire [   2*LANES*ADDR_W-1:0] rel_addr,
+    input wire [          LANES-1:0] rel_valid,
+    input wire [LANES*CARRIER_W-1:0] rel_carrier,
+    input wire [   LANES*ADDR_W-1:0] rel_addr,
+
+    input wire [       CARRIERS*LANES-1:0] judged_rel_valid,
+    input wire [CARRIERS*LANES*ADDR_W-1:0] judged_rel_addr,
 
     input wire [       CARRIERS*LANES-1:0] rd_valid,
     input wire [CARRIERS*LANES*ADDR_W-1:0] rd_addr,
@@ -71,11 +74,12 @@ module kb_sched_chk #(
   always @(*) begin
     for (slice = 0; slice < CARRIERS * LANES; slice = slice + 1) begin
       issued_bits[slice] = rd_valid[slice] ? (1 << rd_addr[slice*ADDR_W+:ADDR_W]) : {POSITIONS{1'b0}};
-      released_bits[slice] = {POSITIONS{1'b0}};
+      released_bits[slice] = judged_rel_valid[slice] ? (1 << judged_rel_addr[slice*ADDR_W+:ADDR_W])
+          : {POSITIONS{1'b0}};
     end
-    for (port = 0; port < 2 * LANES; port = port + 1) begin
+    for (port = 0; port < LANES; port = port + 1) begin
       if (rel_valid[port]) begin
-        slice = rel_carrier[port*CARRIER_W+:CARRIER_W] * LANES + port % LANES;
+        slice = rel_carrier[port*CARRIER_W+:CARRIER_W] * LANES + port;
         released_bits[slice] = released_bits[slice] | (1 << rel_addr[port*ADDR_W+:ADDR_W]);
       end
     end
@@ -470,6 +474,8 @@ bind kb_sched kb_sched_chk #(
     .rel_valid(rel_valid),
     .rel_carrier(rel_carrier),
     .rel_addr(rel_addr),
+    .judged_rel_valid(judged_rel_valid),
+    .judged_rel_addr(judged_rel_addr),
     .rd_valid(rd_valid),
     .rd_addr(rd_addr),
     .iss_valid(iss_valid),

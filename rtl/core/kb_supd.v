@@ -53,12 +53,16 @@ module kb_supd #(
     output wire [CARRIERS*`KB_FT_BANKS*`KB_GEN_W-1:0] ft_gen,
     input  wire [          CARRIERS*`KB_FT_BANKS-1:0] ft_credit,
 
-    // releases to kb_sched, port 0 for results without a correction and port 1 for
-    // judged results, port k of lane l in slice k LANES + l
-    output wire [          2*LANES-1:0] rel_valid,
-    output wire [2*LANES*CARRIER_W-1:0] rel_carrier,
-    output wire [   2*LANES*ADDR_W-1:0] rel_addr,
-    output wire [          2*LANES-1:0] rel_dirty,
+    // releases to kb_sched on port 0, for results without a correction
+    output wire [          LANES-1:0] rel_valid,
+    output wire [LANES*CARRIER_W-1:0] rel_carrier,
+    output wire [   LANES*ADDR_W-1:0] rel_addr,
+    output wire [          LANES-1:0] rel_dirty,
+
+    // judged releases on port 1, carrier c lane l in slice c LANES + l
+    output wire [       CARRIERS*LANES-1:0] judged_rel_valid,
+    output wire [CARRIERS*LANES*ADDR_W-1:0] judged_rel_addr,
+    output wire [       CARRIERS*LANES-1:0] judged_rel_dirty,
 
     // per carrier
     output wire [        CARRIERS-1:0] credit_ok,
@@ -82,22 +86,19 @@ module kb_supd #(
   localparam SIDE_EPOCH = SIDE_SLOT + SLOT_W;
   localparam SIDE_CARRIER = SIDE_EPOCH + EPOCH_W;
 
-  localparam integer LAST_CARRIER_VALUE = CARRIERS - 1;
-  localparam [CARRIER_W-1:0] LAST_CARRIER = LAST_CARRIER_VALUE[CARRIER_W-1:0];
   localparam [1:0] STATUS_CORRECTED = 2'd1;
   localparam [1:0] STATUS_REJECTED = 2'd2;
 
-  // releases to kb_sched and rejected counts
-  reg [          2*LANES-1:0] rel_valid_reg;
-  reg [2*LANES*CARRIER_W-1:0] rel_carrier_reg;
-  reg [   2*LANES*ADDR_W-1:0] rel_addr_reg;
-  reg [          2*LANES-1:0] rel_dirty_reg;
-  reg [ CARRIERS*COUNT_W-1:0] rejected_reg;
+  // port 0 releases and rejected counts
+  reg [           LANES-1:0] rel_valid_reg;
+  reg [ LANES*CARRIER_W-1:0] rel_carrier_reg;
+  reg [    LANES*ADDR_W-1:0] rel_addr_reg;
+  reg [CARRIERS*COUNT_W-1:0] rejected_reg;
 
   assign rel_valid = rel_valid_reg;
   assign rel_carrier = rel_carrier_reg;
   assign rel_addr = rel_addr_reg;
-  assign rel_dirty = rel_dirty_reg;
+  assign rel_dirty = {LANES{1'b0}};
   assign rejected = rejected_reg;
 
   // result stage
@@ -158,16 +159,15 @@ module kb_supd #(
   // results without a correction release their codeword at once
   always @(posedge clk) begin
     if (!rst_n) begin
-      rel_valid_reg[0+:LANES] <= {LANES{1'b0}};
+      rel_valid_reg <= {LANES{1'b0}};
     end else begin
-      rel_valid_reg[0+:LANES] <= in_current & ~in_corrected;
+      rel_valid_reg <= in_current & ~in_corrected;
     end
   end
 
   always @(posedge clk) begin
-    rel_carrier_reg[0+:LANES*CARRIER_W] <= in_carrier;
-    rel_addr_reg[0+:LANES*ADDR_W] <= in_addr;
-    rel_dirty_reg[0+:LANES] <= {LANES{1'b0}};
+    rel_carrier_reg <= in_carrier;
+    rel_addr_reg    <= in_addr;
   end
 
   // per-carrier fan-out
@@ -207,15 +207,11 @@ module kb_supd #(
   end
 
   // carrier apply paths
-  wire [             CARRIERS-1:0] flush;
-  wire [      CARRIERS*FLIP_W-1:0] flip_credit;
-  wire [      CARRIERS*FLIP_W-1:0] flip_spend;
-  wire [             CARRIERS-1:0] flip_held;
-  wire [             CARRIERS-1:0] flip_waiting;
-  wire [       CARRIERS*LANES-1:0] release_leave;
-  wire [CARRIERS*LANES*ADDR_W-1:0] release_addr;
-  wire [       CARRIERS*LANES-1:0] release_dirty;
-  wire [       CARRIERS*LANES-1:0] release_turn;
+  wire [       CARRIERS-1:0] flush;
+  wire [CARRIERS*FLIP_W-1:0] flip_credit;
+  wire [CARRIERS*FLIP_W-1:0] flip_spend;
+  wire [       CARRIERS-1:0] flip_held;
+  wire [       CARRIERS-1:0] flip_waiting;
 
   genvar c;
   generate
@@ -258,10 +254,9 @@ module kb_supd #(
           .flip_spend     (flip_spend[c*FLIP_W+:FLIP_W]),
           .flip_held      (flip_held[c]),
           .flip_waiting   (flip_waiting[c]),
-          .release_turn   (release_turn[c*LANES+:LANES]),
-          .release_leave  (release_leave[c*LANES+:LANES]),
-          .release_addr   (release_addr[c*LANES*ADDR_W+:LANES*ADDR_W]),
-          .release_dirty  (release_dirty[c*LANES+:LANES]),
+          .release_valid  (judged_rel_valid[c*LANES+:LANES]),
+          .release_addr   (judged_rel_addr[c*LANES*ADDR_W+:LANES*ADDR_W]),
+          .release_dirty  (judged_rel_dirty[c*LANES+:LANES]),
           .sd_valid       (sd_valid[c*LANES+:LANES]),
           .sd_addr        (sd_addr[c*LANES*ADDR_W+:LANES*ADDR_W]),
           .sd_gen         (sd_gen[c*LANES*GEN_W+:LANES*GEN_W]),
@@ -288,51 +283,5 @@ module kb_supd #(
       .waiting(flip_waiting),
       .credit (flip_credit)
   );
-
-  // port 1 of lane l belongs to carrier (t + l) mod CARRIERS in cycle t, whatever any carrier
-  // holds, so a release waits at most CARRIERS - 1 cycles and only for its own turn
-  reg [LANES*CARRIER_W-1:0] turn_reg;
-
-  genvar l;
-  generate
-    for (l = 0; l < LANES; l = l + 1) begin : g_turn
-      localparam integer FIRST_VALUE = l % CARRIERS;
-      localparam [CARRIER_W-1:0] FIRST = FIRST_VALUE[CARRIER_W-1:0];
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          turn_reg[l*CARRIER_W+:CARRIER_W] <= FIRST;
-        end else if (turn_reg[l*CARRIER_W+:CARRIER_W] == LAST_CARRIER) begin
-          turn_reg[l*CARRIER_W+:CARRIER_W] <= {CARRIER_W{1'b0}};
-        end else begin
-          turn_reg[l*CARRIER_W+:CARRIER_W] <= turn_reg[l*CARRIER_W+:CARRIER_W] + 1'b1;
-        end
-      end
-
-      for (c = 0; c < CARRIERS; c = c + 1) begin : g_owner
-        assign release_turn[c*LANES+l] = (turn_reg[l*CARRIER_W+:CARRIER_W] == c);
-      end
-    end
-  endgenerate
-
-  always @(posedge clk) begin : release_out
-    integer lane;
-    integer carrier;
-    if (!rst_n) begin
-      rel_valid_reg[LANES+:LANES] <= {LANES{1'b0}};
-    end else begin
-      for (lane = 0; lane < LANES; lane = lane + 1) begin
-        rel_valid_reg[LANES+lane] <= 1'b0;
-        for (carrier = 0; carrier < CARRIERS; carrier = carrier + 1) begin
-          if (release_leave[carrier*LANES+lane]) begin
-            rel_valid_reg[LANES+lane] <= 1'b1;
-            rel_carrier_reg[(LANES+lane)*CARRIER_W+:CARRIER_W] <= carrier[CARRIER_W-1:0];
-            rel_addr_reg[(LANES+lane)*ADDR_W+:ADDR_W] <= release_addr[(carrier*LANES+lane)*ADDR_W+:ADDR_W];
-            rel_dirty_reg[LANES+lane] <= release_dirty[carrier*LANES+lane];
-          end
-        end
-      end
-    end
-  end
 
 endmodule

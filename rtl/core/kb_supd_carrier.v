@@ -49,11 +49,10 @@ module kb_supd_carrier #(
     output wire              flip_held,
     output wire              flip_waiting,
 
-    // judged releases, each leaving on port 1 of its lane in the carrier's turn
-    input  wire [       LANES-1:0] release_turn,
-    output wire [       LANES-1:0] release_leave,
+    // judged releases on the carrier's own port 1 of each lane
+    output wire [       LANES-1:0] release_valid,
     output wire [LANES*ADDR_W-1:0] release_addr,
-    output reg  [       LANES-1:0] release_dirty,
+    output wire [       LANES-1:0] release_dirty,
 
     // writes to kb_wmem
     output wire [                 LANES-1:0] sd_valid,
@@ -258,11 +257,9 @@ module kb_supd_carrier #(
   // change-since-issue bit per codeword
   reg  [LANES*BANK_DEPTH-1:0] change_reg;
 
-  // one release per lane waiting for the carrier's turn on the lane port
+  // judged releases, on the port in the cycle after judging
   reg  [           LANES-1:0] release_valid_reg;
-  wire [           LANES-1:0] release_grant = release_valid_reg & release_turn & {LANES{!flush}};
   reg  [    LANES*ADDR_W-1:0] release_addr_reg;
-  reg  [     LANES*GEN_W-1:0] release_gen_reg;
   reg  [           LANES-1:0] release_dirty_reg;
 
   // writes held per bank, read by the bound checkers, and room left in the write queues
@@ -315,8 +312,6 @@ module kb_supd_carrier #(
       .ft_room        (ft_room),
       .sd_room        (sd_room),
       .flip_credit    (flip_credit),
-      .release_valid  (release_valid_reg),
-      .release_grant  (release_grant),
       .judged         (judged),
       .applied        (applied),
       .in_window      (in_window),
@@ -699,28 +694,30 @@ module kb_supd_carrier #(
   // is taken already, and one more credit is kept for the decision of this cycle
   assign credit_ok = (credit_reg > (issued ? ONE : {ENTRY_COUNT_W{1'b0}}));
 
-  // releases wait for the carrier's turn on their lane port
-  always @(posedge clk) begin : release_update
+  // a judged result leaves on its own port in the next cycle, and the judged lanes of a cycle
+  // are distinct, so a release register is never busy when judging needs it
+  reg [LANES-1:0] release_next;
+
+  always @(*) begin : release_lanes
     integer index;
-    integer lane;
-    reg [LANE_W-1:0] own_lane;
-    if (!rst_n || flush) begin
-      release_valid_reg <= {LANES{1'b0}};
-    end else begin
-      for (lane = 0; lane < LANES; lane = lane + 1) begin
-        if (release_grant[lane]) begin
-          release_valid_reg[lane] <= 1'b0;
-        end
-      end
-      for (index = 0; index < V; index = index + 1) begin
-        own_lane = cand_lane[index*LANE_W+:LANE_W];
-        if (judged[index]) begin
-          release_valid_reg[own_lane] <= 1'b1;
-        end
+    release_next = {LANES{1'b0}};
+    for (index = 0; index < V; index = index + 1) begin
+      if (judged[index]) begin
+        release_next[cand_lane[index*LANE_W+:LANE_W]] = 1'b1;
       end
     end
   end
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      release_valid_reg <= {LANES{1'b0}};
+    end else begin
+      release_valid_reg <= release_next;
+    end
+  end
+
+  // a discarded result marks its codeword dirty only while its set is in the window, and
+  // kb_sched ignores the mark for a set that has left by the release
   always @(posedge clk) begin : release_data
     integer index;
     reg [LANE_W-1:0] own_lane;
@@ -728,28 +725,14 @@ module kb_supd_carrier #(
       own_lane = cand_lane[index*LANE_W+:LANE_W];
       if (judged[index]) begin
         release_addr_reg[own_lane*ADDR_W+:ADDR_W] <= cand_own_addr_reg[index*ADDR_W+:ADDR_W];
-        release_gen_reg[own_lane*GEN_W+:GEN_W] <= cand_gen[index*GEN_W+:GEN_W];
         release_dirty_reg[own_lane] <= !applied[index] && in_window[index];
       end
     end
   end
 
-  assign release_leave = release_grant;
+  // the release of the cycle that sees a new epoch belongs to the old one
+  assign release_valid = release_valid_reg & {LANES{!flush}};
   assign release_addr  = release_addr_reg;
-
-  // a discarded result marks its codeword dirty only while its set is in the window
-  wire [SLOT_W-1:0] leave_slot = (win_forming == SLOTS - 1) ? {SLOT_W{1'b0}} : win_forming + 1'b1;
-  wire leave_full = win_leave && win_active[leave_slot];
-
-  always @(*) begin : release_dirty_logic
-    integer lane;
-    reg [SLOT_W-1:0] slot;
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      slot = release_addr_reg[lane*ADDR_W+Q_W+:SLOT_W];
-      release_dirty[lane] = release_dirty_reg[lane] && win_active[slot] &&
-          (win_gen[slot*GEN_W+:GEN_W] == release_gen_reg[lane*GEN_W+:GEN_W]) &&
-          !(leave_full && (slot == leave_slot));
-    end
-  end
+  assign release_dirty = release_dirty_reg;
 
 endmodule

@@ -45,9 +45,9 @@ module kb_supd_chk #(
     input wire [       LANES*ROOM_W-1:0] sd_held,
     input wire [`KB_FT_BANKS*ROOM_W-1:0] ft_held,
 
-    input wire [LANES-1:0] release_valid_reg,
-    input wire [LANES-1:0] release_turn,
-    input wire [LANES-1:0] release_grant,
+    input wire [       LANES-1:0] release_valid,
+    input wire [LANES*ADDR_W-1:0] release_addr,
+    input wire [       LANES-1:0] release_dirty,
 
     input wire [COUNT_W-1:0] entry_count,
     input wire               entry_write,
@@ -432,15 +432,44 @@ module kb_supd_chk #(
         ft_held[b*ROOM_W+:ROOM_W] <= `KB_WRITE_DEPTH);
   end
 
-  // a carrier's judging never waits on another carrier: a judged result waits only for the
-  // release register of its lane, which leaves in the carrier's own turn on the lane port, and
-  // kb_supd_top_chk asserts that the turns follow a fixed rotation
+  // A carrier's judging never waits on another carrier. Every result judged in a cycle leaves
+  // on the carrier's own port of its lane in the next cycle, with its codeword and its dirty
+  // mark, and nothing else leaves there. The record is kept in registered copies compared under
+  // |->, because a sampled-value function on a wire of a generate loop reads the first
+  // iteration in Verilator.
+  logic [       LANES-1:0] judged_lane_reg;
+  logic [LANES*ADDR_W-1:0] judged_addr_reg;
+  logic [       LANES-1:0] judged_dirty_reg;
+  logic [       LANES-1:0] judged_twice_reg;
+
+  always @(posedge clk) begin : judged_record
+    logic [LANES-1:0] lanes;
+    logic [LANES-1:0] twice;
+    lanes = '0;
+    twice = '0;
+    for (int index = 0; index < V; index++) begin
+      int lane;
+      lane = int'(cand_entry_reg[index*ENTRY_W+E_LANE+:LANE_W]);
+      if (!judged[index]) continue;
+      if (lanes[lane]) twice[lane] = 1'b1;
+      lanes[lane] = 1'b1;
+      judged_addr_reg[lane*ADDR_W+:ADDR_W] <= cand_own_addr_reg[index*ADDR_W+:ADDR_W];
+      judged_dirty_reg[lane] <= !applied[index] && in_window[index];
+    end
+    judged_lane_reg  <= rst_n ? lanes : '0;
+    judged_twice_reg <= rst_n ? twice : '0;
+  end
+
+  a_release_next_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      release_grant == (release_valid_reg & release_turn & {LANES{!flush}}));
-  for (genvar i = 0; i < V; i++) begin : g_release_wait
-    wire [LANE_W-1:0] lane = cand_entry_reg[i*ENTRY_W+E_LANE+:LANE_W];
+      release_valid == (judged_lane_reg & {LANES{!flush}}));
+  a_release_one_per_lane :
+  assert property (@(posedge clk) disable iff (!rst_n) judged_twice_reg == '0);
+  for (genvar l = 0; l < LANES; l++) begin : g_release
+    a_release_fields :
     assert property (@(posedge clk) disable iff (!rst_n)
-        judged[i] |-> !release_valid_reg[lane] || release_grant[lane]);
+        release_valid[l] |-> release_addr[l*ADDR_W+:ADDR_W] == judged_addr_reg[l*ADDR_W+:ADDR_W]
+            && release_dirty[l] == judged_dirty_reg[l]);
   end
 
   // row 25 of the review: one result credit is one entry of the result RAM, so the credits, the
@@ -451,7 +480,7 @@ module kb_supd_chk #(
   int   outstanding;
 
   // row 5 of the review: a carrier loses credit only through its own results. The causes are
-  // its head held by its flip credit, by its own write queues or by its own release register, a
+  // its head held by its flip credit or by its own write queues, a
   // return cycle with more results than one cycle judges, and its own flush. Each cause counts
   // until the result queue has drained.
   logic cause_reg;
@@ -532,40 +561,13 @@ module kb_supd_top_chk #(
     input wire [LANES*CARRIER_W-1:0] iss_carrier,
     input wire [   LANES*ADDR_W-1:0] iss_addr,
 
-    input wire [          2*LANES-1:0] rel_valid,
-    input wire [2*LANES*CARRIER_W-1:0] rel_carrier,
-    input wire [   2*LANES*ADDR_W-1:0] rel_addr,
+    input wire [          LANES-1:0] rel_valid,
+    input wire [LANES*CARRIER_W-1:0] rel_carrier,
+    input wire [   LANES*ADDR_W-1:0] rel_addr,
 
-    input wire [LANES*CARRIER_W-1:0] turn_reg,
-    input wire [ CARRIERS*LANES-1:0] release_turn
+    input wire [       CARRIERS*LANES-1:0] judged_rel_valid,
+    input wire [CARRIERS*LANES*ADDR_W-1:0] judged_rel_addr
 );
-
-  // port 1 of lane l belongs to carrier (t + l) mod CARRIERS in cycle t after reset, whatever any
-  // carrier holds, and to exactly one carrier in every cycle
-  int turn_cycle;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      turn_cycle = 0;
-    end else begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        int owner;
-        owner = (turn_cycle + lane) % CARRIERS;
-        assert (int'(turn_reg[lane*CARRIER_W+:CARRIER_W]) == owner)
-        else
-          $error(
-              "kb_supd: port 1 of lane %0d belongs to carrier %0d, expected %0d",
-              lane,
-              turn_reg[lane*CARRIER_W+:CARRIER_W],
-              owner
-          );
-        for (int c = 0; c < CARRIERS; c++)
-        assert (release_turn[c*LANES+lane] == (c == owner))
-        else $error("kb_supd: turn of carrier %0d on lane %0d", c, lane);
-      end
-      turn_cycle = (turn_cycle + 1) % CARRIERS;
-    end
-  end
 
   // one decode of a codeword at a time, and one release per decode
   bit in_flight[CARRIERS][LANES][1<<ADDR_W];
@@ -574,13 +576,19 @@ module kb_supd_top_chk #(
     if (!rst_n) begin
       foreach (in_flight[c, l, a]) in_flight[c][l][a] = 0;
     end else begin
-      for (int port = 0; port < 2; port++) begin
+      for (int port = 0; port <= CARRIERS; port++) begin
         for (int lane = 0; lane < LANES; lane++) begin
           int c;
           int a;
-          if (!rel_valid[port*LANES+lane]) continue;
-          c = int'(rel_carrier[(port*LANES+lane)*CARRIER_W+:CARRIER_W]);
-          a = int'(rel_addr[(port*LANES+lane)*ADDR_W+:ADDR_W]);
+          if (port == 0) begin
+            if (!rel_valid[lane]) continue;
+            c = int'(rel_carrier[lane*CARRIER_W+:CARRIER_W]);
+            a = int'(rel_addr[lane*ADDR_W+:ADDR_W]);
+          end else begin
+            c = port - 1;
+            if (!judged_rel_valid[c*LANES+lane]) continue;
+            a = int'(judged_rel_addr[(c*LANES+lane)*ADDR_W+:ADDR_W]);
+          end
           assert (in_flight[c][lane][a])
           else
             $error(
@@ -615,17 +623,17 @@ bind kb_supd kb_supd_top_chk #(
     .CARRIER_W(CARRIER_W),
     .ADDR_W   (ADDR_W)
 ) u_kb_supd_top_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .flush       (flush),
-    .iss_valid   (iss_valid),
-    .iss_carrier (iss_carrier),
-    .iss_addr    (iss_addr),
-    .rel_valid   (rel_valid),
-    .rel_carrier (rel_carrier),
-    .rel_addr    (rel_addr),
-    .turn_reg    (turn_reg),
-    .release_turn(release_turn)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .flush           (flush),
+    .iss_valid       (iss_valid),
+    .iss_carrier     (iss_carrier),
+    .iss_addr        (iss_addr),
+    .rel_valid       (rel_valid),
+    .rel_carrier     (rel_carrier),
+    .rel_addr        (rel_addr),
+    .judged_rel_valid(judged_rel_valid),
+    .judged_rel_addr (judged_rel_addr)
 );
 
 bind kb_supd_carrier kb_supd_chk #(
@@ -664,9 +672,9 @@ bind kb_supd_carrier kb_supd_chk #(
     .flip_held        (flip_held),
     .sd_held          (sd_held),
     .ft_held          (ft_held),
-    .release_valid_reg(release_valid_reg),
-    .release_turn     (release_turn),
-    .release_grant    (release_grant),
+    .release_valid    (release_valid),
+    .release_addr     (release_addr),
+    .release_dirty    (release_dirty),
     .entry_count      (entry_count),
     .entry_write      (entry_write),
     .entry_read       (entry_read),

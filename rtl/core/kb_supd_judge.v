@@ -35,12 +35,10 @@ module kb_supd_judge #(
     input wire [       JUDGE*3*ADDR_W-1:0] cand_cross_addr,
     input wire [         JUDGE*ADDR_W-1:0] cand_own_addr,
 
-    // room in each bank, flip credit and release ports
+    // room in each bank and flip credit
     input wire [`KB_FT_BANKS*ROOM_W-1:0] ft_room,
     input wire [       LANES*ROOM_W-1:0] sd_room,
     input wire [             FLIP_W-1:0] flip_credit,
-    input wire [              LANES-1:0] release_valid,
-    input wire [              LANES-1:0] release_grant,
 
     output reg  [            JUDGE-1:0] judged,
     output reg  [            JUDGE-1:0] applied,
@@ -206,7 +204,6 @@ module kb_supd_judge #(
     integer flip;
     reg [LANE_W-1:0] lane;
     reg lane_ok;
-    reg release_ok;
     reg room_ok;
     reg hit;
     reg prefix;
@@ -220,12 +217,11 @@ module kb_supd_judge #(
       if (index > 0) begin
         lane_ok = (lane > cand_lane[(index-1)*LANE_W+:LANE_W]);
       end
-      release_ok = !release_valid[lane] || release_grant[lane];
       room_ok = !(|ft_block[index*FT_BANKS+:FT_BANKS]) && !(|sd_block[index*LANES+:LANES]);
 
-      judged[index] = prefix && cand_valid[index] && lane_ok && release_ok && !flush &&
+      judged[index] = prefix && cand_valid[index] && lane_ok && !flush &&
           (!needs[index] || (room_ok && !flip_block[index]));
-      if ((index == 0) && cand_valid[index] && release_ok && !flush && needs[index] && room_ok &&
+      if ((index == 0) && cand_valid[index] && !flush && needs[index] && room_ok &&
           flip_block[index]) begin
         flip_held = 1'b1;
       end

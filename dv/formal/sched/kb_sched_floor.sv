@@ -47,10 +47,10 @@ module kb_sched_floor #(
     input wire [CARRIERS*LANES*ADDR_W-1:0] wr_addr,
     input wire [       CARRIERS*LANES-1:0] wr_nonzero,
 
-    input wire [          LANES-1:0] rel1_valid,
-    input wire [LANES*CARRIER_W-1:0] rel1_carrier,
-    input wire [   LANES*ADDR_W-1:0] rel1_addr,
-    input wire [        2*LANES-1:0] rel_dirty,
+    input wire [                LANES-1:0] rel_dirty,
+    input wire [       CARRIERS*LANES-1:0] judged_rel_valid,
+    input wire [CARRIERS*LANES*ADDR_W-1:0] judged_rel_addr,
+    input wire [       CARRIERS*LANES-1:0] judged_rel_dirty,
 
     input wire [CARRIERS*LANES*SYN_W-1:0] rd_data
 );
@@ -106,9 +106,9 @@ module kb_sched_floor #(
     end
   end
 
-  wire [2*LANES-1:0] rel_valid = {rel1_valid, release_valid_reg[RELEASE_LAT-1]};
-  wire [2*LANES*CARRIER_W-1:0] rel_carrier = {rel1_carrier, release_carrier_reg[RELEASE_LAT-1]};
-  wire [2*LANES*ADDR_W-1:0] rel_addr = {rel1_addr, release_addr_reg[RELEASE_LAT-1]};
+  wire [LANES-1:0] rel_valid = release_valid_reg[RELEASE_LAT-1];
+  wire [LANES*CARRIER_W-1:0] rel_carrier = release_carrier_reg[RELEASE_LAT-1];
+  wire [LANES*ADDR_W-1:0] rel_addr = release_addr_reg[RELEASE_LAT-1];
 
   kb_sched #(
       .CARRIERS(CARRIERS),
@@ -118,50 +118,54 @@ module kb_sched_floor #(
       .FLOOR   (FLOOR),
       .RD_LAT  (`KB_RD_LAT)
   ) u_sched (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .flush          (flush),
-      .rx_enable      (rx_enable),
-      .rx_lock        (rx_lock),
-      .skip_off       (skip_off),
-      .weight         (weight),
-      .credit_ok      (credit_ok),
-      .win_epoch      (win_epoch),
-      .win_gen        (win_gen),
-      .win_active     (win_active),
-      .win_oldest     (win_oldest),
-      .win_retire_slot(win_retire_slot),
-      .win_retire_ng  (win_retire_ng),
-      .win_leave      (win_leave),
-      .wr_valid       (wr_valid),
-      .wr_addr        (wr_addr),
-      .wr_nonzero     (wr_nonzero),
-      .rel_valid      (rel_valid),
-      .rel_carrier    (rel_carrier),
-      .rel_addr       (rel_addr),
-      .rel_dirty      (rel_dirty),
-      .rd_valid       (rd_valid),
-      .rd_addr        (rd_addr),
-      .rd_data        (rd_data),
-      .eng_valid      (eng_valid),
-      .eng_syndrome   (eng_syndrome),
-      .eng_limit      (eng_limit),
-      .eng_side       (eng_side),
-      .iss_valid      (iss_valid),
-      .iss_carrier    (iss_carrier),
-      .iss_addr       (iss_addr),
-      .interval_start (interval_start),
-      .interval_slots (interval_slots),
-      .interval_active(interval_active),
-      .slots_used     (slots_used),
-      .leave_nonzero  (leave_nonzero)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (flush),
+      .rx_enable       (rx_enable),
+      .rx_lock         (rx_lock),
+      .skip_off        (skip_off),
+      .weight          (weight),
+      .credit_ok       (credit_ok),
+      .win_epoch       (win_epoch),
+      .win_gen         (win_gen),
+      .win_active      (win_active),
+      .win_oldest      (win_oldest),
+      .win_retire_slot (win_retire_slot),
+      .win_retire_ng   (win_retire_ng),
+      .win_leave       (win_leave),
+      .wr_valid        (wr_valid),
+      .wr_addr         (wr_addr),
+      .wr_nonzero      (wr_nonzero),
+      .rel_valid       (rel_valid),
+      .rel_carrier     (rel_carrier),
+      .rel_addr        (rel_addr),
+      .rel_dirty       (rel_dirty),
+      .judged_rel_valid(judged_rel_valid),
+      .judged_rel_addr (judged_rel_addr),
+      .judged_rel_dirty(judged_rel_dirty),
+      .rd_valid        (rd_valid),
+      .rd_addr         (rd_addr),
+      .rd_data         (rd_data),
+      .eng_valid       (eng_valid),
+      .eng_syndrome    (eng_syndrome),
+      .eng_limit       (eng_limit),
+      .eng_side        (eng_side),
+      .iss_valid       (iss_valid),
+      .iss_carrier     (iss_carrier),
+      .iss_addr        (iss_addr),
+      .interval_start  (interval_start),
+      .interval_slots  (interval_slots),
+      .interval_active (interval_active),
+      .slots_used      (slots_used),
+      .leave_nonzero   (leave_nonzero)
   );
 
   // The tested carrier is enabled, locked and credited, is never flushed,
   // keeps SKIP_OFF set so that every codeword not in flight is ready, and sees
   // a full window that neither moves nor changes epoch or generation. Its
   // write reports are left out because SKIP_OFF makes them irrelevant, and
-  // release port 1 stays idle so that every release is the return above.
+  // its judged release ports stay idle so that every release of it is the
+  // return above. The judged ports of the other carrier are free.
   reg [EPOCH_W-1:0] epoch_reg;
   reg [SLOTS*GEN_W-1:0] gen_reg;
 
@@ -177,7 +181,7 @@ module kb_sched_floor #(
     assume (win_oldest[TESTED*SLOT_W+:SLOT_W] == OLDEST);
     assume (!win_leave[TESTED]);
     assume (wr_valid[TESTED*LANES+:LANES] == {LANES{1'b0}});
-    assume (rel1_valid == {LANES{1'b0}});
+    assume (judged_rel_valid[TESTED*LANES+:LANES] == {LANES{1'b0}});
     if (started_reg) begin
       assume (win_epoch[TESTED*EPOCH_W+:EPOCH_W] == epoch_reg);
       assume (win_gen[TESTED*SLOTS*GEN_W+:SLOTS*GEN_W] == gen_reg);

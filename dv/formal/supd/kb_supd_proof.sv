@@ -56,10 +56,13 @@ module kb_supd_proof #(
   wire [CARRIERS*FT_BANKS*`KB_ROW_W-1:0] ft_row;
   wire [CARRIERS*FT_BANKS*`KB_ROW_W-1:0] ft_col;
   wire [CARRIERS*FT_BANKS*`KB_GEN_W-1:0] ft_gen;
-  wire [                    2*LANES-1:0] rel_valid;
-  wire [          2*LANES*CARRIER_W-1:0] rel_carrier;
-  wire [             2*LANES*ADDR_W-1:0] rel_addr;
-  wire [                    2*LANES-1:0] rel_dirty;
+  wire [                      LANES-1:0] rel_valid;
+  wire [            LANES*CARRIER_W-1:0] rel_carrier;
+  wire [               LANES*ADDR_W-1:0] rel_addr;
+  wire [                      LANES-1:0] rel_dirty;
+  wire [             CARRIERS*LANES-1:0] judged_rel_valid;
+  wire [      CARRIERS*LANES*ADDR_W-1:0] judged_rel_addr;
+  wire [             CARRIERS*LANES-1:0] judged_rel_dirty;
   wire [                   CARRIERS-1:0] credit_ok;
   wire [           CARRIERS*COUNT_W-1:0] rejected;
 
@@ -71,42 +74,45 @@ module kb_supd_proof #(
       .FT_CREDITS(FT_CREDITS),
       .ENTRIES   (ENTRIES)
   ) u_supd (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .res_valid      (res_valid),
-      .res_status     (res_status),
-      .res_count      (res_count),
-      .res_pos0       (res_pos0),
-      .res_pos1       (res_pos1),
-      .res_pos2       (res_pos2),
-      .res_side       (res_side),
-      .iss_valid      (iss_valid),
-      .iss_carrier    (iss_carrier),
-      .iss_addr       (iss_addr),
-      .win_epoch      (win_epoch),
-      .win_gen        (win_gen),
-      .win_active     (win_active),
-      .win_forming    (win_forming),
-      .win_oldest     (win_oldest),
-      .win_retire_slot(win_retire_slot),
-      .win_retire_ng  (win_retire_ng),
-      .win_leave      (win_leave),
-      .sd_valid       (sd_valid),
-      .sd_addr        (sd_addr),
-      .sd_gen         (sd_gen),
-      .sd_delta       (sd_delta),
-      .sd_credit      (sd_credit),
-      .ft_valid       (ft_valid),
-      .ft_row         (ft_row),
-      .ft_col         (ft_col),
-      .ft_gen         (ft_gen),
-      .ft_credit      (ft_credit),
-      .rel_valid      (rel_valid),
-      .rel_carrier    (rel_carrier),
-      .rel_addr       (rel_addr),
-      .rel_dirty      (rel_dirty),
-      .credit_ok      (credit_ok),
-      .rejected       (rejected)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .res_valid       (res_valid),
+      .res_status      (res_status),
+      .res_count       (res_count),
+      .res_pos0        (res_pos0),
+      .res_pos1        (res_pos1),
+      .res_pos2        (res_pos2),
+      .res_side        (res_side),
+      .iss_valid       (iss_valid),
+      .iss_carrier     (iss_carrier),
+      .iss_addr        (iss_addr),
+      .win_epoch       (win_epoch),
+      .win_gen         (win_gen),
+      .win_active      (win_active),
+      .win_forming     (win_forming),
+      .win_oldest      (win_oldest),
+      .win_retire_slot (win_retire_slot),
+      .win_retire_ng   (win_retire_ng),
+      .win_leave       (win_leave),
+      .sd_valid        (sd_valid),
+      .sd_addr         (sd_addr),
+      .sd_gen          (sd_gen),
+      .sd_delta        (sd_delta),
+      .sd_credit       (sd_credit),
+      .ft_valid        (ft_valid),
+      .ft_row          (ft_row),
+      .ft_col          (ft_col),
+      .ft_gen          (ft_gen),
+      .ft_credit       (ft_credit),
+      .rel_valid       (rel_valid),
+      .rel_carrier     (rel_carrier),
+      .rel_addr        (rel_addr),
+      .rel_dirty       (rel_dirty),
+      .judged_rel_valid(judged_rel_valid),
+      .judged_rel_addr (judged_rel_addr),
+      .judged_rel_dirty(judged_rel_dirty),
+      .credit_ok       (credit_ok),
+      .rejected        (rejected)
   );
 
   // kb_wmem: writes taken and not yet credited back, at most the credits of a bank

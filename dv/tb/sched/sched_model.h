@@ -32,9 +32,12 @@ struct SchedInputs {
   // write reports [c][l]
   std::vector<std::vector<uint8_t>> wr_valid, wr_nonzero;
   std::vector<std::vector<int>> wr_addr;
-  // releases [port][l]
-  std::vector<std::vector<uint8_t>> rel_valid, rel_dirty;
-  std::vector<std::vector<int>> rel_carrier, rel_addr;
+  // releases on port 0 [l], with their carrier
+  std::vector<uint8_t> rel_valid, rel_dirty;
+  std::vector<int> rel_carrier, rel_addr;
+  // judged releases on port 1 [c][l]
+  std::vector<std::vector<uint8_t>> judged_valid, judged_dirty;
+  std::vector<std::vector<int>> judged_addr;
 
   void size(const SchedConfig& k) {
     int c = k.carriers, l = k.lanes;
@@ -52,10 +55,13 @@ struct SchedInputs {
     wr_valid.assign(c, std::vector<uint8_t>(l, 0));
     wr_nonzero.assign(c, std::vector<uint8_t>(l, 0));
     wr_addr.assign(c, std::vector<int>(l, 0));
-    rel_valid.assign(2, std::vector<uint8_t>(l, 0));
-    rel_dirty.assign(2, std::vector<uint8_t>(l, 0));
-    rel_carrier.assign(2, std::vector<int>(l, 0));
-    rel_addr.assign(2, std::vector<int>(l, 0));
+    rel_valid.assign(l, 0);
+    rel_dirty.assign(l, 0);
+    rel_carrier.assign(l, 0);
+    rel_addr.assign(l, 0);
+    judged_valid.assign(c, std::vector<uint8_t>(l, 0));
+    judged_dirty.assign(c, std::vector<uint8_t>(l, 0));
+    judged_addr.assign(c, std::vector<int>(l, 0));
   }
 };
 
@@ -374,12 +380,15 @@ class SchedModel {
           (in.wr_nonzero[c][l] ? set : clear)[a] = 1;
           nonzero_[c][l][a] = in.wr_nonzero[c][l];
         }
+        // port 0 names its carrier, and port 1 belongs to the carrier
         for (int port = 0; port < 2; ++port) {
-          if (!in.rel_valid[port][l] || in.rel_carrier[port][l] != c) continue;
-          int a = in.rel_addr[port][l];
+          bool valid = port == 0 ? in.rel_valid[l] && in.rel_carrier[l] == c : in.judged_valid[c][l];
+          if (!valid) continue;
+          int a = port == 0 ? in.rel_addr[l] : in.judged_addr[c][l];
+          bool dirty = port == 0 ? in.rel_dirty[l] : in.judged_dirty[c][l];
           if (a >= P) continue;
           release[a] = 1;
-          if (in.rel_dirty[port][l] && ((active_mask >> (a / k_.rpl)) & 1)) set[a] = 1;
+          if (dirty && ((active_mask >> (a / k_.rpl)) & 1)) set[a] = 1;
         }
         int issued_addr = d.carrier[l] == c ? d.addr[l] : -1;
         if (issued_addr >= 0) clear[issued_addr] = 1;

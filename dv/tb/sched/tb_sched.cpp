@@ -299,23 +299,34 @@ class Bench {
         in_.wr_nonzero[c][l] = chance(profile.nonzero_pct);
       }
     }
-    for (int port = 0; port < 2; ++port)
-      for (int l = 0; l < kLanes; ++l) in_.rel_valid[port][l] = 0;
+    for (int l = 0; l < kLanes; ++l) {
+      in_.rel_valid[l] = 0;
+      for (int c = 0; c < kCarriers; ++c) in_.judged_valid[c][l] = 0;
+    }
+    // a due release takes port 0 of its lane or the judged port of its carrier and lane, either
+    // one when both are free
     std::deque<Pending> later;
     for (const Pending& p : pending_) {
       if (p.due > cycle_) {
         later.push_back(p);
         continue;
       }
-      int port = !in_.rel_valid[0][p.lane] ? 0 : (!in_.rel_valid[1][p.lane] ? 1 : -1);
-      if (port < 0) {
+      bool shared_free = !in_.rel_valid[p.lane];
+      bool own_free = !in_.judged_valid[p.carrier][p.lane];
+      if (!shared_free && !own_free) {
         later.push_back(p);
         continue;
       }
-      in_.rel_valid[port][p.lane] = 1;
-      in_.rel_carrier[port][p.lane] = p.carrier;
-      in_.rel_addr[port][p.lane] = p.addr;
-      in_.rel_dirty[port][p.lane] = p.dirty;
+      if (own_free && (!shared_free || chance(50))) {
+        in_.judged_valid[p.carrier][p.lane] = 1;
+        in_.judged_addr[p.carrier][p.lane] = p.addr;
+        in_.judged_dirty[p.carrier][p.lane] = p.dirty;
+      } else {
+        in_.rel_valid[p.lane] = 1;
+        in_.rel_carrier[p.lane] = p.carrier;
+        in_.rel_addr[p.lane] = p.addr;
+        in_.rel_dirty[p.lane] = p.dirty;
+      }
     }
     pending_.swap(later);
   }
@@ -343,13 +354,16 @@ class Bench {
         put(top_->wr_nonzero, index, 1, in_.wr_nonzero[c][l]);
       }
     }
-    for (int port = 0; port < 2; ++port) {
-      for (int l = 0; l < kLanes; ++l) {
-        int index = port * kLanes + l;
-        put(top_->rel_valid, index, 1, in_.rel_valid[port][l]);
-        put(top_->rel_carrier, index * kCarrierW, kCarrierW, in_.rel_carrier[port][l]);
-        put(top_->rel_addr, index * kAddrW, kAddrW, in_.rel_addr[port][l]);
-        put(top_->rel_dirty, index, 1, in_.rel_dirty[port][l]);
+    for (int l = 0; l < kLanes; ++l) {
+      put(top_->rel_valid, l, 1, in_.rel_valid[l]);
+      put(top_->rel_carrier, l * kCarrierW, kCarrierW, in_.rel_carrier[l]);
+      put(top_->rel_addr, l * kAddrW, kAddrW, in_.rel_addr[l]);
+      put(top_->rel_dirty, l, 1, in_.rel_dirty[l]);
+      for (int c = 0; c < kCarriers; ++c) {
+        int index = c * kLanes + l;
+        put(top_->judged_rel_valid, index, 1, in_.judged_valid[c][l]);
+        put(top_->judged_rel_addr, index * kAddrW, kAddrW, in_.judged_addr[c][l]);
+        put(top_->judged_rel_dirty, index, 1, in_.judged_dirty[c][l]);
       }
     }
     // syndrome store: data for the reads issued RD_LAT cycles ago

@@ -25,16 +25,22 @@ $(eval $(call SUPD_BUILD,proof,8,4,2,0,24,exe))
 $(eval $(call SUPD_BUILD,four,64,16,4,2,24,points_exe))
 $(eval $(call SUPD_BUILD,full,510,16,2,1,24,points_exe))
 
-TESTS += test-supd test-supd-credit
+TESTS += test-supd test-supd-credit test-supd-one-lane
 
-# the credit exhaustion case of the four-carrier build runs as a target of its own
+# the credit exhaustion case of the four-carrier build and the one-lane case of the 64-row build
+# run as targets of their own
 SUPD_CREDIT_CASE := result credits run out
+SUPD_ONE_LANE_CASE := in one lane, one per cycle
 
-.PHONY: test-supd test-supd-credit
+.PHONY: test-supd test-supd-credit test-supd-one-lane
 SUPD_BINS := $(foreach build,reduced proof four full,$(SUPD_DIR)/$(build)/Vtb_supd_top)
 
 test-supd: $(SUPD_BINS)
-	@set -e; for bin in $(SUPD_BINS); do echo "$$bin"; $$bin "+skip=$(SUPD_CREDIT_CASE)"; done
+	@set -e; for bin in $(SUPD_BINS); do echo "$$bin"; \
+		$$bin "+skip=$(SUPD_CREDIT_CASE)" "+skip=$(SUPD_ONE_LANE_CASE)"; done
 
 test-supd-credit: $(SUPD_DIR)/four/Vtb_supd_top
 	$(SUPD_DIR)/four/Vtb_supd_top "+case=$(SUPD_CREDIT_CASE)"
+
+test-supd-one-lane: $(SUPD_DIR)/reduced/Vtb_supd_top
+	$(SUPD_DIR)/reduced/Vtb_supd_top "+case=$(SUPD_ONE_LANE_CASE)"

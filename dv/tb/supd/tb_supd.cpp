@@ -605,12 +605,23 @@ class Bench {
           clears.push_back({c, slot * ROWS + row});
       }
     }
-    for (int port = 0; port < 2; port++) {
+    // port 0 carries its carrier, and every carrier has its own judged port in each lane
+    for (int port = 0; port <= CARRIERS; port++) {
       for (int lane = 0; lane < LANES; lane++) {
-        int index = port * LANES + lane;
-        if (!get(top->rel_valid, index, 1)) continue;
-        int c = static_cast<int>(get(top->rel_carrier, index * CARRIER_W, CARRIER_W));
-        int addr = static_cast<int>(get(top->rel_addr, index * ADDR_W, ADDR_W));
+        int c, addr;
+        bool dirty;
+        if (port == 0) {
+          if (!get(top->rel_valid, lane, 1)) continue;
+          c = static_cast<int>(get(top->rel_carrier, lane * CARRIER_W, CARRIER_W));
+          addr = static_cast<int>(get(top->rel_addr, lane * ADDR_W, ADDR_W));
+          dirty = get(top->rel_dirty, lane, 1);
+        } else {
+          c = port - 1;
+          int index = c * LANES + lane;
+          if (!get(top->judged_rel_valid, index, 1)) continue;
+          addr = static_cast<int>(get(top->judged_rel_addr, index * ADDR_W, ADDR_W));
+          dirty = get(top->judged_rel_dirty, index, 1);
+        }
         int slot = addr / RPL, row = (addr % RPL) * LANES + lane;
         if (c >= CARRIERS || row >= ROWS) {
           fail("release to carrier %d row %d", c, row);
@@ -620,9 +631,10 @@ class Bench {
         if (!k.in_flight[slot * ROWS + row] && cycle - k.flushed_at > 4)
           fail("carrier %d release of slot %d row %d that is not in flight", c, slot, row);
         k.in_flight[slot * ROWS + row] = 0;
-        if (get(top->rel_dirty, index, 1)) sets.push_back({c, slot * ROWS + row});
-        if (port == 1) {
-          if (get(top->rel_dirty, index, 1))
+        // kb_sched sets dirty only for a slot that is still active
+        if (dirty && k.set_active(slot)) sets.push_back({c, slot * ROWS + row});
+        if (port > 0) {
+          if (dirty)
             discarded_seen++;
           else
             applied_seen++;
@@ -1230,11 +1242,12 @@ struct CaseResult {
 
 std::vector<CaseResult> outcomes;
 std::string only;
-std::string skip;
+std::vector<std::string> skips;
 
 void run_case(const std::string& name, const std::function<void()>& body) {
   if (!only.empty() && name.find(only) == std::string::npos) return;
-  if (!skip.empty() && name.find(skip) != std::string::npos) return;
+  for (const std::string& skip : skips)
+    if (!skip.empty() && name.find(skip) != std::string::npos) return;
   case_name = name;
   case_errors = 0;
   try {
@@ -1507,12 +1520,11 @@ void case_late_crossing(int offset) {
   d.finish();
 }
 
-// a corrected result of carrier c leaves on the second release port for this codeword
+// a corrected result of carrier c leaves on its judged release port for this codeword
 bool released(Bench& bench, int c, int slot, int row) {
-  int index = LANES + lane_of(row);
-  return get(bench.top->rel_valid, index, 1) &&
-         static_cast<int>(get(bench.top->rel_carrier, index * CARRIER_W, CARRIER_W)) == c &&
-         static_cast<int>(get(bench.top->rel_addr, index * ADDR_W, ADDR_W)) ==
+  int index = c * LANES + lane_of(row);
+  return get(bench.top->judged_rel_valid, index, 1) &&
+         static_cast<int>(get(bench.top->judged_rel_addr, index * ADDR_W, ADDR_W)) ==
              Bench::addr_of(slot, row);
 }
 
@@ -1748,8 +1760,8 @@ void case_guard_carry(int gap) {
   // while its row is open: in the gap the rows in turn, at the guard the first row still open
   // at validation, the last one retired or the one before it. The plan reaches one
   // cycle past each end of the window, and the outcome of each result is judged from the cycle
-  // in which it was actually judged. A judged result can wait for its carrier's turn on the
-  // release port, so the judgment is read from the apply path, not from the release.
+  // in which it was actually judged, read from the apply path. Its release must follow in the
+  // next cycle on the carrier's own port.
   struct Planned {
     uint64_t validate;
     int row, col;
@@ -1794,7 +1806,7 @@ void case_guard_carry(int gap) {
       if (!p.judged && judged_now(bench, d.c, d.slot(2), p.col)) p.judged = bench.cycle;
       if (p.release || !released(bench, d.c, d.slot(2), p.col)) continue;
       p.release = bench.cycle;
-      p.dirty = get(bench.top->rel_dirty, LANES + lane_of(p.col), 1);
+      p.dirty = get(bench.top->judged_rel_dirty, d.c * LANES + lane_of(p.col), 1);
     }
   };
   d.runner.run_block(d.c);
@@ -1811,6 +1823,9 @@ void case_guard_carry(int gap) {
       continue;
     }
     uint64_t v = p.judged;
+    if (p.release != v + 1)
+      fail("gap %d: row %d col %d released %lld cycles after its judgment", gap, p.row, p.col,
+           static_cast<long long>(p.release) - static_cast<long long>(v));
     bool open = !retired1(v, p.row);
     validated.insert(v);
     if (open == p.dirty || toggled != (open ? 1 : 0))
@@ -1917,6 +1932,55 @@ void case_rate() {
   std::printf("  %d corrected results released in %llu cycles, %.2f per cycle\n", ROWS,
               static_cast<unsigned long long>(last - first + 1), rate);
   if (rate < 3.0) fail("validation rate %.2f per cycle, below 3", rate);
+  d.finish();
+}
+
+// row 29 of the review: the corrected results of one carrier fall in one lane, one per return
+// cycle, so every entry of its result queue holds one result. Each must leave on the carrier's
+// own port of that lane at the same offset from its issue, the releases must keep the rate of
+// the issues, and credit_ok must stay high.
+void case_one_lane() {
+  Directed d(131, 4);
+  const int lane = LANES - 1;
+  std::vector<std::pair<int, int>> targets;
+  for (int n = 2; n <= 3; n++) {
+    for (int row = lane; row < ROWS; row += LANES) {
+      d.error(n, row, (row * 7 + n) % ROWS);
+      targets.push_back({n, row});
+    }
+  }
+  d.blocks(4);
+  std::vector<uint64_t> issued(targets.size(), 0), offsets(targets.size(), 0);
+  uint64_t first = 0, last = 0;
+  bool credit_low = false;
+  d.bench.on_cycle = [&](Bench& bench) {
+    if (!get(bench.top->credit_ok, d.c, 1)) credit_low = true;
+    for (size_t i = 0; i < targets.size(); i++) {
+      if (!issued[i] || offsets[i] || !released(bench, d.c, d.slot(targets[i].first), targets[i].second))
+        continue;
+      offsets[i] = bench.cycle - issued[i];
+      if (!first) first = bench.cycle;
+      last = bench.cycle;
+    }
+  };
+  for (size_t i = 0; i < targets.size(); i++) {
+    d.force(targets[i].first, targets[i].second);
+    issued[i] = d.bench.cycle;
+    d.steps(1);
+  }
+  d.runner.settle(d.c);
+  d.bench.on_cycle = nullptr;
+  for (size_t i = 0; i < targets.size(); i++) {
+    if (!offsets[i]) fail("result %zu in lane %d never released", i, lane);
+    else if (offsets[i] != offsets[0])
+      fail("result %zu in lane %d released %llu cycles after its issue, the first after %llu", i,
+           lane, static_cast<unsigned long long>(offsets[i]),
+           static_cast<unsigned long long>(offsets[0]));
+  }
+  if (credit_low) fail("credit_ok low while one lane returns one result per cycle");
+  std::printf("  %zu results in lane %d released in %llu cycles, %llu cycles after their issue\n",
+              targets.size(), lane, static_cast<unsigned long long>(last - first + 1),
+              static_cast<unsigned long long>(offsets[0]));
   d.finish();
 }
 
@@ -2361,7 +2425,7 @@ int main(int argc, char** argv) {
   command_argv = argv;
   for (int i = 1; i < argc; i++) {
     if (std::string(argv[i]).rfind("+case=", 0) == 0) only = std::string(argv[i]).substr(6);
-    if (std::string(argv[i]).rfind("+skip=", 0) == 0) skip = std::string(argv[i]).substr(6);
+    if (std::string(argv[i]).rfind("+skip=", 0) == 0) skips.push_back(std::string(argv[i]).substr(6));
   }
   columns.resize(1024);
   for (int j = 0; j < 1024; j++) columns[j] = column(j);
@@ -2405,6 +2469,7 @@ int main(int argc, char** argv) {
         run_case("result of a set that left while in flight, offset " + std::to_string(offset),
                  [=] { case_left_set(offset); });
     if (LANES >= 16) run_case("validation rate of one carrier", [] { case_rate(); });
+    run_case("corrected results of one carrier in one lane, one per cycle", [] { case_one_lane(); });
     run_case("murphi-zz-top-credit-pool: clean results on every lane keep credit_ok",
              [] { case_clean_saturation(23); });
     if (ROWS > 2 * GUARD) {

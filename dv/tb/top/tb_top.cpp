@@ -830,6 +830,9 @@ class PoolProbe {
     rel_carrier_ = at("u_supd.rel_carrier");
     rel_addr_ = at("u_supd.rel_addr");
     rel_dirty_ = at("u_supd.rel_dirty");
+    judged_valid_ = at("u_supd.judged_rel_valid");
+    judged_addr_ = at("u_supd.judged_rel_addr");
+    judged_dirty_ = at("u_supd.judged_rel_dirty");
     credit_ok_ = at("u_supd.credit_ok");
     res_valid_ = at("u_supd.res_valid");
     res_status_ = at("u_supd.res_status");
@@ -955,19 +958,34 @@ class PoolProbe {
       for (LaneMirror& m : mirror_[c]) m.set_now = {};
     }
 
-    // releases on both ports: in flight ends, and rel_dirty sets dirty while the slot is active
+    // releases on port 0 and on the judged port of every carrier: in flight ends, and the dirty
+    // mark sets dirty while the slot is active
     uint64_t released = rel_valid_.value();
-    if (released) {
+    uint64_t judged = judged_valid_.value();
+    if (released || judged) {
       std::vector<uint64_t> carriers = rel_carrier_.read();
       std::vector<uint64_t> addrs = rel_addr_.read();
+      std::vector<uint64_t> judged_addrs = judged_addr_.read();
       uint64_t dirty = rel_dirty_.value();
+      uint64_t judged_dirty = judged_dirty_.value();
       std::array<uint64_t, kCarriers> now{};
-      for (int slice = 0; slice < 2 * kLanes; ++slice) {
-        if (!((released >> slice) & 1)) continue;
+      for (int slice = 0; slice < (kCarriers + 1) * kLanes; ++slice) {
         int l = slice % kLanes;
-        int c = int(Signal::field(carriers, slice * carrier_w_, carrier_w_));
-        uint32_t addr = uint32_t(Signal::field(addrs, slice * addr_w_, addr_w_));
-        bool discard = (dirty >> slice) & 1;
+        int c;
+        uint32_t addr;
+        bool discard;
+        if (slice < kLanes) {
+          if (!((released >> slice) & 1)) continue;
+          c = int(Signal::field(carriers, slice * carrier_w_, carrier_w_));
+          addr = uint32_t(Signal::field(addrs, slice * addr_w_, addr_w_));
+          discard = (dirty >> slice) & 1;
+        } else {
+          int index = slice - kLanes;
+          if (!((judged >> index) & 1)) continue;
+          c = index / kLanes;
+          addr = uint32_t(Signal::field(judged_addrs, index * addr_w_, addr_w_));
+          discard = (judged_dirty >> index) & 1;
+        }
         LaneMirror& m = mirror_[c][l];
         clear_bit(&m.flight, int(addr));
         if (discard && ((active_seen_[c] >> (addr / kRowsPerLane)) & 1)) {
@@ -1138,6 +1156,9 @@ class PoolProbe {
   Signal rel_carrier_;
   Signal rel_addr_;
   Signal rel_dirty_;
+  Signal judged_valid_;
+  Signal judged_addr_;
+  Signal judged_dirty_;
   Signal credit_ok_;
   Signal res_valid_;
   Signal res_status_;

@@ -53,6 +53,7 @@ public_flat_rd -module "kb_sched" -var "interval_*"
 public_flat_rd -module "kb_supd" -var "res_*"
 public_flat_rd -module "kb_supd" -var "iss_*"
 public_flat_rd -module "kb_supd" -var "rel_*"
+public_flat_rd -module "kb_supd" -var "judged_rel_*"
 public_flat_rd -module "kb_supd" -var "credit_ok"
 public_flat_rd -module "kb_supd" -var "rejected"
 
