@@ -150,13 +150,13 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - 28
      - The second release port of a lane was shared by the carriers in rotation. A judged result waits in its lane's release register until the port is free, so the releases of other carriers delayed a carrier's judging, release and next issue by up to three cycles, depending on their traffic.
      - medium
-     - Port 1 of lane l belongs to carrier (t + l) mod CARRIERS in cycle t, a fixed rotation that no carrier's state changes, so a carrier's judging waits only on its own release register. A port per carrier and lane at kb_sched would remove the wait for the turn.
-     - make test-supd (judged releases of one carrier leave at the same offsets from their issue beside idle carriers and beside three carriers streaming corrections), kb_supd_chk and kb_supd_top_chk assertions that a judged result waits only for its own release register and that the turns follow the rotation
+     - Every carrier has its own judged release port (port 1) in every lane of kb_sched. A judged result leaves on it in the cycle after its judgment, so judging never waits for a release and no state of another carrier reaches a carrier's judging, release or next issue. This replaced a fixed rotation of a shared port 1, which still made a release wait up to three cycles for its carrier's turn.
+     - make test-supd (judged releases of one carrier leave at the same offsets from their issue beside idle carriers and beside three carriers streaming corrections, and in the guard carry cases at full size every release leaves in the cycle after its judgment), kb_supd_chk assertions a_release_next_cycle, a_release_fields and a_release_one_per_lane, kb_supd_top_chk (one release per decode over port 0 and the judged ports of every carrier)
    * - 29
      - Carrier A has ready work in every lane while B, C and D have none in lane 15. A takes lane 15 in every cycle, its result RAM fills with one-result entries of lane 15, and each needs a release turn that comes once in 4 cycles. Judging is serial, so A judges about 1.66 results per cycle with 70% single-flip corrections, its credits run out, and it gets 2,237 to 2,467 slots per interval with its flips inside its share. Sparse entries in every cycle give the same 1.66 judged per cycle against the 3 the architecture requires.
      - high
-     - Not yet fixed. A judged release port per carrier and lane at kb_sched (CARRIERS x LANES ports), so a release leaves in the cycle after its judgment.
-     - Not yet written: the lane-15 case above at the top with the floor rule, and a kb_supd case of sparse entries in every cycle that expects at least 3 judged results per cycle. make test-top-three-flip-victim fails with credit_ok low in the intervals below the floor.
+     - The judged release port per carrier and lane of row 28, so a release leaves in the cycle after its judgment and no longer holds back judging. One lane still carries at most 0.8 corrected results per cycle, because each result's own delta holds one of the 4 credits of its lane bank in kb_wmem for five cycles (doc/known_issues.rst).
+     - make test-supd-one-lane (one corrected result per cycle in lane 15, each released at the same offset from its issue; fails at 0.8 per cycle, listed in dv/known_failures.txt). Not yet written: the lane-15 case at the top with the floor rule, and a kb_supd case of sparse entries in every cycle that expects at least 3 judged results per cycle.
    * - 30
      - Carrier 0 has light work (about 1,000 slots per interval) beside three saturated carriers of equal weight. It takes every refill but spends none, because all its grants are floor grants, and its deficit reaches 32,767 after about 20 intervals. When it becomes saturated it takes all 5,400 spare slots of the next six intervals, and over 64 intervals it gets +28.7% of its share and the others -9.6%.
      - high

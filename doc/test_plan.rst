@@ -48,6 +48,9 @@ Unit tests
    * - test-supd-credit
      - the four-carrier case of test-supd in which a carrier held by its flip credit, beside three carriers streaming 3-flip miscorrections, runs out of result credits and recovers, run alone
      - passing
+   * - test-supd-one-lane
+     - the 64-row case of test-supd in which one carrier returns one corrected result per cycle, all in lane 15, for every row of that lane in two sets. Every result must leave on the carrier's judged release port of lane 15 at the same offset from its issue, and credit_ok must stay high, run alone
+     - fails, listed in ``dv/known_failures.txt``
    * - test-wmem-guard-carry
      - toggles for rows 0 to 25 of the next block chosen in every cycle from the last rows of a block's reads through read gaps of 0, 20 and 200 cycles, each offered 7 cycles later, which must land before their retirement reads
      - passing

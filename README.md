@@ -19,7 +19,7 @@ The specification is doc/interface.rst. The window memory, the scheduler, the pr
 
 ## Status
 
-All units are written and wired into kb_top (rtl/top) with its final ports for four carriers. The update network (kb_supd) judges up to four corrected results per carrier and cycle against credits and a changed-since-issue bit per codeword, with per-bank write queues, a flip credit per carrier, a result queue in a RAM macro with a two-entry skid FIFO, and judged releases in a fixed rotation of the carriers. The scheduler (kb_sched) is pipelined, with a two-stage scan per carrier and lane, candidates stamped with epoch and generation, and floor grants that stop exactly at the floor. The retirement guard is stated in cycles and runs across block boundaries and read gaps. The RAM wrappers map every array over 4,096 bits to the ASAP7 fakeram7 and fakeregfile macros, with simulation models in rtl/ram/models, and every test runs on them. The arrays that stay in flops are listed with their reasons in doc/interface.rst.
+All units are written and wired into kb_top (rtl/top) with its final ports for four carriers. The update network (kb_supd) judges up to four corrected results per carrier and cycle against credits and a changed-since-issue bit per codeword, with per-bank write queues, a flip credit per carrier, a result queue in a RAM macro with a two-entry skid FIFO, and a judged release port of its own per carrier and lane in kb_sched. The scheduler (kb_sched) is pipelined, with a two-stage scan per carrier and lane, candidates stamped with epoch and generation, and floor grants that stop exactly at the floor. The retirement guard is stated in cycles and runs across block boundaries and read gaps. The RAM wrappers map every array over 4,096 bits to the ASAP7 fakeram7 and fakeregfile macros, with simulation models in rtl/ram/models, and every test runs on them. The arrays that stay in flops are listed with their reasons in doc/interface.rst.
 
 The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP and client model, and an APB host. Four carriers at the recorded input error rate deliver clean blocks with exact corrected-bit counts, a carrier at that rate keeps its floor beside three aggressor carriers, spare slots divide by weight within 5% for the weight sets of the sharing cases, every block on every carrier sees the same latency, and the register map, alarms, snapshots, resets and client backpressure are exercised at the top. Five top-level cases fail and are listed in doc/known_issues.rst, among them test-top-relock, where two carriers keep residual bits in their first delivered block: a data fault that blocks a release. kb_sched meets 2.5 ns at a reduced size only, the timing of kb_supd and the full design are not measured, and only kb_regs has been laid out (see doc/known_issues.rst).
 
@@ -29,7 +29,7 @@ The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP 
 | kb_wmem | make test-wmem | syndrome store deltas, forwarding and merging, issue reads, flip toggles with their block generation, toggles at the guard, the guard in cycles across block boundaries and read gaps of 0, 20 and 200 cycles (make test-wmem-guard-carry), retirement reads, row gating, flush and clear from random RAM contents |
 | RAM wrappers | make test-ram | every wrapper size the units use, on the macro models, against a behavioural array |
 | kb_sched | make test-sched | two-stage scan order, ranking, floor grants that stop exactly at the floor, deficit, sharing of spare slots and held candidates across a set leave and a flush, against a cycle-level C++ model at three sizes |
-| kb_supd | make test-supd | kb_supd with kb_wmem at four sizes: judging order, same-bit and double-crossing races, stale discards, the Murphi counterexamples, flip credit under three streaming carriers, result credit exhaustion, release turns beside loaded carriers, the guard in cycles, validation rate |
+| kb_supd | make test-supd | kb_supd with kb_wmem at four sizes: judging order, same-bit and double-crossing races, stale discards, the Murphi counterexamples, flip credit under three streaming carriers, result credit exhaustion, judged releases beside loaded carriers and in the cycle after judging, the guard in cycles, validation rate; one lane carries at most 0.8 corrected results per cycle (make test-supd-one-lane fails) |
 | kb_syn | make test-syn | row syndromes and column accumulator deltas against an independent C++ computation at three sizes |
 | kb_txfrm, kb_enc | make test-tx | the model's transmitter bit for bit, justification, underrun, reset and disable |
 | kb_rxsync, kb_out | make test-rx | marker search at every offset, lock rules, line stop, rate alarm, retirement schedule, descrambling, packing, justification, backpressure, drops of exactly one run of words in a long client stall, guard strobes, flush |
