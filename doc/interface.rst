@@ -237,14 +237,24 @@ Ranking
 Carriers are ranked in every cycle and lane. The order among carriers is formed in cycle t - 1 from registered state and used in cycle t, while the part of its floor that a carrier has not yet received is kept exactly, from the grants of every cycle. Each lane grants the head of the highest-ranked carrier whose head passes the check above, in this order:
 
 1. carriers in the floor group of the lane, in a rotating order that advances by one carrier every cycle;
-2. the other carriers with a nonzero weight, by their deficit, largest first, with ties broken by the lower carrier number;
-3. the other carriers with weight 0, by carrier number.
+2. carriers in the deficit group of the lane, in the deficit order;
+3. the other carriers, in the deficit order.
+
+The deficit order puts carriers with a nonzero weight before carriers with weight 0, then orders by the deficit plus the refill M W_c, larger first, and breaks ties by the lower carrier number. The order used in cycle t takes the deficit at the start of cycle t - 1 and the M and W_c formed in cycle t - 2 (see the refill rule below). The refill is added so that a carrier with a small weight whose deficit sits near zero does not rank above the heavier carriers while every deficit waits for the next refill.
 
 Let R be the number of slots a carrier still needs to reach 2,550 in the current interval. A carrier is in the floor group of a lane when it holds a candidate in that lane and fewer than R of its lower-numbered lanes hold one. With R of 16 or more this is every lane in which it holds a candidate. In the cycle in which a carrier reaches its floor it is in the floor group only in its first R lanes that hold a candidate, and it ranks by its deficit in the others. Because held candidates are counted, whether or not they pass the check, a carrier never receives more than R floor-group slots in a cycle, and so exactly 2,550 in an interval when it has enough ready work. From the next cycle R is 0 and the carrier ranks by its deficit in every lane.
 
+A carrier outside the floor group of a lane is in the deficit group of that lane when its weight is nonzero, its deficit D is positive, it holds a candidate in the lane and fewer than D of its lower-numbered lanes hold one. A carrier therefore ranks in the deficit group in at most D lanes of a cycle, so a carrier with a small deficit takes a few lanes per cycle before the heavier carriers instead of every lane for the cycles in which its deficit lags its grants.
+
 A carrier is not ranked while kb_supd holds credit_ok low for it (see Issue and results), so a carrier whose results are slow to apply throttles only itself. A slot belongs to the interval in which its syndrome is read, one cycle after its grant, so R returns to 2,550 for the grants of the last cycle of every interval, and every active carrier enters an interval in the floor group.
 
-Each carrier has a 16-bit signed deficit that saturates at -32768 and at 32767. Every slot granted outside the floor group is a spare slot and decrements the deficit by one, two cycles after its grant. A carrier is backlogged when it is active, credited, not being flushed and has ready work, and it is eligible when it is backlogged and has R = 0. A refill is due in a cycle when at least one carrier was eligible in the previous cycle and every carrier that was eligible then holds a deficit of zero or less. Every carrier that was backlogged in the previous cycle then adds M times its weight (WEIGHT, 0 to 255) to its deficit, including a carrier that is still in the floor group, so that a carrier which reaches its floor later in an interval than the others misses no refill. M is the smallest power of two for which M times the sum of the backlogged weights is at least 16, so that one refill covers at least one cycle of spare slots and the shares follow the weights even when the weights are small. A carrier with weight 0 receives a spare slot only in a lane where no carrier with a nonzero weight has a head that passes the check. The deficit of an inactive carrier is zero.
+Each carrier has a 16-bit signed deficit that saturates at -32768 and at 32767. Every slot granted outside the floor group is a spare slot and decrements the deficit by one, two cycles after its grant. A carrier is backlogged when it is active, credited, not being flushed and has ready work, and it is eligible when it is backlogged and has R = 0. The refill rule is:
+
+* A refill is due in cycle t when at least one carrier was eligible in cycle t - 1 and every carrier that was eligible then holds a deficit of zero or less at the start of t.
+* M is the smallest power of two for which M times the sum of the weights of the carriers eligible in cycle t - 1 is at least 16, and 1 when that sum is 0.
+* When a refill is due, every carrier c that was backlogged in cycle t - 1 adds min(M W_c, max(0, 4 M W_c - D)) to its deficit D, where W_c is its weight (WEIGHT, 0 to 255) in cycle t - 1. A refill therefore never raises a deficit above 4 M W_c and never lowers one.
+
+Only eligible carriers decide when a refill is due and set M, because a carrier in the floor group takes its slots by the floor and could hold a positive deficit, or a large weight, without taking part in the spare slots. Carriers in the floor group still take refills, so that a carrier which reaches its floor later in an interval than the others misses no refill. The cap of four refills binds only carriers in the floor group, because an eligible carrier holds a deficit of zero or less whenever a refill is due. It bounds what a carrier that keeps work below its floor can bank, so a carrier that then becomes saturated receives at most 4 M W_c spare slots beyond its share. A carrier with weight 0 receives a spare slot only in a lane where no carrier with a nonzero weight has a head that passes the check. The deficit of an inactive carrier is zero.
 
 An active carrier whose ready work keeps a checked candidate in every lane in every cycle of an interval receives at least 2,550 slots in it. The only condition that can hold such a carrier below its floor is the withdrawal of credit_ok by kb_supd, which happens when its own flips exceed its share of the flip budget, so it throttles only itself.
 

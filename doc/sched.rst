@@ -73,13 +73,17 @@ A carrier is ranked in a cycle when rx_enable, rx_lock and credit_ok are high an
 Ranking
 ~~~~~~~
 
-Two pairwise orders of the carriers are formed in cycle t - 1 from registers and inputs of t - 1 and used in cycle t: the rotation, which starts with carrier 0 after reset and moves on by one carrier every cycle, and the deficit order, in which carriers with a nonzero weight come before carriers with weight 0, then the larger deficit comes first, and a tie goes to the lower carrier number.
+Two pairwise orders of the carriers are formed in cycle t - 1 from registers and inputs of t - 1 and used in cycle t: the rotation, which starts with carrier 0 after reset and moves on by one carrier every cycle, and the deficit order, in which carriers with a nonzero weight come before carriers with weight 0, then the larger key comes first, and a tie goes to the lower carrier number. The key of a carrier is its deficit at the start of t - 1 plus its refill register, which holds M W_c formed in t - 2.
 
-Each carrier has a floor-remaining register R, which is FLOOR after reset. In cycle t carrier c is in the floor group of lane l (floor_lane) when its queue in lane l holds a candidate and fewer than R of its queues in lanes 0 to l - 1 hold one. Only the registered queue valid bits are counted, so the prefix counts do not wait for the head check. In lane l the carriers in the floor group come first, in the rotation, and the others follow in the deficit order. A grant in a floor lane is a floor grant and every other grant is a spare slot. R decreases at the end of cycle t by the floor grants of cycle t, so it never goes below zero and a carrier never receives more than FLOOR floor grants in an interval. Slots are counted in the interval of their read, one cycle after the grant, so R is set to FLOOR at the end of the second-last cycle of an interval, for the grants of its last cycle. Every active carrier therefore starts an interval in the floor group.
+Each carrier has a floor-remaining register R, which is FLOOR after reset. In cycle t carrier c is in the floor group of lane l (floor_lane) when its queue in lane l holds a candidate and fewer than R of its queues in lanes 0 to l - 1 hold one. Outside the floor group, c is in the deficit group of lane l (deficit_lane) when its weight is nonzero, its deficit D at the start of t is positive, its queue in lane l holds a candidate and fewer than D of its queues in lanes 0 to l - 1 hold one. Only the registered queue valid bits are counted, so the prefix counts do not wait for the head check, and one prefix count per lane serves both groups. In lane l the carriers in the floor group come first, in the rotation, then the carriers in the deficit group, in the deficit order, then the others, in the deficit order. A grant in a floor lane is a floor grant and every other grant is a spare slot. R decreases at the end of cycle t by the floor grants of cycle t, so it never goes below zero and a carrier never receives more than FLOOR floor grants in an interval. Slots are counted in the interval of their read, one cycle after the grant, so R is set to FLOOR at the end of the second-last cycle of an interval, for the grants of its last cycle. Every active carrier therefore starts an interval in the floor group.
 
-The deficit is a signed 16-bit value that saturates at -32768 and at 32767. Each spare slot subtracts one from it, and the spare slots of the grants of cycle t are subtracted at the end of cycle t + 2. A carrier is backlogged in a cycle when it is ranked and has a ready codeword in any lane, and eligible when it is backlogged and has R = 0. Backlog, eligibility and the refill amount M W_c are formed in cycle t - 1, where M is the smallest power of two for which M times the sum of the backlogged carriers' weights reaches LANES (M is 1 when that sum is LANES or more). In cycle t every backlogged carrier adds M W_c when at least one carrier is eligible and every eligible carrier's deficit is zero or less at the start of t. Only eligible carriers decide when a refill is due, because a carrier in the floor group takes no spare slot and could hold a positive deficit indefinitely. Carriers in the floor group still take every refill, because the carriers leave the floor group at different cycles of an interval, in the same order in every interval when INTERVAL is a multiple of CARRIERS, and a carrier that left it first would otherwise collect more refills. A carrier that keeps work but never reaches its floor therefore collects refills up to 32767, and it ranks first for spare slots once it does reach its floor until the excess is spent. An inactive carrier's deficit is held at zero. An unranked carrier neither blocks nor receives a refill, so a carrier without credit cannot stall the spare slots of the others. A carrier of weight 0 comes after every weighted carrier in the deficit order, so it takes a spare slot only in a lane where no weighted carrier has a head that passes the check.
+The deficit is a signed 16-bit value that saturates at -32768 and at 32767. Each spare slot subtracts one from it, and the spare slots of the grants of cycle t are subtracted at the end of cycle t + 2. The deficit therefore reaches the ranking three cycles after the grants it pays for, and a carrier at the head of the deficit order would take every lane for those cycles. The deficit group limits that to D lanes per cycle, and the refill in the key keeps a carrier whose small weight leaves its deficit near zero from ranking above the heavier carriers while they wait for the next refill. Without them a carrier of weight 1 beside carriers of weight 255 took its spare slots in bursts of about 64, about ten of them in 64 intervals against a share of 675, and missed the 5% target on the count of bursts alone.
 
-The factor M matters only for small weights. A lane gives one carrier up to LANES spare slots in a cycle, so with a refill of less than LANES the refill condition holds in every cycle, every deficit falls by the shortfall each cycle, and the spare slots would go round evenly instead of by weight.
+A carrier is backlogged in a cycle when it is ranked and has a ready codeword in any lane, and eligible when it is backlogged and has R = 0. Backlog, eligibility and the refill amount M W_c are formed in cycle t - 1, where M is the smallest power of two for which M times the sum of the eligible carriers' weights reaches LANES (M is 1 when that sum is LANES or more, or 0). In cycle t a refill is due when at least one carrier was eligible in t - 1 and every carrier eligible then has a deficit of zero or less at the start of t. Every backlogged carrier then adds M W_c, cut so that the refill raises its deficit to at most CARRIERS M W_c and never lowers it: a carrier with deficit D adds min(M W_c, max(0, CARRIERS M W_c - D)). The datapath forms the three sums D + M W_c - S, CARRIERS M W_c - S and D - S (S the spare slots being charged) beside the two comparisons of D against CARRIERS M W_c and (CARRIERS - 1) M W_c, and picks one, so the cut adds no adder to the chain. An inactive carrier's deficit is held at zero. An unranked carrier neither blocks nor receives a refill, so a carrier without credit cannot stall the spare slots of the others. A carrier of weight 0 comes after every weighted carrier in the deficit order and is never in the deficit group, so it takes a spare slot only in a lane where no weighted carrier has a head that passes the check.
+
+Eligible carriers alone decide when a refill is due and set M. A carrier in the floor group takes no spare slot in most cycles and could hold a positive deficit indefinitely, and with its weight in M a carrier of weight 255 below its floor would shrink the refill of eligible carriers of weights 1, 2 and 4 to 7 slots against 14 spent per cycle, so the refill would fall due in every cycle and the spare slots would go round almost evenly. Carriers in the floor group still take every refill, because the carriers leave the floor group at different cycles of an interval, in the same order in every interval when INTERVAL is a multiple of CARRIERS, and a carrier that left it first would otherwise collect more refills. The cap of CARRIERS refills binds only carriers in the floor group, because an eligible carrier has a deficit of zero or less whenever a refill falls due. A carrier that keeps work below its floor for many intervals therefore banks at most CARRIERS M W_c, where it used to bank up to 32,767 and then take every spare slot for several intervals once saturated.
+
+The factor M matters only for small weights. A lane gives one carrier up to LANES spare slots in a cycle, so with a refill of less than LANES the refill condition would hold in every cycle, every deficit would fall by the shortfall each cycle, and the spare slots would go round evenly instead of by weight.
 
 Floor
 ~~~~~
@@ -178,12 +182,12 @@ leave_nonzero    out    CARRIERS x NONZERO_W        nonzero codewords of a leavi
 Structure
 ~~~~~~~~~
 
-kb_sched_lane holds the bitmaps, the pointer and the candidate queue of one carrier and lane. Its search stage finds the first open row of each slot, at or above the pointer and overall, with a parallel-prefix OR over RPL positions and registers both, the take stage picks among the six slots, and it checks the queue head against the window. kb_sched_arb forms the rotation and the deficit order (registered pairwise orders of the carriers) one cycle ahead, works out the floor lanes from the remaining floor and prefix counts of the queue valid bits, grants per lane from the checked heads, and keeps the interval counter, the slot counts and the deficits, updated from the registered grants of the previous cycle, and the remaining floor, updated from the grants of the same cycle. kb_sched registers the window state for the scan and the stamps, registers the reads, carries the sideband for RD_LAT cycles, picks the returned syndrome of the issuing carrier and counts the nonzero bits of a leaving set in two pipelined adder stages.
+kb_sched_lane holds the bitmaps, the pointer and the candidate queue of one carrier and lane. Its search stage finds the first open row of each slot, at or above the pointer and overall, with a parallel-prefix OR over RPL positions and registers both, the take stage picks among the six slots, and it checks the queue head against the window. kb_sched_arb forms the rotation and the deficit order (registered pairwise orders of the carriers) one cycle ahead, works out the floor lanes and the deficit lanes from the remaining floor, the deficit and prefix counts of the queue valid bits, grants per lane from the checked heads, and keeps the interval counter, the slot counts and the deficits, updated from the registered grants of the previous cycle, and the remaining floor, updated from the grants of the same cycle. kb_sched registers the window state for the scan and the stamps, registers the reads, carries the sideband for RD_LAT cycles, picks the returned syndrome of the issuing carrier and counts the nonzero bits of a leaving set in two pipelined adder stages.
 
 Checker
 ~~~~~~~
 
-kb_sched_chk is bound to kb_sched and kb_sched_lane_chk to every kb_sched_lane, and both live in ``kb_sched_chk.sv``. The checkers keep their own record of dirty, in-flight and held codewords, built from the ports and the grant, drop and scan events.
+kb_sched_chk is bound to kb_sched and kb_sched_lane_chk to every kb_sched_lane, and both live in ``kb_sched_chk.sv``. kb_sched_arb_chk (``kb_sched_arb_chk.sv``) is bound to kb_sched_arb and checks the refill rule against its own refill size and deficits. The checkers keep their own record of dirty, in-flight and held codewords, built from the ports and the grant, drop and scan events.
 
 ============================  ===================================================================
 assertion                     property
@@ -212,6 +216,11 @@ a_pointer_moves_past          the pointer moves to the position after the one ta
 a_head_held                   the head is held and not in flight in the checker's model
 a_granted_was_ready           a granted head is ready in the checker's model
 a_set_beats_clear             a set and a clear of one dirty bit in the same cycle leave it set
+a_refill_scale                the refill register holds M W_c, with M formed from the weights of the carriers eligible in the cycle before (kb_sched_arb_chk)
+a_refill_cap                  no refill raises a deficit above CARRIERS M W_c (kb_sched_arb_chk)
+a_deficit_next                every deficit follows the checker's own refill, cap, spare charge and saturation (kb_sched_arb_chk)
+a_deficit_lanes               a carrier is in the deficit group in at most as many lanes as its positive deficit, and never with weight 0 (kb_sched_arb_chk)
+a_deficit_lane_held           a deficit lane holds a candidate and is not a floor lane (kb_sched_arb_chk)
 ============================  ===================================================================
 
 ==========================  ====================================================================
@@ -221,6 +230,8 @@ cov_floor_grant             a slot granted in the floor group of the lane
 cov_spare_grant             a slot granted outside the floor group of the lane, by deficit
 cov_unranked_credit         an active carrier with ready work left unranked for lack of credit
 cov_candidate_dropped       a head dropped at a ranked cycle because its epoch or generation changed
+cov_refill_capped           a refill cut by the cap of CARRIERS refills (kb_sched_arb_chk)
+cov_deficit_grant           a slot granted in the deficit group of the lane (kb_sched_arb_chk)
 ==========================  ====================================================================
 
 Formal
@@ -252,7 +263,10 @@ floor within one interval of joining             a carrier that joins a saturate
 weight 0 gets only the floor under saturation    a weight-0 carrier gets exactly FLOOR slots in every interval
 candidate held across a set leave is dropped     candidates held without credit while their set leaves and returns under a new generation are dropped, never granted
 candidate held across a flush is never granted   candidates held without credit across a flush and relock never reach an engine
-weights within 5%                                at four carriers, each carrier's spare slots (its slots past FLOOR in each interval) over 64 intervals within 5% of 64 (LANES INTERVAL - CARRIERS FLOOR) W_c / sum(W), for weights 1:2:3:4 and 10:255:60:31
+weights within 5%                                at four carriers, each carrier's spare slots (its slots past FLOOR in each interval) over 64 intervals within 5% of 64 (LANES INTERVAL - CARRIERS FLOOR) W_c / sum(W), for weights 1:2:3:4, 10:255:60:31 and 0:255:255:255, where the carrier of weight 0 takes no spare slot
+weights 255:1:2:4, carrier 0 below its floor     carrier 0 keeps work in lanes 0 and 1 only, below its floor in every interval, and the spare slots of carriers 1 to 3 over 64 intervals are within 5% of their own total times W_c / 7, with no deficit at either clamp
+refill cap, carrier 0 light for 32 intervals     weights of 4, carrier 0 with one write report per cycle below its floor for 32 intervals banks no deficit above 4 x 4 x 4 (M is 4 while one saturated carrier alone is eligible), then saturated, and the spare slots of the next 64 intervals are within 5% of the weights
+weights 1:2:3:4, carrier 3 idle for an interval  carrier 3 active without ready work for one interval, then saturated, and the spare slots of the next 64 intervals are within 5% of the weights
 ===============================================  ==========================================================================
 
 Synthesis
