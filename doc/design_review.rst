@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part in it. Each finding below was shown with a concrete failing case, and the architecture was changed to fix it. A second reading of the plan added findings 14 to 17. Findings 18 to 22 come from a review of the later change to the update network, the scheduler pipeline and the memory macros, made after the first build measured one carrier at about 0.7 validated results per cycle and both units short of 400 MHz. Findings 23 to 27 come from a review of the change to the guard, the floor grants, the result queue and the release paths, and finding 28 was found in the built four-carrier design. Findings 29 to 34 come from a review of the design as built after that change: the refill rule of kb_sched, the release turns and result credits of kb_supd and the hold stage of the client buffer. The last column names the test or run that covers each finding, or says that it is not yet written.
+The architecture was reviewed before design work by reviewers who had no part in it. Each finding below was shown with a concrete failing case, and the architecture was changed to fix it. A second reading of the plan added findings 14 to 17. Findings 18 to 22 come from a review of the later change to the update network, the scheduler pipeline and the memory macros, made after the first build measured one carrier at about 0.7 validated results per cycle and both units short of 400 MHz. Findings 23 to 27 come from a review of the change to the guard, the floor grants, the result queue and the release paths, and finding 28 was found in the built four-carrier design. Findings 29 to 34 come from a review of the design as built after that change: the refill rule of kb_sched, the release turns and result credits of kb_supd and the hold stage of the client buffer. Findings 35 to 39 come from a review of the change to the refill rule and the ranking of kb_sched that fixes findings 30 and 31, worked through with the cycle-level model of kb_sched at full size (weights 1, 255, 1 and 255; 255, 1, 2 and 4 with carrier 0 below its floor; 0, 255, 255 and 255; one carrier idle for an interval and then saturated; one carrier with light work and then saturated). The last column names the test or run that covers each finding, or says that it is not yet written.
 
 .. list-table::
    :header-rows: 1
@@ -160,13 +160,13 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - 30
      - Carrier 0 has light work (about 1,000 slots per interval) beside three saturated carriers of equal weight. It takes every refill but spends none, because all its grants are floor grants, and its deficit reaches 32,767 after about 20 intervals. When it becomes saturated it takes all 5,400 spare slots of the next six intervals, and over 64 intervals it gets +28.7% of its share and the others -9.6%.
      - high
-     - Not yet fixed. Cap the refills of a carrier in the floor group at CARRIERS x M x W_c.
-     - Not yet written: a carrier below its floor for 32 intervals, then saturated, with the shares of the next 64 intervals within 5%, and an assertion of the cap.
+     - A refill raises a deficit to at most CARRIERS M W_c and never lowers one. The cap binds only carriers in the floor group, because an eligible carrier has a deficit of zero or less whenever a refill is due. The model of the case gives +0.7% and -0.2% with weights of 255.
+     - make test-sched and test-sched-sharing-mid (refill cap, carrier 0 light for 32 intervals: banked deficit within the cap, shares of the next 64 intervals within 5%), kb_sched_arb_chk assertions a_refill_cap and a_deficit_next, make test-top-sharing-after-light (carrier 0 at 4.0e-3 with skipping on for 34 blocks beside three saturated carriers, all of weight 255, then saturated: banked deficit at most 1,020 and shares of the next 64 intervals within 5%)
    * - 31
      - Weights 255, 1, 2 and 4, carrier 0 below its floor with work in two lanes, carriers 1 to 3 saturated. M is formed with carrier 0's weight, so a refill gives the eligible carriers 7 slots while they spend 14 per cycle, a refill falls due every cycle, and the spare shares of carriers 1 to 3 become 0.208, 0.302 and 0.490 against 0.143, 0.286 and 0.571.
      - medium
-     - Not yet fixed. Form M from the weights of the eligible carriers only.
-     - Not yet written: this case in test-sched with shares within 5% and no deficit at its clamp.
+     - M is formed from the weights of the carriers eligible in the cycle before. The model of the case gives shares within 0.1% at full size.
+     - make test-sched (weights 255:1:2:4, carrier 0 below its floor: shares of carriers 1 to 3 within 5% and no deficit at its clamp), kb_sched_arb_chk assertion a_refill_scale
    * - 32
      - The Ranking section left a carrier unranked below 16 free result credits, while Issue and results and doc/supd.rst keep credit_ok while one credit is left for the current decision, so a model written from Ranking would unrank a carrier that the RTL still grants.
      - medium
@@ -182,3 +182,28 @@ The architecture was reviewed before design work by reviewers who had no part in
      - low
      - The bound is now stated for blocks with no dropped word, and a block whose last word is dropped is counted in the cycle after that word reached the buffer.
      - Not yet written: BLOCKS read in make test-top-bp-limit.
+   * - 35
+     - Weights 1, 255, 1 and 255 under saturation. A carrier at the head of the deficit order takes every lane in which it has a head for the three cycles before its spare slots reach its deficit and the fourth before the ranking sees them, so a weight-1 carrier whose deficit reaches the top takes about 64 slots against refills of 1. Its 675 spare slots of 64 intervals come in about ten such bursts, and the count lands on 640 or 704 (-5.2% or +4.3%) by the phase of the bursts. The same bursts put a weight-10 carrier at the middle size anywhere from -11% to +0.1% of its share with the phase of the measurement.
+     - medium
+     - A carrier outside the floor group ranks first, in the deficit group, only in as many lanes as its positive deficit, and the deficit order ranks by the deficit plus the carrier's refill, so a small weight whose deficit sits near zero does not rank above heavier carriers while they wait for the refill. The model gives -3.4% for both weight-1 carriers at full size, and the weight-10 carrier of the middle size stays within 4.4% at every measurement phase tried.
+     - make test-top-sharing-weights-1-255, make test-sched-sharing-mid (weights 10:255:60:31 at the middle size), kb_sched_arb_chk assertions a_deficit_lanes and a_deficit_lane_held, cover point cov_deficit_grant
+   * - 36
+     - Claimed: refills only to carriers past their floor would remove the banking of finding 30 without a cap. With M formed from the eligible weights, the carrier that crosses its floor first in the crossing cycles is eligible alone, and a weight-1 carrier then takes refills of 16 or 32 that the others never see. With weights 1, 255, 1 and 255 the weight-1 carriers get 908 and 782 spare slots against 675 (+34.5% and +15.9%), and 847 and 683 (+25.5% and +1.2%) when a refill also waits for a spare grant.
+     - none as built
+     - Not built. Carriers in the floor group keep their refills, under the cap of finding 30.
+     - make test-top-sharing-weights-1-255
+   * - 37
+     - Weights 255, 1, 2 and 4, carrier 0 below its floor with work in two lanes for 32 intervals, then saturated. In the crossing cycles in which the weight-1 carrier alone is eligible M is 16, so the cap of carrier 0 is 4 x 16 x 255 = 16,320 and carrier 0 banks all of it. Once saturated it takes about three intervals of spare slots, and over the next 64 intervals the weight-1 carrier gets -5.1% and the others -3.9% and -3.8% of their shares at full size (-65% to -80% at the middle size, where an interval has 320 spare slots).
+     - medium
+     - Not yet fixed. The cap follows M of each refill, so a heavy carrier below its floor beside light eligible carriers can bank up to 64 W_c. A cap formed with the M of all backlogged carriers bounds the bank at 1,020, but in the model at the middle size it gives the weight-1, 2 and 4 carriers +65% to +111% under plain saturation.
+     - Not yet written as a test. The model figures come from the cycle-level model of kb_sched.
+   * - 38
+     - Weights 0, 255, 255 and 255. The weight-0 carrier crosses its floor first and is eligible alone, with a deficit of zero or less that no refill raises, so a refill falls due in every cycle of the crossing until the others cross, and every weighted carrier in the floor group takes one each cycle.
+     - none as built
+     - No change. The three weighted carriers bank the same number of refills of the same size, up to the cap of finding 30, so their shares stay equal (within 0.1% in the model), and the weight-0 carrier receives no spare slot.
+     - make test-sched (weights 0:255:255:255 at the middle and full size, no spare slot to carrier 0, the others within 5%), make test-top-sharing-extreme
+   * - 39
+     - One carrier active without ready work for an interval, then saturated again. While idle it is not backlogged, takes no refill and keeps its deficit, and the others share its spare slots.
+     - none as built
+     - No change. The carried deficits settle within a few refills. Over the next 64 intervals the model gives weights 1, 2, 3 and 4 within 5%, and a weight-1 carrier beside weights of 255 within -7.4% to +2.2% depending on which carrier was idle, the spread that the refills of 1 leave at 675 slots.
+     - make test-sched (weights 1:2:3:4, carrier 3 idle for an interval: shares of the next 64 intervals within 5%)
