@@ -35,10 +35,13 @@ module kb_sched_arb #(
 
   localparam WEIGHT_W = `KB_WEIGHT_W;
   localparam CYCLE_W = $clog2(INTERVAL);
-  localparam KEY_W = DEFICIT_W + 1;
+  localparam KEY_W = DEFICIT_W + 2;
   localparam SUM_W = DEFICIT_W + 2;
   localparam MAX_SHIFT = $clog2(LANES);
   localparam SHIFT_W = $clog2(MAX_SHIFT + 1);
+
+  // a refill raises a deficit to at most this many refills
+  localparam [SUM_W-1:0] CAP_REFILLS = CARRIERS[SUM_W-1:0];
 
   localparam integer INTERVAL_END_VALUE = INTERVAL - 1;
   localparam integer INTERVAL_LAST_VALUE = INTERVAL - 2;
@@ -88,6 +91,8 @@ module kb_sched_arb #(
   reg  [          CARRIERS-1:0] backlog_reg;
   reg  [          CARRIERS-1:0] eligible_reg;
   reg  [    CARRIERS*SUM_W-1:0] refill_reg;
+  reg  [    CARRIERS*SUM_W-1:0] cap_reg;
+  reg  [    CARRIERS*SUM_W-1:0] cap_margin_reg;
   reg  [    CARRIERS*LANES-1:0] grant_reg;
 
   wire [          CARRIERS-1:0] spent;
@@ -101,13 +106,17 @@ module kb_sched_arb #(
     for (c = 0; c < CARRIERS; c = c + 1) begin : g_key
       wire [DEFICIT_W-1:0] deficit = deficit_reg[c*DEFICIT_W+:DEFICIT_W];
 
+      // the deficit with the refill of this cycle added, so that a carrier
+      // with a small weight whose deficit sits near zero does not rank above
+      // heavier carriers for whole cycles while every deficit waits for the
+      // refill
+      wire [DEFICIT_W:0] ahead = {deficit[DEFICIT_W-1], deficit} + refill_reg[c*SUM_W+:DEFICIT_W+1];
+
       assign spent[c] = ~|remaining_reg[c*COUNT_W+:COUNT_W];
       assign nonpositive[c] = deficit[DEFICIT_W-1] | ~|deficit;
 
-      // weight 0 sorts below every weighted carrier, then the deficit as offset binary
-      assign key[c*KEY_W+:KEY_W] = {
-        |weight[c*WEIGHT_W+:WEIGHT_W], ~deficit[DEFICIT_W-1], deficit[DEFICIT_W-2:0]
-      };
+      // weight 0 sorts below every weighted carrier, then the deficit ahead as offset binary
+      assign key[c*KEY_W+:KEY_W] = {|weight[c*WEIGHT_W+:WEIGHT_W], ~ahead[DEFICIT_W], ahead[DEFICIT_W-1:0]};
     end
   endgenerate
 
@@ -141,9 +150,9 @@ module kb_sched_arb #(
   endgenerate
 
   // Refill of the deficits, formed one cycle ahead. Carriers that have met
-  // their floor decide when a refill is due, and every carrier with work
-  // takes it, so a carrier that meets its floor late in an interval misses
-  // no refill.
+  // their floor decide when a refill is due and set its size, and every
+  // carrier with work takes it, so a carrier that meets its floor late in an
+  // interval misses no refill.
   reg [CARRIERS-1:0] backlog;
   reg [CARRIERS-1:0] eligible;
   reg [WEIGHT_W+1:0] weight_sum;
@@ -151,16 +160,16 @@ module kb_sched_arb #(
   integer summand;
   integer shift;
 
-  // A refill adds the weights times the smallest power of two that makes it
-  // at least one cycle of slots. A smaller refill would let every deficit
-  // fall by the shortfall each cycle, and the spare slots would go round
-  // evenly instead of by weight.
+  // A refill adds the weights times the smallest power of two that makes the
+  // eligible carriers' share at least one cycle of slots. A smaller refill
+  // would let every deficit fall by the shortfall each cycle, and the spare
+  // slots would go round evenly instead of by weight.
   always @(*) begin
     weight_sum = {(WEIGHT_W + 2) {1'b0}};
     for (summand = 0; summand < CARRIERS; summand = summand + 1) begin
       backlog[summand]  = ranked[summand] & (|work[summand*LANES+:LANES]);
       eligible[summand] = backlog[summand] & spent[summand];
-      if (backlog[summand]) begin
+      if (eligible[summand]) begin
         weight_sum = weight_sum + {2'b00, weight[summand*WEIGHT_W+:WEIGHT_W]};
       end
     end
@@ -188,21 +197,41 @@ module kb_sched_arb #(
     end
   end
 
+  // refill size, the cap a refill may raise a deficit to, and the cap less
+  // one refill
   generate
     for (c = 0; c < CARRIERS; c = c + 1) begin : g_refill
+      wire [SUM_W-1:0] refill = {{(SUM_W - WEIGHT_W) {1'b0}}, weight[c*WEIGHT_W+:WEIGHT_W]} << refill_shift;
+
       always @(posedge clk) begin
-        refill_reg[c*SUM_W+:SUM_W] <= ({{(SUM_W - WEIGHT_W) {1'b0}}, weight[c*WEIGHT_W+:WEIGHT_W]} << refill_shift);
+        if (!rst_n) begin
+          refill_reg[c*SUM_W+:SUM_W]     <= {SUM_W{1'b0}};
+          cap_reg[c*SUM_W+:SUM_W]        <= {SUM_W{1'b0}};
+          cap_margin_reg[c*SUM_W+:SUM_W] <= {SUM_W{1'b0}};
+        end else begin
+          refill_reg[c*SUM_W+:SUM_W]     <= refill;
+          cap_reg[c*SUM_W+:SUM_W]        <= CAP_REFILLS * refill;
+          cap_margin_reg[c*SUM_W+:SUM_W] <= (CAP_REFILLS - 1) * refill;
+        end
       end
     end
   endgenerate
 
   // A carrier ranks in the floor group only in its first lanes with a held
   // candidate, as many as its floor has left, so that no floor grant passes
-  // the floor. The prefix counts come from registers only.
+  // the floor. Outside it, a weighted carrier ranks in the deficit group in
+  // its first lanes with a candidate, as many as its positive deficit, so
+  // that a small weight takes a few lanes per cycle instead of all of them
+  // for the cycles its deficit lags. The prefix counts come from registers
+  // only.
+  wire [CARRIERS*LANES-1:0] deficit_lane;
+
   generate
     for (c = 0; c < CARRIERS; c = c + 1) begin : g_floor_lane
       wire [COUNT_W-1:0] remaining = remaining_reg[c*COUNT_W+:COUNT_W];
       wire whole_lanes = remaining >= LANE_COUNT;
+      wire [DEFICIT_W-1:0] deficit = deficit_reg[c*DEFICIT_W+:DEFICIT_W];
+      wire owed = (|weight[c*WEIGHT_W+:WEIGHT_W]) & ~deficit[DEFICIT_W-1];
 
       for (l = 0; l < LANES; l = l + 1) begin : g_lane
         reg [USED_W-1:0] earlier;
@@ -217,25 +246,34 @@ module kb_sched_arb #(
 
         assign floor_lane[c*LANES+l] = head_valid[c*LANES+l]
             & (whole_lanes | ({{(COUNT_W - USED_W) {1'b0}}, earlier} < remaining));
+        assign deficit_lane[c*LANES+l] = head_valid[c*LANES+l] & ~floor_lane[c*LANES+l] & owed
+            & ({{(DEFICIT_W - USED_W) {1'b0}}, earlier} < deficit);
       end
     end
   endgenerate
 
   // each lane takes the highest-ranked carrier with a checked candidate in it:
-  // floor lanes in rotation first, then the others by weight and deficit
+  // floor lanes in rotation first, then deficit lanes and then the others,
+  // each by weight and deficit
   generate
     for (l = 0; l < LANES; l = l + 1) begin : g_lane
       for (c = 0; c < CARRIERS; c = c + 1) begin : g_carrier
+        wire self_floor = floor_lane[c*LANES+l];
+        wire self_deficit = deficit_lane[c*LANES+l];
         reg passed;
         integer rival;
 
         always @(*) begin
           passed = 1'b0;
           for (rival = 0; rival < CARRIERS; rival = rival + 1) begin
-            if (head_ok[rival*LANES+l] && ranked[rival]
-                && (floor_lane[rival*LANES+l] ? (!floor_lane[c*LANES+l] || rotation_reg[rival*CARRIERS+c])
-                    : (!floor_lane[c*LANES+l] && heavier_reg[rival*CARRIERS+c]))) begin
-              passed = 1'b1;
+            if (head_ok[rival*LANES+l] && ranked[rival]) begin
+              if (floor_lane[rival*LANES+l]) begin
+                passed = passed | !self_floor | rotation_reg[rival*CARRIERS+c];
+              end else if (deficit_lane[rival*LANES+l]) begin
+                passed = passed | (!self_floor && (!self_deficit || heavier_reg[rival*CARRIERS+c]));
+              end else begin
+                passed = passed | (!self_floor && !self_deficit && heavier_reg[rival*CARRIERS+c]);
+              end
             end
           end
         end
@@ -277,9 +315,19 @@ module kb_sched_arb #(
       // every slot outside a floor lane is spare
       wire [USED_W-1:0] spare_count = issued - floor_used_reg[c*USED_W+:USED_W];
 
-      wire [SUM_W-1:0] refill = (replenish & backlog_reg[c]) ? refill_reg[c*SUM_W+:SUM_W] : {SUM_W{1'b0}};
-      wire [SUM_W-1:0] sum = {{2{deficit[DEFICIT_W-1]}}, deficit} + refill
-          - {{(SUM_W - USED_W) {1'b0}}, spare_reg[c*USED_W+:USED_W]};
+      // The refill is cut so that it raises the deficit to at most the cap
+      // and never lowers it. The three sums and the comparisons run side by
+      // side to keep the adder chain short.
+      wire signed [SUM_W-1:0] base = {{2{deficit[DEFICIT_W-1]}}, deficit};
+      wire [SUM_W-1:0] spare = {{(SUM_W - USED_W) {1'b0}}, spare_reg[c*USED_W+:USED_W]};
+      wire [SUM_W-1:0] cap = cap_reg[c*SUM_W+:SUM_W];
+      wire refill_due = replenish & backlog_reg[c];
+      wire at_cap = base >= $signed(cap);
+      wire past_margin = base > $signed(cap_margin_reg[c*SUM_W+:SUM_W]);
+      wire [SUM_W-1:0] sum_refill = base + refill_reg[c*SUM_W+:SUM_W] - spare;
+      wire [SUM_W-1:0] sum_capped = cap - spare;
+      wire [SUM_W-1:0] sum_plain = base - spare;
+      wire [SUM_W-1:0] sum = (!refill_due || at_cap) ? sum_plain : (past_margin ? sum_capped : sum_refill);
       wire underflow = sum[SUM_W-1] & ~(&sum[SUM_W-2:DEFICIT_W-1]);
       wire overflow = ~sum[SUM_W-1] & (|sum[SUM_W-2:DEFICIT_W-1]);
       wire [DEFICIT_W-1:0] deficit_next = underflow ? DEFICIT_MIN[DEFICIT_W-1:0]

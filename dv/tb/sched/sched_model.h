@@ -195,8 +195,25 @@ class SchedModel {
     return earlier < remaining_[c];
   }
 
+  // Lanes in which a carrier outside the floor group ranks in the deficit
+  // group: with a nonzero weight and a positive deficit D, its first D lanes
+  // with a held candidate.
+  bool deficit_lane(const SchedInputs& in, int c, int l) const {
+    if (queue_[c][l].empty() || floor_lane(c, l) || in.weight[c] == 0 || deficit_[c] <= 0) return false;
+    int earlier = 0;
+    for (int lane = 0; lane < l; ++lane) earlier += !queue_[c][lane].empty();
+    return earlier < deficit_[c];
+  }
+
+  // 2 for the floor group of the lane, 1 for the deficit group, 0 for the rest
+  int group(const SchedInputs& in, int c, int l) const {
+    if (floor_lane(c, l)) return 2;
+    return deficit_lane(in, c, l) ? 1 : 0;
+  }
+
   // pairwise orders formed in this cycle for the next: the rotation of the
-  // floor group, and weight then deficit for the others
+  // floor group, and for the others weight, then the deficit with the refill
+  // formed in the previous cycle added
   void order(const SchedInputs& in, std::vector<std::vector<uint8_t>>& rotation,
              std::vector<std::vector<uint8_t>>& heavier) const {
     int C = k_.carriers;
@@ -210,8 +227,8 @@ class SchedModel {
         bool wa = in.weight[a] != 0, wb = in.weight[b] != 0;
         if (wa != wb)
           heavier[a][b] = wa;
-        else if (deficit_[a] != deficit_[b])
-          heavier[a][b] = deficit_[a] > deficit_[b];
+        else if (deficit_[a] + refill_[a] != deficit_[b] + refill_[b])
+          heavier[a][b] = deficit_[a] + refill_[a] > deficit_[b] + refill_[b];
         else
           heavier[a][b] = a < b;
       }
@@ -219,10 +236,10 @@ class SchedModel {
   }
 
   // carrier a ranks above carrier b in lane l
-  bool beats(int a, int b, int l) const {
-    bool fa = floor_lane(a, l), fb = floor_lane(b, l);
-    if (fa != fb) return fa;
-    return fa ? rotation_[a][b] : heavier_[a][b];
+  bool beats(const SchedInputs& in, int a, int b, int l) const {
+    int ga = group(in, a, l), gb = group(in, b, l);
+    if (ga != gb) return ga > gb;
+    return ga == 2 ? rotation_[a][b] : heavier_[a][b];
   }
 
   // grants of the cycle from the state at its start; write reports and
@@ -240,7 +257,7 @@ class SchedModel {
         if (!ranked(in, c) || !head_ok(in, c, l)) continue;
         bool passed = false;
         for (int o = 0; o < C; ++o)
-          if (o != c && ranked(in, o) && head_ok(in, o, l) && beats(o, c, l)) passed = true;
+          if (o != c && ranked(in, o) && head_ok(in, o, l) && beats(in, o, c, l)) passed = true;
         if (passed) continue;
         const Candidate& head = queue_[c][l].front();
         d.carrier[l] = c;
@@ -267,8 +284,8 @@ class SchedModel {
     // ranking for the next cycle
     std::vector<std::vector<uint8_t>> rotation, heavier;
     order(in, rotation, heavier);
-    // carriers past their floor decide when a refill is due, and every
-    // carrier with work takes it
+    // carriers past their floor decide when a refill is due and set its
+    // size, and every carrier with work takes it
     std::vector<uint8_t> backlog(C, 0), eligible(C, 0);
     int weight_sum = 0;
     for (int c = 0; c < C; ++c) {
@@ -276,7 +293,7 @@ class SchedModel {
       for (int l = 0; l < L; ++l) has_work = has_work || work(in, c, l);
       backlog[c] = ranked(in, c) && has_work;
       eligible[c] = backlog[c] && remaining_[c] == 0;
-      if (backlog[c]) weight_sum += in.weight[c];
+      if (eligible[c]) weight_sum += in.weight[c];
     }
     int scale = 1;
     while (weight_sum > 0 && weight_sum * scale < L) scale *= 2;
@@ -295,7 +312,10 @@ class SchedModel {
     d.interval_slots.assign(C, 0);
     d.interval_active.assign(C, 0);
     for (int c = 0; c < C; ++c) {
-      int next = deficit_[c] - spare_[c] + ((replenish && backlog_[c]) ? refill_[c] : 0);
+      // a refill raises a deficit to at most CARRIERS refills and never lowers it
+      int refill = 0;
+      if (replenish && backlog_[c]) refill = std::max(0, std::min(refill_[c], C * refill_[c] - deficit_[c]));
+      int next = deficit_[c] - spare_[c] + refill;
       deficit_[c] = active(in, c) ? std::min(std::max(next, k_.deficit_min), -k_.deficit_min - 1) : 0;
       spare_[c] = issued[c] - floor_used_[c];
       floor_used_[c] = floor_used[c];
