@@ -890,7 +890,7 @@ int main(int argc, char** argv) {
   // sharing of spare slots by weight over 64 intervals
 sharing:
   if (kCarriers == 4) {
-    int sets[2][4] = {{1, 2, 3, 4}, {10, 255, 60, 31}};
+    int sets[3][4] = {{1, 2, 3, 4}, {10, 255, 60, 31}, {0, 255, 255, 255}};
     for (auto& weights : sets) {
       std::string name = "weights " + std::to_string(weights[0]) + ":" + std::to_string(weights[1]) +
                          ":" + std::to_string(weights[2]) + ":" + std::to_string(weights[3]) +
@@ -923,14 +923,169 @@ sharing:
         long taken = 0;
         for (int slots : bench.completed(c)) taken += slots - kFloor;
         double expected = 64.0 * spare * weights[c] / sum;
-        double error = (taken - expected) / expected;
-        ok = ok && std::fabs(error) <= 0.05 && bench.completed(c).size() == 64;
         char part[64];
-        std::snprintf(part, sizeof part, "%s%+.2f%%", c ? " " : "", 100.0 * error);
+        if (weights[c] == 0) {
+          // weight 0 takes no spare slot while weighted carriers are saturated
+          ok = ok && taken == 0 && bench.completed(c).size() == 64;
+          std::snprintf(part, sizeof part, "%s%ld", c ? " " : "", taken);
+        } else {
+          double error = (taken - expected) / expected;
+          ok = ok && std::fabs(error) <= 0.05 && bench.completed(c).size() == 64;
+          std::snprintf(part, sizeof part, "%s%+.2f%%", c ? " " : "", 100.0 * error);
+        }
         note += part;
       }
       note += ")";
       report(name, ok, note);
+    }
+  }
+
+  // Refill cases at four carriers. Carrier 0 keeps work below its floor
+  // through write reports aimed at it while the others are saturated.
+  if (kCarriers == 4) {
+    std::mt19937 aim(seed + 11);
+    auto selected = [&](const std::string& name) {
+      return (only.empty() || name.find(only) != std::string::npos) &&
+             (skip.empty() || name.find(skip) == std::string::npos);
+    };
+    // one nonzero write report per listed lane and cycle, at a random row of an active set
+    auto light_reports = [&](SchedInputs& in, int c, const std::vector<int>& lanes) {
+      for (int l = 0; l < kLanes; ++l) in.wr_valid[c][l] = 0;
+      for (int l : lanes) {
+        int addr;
+        do {
+          addr = kRpl + static_cast<int>(aim() % (5 * kRpl));
+        } while (kLanes * (addr % kRpl) + l >= kRows);
+        in.wr_valid[c][l] = 1;
+        in.wr_addr[c][l] = addr;
+        in.wr_nonzero[c][l] = 1;
+      }
+    };
+    // spare slots of the listed carriers over the completed intervals, against
+    // their weights and the spare slots they took together
+    auto shares = [&](Bench& bench, const std::vector<int>& carriers, const std::vector<int>& weights,
+                      std::string& note) {
+      long pool = 0;
+      int sum = 0;
+      std::vector<long> taken(kCarriers, 0);
+      for (int c : carriers) {
+        for (int slots : bench.completed(c)) taken[c] += slots - kFloor;
+        pool += taken[c];
+        sum += weights[c];
+      }
+      bool ok = true;
+      note = "(";
+      for (int c : carriers) {
+        double expected = static_cast<double>(pool) * weights[c] / sum;
+        double error = (taken[c] - expected) / expected;
+        ok = ok && std::fabs(error) <= 0.05;
+        char part[64];
+        std::snprintf(part, sizeof part, "%s%+.2f%%", c == carriers.front() ? "" : " ", 100.0 * error);
+        note += part;
+      }
+      note += ")";
+      return ok;
+    };
+    Profile profile;
+    profile.saturate = true;
+    profile.leaves = false;
+    profile.wr_pct = 0;
+    profile.latency_min = 2;
+    profile.latency_max = full ? 12 : 5;
+
+    // A weight-255 carrier below its floor with work in two lanes must not
+    // set M for the saturated carriers of weights 1, 2 and 4.
+    std::string name = "weights 255:1:2:4, carrier 0 below its floor";
+    if (selected(name)) {
+      Bench bench(seed + 21, config);
+      bench.set_release(profile);
+      std::vector<int> weights = {255, 1, 2, 4};
+      for (int c = 0; c < kCarriers; ++c) {
+        bench.bring_up(c, c != 0, weights[c]);
+        bench.fill_window(c);
+      }
+      int low = 0;
+      int high = 0;
+      bench.set_traffic_hook([&](uint64_t, SchedInputs& in) {
+        light_reports(in, 0, {0, 1});
+        for (int c = 0; c < kCarriers; ++c) {
+          low = std::min(low, bench.model().deficit(c));
+          high = std::max(high, bench.model().deficit(c));
+        }
+      });
+      bench.run(kInterval, profile);
+      bench.clear_counts();
+      bench.run(64 * kInterval, profile);
+      std::string note;
+      bool ok = shares(bench, {1, 2, 3}, weights, note);
+      int most = 0;
+      for (int slots : bench.completed(0)) most = std::max(most, slots);
+      ok = ok && bench.errors() == 0 && bench.completed(0).size() == 64 && most < kFloor;
+      ok = ok && low > kDeficitMin && high < -kDeficitMin - 1;
+      report(name + " within 5%", ok,
+             note + " carrier 0 at most " + std::to_string(most) + ", deficits " + std::to_string(low) +
+                 " to " + std::to_string(high));
+    }
+
+    // A carrier with light work below its floor for 32 intervals banks at
+    // most CARRIERS M W_c of refills, and once saturated the spare slots of
+    // the next 64 intervals still follow the weights.
+    name = "refill cap, carrier 0 light for 32 intervals";
+    if (selected(name)) {
+      Bench bench(seed + 22, config);
+      bench.set_release(profile);
+      std::vector<int> weights = {4, 4, 4, 4};
+      for (int c = 0; c < kCarriers; ++c) {
+        bench.bring_up(c, c != 0, weights[c]);
+        bench.fill_window(c);
+      }
+      bool light = true;
+      int banked = 0;
+      bench.set_traffic_hook([&](uint64_t, SchedInputs& in) {
+        if (light) {
+          light_reports(in, 0, {static_cast<int>(aim() % kLanes)});
+          banked = std::max(banked, bench.model().deficit(0));
+        }
+      });
+      bench.run(32 * kInterval, profile);
+      int most = 0;
+      for (int slots : bench.completed(0)) most = std::max(most, slots);
+      light = false;
+      bench.bring_up(0, true, weights[0]);
+      bench.run(kInterval, profile);
+      bench.clear_counts();
+      bench.run(64 * kInterval, profile);
+      std::string note;
+      bool ok = shares(bench, {0, 1, 2, 3}, weights, note);
+      // M is 2 for the three saturated carriers of weight 4, and 4 in the
+      // cycles where one of them alone has met its floor
+      int cap = kCarriers * 4 * weights[0];
+      ok = ok && bench.errors() == 0 && bench.completed(0).size() == 64 && most < kFloor && banked <= cap;
+      report(name + " within 5%", ok,
+             note + " light at most " + std::to_string(most) + " slots, banked " + std::to_string(banked) +
+                 " of " + std::to_string(cap));
+    }
+
+    // Carrier 3 is active without work for one interval and then saturated.
+    name = "weights 1:2:3:4, carrier 3 idle for an interval";
+    if (selected(name)) {
+      Bench bench(seed + 23, config);
+      bench.set_release(profile);
+      std::vector<int> weights = {1, 2, 3, 4};
+      for (int c = 0; c < kCarriers; ++c) {
+        bench.bring_up(c, true, weights[c]);
+        bench.fill_window(c);
+      }
+      bench.run(4 * kInterval, profile);
+      bench.bring_up(3, false, weights[3]);
+      bench.run(kInterval, profile);
+      bench.bring_up(3, true, weights[3]);
+      bench.clear_counts();
+      bench.run(64 * kInterval, profile);
+      std::string note;
+      bool ok = shares(bench, {0, 1, 2, 3}, weights, note);
+      ok = ok && bench.errors() == 0 && bench.completed(3).size() == 64;
+      report(name + " within 5%", ok, note);
     }
   }
 
