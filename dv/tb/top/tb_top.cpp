@@ -1580,6 +1580,17 @@ void run_isolation(VerilatedContext* context, Results& r, Aggressors kind) {
   check_protocol(b, r);
 }
 
+// deficits of kb_sched, one 16-bit signed value per carrier
+std::array<int, kCarriers> read_deficits(Bench& b, Results& r) {
+  std::array<int, kCarriers> out{};
+  std::string missing;
+  Signal deficits(std::string(b.top()->name()) + ".kb_top.u_sched.u_arb.deficit_reg", &missing);
+  if (!r.check(missing.empty(), "deficits of kb_sched readable (%s)", missing.c_str())) return out;
+  uint64_t bits = deficits.read()[0];
+  for (int c = 0; c < kCarriers; ++c) out[c] = int(int16_t(uint16_t(bits >> (16 * c))));
+  return out;
+}
+
 // spare slots under saturation against the programmed weights
 void run_sharing(VerilatedContext* context, Results& r, const std::array<uint32_t, kCarriers>& w,
                  uint64_t seed) {
@@ -1593,6 +1604,38 @@ void run_sharing(VerilatedContext* context, Results& r, const std::array<uint32_
   }
   std::unique_ptr<PoolProbe> pool = attach_pool(b, r);
   if (!pool) return;
+  // spare slots of each carrier, and those taken in a lane where no other ranked carrier had a
+  // head that passed the check
+  std::string missing;
+  std::string arb = std::string(b.top()->name()) + ".kb_top.u_sched.u_arb.";
+  Signal grant(arb + "grant", &missing);
+  Signal floor_lane(arb + "floor_lane", &missing);
+  Signal head_ok(arb + "head_ok", &missing);
+  Signal ranked(arb + "ranked", &missing);
+  if (!r.check(missing.empty(), "ranking of kb_sched readable (%s)", missing.c_str())) return;
+  std::array<uint64_t, kCarriers> spare_seen{};
+  std::array<uint64_t, kCarriers> spare_alone{};
+  uint64_t count_from = kNever;
+  uint64_t count_to = kNever;
+  b.probes.push_back([&](uint64_t cycle) {
+    if (cycle < count_from || cycle >= count_to) return;
+    uint64_t granted = grant.read()[0];
+    uint64_t floors = floor_lane.read()[0];
+    uint64_t offered = head_ok.read()[0];
+    uint64_t ranks = ranked.read()[0];
+    for (int c = 0; c < kCarriers; ++c) {
+      for (int l = 0; l < kLanes; ++l) {
+        int index = c * kLanes + l;
+        if (!((granted >> index) & 1) || ((floors >> index) & 1)) continue;
+        ++spare_seen[c];
+        bool rival = false;
+        for (int o = 0; o < kCarriers; ++o) {
+          if (o != c && ((ranks >> o) & 1) && ((offered >> (o * kLanes + l)) & 1)) rival = true;
+        }
+        if (!rival) ++spare_alone[c];
+      }
+    }
+  });
   reset_and_identify(b, r);
   for (int c = 0; c < kCarriers; ++c) b.write(KB_CARRIER_REG(c, KB_REG_WEIGHT), w[c]);
   const uint32_t saturated = KB_RX_CFG_ENABLE | KB_RX_CFG_SKIP_OFF;
@@ -1609,10 +1652,12 @@ void run_sharing(VerilatedContext* context, Results& r, const std::array<uint32_
   b.run(7 * kb::kPaceLong);
 
   uint64_t from = pool->next_start(b.cycle() + 8);
+  uint64_t to = from + kSharedIntervals * kInterval;
+  count_from = from;
+  count_to = to;
   snapshot_at(b, from);
   std::array<uint64_t, kCarriers> before;
   for (int c = 0; c < kCarriers; ++c) before[c] = read_slots(b, c);
-  uint64_t to = from + kSharedIntervals * kInterval;
   snapshot_at(b, to);
   std::array<uint64_t, kCarriers> after;
   for (int c = 0; c < kCarriers; ++c) after[c] = read_slots(b, c);
@@ -1667,6 +1712,15 @@ void run_sharing(VerilatedContext* context, Results& r, const std::array<uint32_
   }
   r.note("slots used in 64 intervals: %llu of %llu", (unsigned long long)total,
          (unsigned long long)(kSharedIntervals * kInterval * kLanes));
+  std::array<int, kCarriers> deficits = read_deficits(b, r);
+  r.note("deficits at the last snapshot %d %d %d %d", deficits[0], deficits[1], deficits[2],
+         deficits[3]);
+  for (int c = 0; c < kCarriers; ++c) {
+    r.note("carrier %d: %llu spare grants between the snapshots, %llu of them in a lane without "
+           "another ranked carrier's checked head",
+           c, (unsigned long long)spare_seen[c], (unsigned long long)spare_alone[c]);
+  }
+  b.probes.pop_back();
   check_floor_rule(r, *pool, to, "saturated");
   check_protocol(b, r);
 }
@@ -2572,6 +2626,88 @@ Apply poll_pending(Bench& b, int c, uint32_t mask, uint64_t budget) {
     a.last_pending = b.cycle();
   }
   return a;
+}
+
+// Carrier 0 keeps light work below its floor (the target rate with skipping on) beside three
+// saturated carriers of the same weight, then becomes saturated itself. The refills it banked
+// below its floor are capped at four, so the spare slots of the next 64 intervals still follow
+// the weights.
+void test_sharing_after_light(VerilatedContext* context, Results& r) {
+  const uint64_t seed = 1901;
+  const std::array<uint32_t, kCarriers> w = {255, 255, 255, 255};
+  const uint64_t light = 34;
+  ImpairConfig impair;
+  impair.ber = kTargetBer;
+  impair.seed = seed;
+  const uint64_t lock = predicted_lock(impair);
+  if (!r.check(lock != kNever, "carrier 0: lock predicted at block %llu",
+               (unsigned long long)lock)) {
+    return;
+  }
+  impair.error_last = lock + kPriming + light;
+  const uint64_t span = lock + kPriming + light + kSharedIntervals + 12;
+  Bench b(context, &r, seed, span * kb::kPaceLong + kDelay + 12000);
+  loop_carrier(b, 0, impair, seed);
+  b.sink[0].configure(SinkConfig(), seed + 2);
+  for (int c = 1; c < kCarriers; ++c) {
+    ImpairConfig clean;
+    clean.seed = seed + c;
+    clean.offset = 97 * c;
+    b.line[c].reset(new CodedSource(clean, seed + c, 0, nullptr));
+    b.sink[c].configure(client_sink(), seed + 20 + c);
+  }
+  std::unique_ptr<PoolProbe> pool = attach_pool(b, r);
+  if (!pool) return;
+  reset_and_identify(b, r);
+  for (int c = 0; c < kCarriers; ++c) b.write(KB_CARRIER_REG(c, KB_REG_WEIGHT), w[c]);
+  const uint32_t saturated = KB_RX_CFG_ENABLE | KB_RX_CFG_SKIP_OFF;
+  const std::array<uint32_t, kCarriers> rx_cfg = {KB_RX_CFG_ENABLE, saturated, saturated,
+                                                   saturated};
+  if (!bring_up(b, rx_cfg, 0x1)) return;
+  set_skip(pool.get(), rx_cfg);
+
+  // light work until the errors stop, then skipping off on carrier 0
+  const uint64_t quiet = (lock + kPriming + light) * kb::kPaceLong;
+  if (!b.run_until([&] { return b.cycle() >= quiet; }, quiet + kDelay, "end of the light work")) {
+    return;
+  }
+  std::array<int, kCarriers> banked = read_deficits(b, r);
+  uint64_t light_most = 0;
+  uint64_t light_intervals = 0;
+  for (const IntervalRecord& i : pool->intervals) {
+    if (!i.complete || !(i.active & 1) || i.start < 8 * kb::kPaceLong) continue;
+    ++light_intervals;
+    light_most = std::max(light_most, i.slots[0]);
+  }
+  r.check(light_intervals >= 20 && light_most < kFloor,
+          "carrier 0 below its floor in all of %llu intervals of light work (at most %llu slots)",
+          (unsigned long long)light_intervals, (unsigned long long)light_most);
+  // M is 1 for weights of 255, so a refill raises no deficit above 4 x 255
+  r.check(banked[0] <= 4 * int(w[0]),
+          "carrier 0 banked a deficit of %d at the end of the light work, cap %d", banked[0],
+          4 * int(w[0]));
+  b.write(KB_CARRIER_REG(0, KB_REG_RX_CFG), saturated);
+  pool->skip[0] = Skip::kUnknown;
+  Apply on = poll_pending(b, 0, KB_PENDING_RX_CFG, 2 * kb::kPaceLong);
+  pool->skip[0] = Skip::kOff;
+  r.check(on.pending && on.cleared != kNever, "carrier 0: skipping off applied at cycle %llu",
+          (unsigned long long)on.cleared);
+  b.run(2 * kInterval);
+
+  const uint64_t from = pool->next_start(b.cycle() + 8);
+  snapshot_at(b, from);
+  std::array<uint64_t, kCarriers> before;
+  for (int c = 0; c < kCarriers; ++c) before[c] = read_slots(b, c);
+  const uint64_t to = from + kSharedIntervals * kInterval;
+  snapshot_at(b, to);
+  std::array<uint64_t, kCarriers> shares;
+  for (int c = 0; c < kCarriers; ++c) shares[c] = read_slots(b, c) - before[c];
+  check_shares(r, shares, kSharedIntervals, w, "after the light work");
+  std::array<int, kCarriers> end = read_deficits(b, r);
+  r.note("deficits at the end of the light work %d %d %d %d, at the last snapshot %d %d %d %d",
+         banked[0], banked[1], banked[2], banked[3], end[0], end[1], end[2], end[3]);
+  check_floor_rule(r, *pool, to, "after the light work");
+  check_protocol(b, r);
 }
 
 // the first marker of a line taken at or after a cycle
@@ -3593,6 +3729,7 @@ const Test kTests[] = {
     {"rate", test_rate},
     {"relock", test_relock},
     {"weights-in-service", test_weights_in_service},
+    {"sharing-after-light", test_sharing_after_light},
     {"rx-reconfig", test_rx_reconfig},
     {"reset-relock", test_reset_relock},
     {"miscorrection-retired", test_miscorrection_retired},

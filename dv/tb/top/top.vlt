@@ -49,6 +49,14 @@ public_flat_rd -module "kb_wmem" -var "wr_*"
 public_flat_rd -module "kb_sched" -var "slots_used"
 public_flat_rd -module "kb_sched" -var "interval_*"
 
+// ranking and deficits of kb_sched, read by the sharing cases
+public_flat_rd -module "kb_sched_arb" -var "deficit_reg"
+public_flat_rd -module "kb_sched_arb" -var "ranked"
+public_flat_rd -module "kb_sched_arb" -var "head_ok"
+public_flat_rd -module "kb_sched_arb" -var "grant"
+public_flat_rd -module "kb_sched_arb" -var "floor_lane"
+public_flat_rd -module "kb_sched_arb" -var "deficit_lane"
+
 // engine results, issue, releases and result credit at kb_supd
 public_flat_rd -module "kb_supd" -var "res_*"
 public_flat_rd -module "kb_supd" -var "iss_*"
