@@ -12,8 +12,8 @@ Each target below runs in CI, is listed in ``dv/known_failures.txt`` and does no
 * ``test-top-relock``: carrier 0 loses lock and relocks while carriers 1 to 3 run at 4.0e-3 with skipping off. Expected: every delivered block of carriers 1 to 3 clean, with exact corrected-bit counts. Seen: carriers 1 and 2 keep 2 and 1 residual bits in their first delivered block (NONZERO 1 each, CORR_ONES one and two short), while they get at least 4,232 slots in every interval and meet the floor rule. The case passed before the guard in cycles, the two-stage scan and exact floor grants of kb_sched, and the release turns and result RAM of kb_supd were merged together, and each of them was tested only at unit level before the merge, so the change that costs these bits is not known. This is a data fault at the target input error rate and blocks a release.
 * ``test-top-tx-disable``: TX_CFG of carrier 3 is cleared in service and set again in the first cycle after the disable applies, which is while the transmitter is disabled. Expected: the enable applies at the next interval start and the first line word leaves 16 + 12 = 28 cycles after it. Seen: PENDING clears at that interval start, and the first line word leaves 29 cycles after the cycle in which kb_sched raises interval_start, with the right pacing, SEQUENCE 0 and data. The specification does not say whether a setting applied at an interval start takes effect in that cycle or the next (the transmit disable takes effect in the cycle after a block start), so the specification must fix the cycle before the case or the design is changed.
 * ``test-top-three-flip-victim``: carrier 0 with skipping off takes a line whose blocks from one after lock carry three errors in every row (20 delivered blocks), beside carriers 1 to 3 on random payload with skipping off. The floor rule expects at least 2,550 slots in each of the 26 intervals where the floor is owed, or a shortfall held by the carrier's own flips (credit_ok low in enough cycles, with at least 2 toggles per such cycle less 4). Carrier 0 receives 2,510 slots in the interval from cycle 15,604 and 2,430 in one more, with credit_ok low in 473 cycles of the first and 806 toggles in them, where 942 would excuse it. It applies 1.525 flips per cycle over the run (at most 1,637 in an interval) at 3.000 flips per applied result, so its flips stay within its share. Its 20 blocks are delivered clean at the fixed latency with exact CORR_ONES and CORR_ZEROS, and the aggressors apply about 0.09 flips per cycle each.
-* ``test-top-isolation-saturated``: carrier 0 at 4.0e-3 (channel seed 801) with skipping off and weight 0, beside three aggressors on random payload with skipping off and weight 255. The case expects 65 delivered blocks clean at the latency 5,850 + K_OUT and at least 2,550 slots in every interval. The slots hold (at least 2,558 in each of 71 intervals), but 3 delivered blocks keep 15 residual bits and NONZERO is 36. The reference model with the floor budget alone and skipping off leaves residual bits in 30 of 65 delivered blocks of the same channel (84 bits, 126 nonzero codewords), and none with skipping on, so the correction target is not reachable on the floor alone with skipping off. The specification does not say whether the target holds for a carrier with skipping off and weight 0.
-* ``test-top-sharing-weights-1-255``: four saturated carriers with weights 1, 255, 1 and 255. The expected spare slots over 64 intervals are 675 for each weight-1 carrier and 172,125 for each weight-255 carrier, within 5%. The weight-255 carriers are within 0.5%, but the weight-1 carriers receive 1,388 (+105.63%) and 1,196 (+77.19%). This is the floor-group overshoot of the pipelined ranking, as in test-top-sharing-extreme.
+* ``test-top-isolation-saturated``: carrier 0 at 4.0e-3 (channel seed 801) with skipping off and weight 0, beside three aggressors on random payload with skipping off and weight 255. The case expects 65 delivered blocks clean at the latency 5,850 + K_OUT and at least 2,550 slots in every interval. The slots hold (at least 2,550 in each of 70 intervals), but 11 delivered blocks keep 29 residual bits and NONZERO is 50 (3 blocks, 15 bits and 36 before the change to the refill rule and the ranking of kb_sched, with the carrier's slots coming from the floor alone in both). The reference model with the floor budget alone and skipping off leaves residual bits in 30 of 65 delivered blocks of the same channel (84 bits, 126 nonzero codewords), and none with skipping on, so the correction target is not reachable on the floor alone with skipping off. The specification does not say whether the target holds for a carrier with skipping off and weight 0.
+* ``test-top-sharing-weights-1-255``: four saturated carriers with weights 1, 255, 1 and 255. The expected spare slots over 64 intervals are 675 for each weight-1 carrier and 172,125 for each weight-255 carrier, within 5%. With the refill cap, M from the eligible weights, the deficit group and the refill in the deficit order, carrier 2 receives 678 (+0.44%) and the weight-255 carriers are within 0.3%, but carrier 0 receives 728 (+7.85%). The case counts 439 of those 728 spare grants in lanes where no other ranked carrier had a head that passed the check (84 of carrier 2's 678), so they are the work-conserving leftovers of the lanes in which both weight-255 carriers had no checked head, and carrier 0 ends the window at a deficit of -49 that the refills of 1 had not yet paid back. Before the change the weight-1 carriers received 1,388 and 1,196. Why the weight-255 carriers lack a checked head in those lanes has not been found, and at 675 slots a deficit of 34 at either end of the window is enough to miss the target.
 
 Features not yet built
 ----------------------
@@ -28,15 +28,13 @@ Missed targets and weaknesses
 
 * The kb_out figures of the README (cells and slack through the flow's synthesis) were measured before kb_out gained its guard strobes, the lead shift registers, the handoff registers and the two-word hold stage of the client buffer, and have not been measured again.
 * The correction target table of the specification was produced by ``make ber`` with the earlier guard, which counted 16 rows ahead of the read position and held rows 0 to 15 of block 0 from lock. The model now retires rows by cycle, and the grid has not been run again with it.
-* kb_sched has no full-size timing figure. ``make syn-sched`` at full size was tried twice on the pipelined design before the scan was split and stopped both times (a SAT pass of Yosys that did not finish, then the out-of-memory killer during technology mapping), and it has not been run since. At 4 carriers, 4 lanes and 128 rows (interval 975, floor 960), which keeps the 192 positions of a lane and the four-carrier ranking, ``syn/unit.sh -nordff -place`` with Yosys's synth run with -noshare (a change made to a copy of the script for the run, because the share pass had stalled on kb_sched) gives 130,686 cells and a worst setup slack of +130 ps at 2.5 ns after placement and buffering. The worst path runs from the SKIP_OFF input to the refill register of kb_sched_arb, and the worst register-to-register path (+182 ps) from the registered SKIP_OFF through the search stage of a lane into its row register. Before the scan was split the same size missed by 1,930 ps.
+* kb_sched has no full-size timing figure. ``make syn-sched`` at full size was tried twice on the pipelined design before the scan was split and stopped both times (a SAT pass of Yosys that did not finish, then the out-of-memory killer during technology mapping), and it has not been run since. At 4 carriers, 4 lanes and 128 rows (interval 975, floor 960), which keeps the 192 positions of a lane and the four-carrier ranking, ``syn/unit.sh -nordff -place`` with Yosys's synth run with -noshare (a change made to a copy of the script for the run, because the share pass had stalled on kb_sched) gives 130,686 cells and a worst setup slack of +130 ps at 2.5 ns after placement and buffering. The worst path runs from the SKIP_OFF input to the refill register of kb_sched_arb, and the worst register-to-register path (+182 ps) from the registered SKIP_OFF through the search stage of a lane into its row register. Before the scan was split the same size missed by 1,930 ps. These figures predate the refill cap, the deficit group and the refill in the deficit order, which add a comparison of the deficit with the prefix counts ahead of the grant, an adder ahead of the pairwise deficit order and the eligible weights ahead of the refill register, and they have not been measured again.
 * The timing of the redesigned kb_supd is not known. ``make syn-supd`` was started twice on the redesigned RTL, and both ended in Yosys (the first was killed after 40 minutes, the second was stopped after 35 minutes to free the shared machine), so there is no slack or cell count. The longest path expected is the judging cycle, from the candidate registers through the window checks, the bank room and the flip credit of four serial candidates to the apply stage, the release registers and the change bits. The design it replaced missed by 1,315 ps with 515,524 cells.
 * The judged release port of a lane is shared by the carriers in a fixed rotation (port 1 of lane l belongs to carrier (t + l) mod 4 in cycle t). No carrier's state delays another, but a judged result can wait up to three cycles for its carrier's turn even when the other carriers are idle. A port per carrier and lane, which needs a wider release interface in kb_sched, tb_sched and the formal-sched harness, is not built.
 * Design review finding 29: a carrier whose corrected results fall in one lane, one per return cycle, waits for a release turn every 4 cycles and judges about 1.66 results per cycle, so its result credits run out and it can fall below its floor with its flips inside its share. The fix is a judged release port per carrier and lane at kb_sched.
-* Design review finding 30: a carrier that stays below its floor with ready work takes every deficit refill without spending it, reaches a deficit of 32,767 and then takes all spare slots for about six intervals, breaking the 5% sharing target and isolation. The fix is a cap on the refills of a carrier in the floor group.
-* Design review finding 31: M is formed with the weights of carriers still in the floor group, so with weights 255, 1, 2 and 4 and the weight-255 carrier below its floor, refills fall due every cycle and the spare shares of the others drift toward equal.
+* Design review finding 37: the refill cap of kb_sched follows M of each refill, and M is 16 in the crossing cycles where a weight-1 carrier alone has met its floor. With weights 255, 1, 2 and 4 and carrier 0 below its floor for 32 intervals, carrier 0 banks 16,320, and once saturated it leaves the weight-1 carrier 5.1% short of its share over the next 64 intervals in the model of kb_sched (the others 3.9% and 3.8%). No test covers it yet.
 * Design review finding 33: a flush while the client buffer is full drops the zero word that closes the cut block, so that block is never closed and the next delivered block runs on in the same packet.
 * The result credit register of kb_supd runs one cycle behind the grant stage of kb_sched and keeps one credit for the decision of the current cycle, where the architecture places the register in the grant stage itself.
-* Refills of the deficit go to every carrier with ready work, including carriers still in the floor group, and only carriers past their floor decide when a refill is due. With exact floor grants, refills only to carriers past their floor gave the first carrier to cross its floor extra refills at the middle size of test-sched. A carrier that keeps work but never reaches its floor can build its deficit up to 32,767 and then ranks first for spare slots until that is spent. This rule differs from the architecture's text and has had no design review.
 * The flip budget of 8 per cycle is a rate. Each carrier banks up to 4 flips, so the four carriers together can apply up to 16 flips in one cycle, and at most 8 N + 16 in any N cycles.
 * With skipping on, a loaded carrier at 4.0e-3 has credit_ok low in about half of its cycles in its first blocks after lock (``test-top-line-stop``: 914 to 1,644 slots per interval, credit_ok low in 3,859 cycles of 8 intervals; ``test-top-relock``: 0 to 1,700 slots per interval after the relock). Those carriers deliver clean blocks, and with skipping off the rate case loses no floor slot (``test-top-rate``), but no test measures whether a carrier with skipping on is held below its floor while it has ready work.
 * ``make formal-supd`` is bounded at 6 cycles from reset, which reaches the write queues but not a full queue. Step 6 of a deeper run did not finish within 15 minutes. ``make formal-sched`` is bounded at depth 28, which covers the first interval after reset at the proof size with two helper lemmas and the readiness of every lane assumed at the candidate level. Later intervals are checked only in simulation (a_floor_met in kb_sched_chk).
@@ -50,7 +48,7 @@ Verification notes
 ------------------
 
 
-* The top-level cases have not been run since kb_supd gave each carrier a fixed turn on the judged release port and moved its result queue to a RAM with a skid FIFO, so the figures of ``test-top-rate`` in the README (0.536 judged results per cycle, fewest slots in an interval 9,488) were measured on the design before. ``test-top-rate``, ``test-top-correct4`` and ``test-top-isolation`` must be run on the current design. The cases of ``test-supd`` at all four sizes, the result credit case and ``make formal-supd`` pass on it.
+* ``test-top-rate`` and ``test-top-isolation`` pass on the design with the changed refill rule and ranking of kb_sched, with the figures of the README (0.537 validated results per cycle and fewest slots 8,752 in the rate case, fewest slots 7,540 for carrier 0 in the isolation case). ``test-top-correct4`` has not been run on it. The cases of ``test-supd`` at all four sizes, the result credit case and ``make formal-supd`` pass on the kb_supd of this design.
 * The floor rule of the specification owes the floor only in intervals where every lane holds at least three ready codewords of the carrier in every cycle. In the cases run so far no carrier with skipping on met that condition in any interval (line-stop, relock, guard-boundary), so the rule has been exercised on carriers with skipping off only. On carriers with skipping off it holds in every owed interval of isolation, isolation-random, isolation-saturated, sharing, sharing-extreme, sharing-weights-1-255, weights-in-service, contention, rate, relock and rx-reconfig, and fails only in three-flip-victim.
 * Verilator 5.052 can evaluate ``$past``, ``$stable``, ``$rose``, ``$fell``, ``$changed`` and the antecedent of ``|=>`` with the first iteration's value when the operand is a wire or register declared inside a generate loop, and such a property can then miss a fault on any other iteration. Port bits indexed by the genvar and ``##N`` delays are evaluated correctly. Every bound checker was read for this pattern when it was written, and loop properties compare registered copies of each iteration under ``|->``. The checkers of the rebuilt kb_sched and kb_supd have not been read again for it.
 * The waiver of m11 rests on reasoning rather than a proof.

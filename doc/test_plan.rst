@@ -68,7 +68,7 @@ These run kb_top with DSP, client and APB models and the reference model as scor
 
 The four-carrier cases give each carrier its own DSP and client models. A looped-back carrier sends its own transmit line through the channel, and its client sends at 100 Gb/s and takes the received words with random stalls that stay within the 23 spare cycles of a block interval (975 cycles for 952 words). The latency cases keep the client always ready, because the fixed latency holds only while the previous block was taken without a stall. The pool is observed through VPI at kb_sched's slot increments (``slots_used``, ``interval_start``, ``interval_slots``, ``interval_active``) and at kb_supd's ports (``iss_*``, ``rel_*``, ``credit_ok``), with the flip toggles at each kb_wmem (``ft_valid``). A slot count is checked in every completed interval that starts one block interval after the marker of the carrier's second block after lock, when its first set is active, and ends before the final snapshot.
 
-Every case that counts slots (isolation, isolation-random, isolation-saturated, sharing, sharing-extreme, sharing-weights-1-255, weights-in-service, contention, rate, relock, line-stop, rx-reconfig, three-flip-victim and guard-boundary) also applies the floor rule of the specification (Decoding pool, Decode and update) to every carrier in every completed interval up to the case's last snapshot, with skipping on and off. For this the harness keeps its own copy of the dirty and in-flight bitmaps of kb_sched from the issue events, the releases of both ports, the write reports of each kb_wmem (``wr_valid``, ``wr_addr``, ``wr_nonzero``), its active sets, leaving strobe and epoch, and the skipping mode that the case applied. An interval whose mode is changing is not owed. For each carrier the case reports the intervals in which the floor was owed, met and held by the carrier's own flips, and fails on any other owed interval below 2,550 slots.
+Every case that counts slots (isolation, isolation-random, isolation-saturated, sharing, sharing-extreme, sharing-weights-1-255, sharing-after-light, weights-in-service, contention, rate, relock, line-stop, rx-reconfig, three-flip-victim and guard-boundary) also applies the floor rule of the specification (Decoding pool, Decode and update) to every carrier in every completed interval up to the case's last snapshot, with skipping on and off. For this the harness keeps its own copy of the dirty and in-flight bitmaps of kb_sched from the issue events, the releases of both ports, the write reports of each kb_wmem (``wr_valid``, ``wr_addr``, ``wr_nonzero``), its active sets, leaving strobe and epoch, and the skipping mode that the case applied. An interval whose mode is changing is not owed. For each carrier the case reports the intervals in which the floor was owed, met and held by the carrier's own flips, and fails on any other owed interval below 2,550 slots.
 
 .. list-table::
    :header-rows: 1
@@ -165,6 +165,9 @@ Every case that counts slots (isolation, isolation-random, isolation-saturated, 
      - runs
    * - weights-in-service
      - four saturated carriers (skipping off, clean lines) with weights 1, 2, 5 and 8. WEIGHT of carrier 1 is written to 16 in the middle of an interval, is PENDING until the next interval start and clear within 8 cycles after it. Over 24 intervals before the change and 24 intervals from the interval after the apply (fewer than the 64 of the sharing target, to keep the run short), the spare slots of each carrier (from the SLOTS counters at snapshots taken in interval start cycles) are within 5% of 24 x 5,400 W_c / (W_0 + W_1 + W_2 + W_3) for the weights then applied, and every carrier meets its floor in every interval
+     - runs
+   * - sharing-after-light
+     - carrier 0 looped back at 4.0e-3 with skipping on for 34 blocks after its priming blocks, then on a clean line, beside three saturated carriers (skipping off, clean lines), all of weight 255. Carrier 0 stays below 2,550 slots in every interval of the light work, and its deficit (read through VPI at kb_sched_arb) is at most 4 x 255 when the errors stop. RX_CFG of carrier 0 is then written with SKIP_OFF, and over the 64 intervals that start two intervals after it applies the spare slots of every carrier are within 5% of 64 x 5,400 / 4, and the floor rule holds
      - runs
    * - miscorrection-retired
      - carrier 0 on a clean line with injected patterns. Row r of block 5 after lock holds five errors whose syndrome decodes to a pattern in rows 0 to 15 of block 4 (a delivered block) and a sixth error x that keeps the decode rejected. The five bits are held by a 5 x 3 stall with block 6, and x is freed by a three-level chain of four-error rows through blocks 6 to 8 that resolves only when set 9 becomes active, after block 4 has become the retiring block. The row is then decoded while block 4 retires (issues observed at kb_supd) and no corrected result of it leaves kb_supd. Block 4 is delivered clean, blocks 5 and 6 keep exactly the 5 and 15 stuck bits (the three chain bits in row x of block 6 are corrected), CORR_ONES and CORR_ZEROS equal the corrected errors, and NONZERO equals the model (9). The model run of the same pattern gives the residual bits and NONZERO, and the stuck bits the case expects must match its residual counts. With +trace the case prints the model's validated results beside the design's issues, engine results, judged candidates and flip toggles

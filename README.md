@@ -45,16 +45,18 @@ The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP 
 | four carriers at 4.0e-3, channel seeds 201 to 204 | 65 delivered blocks clean on each, CORR_ONES and CORR_ZEROS equal the errors received as 1 and as 0, NONZERO 0 | make test-top-correct4 |
 | carrier 0 at 4.0e-3 with skipping off beside a random-payload, a slipping and a stopped carrier | clean blocks, fewest slots in an interval 7,540 (70 intervals) | make test-top-isolation |
 | the same beside three random-payload carriers | clean blocks, fewest slots in an interval 6,259 | make test-top-isolation-random |
-| spare slots of four saturated carriers, weights 1, 2, 5 and 8, over 64 intervals | -0.02%, +0.03%, -0.01% and -0.03% of 5,400 W_c / (W_0 + W_1 + W_2 + W_3) | make test-top-sharing |
-| the same with weights 0, 255, 8 and 32 | 18 spare slots to the weight-0 carrier in 64 intervals, the others within -0.17% to +0.08% | make test-top-sharing-extreme |
-| the same with weights 1, 255, 1 and 255 | weight 1: 742 spare slots against 675 (+9.93%, misses 5%) | make test-top-sharing-weights-1-255 |
-| the same after a weight changes in service (1, 16, 5, 8), over 24 intervals | within 0.74% | make test-top-weights-in-service |
+| spare slots of four saturated carriers, weights 1, 2, 5 and 8, over 64 intervals | -0.04%, +0.06%, -0.01% and -0.03% of 5,400 W_c / (W_0 + W_1 + W_2 + W_3) | make test-top-sharing |
+| the same with weights 0, 255, 8 and 32 | 1 spare slot to the weight-0 carrier in 64 intervals, the others within -0.04% to +0.06% | make test-top-sharing-extreme |
+| the same with weights 1, 255, 1 and 255 | weight 1: 728 and 678 spare slots against 675 (+7.85%, misses 5%, and +0.44%), weight 255 within 0.3% | make test-top-sharing-weights-1-255 |
+| carrier 0 with light work at 4.0e-3 and skipping on for 34 blocks, then saturated, weights all 255 | banked deficit 1,020 (the cap), spare slots of the next 64 intervals within 0.06% | make test-top-sharing-after-light |
+| the same after a weight changes in service (1, 16, 5, 8), over 24 intervals | within 0.86% | make test-top-weights-in-service |
 | one carrier at 4.0e-3 with skipping off, 70 intervals | 0.537 judged results per cycle on average, at most 4 in a cycle, fewest slots in an interval 8,752 (9,488 before the release turns and the result RAM), no floor slot lost | make test-top-rate |
 | marker word to first client word | 5,860 cycles (K_OUT = 10) for every delivered block on four carriers, clean and at 4.0e-3, and on carrier 0 in the isolation case | make test-top-latency4 |
 | syndromes against H times the stored bits, 12 window boundaries on each of four carriers | 50 active sets and 7 leaving sets per carrier, no row differs | make test-top-syndrome-invariant4 |
 | 4 x 4 stall at the top | stays uncorrected, NONZERO = UNCORR = 8, no hang | make test-top-stall |
 | relock of one carrier while three run at 4.0e-3 with skipping off | three priming blocks and latency unchanged; the other three at least 3,959 slots in every interval, but carriers 1 and 2 keep 2 and 1 residual bits in their first delivered block (fails) | make test-top-relock |
-| spare slots against weights over 64 intervals, 1:2:3:4 and 10:255:60:31, full and middle size | within 0.2% at full size, within 1.1% at the middle size | make test-sched, make test-sched-sharing-mid |
+| spare slots against weights over 64 intervals, 1:2:3:4, 10:255:60:31 and 0:255:255:255, full and middle size | within 0.05% at full size, within 0.9% at the middle size, no spare slot to weight 0 | make test-sched, make test-sched-sharing-mid |
+| refill cases: weight 255 below its floor beside 1:2:4, a carrier light for 32 intervals then saturated, a carrier idle for an interval | within 0.02%, 0.07% and 2.93% at full size, within 0.73%, 1.19% and 4.49% at the middle size | make test-sched |
 | floor at the proof size (two carriers, four lanes, 8 rows, interval 24, floor 40) | proved, bounded at depth 28 | make formal-sched |
 | no flip or syndrome delta lost or duplicated by kb_supd and its write queues, proof size | proved, bounded at depth 6 | make formal-supd |
 | Murphi models of the update protocol with queued writes, several results judged per cycle and the flip credit | 3,835,506 and 149,632 states, no error | make model |
