@@ -13,7 +13,7 @@ Each target below runs in CI, is listed in ``dv/known_failures.txt`` and does no
 * ``test-top-tx-disable``: TX_CFG of carrier 3 is cleared in service and set again in the first cycle after the disable applies, which is while the transmitter is disabled. Expected: the enable applies at the next interval start and the first line word leaves 16 + 12 = 28 cycles after it. Seen: PENDING clears at that interval start, and the first line word leaves 29 cycles after the cycle in which kb_sched raises interval_start, with the right pacing, SEQUENCE 0 and data. The specification does not say whether a setting applied at an interval start takes effect in that cycle or the next (the transmit disable takes effect in the cycle after a block start), so the specification must fix the cycle before the case or the design is changed.
 * ``test-top-three-flip-victim``: carrier 0 with skipping off takes a line whose blocks from one after lock carry three errors in every row (20 delivered blocks), beside carriers 1 to 3 on random payload with skipping off. The floor rule expects at least 2,550 slots in each of the 26 intervals where the floor is owed, or a shortfall held by the carrier's own flips (credit_ok low in enough cycles, with at least 2 toggles per such cycle less 4). Carrier 0 receives 2,510 slots in the interval from cycle 15,604 and 2,430 in one more, with credit_ok low in 473 cycles of the first and 806 toggles in them, where 942 would excuse it. It applies 1.525 flips per cycle over the run (at most 1,637 in an interval) at 3.000 flips per applied result, so its flips stay within its share. Its 20 blocks are delivered clean at the fixed latency with exact CORR_ONES and CORR_ZEROS, and the aggressors apply about 0.09 flips per cycle each.
 * ``test-top-isolation-saturated``: carrier 0 at 4.0e-3 (channel seed 801) with skipping off and weight 0, beside three aggressors on random payload with skipping off and weight 255. The case expects 65 delivered blocks clean at the latency 5,850 + K_OUT and at least 2,550 slots in every interval. The slots hold (at least 2,550 in each of 70 intervals), but 11 delivered blocks keep 29 residual bits and NONZERO is 50 (3 blocks, 15 bits and 36 before the change to the refill rule and the ranking of kb_sched, with the carrier's slots coming from the floor alone in both). The reference model with the floor budget alone and skipping off leaves residual bits in 30 of 65 delivered blocks of the same channel (84 bits, 126 nonzero codewords), and none with skipping on, so the correction target is not reachable on the floor alone with skipping off. The specification does not say whether the target holds for a carrier with skipping off and weight 0.
-* ``test-top-sharing-weights-1-255``: four saturated carriers with weights 1, 255, 1 and 255. The expected spare slots over 64 intervals are 675 for each weight-1 carrier and 172,125 for each weight-255 carrier, within 5%. With the refill cap, M from the eligible weights, the deficit group and the refill in the deficit order, carrier 2 receives 678 (+0.44%) and the weight-255 carriers are within 0.3%, but carrier 0 receives 728 (+7.85%). The case counts 439 of those 728 spare grants in lanes where no other ranked carrier had a head that passed the check (84 of carrier 2's 678), so they are the work-conserving leftovers of the lanes in which both weight-255 carriers had no checked head, and carrier 0 ends the window at a deficit of -49 that the refills of 1 had not yet paid back. Before the change the weight-1 carriers received 1,388 and 1,196. Why the weight-255 carriers lack a checked head in those lanes has not been found, and at 675 slots a deficit of 34 at either end of the window is enough to miss the target.
+* ``test-top-sharing-weights-1-255``: four saturated carriers with weights 1, 255, 1 and 255. The expected spare slots over 64 intervals are 675 for each weight-1 carrier and 172,125 for each weight-255 carrier, within 5%. With the refill cap, M from the eligible weights, the deficit group and the refill in the deficit order, carrier 2 receives 678 (+0.44%) and the weight-255 carriers are within 0.3%, but carrier 0 receives 728 (+7.85%). The case counts 439 of those 728 spare grants in lanes where no other ranked carrier had a head that passed the check (84 of carrier 2's 678), so they are the work-conserving leftovers of lanes in which both weight-255 carriers had no checked head, and carrier 0 ends the window at a deficit of -49 that the refills of 1 had not yet paid back. A trace of the first 40 of these grants puts every one of them in the last three cycles of an interval (interval cycles 971 to 973), where carriers 1 and 3 have no checked head in any lane. Why the two saturated carriers lose their heads there has not been found. At 675 slots a deficit of 34 at either end of the window is enough to miss the target. Before the change the weight-1 carriers received 1,388 and 1,196.
 
 Features not yet built
 ----------------------
