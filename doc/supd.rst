@@ -12,8 +12,8 @@ name             default                    meaning
 CARRIERS         KB_CARRIERS (4)            carriers
 LANES            KB_LANES (16)              lanes and lane banks
 ROWS             KB_ROWS (510)              block dimension
-SD_CREDITS       KB_SD_CREDITS (4)          kb_wmem queue entries per lane bank, as kb_wmem is built
-FT_CREDITS       KB_FT_CREDITS (4)          kb_wmem queue entries per flip bank, as kb_wmem is built
+SD_CREDITS       KB_SD_CREDITS (6)          kb_wmem queue entries per lane bank, as kb_wmem is built
+FT_CREDITS       KB_FT_CREDITS (6)          kb_wmem queue entries per flip bank, as kb_wmem is built
 ENTRIES          KB_RESULT_ENTRIES (24)     result queue entries per carrier
 CARRIER_W, Q_W   derived                    carrier and row-within-lane widths, must not be overridden
 ADDR_W, SIDE_W   derived                    bank address and engine sideband widths, must not be overridden
@@ -108,7 +108,7 @@ Apply stage and write queues
 
 The cycle after judging, the apply stage holds the applied results of the carrier: up to four own deltas and up to four flip lanes, each with its toggle and its crossing. Each flip lane looks up h(j) and h(j') in ``kb_rom_h``. The own delta of a result is the XOR of the columns of its flip lanes, and it is sent as one write. At the end of the cycle every write enters the queue of its bank.
 
-A bank queue holds at most 4 writes and offers its head to kb_wmem in every cycle. A write is judged only with room in its bank: the writes held in the queue and the apply stage, plus those of the cycle, must not exceed 4 or the credits left toward kb_wmem. Every held write therefore has its kb_wmem credit, and a queue never waits. The last write of a result applied in cycle t leaves at t + 5 at the latest, within S_LAT. A credit is taken when a write leaves and returned by kb_wmem. A flush empties the apply stage and the queues of the carrier without taking credits.
+A bank queue holds at most 4 writes and offers its head to kb_wmem in every cycle. A write is judged only with room in its bank: the writes held in the queue and the apply stage, plus those of the cycle, must not exceed 4 or the credits left toward kb_wmem. Every held write therefore has its kb_wmem credit, and a queue never waits. The last write of a result applied in cycle t leaves at t + 5 at the latest, within S_LAT. A credit is taken when a write leaves and returned by kb_wmem. Counted from the judgment, a write holds bank room for five cycles when nothing delays it (the judging cycle, the apply stage, the queue, the kb_wmem queue and the credit register of kb_wmem), so the six credits of a bank let it take a write in every cycle, with one credit to spare for a cycle in which kb_wmem gives the bank to other work. A carrier can therefore apply a corrected result of one lane in every cycle. A flush empties the apply stage and the queues of the carrier without taking credits.
 
 Toggles carry ft_gen, the generation of the block that holds the bit: win_gen of the block slot, or win_gen - 1 when the block slot is the forming slot, taken in the judging cycle.
 

@@ -11,8 +11,8 @@ name             default             meaning
 ===============  ==================  ===========================================================
 ROWS             KB_ROWS (510)       block dimension
 LANES            KB_LANES (16)       lane banks of the syndrome store, a power of two
-SD_CREDITS       KB_SD_CREDITS (4)   queue entries per lane bank for kb_supd deltas
-FT_CREDITS       KB_FT_CREDITS (4)   queue entries per flip bank for kb_supd toggles
+SD_CREDITS       KB_SD_CREDITS (6)   queue entries per lane bank for kb_supd deltas
+FT_CREDITS       KB_FT_CREDITS (6)   queue entries per flip bank for kb_supd toggles
 ADDR_W           derived             SLOT_W + Q_W, must not be overridden
 ===============  ==================  ===========================================================
 
@@ -23,11 +23,11 @@ constant    value   meaning
 ==========  ======  ==================================================================================
 RET_LAT     2       cycles from ret_valid to ret_data and ret_flip
 RD_LAT      2       cycles from rd_valid to rd_data
-L_FT        9       most cycles from ft_valid to the cycle in which the toggle is written
+L_FT        13      most cycles from ft_valid to the cycle in which the toggle is written
 CLEAR       6 RPL   cycles of the syndrome store clear (192 at full size)
 ==========  ======  ==================================================================================
 
-L_FT is 2 FT_CREDITS + 1 for an even FT_CREDITS and 2 FT_CREDITS + 2 for an odd one. The specification allows at most 19 cycles (see Guard below), so FT_CREDITS may be raised to 8 without a change to G.
+L_FT is 2 FT_CREDITS + 1 for an even FT_CREDITS and 2 FT_CREDITS + 2 for an odd one. The specification allows at most 19 cycles (see Guard below), so FT_CREDITS may be raised to 8 without a change to G. Both queues hold six entries because a write holds its credit for five cycles from its judgment in kb_supd when nothing delays it, and one more entry keeps a bank at one write per cycle through a cycle taken by kb_syn, a retirement read or an arrival clear. kb_wmem_chk checks that L_FT stays within the 19 cycles.
 
 Ports
 -----
@@ -136,7 +136,7 @@ step                                                           cycles
 =============================================================  =======================
 the cycle of the judgment                                      1
 kb_supd offers the toggle on ft_valid (S_LAT)                  at most 7
-kb_wmem writes the toggle (L_FT)                               at most 19 (9 as built)
+kb_wmem writes the toggle (L_FT)                               at most 19 (13 as built)
 =============================================================  =======================
 
 A result judged in cycle t has its toggles written by cycle t + 26, and a row that is not retired in cycle t is read in cycle t + 28 or later. The guard is counted in cycles, so it holds across the end of a block and through a read gap of any length. The constants are ``KB_S_LAT``, ``KB_L_FT`` and ``KB_GUARD_CYCLES`` in kb_defs.vh, and kb_out takes its lead of L + 1 cycles from them.

@@ -4,8 +4,8 @@ module kb_wmem_chk #(
     parameter int ROWS       = `KB_ROWS,
     parameter int LANES      = `KB_LANES,
     parameter int GUARD      = `KB_GUARD_CYCLES,
-    parameter int SD_CREDITS = 4,
-    parameter int FT_CREDITS = 4,
+    parameter int SD_CREDITS = `KB_SD_CREDITS,
+    parameter int FT_CREDITS = `KB_FT_CREDITS,
     parameter int ADDR_W     = 8
 ) (
     input logic clk,
@@ -109,6 +109,10 @@ module kb_wmem_chk #(
     else $error("ADDR_W must be SLOT_W + Q_W");
     assert ((LANES & (LANES - 1)) == 0)
     else $error("LANES must be a power of two");
+    assert (L_FT <= `KB_L_FT)
+    else $error("FT_CREDITS %0d gives L_FT %0d, beyond the guard budget of %0d", FT_CREDITS, L_FT, `KB_L_FT);
+    assert (SD_CREDITS >= 5 && FT_CREDITS >= 5)
+    else $error("a bank needs five credits to take a kb_supd write in every cycle");
   end
 
   // address ranges

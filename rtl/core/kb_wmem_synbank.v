@@ -3,7 +3,7 @@
 module kb_wmem_synbank #(
     parameter ADDR_W     = 8,
     parameter Q_W        = 5,
-    parameter SD_CREDITS = 4
+    parameter SD_CREDITS = `KB_SD_CREDITS
 ) (
     input wire clk,
     input wire rst_n,

@@ -35,8 +35,8 @@
 `define KB_FLOOR 2550
 `define KB_FLIPS 8
 `define KB_WEIGHT_W 8
-`define KB_SD_CREDITS 4
-`define KB_FT_CREDITS 4
+`define KB_SD_CREDITS 6
+`define KB_FT_CREDITS 6
 `define KB_RD_LAT 2
 `define KB_RET_LAT 2
 `define KB_BCH_LATENCY 7
