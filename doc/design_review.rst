@@ -151,12 +151,12 @@ The architecture was reviewed before design work by reviewers who had no part in
      - The second release port of a lane was shared by the carriers in rotation. A judged result waits in its lane's release register until the port is free, so the releases of other carriers delayed a carrier's judging, release and next issue by up to three cycles, depending on their traffic.
      - medium
      - Every carrier has its own judged release port (port 1) in every lane of kb_sched. A judged result leaves on it in the cycle after its judgment, so judging never waits for a release and no state of another carrier reaches a carrier's judging, release or next issue. This replaced a fixed rotation of a shared port 1, which still made a release wait up to three cycles for its carrier's turn.
-     - make test-supd (judged releases of one carrier leave at the same offsets from their issue beside idle carriers and beside three carriers streaming corrections, and in the guard carry cases at full size every release leaves in the cycle after its judgment), kb_supd_chk assertions a_release_next_cycle, a_release_fields and a_release_one_per_lane, kb_supd_top_chk (one release per decode over port 0 and the judged ports of every carrier)
+     - make test-supd (judged releases of one carrier leave at the same offsets from their issue beside idle carriers and beside three carriers streaming corrections, and in the guard carry cases at full size every release leaves in the cycle after its judgment), kb_supd_chk assertions a_release_next_cycle, a_release_fields and a_release_one_per_lane, and the assertion that the flip budget, the one resource the carriers share, holds a head for at most two cycles, kb_supd_top_chk (one release per decode over port 0 and the judged ports of every carrier)
    * - 29
      - Carrier A has ready work in every lane while B, C and D have none in lane 15. A takes lane 15 in every cycle, its result RAM fills with one-result entries of lane 15, and each needs a release turn that comes once in 4 cycles. Judging is serial, so A judges about 1.66 results per cycle with 70% single-flip corrections, its credits run out, and it gets 2,237 to 2,467 slots per interval with its flips inside its share. Sparse entries in every cycle give the same 1.66 judged per cycle against the 3 the architecture requires.
      - high
-     - The judged release port per carrier and lane of row 28, so a release leaves in the cycle after its judgment and no longer holds back judging. One lane still carries at most 0.8 corrected results per cycle, because each result's own delta holds one of the 4 credits of its lane bank in kb_wmem for five cycles (doc/known_issues.rst).
-     - make test-supd-one-lane (one corrected result per cycle in lane 15, each released at the same offset from its issue; fails at 0.8 per cycle, listed in dv/known_failures.txt). Not yet written: the lane-15 case at the top with the floor rule, and a kb_supd case of sparse entries in every cycle that expects at least 3 judged results per cycle.
+     - The judged release port per carrier and lane of row 28, so a release leaves in the cycle after its judgment and no longer holds back judging, and six credits per lane bank and flip bank (row 45), so one lane takes a corrected result of a carrier in every cycle.
+     - make test-supd-one-lane (one corrected result per cycle in lane 15, each released at the same offset from its issue with credit_ok high), the case of sparse entries in make test-supd (three corrected results per return cycle, judged at 3 per cycle at 64 rows and at full size). Not yet written: the lane-15 case at the top with the floor rule.
    * - 30
      - Carrier 0 has light work (about 1,000 slots per interval) beside three saturated carriers of equal weight. It takes every refill but spends none, because all its grants are floor grants, and its deficit reaches 32,767 after about 20 intervals. When it becomes saturated it takes all 5,400 spare slots of the next six intervals, and over 64 intervals it gets +28.7% of its share and the others -9.6%.
      - high
@@ -207,3 +207,8 @@ The architecture was reviewed before design work by reviewers who had no part in
      - none as built
      - No change. The carried deficits settle within a few refills. Over the next 64 intervals the model gives weights 1, 2, 3 and 4 within 5%, and a weight-1 carrier beside weights of 255 within -7.4% to +2.2% depending on which carrier was idle, the spread that the refills of 1 leave at 675 slots.
      - make test-sched (weights 1:2:3:4, carrier 3 idle for an interval: shares of the next 64 intervals within 5%)
+   * - 45
+     - Carrier A returns one corrected result per cycle, all in lane 15. The own delta of each result holds one of the 4 credits of the lane-15 bank from its judgment until kb_supd sees the credit again, five cycles in all (judgment, apply stage, write queue of kb_supd, queue of kb_wmem, credit register). The bank therefore takes at most 0.8 writes per cycle, the fifth result of every five waits a cycle, A fills its result RAM and loses credit_ok. The toggles of the rows of one lane meet in one flip bank per block slot and have the same limit.
+     - high
+     - SD_CREDITS and FT_CREDITS are 6, so a lane bank and a flip bank take one kb_supd write in every cycle, with one credit to spare for a cycle that kb_syn, a retirement read or an arrival clear takes. The queues of kb_wmem hold six entries, L_FT becomes 13 cycles, within the 19 of the guard, and kb_wmem_chk checks both.
+     - make test-supd-one-lane (eight results of lane 15 in eight cycles, all released 16 cycles after their issue), the case of sparse entries in make test-supd (three results per cycle, judged at 3 per cycle), kb_wmem_chk configuration checks of L_FT and the credits, kb_supd_chk bank room assertions

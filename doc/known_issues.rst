@@ -10,7 +10,6 @@ Each target below runs in CI, is listed in ``dv/known_failures.txt`` and does no
 
 
 * ``test-top-three-flip-victim``: carrier 0 with skipping off takes a line whose blocks from one after lock carry three errors in every row (20 delivered blocks), beside carriers 1 to 3 on random payload with skipping off. The floor rule expects at least 2,550 slots in each of the 26 intervals where the floor is owed, or a shortfall held by the carrier's own flips (credit_ok low in enough cycles, with at least 2 toggles per such cycle less 4). Carrier 0 receives 2,510 slots in the interval from cycle 15,604 and 2,430 in one more, with credit_ok low in 473 cycles of the first and 806 toggles in them, where 942 would excuse it. It applies 1.525 flips per cycle over the run (at most 1,637 in an interval) at 3.000 flips per applied result, so its flips stay within its share. Its 20 blocks are delivered clean at the fixed latency with exact CORR_ONES and CORR_ZEROS, and the aggressors apply about 0.09 flips per cycle each.
-* ``test-supd-one-lane``: carrier 0 of the 64-row kb_supd build returns one corrected result per cycle, all in lane 15, for the eight rows of that lane in sets 2 and 3. Expected: every result leaves on the carrier's judged release port of lane 15 at the same offset from its issue, with credit_ok high. Seen: the first four leave 16 cycles after their issue and the next four 17 cycles after it, with credit_ok high. The own delta of every result goes to the lane-15 bank of kb_wmem, and it holds one of the 4 credits of that bank (KB_SD_CREDITS) from its judging cycle until kb_wmem returns the credit, five cycles in all (judging, apply stage, write queue, the queue of kb_wmem and its registered credit). One lane therefore carries at most 0.8 corrected results per cycle, and a carrier that takes a lane in every cycle with a correction in most of its results fills its result RAM and loses credit_ok. Whether a fifth credit per lane bank, and per flip bank, where the toggles of the rows of one lane also meet, removes the limit has not been tried.
 * ``test-top-isolation-saturated``: carrier 0 at 4.0e-3 (channel seed 801) with skipping off and weight 0, beside three aggressors on random payload with skipping off and weight 255. The case expects 65 delivered blocks clean at the latency 5,850 + K_OUT and at least 2,550 slots in every interval. The slots hold (at least 2,550 in each of 70 intervals), but 10 delivered blocks keep 28 residual bits and NONZERO is 48. The reference model with the floor budget alone and skipping off leaves residual bits in 25 of 65 delivered blocks of the same channel at the line phase of the case (120 bits, NONZERO 176, ``kb_replay --seed 801 --skip-off --offset 30``) and in 26 to 55 over 39 phases 25 cycles apart, and none with skipping on at any of them. The specification (Correction target, Skipping and the targets) now owes the correction target and the error-free part of the isolation target only to a carrier with skipping on, and owes a carrier with skipping off and weight 0 its floor, the fixed latency and its counters, but not error-free blocks. The case therefore expects more than the specification owes. It stays as written, and ``test-top-isolation-saturated-skip`` is the case that the specification owes.
 * ``test-top-sharing-weights-1-255``: four saturated carriers with weights 1, 255, 1 and 255. The expected spare slots over 64 intervals are 675 for each weight-1 carrier and 172,125 for each weight-255 carrier, within 5%. With the refill cap, M from the eligible weights, the deficit group and the refill in the deficit order, carrier 2 receives 678 (+0.44%) and the weight-255 carriers are within 0.3%, but carrier 0 receives 728 (+7.85%). The case counts 439 of those 728 spare grants in lanes where no other ranked carrier had a head that passed the check (84 of carrier 2's 678), so they are the work-conserving leftovers of lanes in which both weight-255 carriers had no checked head, and carrier 0 ends the window at a deficit of -49 that the refills of 1 had not yet paid back. A trace of the first 40 of these grants puts every one of them in the last three cycles of an interval (interval cycles 971 to 973), where carriers 1 and 3 have no checked head in any lane. Why the two saturated carriers lose their heads there has not been found. At 675 slots a deficit of 34 at either end of the window is enough to miss the target. Before the change the weight-1 carriers received 1,388 and 1,196.
 
@@ -28,7 +27,6 @@ Missed targets and weaknesses
 * ``make synth`` maps each unit with abc and no buffering and times the netlist before any repair, so nets of high fanout set its slack. kb_out alone reports -1,774 ps there (the select of the packer's fine shift drives 1,104 pins), against +878 ps for the same RTL through the flow's synthesis (README). The full-design figure of ``make synth`` can carry the same pessimism.
 * kb_sched has no full-size timing figure. ``make syn-sched`` at full size was tried twice on the pipelined design before the scan was split and stopped both times (a SAT pass of Yosys that did not finish, then the out-of-memory killer during technology mapping), and it has not been run since. At 4 carriers, 4 lanes and 128 rows (interval 975, floor 960), which keeps the 192 positions of a lane and the four-carrier ranking, ``syn/unit.sh -nordff -place`` with Yosys's synth run with -noshare (a change made to a copy of the script for the run, because the share pass had stalled on kb_sched) gives 130,686 cells and a worst setup slack of +130 ps at 2.5 ns after placement and buffering. The worst path runs from the SKIP_OFF input to the refill register of kb_sched_arb, and the worst register-to-register path (+182 ps) from the registered SKIP_OFF through the search stage of a lane into its row register. Before the scan was split the same size missed by 1,930 ps. These figures predate the refill cap, the deficit group and the refill in the deficit order, which add a comparison of the deficit with the prefix counts ahead of the grant, an adder ahead of the pairwise deficit order and the eligible weights ahead of the refill register, and they have not been measured again.
 * The timing of the redesigned kb_supd is not known. ``make syn-supd`` was started twice on the redesigned RTL, and both ended in Yosys (the first was killed after 40 minutes, the second was stopped after 35 minutes to free the shared machine), so there is no slack or cell count. The longest path expected is the judging cycle, from the candidate registers through the window checks, the bank room and the flip credit of four serial candidates to the apply stage, the release registers and the change bits. The design it replaced missed by 1,315 ps with 515,524 cells.
-* One lane bank of kb_wmem takes at most 0.8 writes per cycle from kb_supd, because a write holds one of the bank's 4 credits for five cycles from its judging (``test-supd-one-lane``). The architecture asks each carrier to sustain three judged results per cycle with realistic bank conflicts, and a carrier whose corrections fall in one lane, as in design review finding 29, is held to 0.8 per cycle by this bank instead of by the release port. No kb_supd case of sparse entries in every cycle measures the judged rate against the 3 per cycle.
 * Design review finding 37: the refill cap of kb_sched follows M of each refill, and M is 16 in the crossing cycles where a weight-1 carrier alone has met its floor. With weights 255, 1, 2 and 4 and carrier 0 below its floor for 32 intervals, carrier 0 banks 16,320, and once saturated it leaves the weight-1 carrier 5.1% short of its share over the next 64 intervals in the model of kb_sched (the others 3.9% and 3.8%). No test covers it yet.
 * The result credit register of kb_supd runs one cycle behind the grant stage of kb_sched and keeps one credit for the decision of the current cycle, where the architecture places the register in the grant stage itself.
 * The flip budget of 8 per cycle is a rate. Each carrier banks up to 4 flips, so the four carriers together can apply up to 16 flips in one cycle, and at most 8 N + 16 in any N cycles.

@@ -37,7 +37,7 @@ Unit tests
      - kb_sched against a cycle-level C++ model, floor in every interval, sharing by weight
      - passing
    * - test-supd
-     - kb_supd with kb_wmem, syndromes against H times the bits, design review and protocol model cases, results of every set around a set boundary, and at full size results for rows 0 to 25 of the next block validated in every cycle of read gaps of 0, 20 and 200 cycles
+     - kb_supd with kb_wmem, syndromes against H times the bits, design review and protocol model cases, results of every set around a set boundary, sparse entries of three corrected results in every cycle, which must be judged at 3 per cycle at 64 rows and at full size, and at full size results for rows 0 to 25 of the next block validated in every cycle of read gaps of 0, 20 and 200 cycles
      - passing
    * - test-ram
      - the RAM wrappers and the macro simulation models at every size the units use, against a behavioural array
@@ -50,7 +50,7 @@ Unit tests
      - passing
    * - test-supd-one-lane
      - the 64-row case of test-supd in which one carrier returns one corrected result per cycle, all in lane 15, for every row of that lane in two sets. Every result must leave on the carrier's judged release port of lane 15 at the same offset from its issue, and credit_ok must stay high, run alone
-     - fails, listed in ``dv/known_failures.txt``
+     - passing
    * - test-wmem-guard-carry
      - toggles for rows 0 to 25 of the next block chosen in every cycle from the last rows of a block's reads through read gaps of 0, 20 and 200 cycles, each offered 7 cycles later, which must land before their retirement reads
      - passing

@@ -1935,6 +1935,48 @@ void case_rate() {
   d.finish();
 }
 
+// row 45 of the review: sparse entries in every cycle. Each return cycle of one carrier brings
+// three corrected results in neighbouring lanes, every result with one flip and a crossing into
+// another lane, and they must be judged at three per cycle from the first judgment to the last.
+void case_sparse_rate() {
+  Directed d(141, 4);
+  const int per_cycle = 3;
+  const int count = ROWS - ROWS % per_cycle;
+  for (int row = 0; row < count; row++) d.error(2, row, (row * 7 + 3) % ROWS);
+  d.blocks(4);
+  uint64_t first = 0, last = 0, judged = 0;
+  uint64_t applied_before = d.bench.applied_seen;
+  int most = 0;
+  d.bench.on_cycle = [&](Bench& bench) {
+    int now = 0;
+    for (int lane = 0; lane < LANES; lane++)
+      if (get(bench.top->judged_rel_valid, d.c * LANES + lane, 1)) now++;
+    if (!now) return;
+    if (!first) first = bench.cycle;
+    last = bench.cycle;
+    judged += now;
+    most = std::max(most, now);
+  };
+  for (int q = 0; q < count / per_cycle; q++) {
+    for (int i = 0; i < per_cycle; i++) d.force(2, q * per_cycle + i);
+    d.steps(1);
+  }
+  d.runner.settle(d.c);
+  d.bench.on_cycle = nullptr;
+  uint64_t applied = d.bench.applied_seen - applied_before;
+  double rate = first ? double(judged) / double(last - first + 1) : 0.0;
+  std::printf("  %llu results judged in %llu cycles, %.2f per cycle (at most %d in a cycle), %llu applied\n",
+              static_cast<unsigned long long>(judged),
+              static_cast<unsigned long long>(first ? last - first + 1 : 0), rate, most,
+              static_cast<unsigned long long>(applied));
+  if (judged != static_cast<uint64_t>(count)) fail("%llu results judged, %d issued",
+                                                   static_cast<unsigned long long>(judged), count);
+  if (applied != static_cast<uint64_t>(count)) fail("%llu results applied, %d corrected",
+                                                    static_cast<unsigned long long>(applied), count);
+  if (rate < 3.0) fail("judged rate %.2f per cycle from entries of three, below 3", rate);
+  d.finish();
+}
+
 // row 29 of the review: the corrected results of one carrier fall in one lane, one per return
 // cycle, so every entry of its result queue holds one result. Each must leave on the carrier's
 // own port of that lane at the same offset from its issue, the releases must keep the rate of
@@ -2470,6 +2512,8 @@ int main(int argc, char** argv) {
                  [=] { case_left_set(offset); });
     if (LANES >= 16) run_case("validation rate of one carrier", [] { case_rate(); });
     run_case("corrected results of one carrier in one lane, one per cycle", [] { case_one_lane(); });
+    if (LANES >= 16)
+      run_case("sparse entries of three results in every cycle", [] { case_sparse_rate(); });
     run_case("murphi-zz-top-credit-pool: clean results on every lane keep credit_ok",
              [] { case_clean_saturation(23); });
     if (ROWS > 2 * GUARD) {
@@ -2493,6 +2537,7 @@ int main(int argc, char** argv) {
   } else {
     run_case("full size smoke", [] { case_random(21, 4, ROWS / 4, 10, 100, 2); });
     run_case("full size same bit", [] { case_same_bit(true, 0); });
+    run_case("sparse entries of three results in every cycle, full size", [] { case_sparse_rate(); });
     for (int gap : {0, 20, 200})
       run_case("guard carry into the next block, read gap " + std::to_string(gap),
                [=] { case_guard_carry(gap); });

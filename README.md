@@ -29,7 +29,7 @@ The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP 
 | kb_wmem | make test-wmem | syndrome store deltas, forwarding and merging, issue reads, flip toggles with their block generation, toggles at the guard, the guard in cycles across block boundaries and read gaps of 0, 20 and 200 cycles (make test-wmem-guard-carry), retirement reads, row gating, flush and clear from random RAM contents |
 | RAM wrappers | make test-ram | every wrapper size the units use, on the macro models, against a behavioural array |
 | kb_sched | make test-sched | two-stage scan order, ranking, floor grants that stop exactly at the floor, deficit, sharing of spare slots and held candidates across a set leave and a flush, against a cycle-level C++ model at three sizes |
-| kb_supd | make test-supd | kb_supd with kb_wmem at four sizes: judging order, same-bit and double-crossing races, stale discards, the Murphi counterexamples, flip credit under three streaming carriers, result credit exhaustion, judged releases beside loaded carriers and in the cycle after judging, the guard in cycles, validation rate; one lane carries at most 0.8 corrected results per cycle (make test-supd-one-lane fails) |
+| kb_supd | make test-supd | kb_supd with kb_wmem at four sizes: judging order, same-bit and double-crossing races, stale discards, the Murphi counterexamples, flip credit under three streaming carriers, result credit exhaustion, judged releases beside loaded carriers and in the cycle after judging, the guard in cycles, validation rate with dense entries and with entries of three results in every cycle, one corrected result per cycle in one lane (make test-supd-one-lane) |
 | kb_syn | make test-syn | row syndromes and column accumulator deltas against an independent C++ computation at three sizes |
 | kb_txfrm, kb_enc | make test-tx | the model's transmitter bit for bit, justification, underrun, reset and disable |
 | kb_rxsync, kb_out | make test-rx | marker search at every offset, lock rules, line stop, rate alarm, retirement schedule, descrambling, packing, justification, backpressure, drops of exactly one run of words in a long client stall, guard strobes, flushes (with the buffer full through a relock, in every cycle around the end of a block, after a dropped last word) |
