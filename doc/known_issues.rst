@@ -9,8 +9,8 @@ Failing and blocked tests
 Each target below runs in CI, is listed in ``dv/known_failures.txt`` and does not fail the run.
 
 
-* ``test-top-three-flip-victim``: carrier 0 with skipping off takes a line whose blocks from one after lock carry three errors in every row (20 delivered blocks), beside carriers 1 to 3 on random payload with skipping off. The floor rule expects at least 2,550 slots in each of the 26 intervals where the floor is owed, or a shortfall held by the carrier's own flips (credit_ok low in enough cycles, with at least 2 toggles per such cycle less 4). Carrier 0 receives 2,510 slots in the interval from cycle 15,604 and 2,430 in one more, with credit_ok low in 473 cycles of the first and 806 toggles in them, where 942 would excuse it. It applies 1.525 flips per cycle over the run (at most 1,637 in an interval) at 3.000 flips per applied result, so its flips stay within its share. Its 20 blocks are delivered clean at the fixed latency with exact CORR_ONES and CORR_ZEROS, and the aggressors apply about 0.09 flips per cycle each.
-* ``test-top-isolation-saturated``: carrier 0 at 4.0e-3 (channel seed 801) with skipping off and weight 0, beside three aggressors on random payload with skipping off and weight 255. The case expects 65 delivered blocks clean at the latency 5,850 + K_OUT and at least 2,550 slots in every interval. The slots hold (at least 2,550 in each of 70 intervals), but 10 delivered blocks keep 28 residual bits and NONZERO is 48. The reference model with the floor budget alone and skipping off leaves residual bits in 25 of 65 delivered blocks of the same channel at the line phase of the case (120 bits, NONZERO 176, ``kb_replay --seed 801 --skip-off --offset 30``) and in 26 to 55 over 39 phases 25 cycles apart, and none with skipping on at any of them. The specification (Correction target, Skipping and the targets) now owes the correction target and the error-free part of the isolation target only to a carrier with skipping on, and owes a carrier with skipping off and weight 0 its floor, the fixed latency and its counters, but not error-free blocks. The case therefore expects more than the specification owes. It stays as written, and ``test-top-isolation-saturated-skip`` is the case that the specification owes.
+* ``test-sched`` and ``test-sched-mid``: at the middle size (4 carriers, 16 lanes, 64 rows, interval 100, floor 320), four saturated carriers with weights 1, 2, 3 and 4, of which carrier 3 is idle for one interval, are expected to share the spare slots of the next 64 intervals within 5%. Seen: +4.30%, +4.30%, +2.47% and -5.08%. The same case passes at full size (+2.12%, +1.93%, +1.99% and -2.99%), and kb_sched agrees with its cycle-level model in every cycle of the case. The case gave within 4.49% at the middle size before the merge of the judged release ports, since when the testbench chooses between port 0 and the judged port of a carrier from the same random stream as the traffic, so the traffic of the case has changed. This is the spread of the refill rule after an idle interval (design review finding 39) at the middle size, where an interval has 320 spare slots. Because ``test-sched-mid`` is the target that the kb_sched mutants run against, a mutant of kb_sched counts as caught while this case fails.
+* ``test-top-isolation-saturated``: carrier 0 at 4.0e-3 (channel seed 801) with skipping off and weight 0, beside three aggressors on random payload with skipping off and weight 255. The case expects 65 delivered blocks clean at the latency 5,850 + K_OUT and at least 2,550 slots in every interval. The slots hold (at least 2,550 in each of 70 intervals), but 7 delivered blocks keep 24 residual bits and NONZERO is 39 (10 blocks, 28 bits and 48 with the shared release turns of kb_supd and the earlier refill rule of kb_sched). The reference model with the floor budget alone and skipping off leaves residual bits in 25 of 65 delivered blocks of the same channel at the line phase of the case (120 bits, NONZERO 176, ``kb_replay --seed 801 --skip-off --offset 30``) and in 26 to 55 over 39 phases 25 cycles apart, and none with skipping on at any of them. The specification (Correction target, Skipping and the targets) now owes the correction target and the error-free part of the isolation target only to a carrier with skipping on, and owes a carrier with skipping off and weight 0 its floor, the fixed latency and its counters, but not error-free blocks. The case therefore expects more than the specification owes. It stays as written, and ``test-top-isolation-saturated-skip`` is the case that the specification owes.
 * ``test-top-sharing-weights-1-255``: four saturated carriers with weights 1, 255, 1 and 255. The expected spare slots over 64 intervals are 675 for each weight-1 carrier and 172,125 for each weight-255 carrier, within 5%. With the refill cap, M from the eligible weights, the deficit group and the refill in the deficit order, carrier 2 receives 678 (+0.44%) and the weight-255 carriers are within 0.3%, but carrier 0 receives 728 (+7.85%). The case counts 439 of those 728 spare grants in lanes where no other ranked carrier had a head that passed the check (84 of carrier 2's 678), so they are the work-conserving leftovers of lanes in which both weight-255 carriers had no checked head, and carrier 0 ends the window at a deficit of -49 that the refills of 1 had not yet paid back. A trace of the first 40 of these grants puts every one of them in the last three cycles of an interval (interval cycles 971 to 973), where carriers 1 and 3 have no checked head in any lane. Why the two saturated carriers lose their heads there has not been found. At 675 slots a deficit of 34 at either end of the window is enough to miss the target. Before the change the weight-1 carriers received 1,388 and 1,196.
 
 Features not yet built
@@ -30,7 +30,7 @@ Missed targets and weaknesses
 * Design review finding 37: the refill cap of kb_sched follows M of each refill, and M is 16 in the crossing cycles where a weight-1 carrier alone has met its floor. With weights 255, 1, 2 and 4 and carrier 0 below its floor for 32 intervals, carrier 0 banks 16,320, and once saturated it leaves the weight-1 carrier 5.1% short of its share over the next 64 intervals in the model of kb_sched (the others 3.9% and 3.8%). No test covers it yet.
 * The result credit register of kb_supd runs one cycle behind the grant stage of kb_sched and keeps one credit for the decision of the current cycle, where the architecture places the register in the grant stage itself.
 * The flip budget of 8 per cycle is a rate. Each carrier banks up to 4 flips, so the four carriers together can apply up to 16 flips in one cycle, and at most 8 N + 16 in any N cycles.
-* With skipping on, a loaded carrier at 4.0e-3 has credit_ok low in about half of its cycles in its first blocks after lock (``test-top-line-stop``: 914 to 1,644 slots per interval, credit_ok low in 3,859 cycles of 8 intervals; ``test-top-relock``: 0 to 1,519 slots per interval after the relock). Those carriers deliver clean blocks, and with skipping off the rate case loses no floor slot (``test-top-rate``), but no test measures whether a carrier with skipping on is held below its floor while it has ready work.
+* With skipping on, a loaded carrier at 4.0e-3 has credit_ok low in about half of its cycles in its first blocks after lock (``test-top-line-stop``: 948 to 1,753 slots per interval, credit_ok low in 3,180 cycles of 8 intervals; ``test-top-relock``: 0 to 1,884 slots per interval after the relock, credit_ok low in 1,172 cycles of 9 intervals). Those carriers deliver clean blocks, and with skipping off the rate case loses no floor slot (``test-top-rate``), but no test measures whether a carrier with skipping on is held below its floor while it has ready work.
 * ``make formal-supd`` is bounded at 6 cycles from reset, which reaches the write queues but not a full queue. Step 6 of a deeper run did not finish within 15 minutes. ``make formal-sched`` is bounded at depth 28, which covers the first interval after reset at the proof size with two helper lemmas and the readiness of every lane assumed at the candidate level. Later intervals are checked only in simulation (a_floor_met in kb_sched_chk).
 * Coverage. The top-level model counts cover points only, because its line-instrumented build took over an hour on this machine, so the line and branch figures of ``make coverage`` come from the unit tests alone. The four-carrier and full-size kb_supd models count cover points only as well, because their line-instrumented builds were the longest of the unit tests.
 * The ingress buffer of kb_rxsync (8 rows of 520 bits, 4,160 bits) is an array above 4,096 bits that stays in flops. No 1R1W macro of 8 words exists, so ``syn/config.mk`` raises the flow's memory limit (``SYNTH_MEMORY_MAX_BITS``) to exactly that size.
@@ -42,8 +42,8 @@ Verification notes
 ------------------
 
 
-* No top-level case had been run with the judged release port per carrier and lane when this list was written. ``test-top-correct4``, ``test-top-isolation`` and ``test-top-isolation-random`` passed on the design with the shared release turns of kb_supd and the earlier refill rule of kb_sched, and ``test-top-rate`` and ``test-top-isolation`` on the design with the changed refill rule and the shared release turns (0.537 judged results per cycle and fewest slots 8,752 in the rate case, fewest slots 7,540 for carrier 0 in the isolation case).
-* The floor rule of the specification owes the floor only in intervals where every lane holds at least three ready codewords of the carrier in every cycle. In the cases run so far no carrier with skipping on met that condition in any interval (line-stop, relock, guard-boundary, isolation-saturated-skip), so the rule has been exercised on carriers with skipping off only. On carriers with skipping off it holds in every owed interval of isolation, isolation-random, isolation-saturated, sharing, sharing-extreme, sharing-weights-1-255, weights-in-service, contention, rate, relock and rx-reconfig, and fails only in three-flip-victim.
+* With the judged release port per carrier and lane, six credits per bank of kb_wmem and the changed refill rule of kb_sched, the top-level cases rate, three-flip-victim, correct4, isolation, isolation-random, isolation-saturated-skip, relock, miscorrection-retired, guard-boundary, contention, latency4, line-stop, sharing and syndrome-invariant4 were run and pass, and isolation-saturated and sharing-weights-1-255 were run and fail as listed above. The other top-level cases have not been run on this design.
+* The floor rule of the specification owes the floor only in intervals where every lane holds at least three ready codewords of the carrier in every cycle. In the cases run so far no carrier with skipping on met that condition in any interval (line-stop, relock, guard-boundary, isolation-saturated-skip), so the rule has been exercised on carriers with skipping off only. On carriers with skipping off it holds in every owed interval of isolation, isolation-random, isolation-saturated, sharing, sharing-extreme, sharing-weights-1-255, weights-in-service, contention, rate, relock and rx-reconfig, and in three-flip-victim since the release port per carrier and lane and the six bank credits (it failed in two intervals before).
 * Verilator 5.052 can evaluate ``$past``, ``$stable``, ``$rose``, ``$fell``, ``$changed`` and the antecedent of ``|=>`` with the first iteration's value when the operand is a wire or register declared inside a generate loop, and such a property can then miss a fault on any other iteration. Port bits indexed by the genvar and ``##N`` delays are evaluated correctly. Every bound checker was read for this pattern when it was written, and loop properties compare registered copies of each iteration under ``|->``. kb_supd_chk and kb_sched_chk were read again when the judged release ports were added, and no property of that form was found in them. The sampled-value functions and ``|=>`` of kb_sched_lane_chk and kb_supd_chk act on ports and module-level signals of a checker bound to each instance, not on signals declared in a generate loop.
 * The waiver of m11 rests on reasoning rather than a proof.
 * The supd window-edge case runs only at 64 rows with one carrier.

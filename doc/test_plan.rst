@@ -35,7 +35,7 @@ Unit tests
      - passing
    * - test-sched
      - kb_sched against a cycle-level C++ model, floor in every interval, sharing by weight
-     - passing
+     - fails at the middle size in the case with carrier 3 idle for an interval, listed in ``dv/known_failures.txt``
    * - test-supd
      - kb_supd with kb_wmem, syndromes against H times the bits, design review and protocol model cases, results of every set around a set boundary, sparse entries of three corrected results in every cycle, which must be judged at 3 per cycle at 64 rows and at full size, and at full size results for rows 0 to 25 of the next block validated in every cycle of read gaps of 0, 20 and 200 cycles
      - passing
@@ -183,7 +183,7 @@ Every case that counts slots (isolation, isolation-random, isolation-saturated, 
      - runs
    * - three-flip-victim
      - carrier 0 with skipping off on a line whose blocks from one after lock carry three errors in every row, in distinct columns, so that each correction flips three bits and the carrier applies one block of such rows per interval. Carriers 1 to 3 run random payload with skipping off, so their miscorrections stream through kb_supd. The model corrects the same pattern with the floor budget. Carrier 0 delivers 20 blocks clean at the latency 5,850 + K_OUT with exact CORR_ONES and CORR_ZEROS, more than 2.5 flips per applied result, and at least 2,550 slots in every completed interval from the slot increments. The case reports flips per cycle, flips per applied result and positions per corrected result of carrier 0 and the flips per cycle of the aggressors
-     - fails, listed in ``dv/known_failures.txt``
+     - runs
    * - guard-boundary
      - all four carriers on clean lines with different offsets and skipping on. From the block after lock, rows 1 to 15 and 494 to 509 of every block hold two errors in columns 0 to 15 and one in the parity columns 494 to 509, so each set corrects them as it becomes active and its crossing deltas reach rows 0 to 15 and 494 to 509 of the forming set while those rows arrive. The model corrects every delivered block of the same pattern fully. Every carrier delivers 12 blocks clean at the latency 5,850 + K_OUT, with CORR_ONES and CORR_ZEROS equal to the errors received as 1 and as 0 and NONZERO 0. Corrections validated while their rows retire are not forced here, because the pattern resolves as each set becomes active; test-wmem-guard-carry drives them at the unit
      - runs

@@ -21,7 +21,7 @@ The specification is doc/interface.rst. The window memory, the scheduler, the pr
 
 All units are written and wired into kb_top (rtl/top) with its final ports for four carriers. The update network (kb_supd) judges up to four corrected results per carrier and cycle against credits and a changed-since-issue bit per codeword, with per-bank write queues, a flip credit per carrier, a result queue in a RAM macro with a two-entry skid FIFO, and a judged release port of its own per carrier and lane in kb_sched. The scheduler (kb_sched) is pipelined, with a two-stage scan per carrier and lane, candidates stamped with epoch and generation, and floor grants that stop exactly at the floor. The retirement guard is stated in cycles and runs across block boundaries and read gaps. The RAM wrappers map every array over 4,096 bits to the ASAP7 fakeram7 and fakeregfile macros, with simulation models in rtl/ram/models, and every test runs on them. The arrays that stay in flops are listed with their reasons in doc/interface.rst.
 
-The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP and client model, and an APB host. Four carriers at the recorded input error rate deliver clean blocks with exact corrected-bit counts, a carrier at that rate keeps its floor beside three aggressor carriers, spare slots divide by weight within 5% for the weight sets of the sharing cases, every block on every carrier sees the same latency, and the register map, alarms, snapshots, resets and client backpressure are exercised at the top. Four top-level cases fail and are listed in doc/known_issues.rst. kb_sched meets 2.5 ns at a reduced size only, the timing of kb_supd and the full design are not measured, and only kb_regs has been laid out (see doc/known_issues.rst).
+The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP and client model, and an APB host. Four carriers at the recorded input error rate deliver clean blocks with exact corrected-bit counts, a carrier at that rate keeps its floor beside three aggressor carriers, spare slots divide by weight within 5% for the weight sets of the sharing cases, every block on every carrier sees the same latency, and the register map, alarms, snapshots, resets and client backpressure are exercised at the top. Two top-level cases and one case of the kb_sched test at its middle size fail and are listed in doc/known_issues.rst. kb_sched meets 2.5 ns at a reduced size only, the timing of kb_supd and the full design are not measured, and only kb_regs has been laid out (see doc/known_issues.rst).
 
 | unit | own test | what the test covers |
 | --- | --- | --- |
@@ -43,22 +43,23 @@ The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP 
 | correction target of the floor-budget model with skipping on | input BER 4.0e-3, 64 delivered blocks clean for 5 seeds | make ber |
 | seeds whose first delivered block keeps errors at 4.0e-3, with 1, 2 and 3 priming blocks, of 600 | 598, 10 and 0 | make ber |
 | four carriers at 4.0e-3, channel seeds 201 to 204 | 65 delivered blocks clean on each, CORR_ONES and CORR_ZEROS equal the errors received as 1 and as 0, NONZERO 0 | make test-top-correct4 |
-| carrier 0 at 4.0e-3 with skipping off beside a random-payload, a slipping and a stopped carrier | clean blocks, fewest slots in an interval 7,540 (70 intervals) | make test-top-isolation |
-| the same beside three random-payload carriers | clean blocks, fewest slots in an interval 6,259 | make test-top-isolation-random |
-| carrier 0 at 4.0e-3 with skipping on and weight 0 beside three saturated random-payload carriers of weight 255 | 65 clean blocks with exact CORR_ONES and CORR_ZEROS, 0 to 1,658 slots per interval, longest wait of a ready codeword 151 cycles against the bound of 768 | make test-top-isolation-saturated-skip |
+| carrier 0 at 4.0e-3 with skipping off beside a random-payload, a slipping and a stopped carrier | clean blocks, fewest slots in an interval 10,502 (70 intervals) | make test-top-isolation |
+| the same beside three random-payload carriers | clean blocks, fewest slots in an interval 10,228 | make test-top-isolation-random |
+| carrier 0 at 4.0e-3 with skipping on and weight 0 beside three saturated random-payload carriers of weight 255 | 65 clean blocks with exact CORR_ONES and CORR_ZEROS, 0 to 2,024 slots per interval, longest wait of a ready codeword 157 cycles against the bound of 768 | make test-top-isolation-saturated-skip |
 | spare slots of four saturated carriers, weights 1, 2, 5 and 8, over 64 intervals | -0.04%, +0.06%, -0.01% and -0.03% of 5,400 W_c / (W_0 + W_1 + W_2 + W_3) | make test-top-sharing |
 | the same with weights 0, 255, 8 and 32 | 1 spare slot to the weight-0 carrier in 64 intervals, the others within -0.04% to +0.06% | make test-top-sharing-extreme |
 | the same with weights 1, 255, 1 and 255 | weight 1: 728 and 678 spare slots against 675 (+7.85%, misses 5%, and +0.44%), weight 255 within 0.3% | make test-top-sharing-weights-1-255 |
 | carrier 0 with light work at 4.0e-3 and skipping on for 34 blocks, then saturated, weights all 255 | banked deficit 1,020 (the cap), spare slots of the next 64 intervals within 0.06% | make test-top-sharing-after-light |
 | the same after a weight changes in service (1, 16, 5, 8), over 24 intervals | within 0.86% | make test-top-weights-in-service |
-| one carrier at 4.0e-3 with skipping off, 70 intervals | 0.537 judged results per cycle on average, at most 4 in a cycle, fewest slots in an interval 8,752 (9,488 before the release turns and the result RAM), no floor slot lost | make test-top-rate |
+| one carrier at 4.0e-3 with skipping off, 70 intervals | 0.545 judged results per cycle on average, at most 4 in a cycle, credit_ok low in 9,467 cycles, fewest slots in an interval 12,016 (8,752 with release turns of a shared port, 9,488 before the release turns and the result RAM), no floor slot lost | make test-top-rate |
 | marker word to first client word | 5,860 cycles (K_OUT = 10) for every delivered block on four carriers, clean and at 4.0e-3, and on carrier 0 in the isolation case | make test-top-latency4 |
 | syndromes against H times the stored bits, 12 window boundaries on each of four carriers | 50 active sets and 7 leaving sets per carrier, no row differs | make test-top-syndrome-invariant4 |
 | 4 x 4 stall at the top | stays uncorrected, NONZERO = UNCORR = 8, no hang | make test-top-stall |
-| relock of one carrier while three run at 4.0e-3, two with skipping on and one with skipping off | three priming blocks and latency unchanged; the two with skipping on clean with exact corrected-bit counts, the one with skipping off at least 6,223 slots in every interval | make test-top-relock |
+| relock of one carrier while three run at 4.0e-3, two with skipping on and one with skipping off | three priming blocks and latency unchanged; the two with skipping on clean with exact corrected-bit counts, the one with skipping off at least 7,804 slots in every interval | make test-top-relock |
 | seeds whose first delivered block keeps errors at 4.0e-3 with skipping off, at 2,550, 3,900, 4,232 and 5,200 slots per interval and with 16 per cycle, of 200 | 200, 47, 35, 2 and 0 | make ber |
 | spare slots against weights over 64 intervals, 1:2:3:4, 10:255:60:31 and 0:255:255:255, full and middle size | within 0.05% at full size, within 0.9% at the middle size, no spare slot to weight 0 | make test-sched, make test-sched-sharing-mid |
-| refill cases: weight 255 below its floor beside 1:2:4, a carrier light for 32 intervals then saturated, a carrier idle for an interval | within 0.02%, 0.07% and 2.93% at full size, within 0.73%, 1.19% and 4.49% at the middle size | make test-sched |
+| refill cases: weight 255 below its floor beside 1:2:4, a carrier light for 32 intervals then saturated, a carrier idle for an interval | within 0.01%, 0.06% and 2.99% at full size, within 1.10%, 1.56% and 5.08% at the middle size (the idle case misses 5% there) | make test-sched |
+| corrected results of one carrier in entries of three per return cycle, and one per cycle in one lane | judged at 3.00 per cycle at 64 rows (63 results in 21 cycles); the eight results of lane 15 released in 8 cycles, each 16 cycles after its issue | make test-supd, make test-supd-one-lane |
 | floor at the proof size (two carriers, four lanes, 8 rows, interval 24, floor 40) | proved, bounded at depth 28 | make formal-sched |
 | no flip or syndrome delta lost or duplicated by kb_supd and its write queues, proof size | proved, bounded at depth 6 | make formal-supd |
 | Murphi models of the update protocol with queued writes, several results judged per cycle and the flip credit | 3,835,506 and 149,632 states, no error | make model |
