@@ -211,4 +211,4 @@ The architecture was reviewed before design work by reviewers who had no part in
      - Carrier A returns one corrected result per cycle, all in lane 15. The own delta of each result holds one of the 4 credits of the lane-15 bank from its judgment until kb_supd sees the credit again, five cycles in all (judgment, apply stage, write queue of kb_supd, queue of kb_wmem, credit register). The bank therefore takes at most 0.8 writes per cycle, the fifth result of every five waits a cycle, A fills its result RAM and loses credit_ok. The toggles of the rows of one lane meet in one flip bank per block slot and have the same limit.
      - high
      - SD_CREDITS and FT_CREDITS are 6, so a lane bank and a flip bank take one kb_supd write in every cycle, with one credit to spare for a cycle that kb_syn, a retirement read or an arrival clear takes. The queues of kb_wmem hold six entries, L_FT becomes 13 cycles, within the 19 of the guard, and kb_wmem_chk checks both. The two extra entries of every queue add about 2,600 flops per carrier at full size (two delta entries of 44 bits in each of 16 lane bank queues and two toggle entries of 20 bits in each of 24 flip bank queues, with their valid, live and pointer bits), and the issue read of a lane bank compares six queued addresses instead of four. Neither the area nor the timing of this change has been measured.
-     - make test-supd-one-lane (eight results of lane 15 in eight cycles, all released 16 cycles after their issue), the case of sparse entries in make test-supd (three results per cycle, judged at 3 per cycle), kb_wmem_chk configuration checks of L_FT and the credits, kb_supd_chk bank room assertions
+     - make test-supd-one-lane (eight results of lane 15 in eight cycles, all released 16 cycles after their issue), kb_wmem_chk configuration checks of L_FT and the credits, kb_supd_chk bank room assertions. The case of sparse entries in make test-supd (three results per cycle, judged at 3 per cycle) does not cover this finding: its writes load no bank above 0.75 per cycle, and it also gave 3.00 per cycle with 4 credits in a probe on a copy of the design.
