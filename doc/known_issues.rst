@@ -42,7 +42,7 @@ Verification notes
 ------------------
 
 
-* With the judged release port per carrier and lane, six credits per bank of kb_wmem and the changed refill rule of kb_sched, the top-level cases rate, three-flip-victim, correct4, isolation, isolation-random, isolation-saturated-skip, relock, miscorrection-retired, guard-boundary, contention, latency4, line-stop, sharing and syndrome-invariant4 were run and pass, and isolation-saturated and sharing-weights-1-255 were run and fail as listed above. The other top-level cases have not been run on this design.
+* Every top-level case of ``dv/tb/top/top.mk`` was run on the design with the judged release port per carrier and lane, six credits per bank of kb_wmem and the changed refill rule of kb_sched. All pass except isolation-saturated and sharing-weights-1-255, listed above.
 * The floor rule of the specification owes the floor only in intervals where every lane holds at least three ready codewords of the carrier in every cycle. In the cases run so far no carrier with skipping on met that condition in any interval (line-stop, relock, guard-boundary, isolation-saturated-skip), so the rule has been exercised on carriers with skipping off only. On carriers with skipping off it holds in every owed interval of isolation, isolation-random, isolation-saturated, sharing, sharing-extreme, sharing-weights-1-255, weights-in-service, contention, rate, relock and rx-reconfig, and in three-flip-victim since the release port per carrier and lane and the six bank credits (it failed in two intervals before).
 * Verilator 5.052 can evaluate ``$past``, ``$stable``, ``$rose``, ``$fell``, ``$changed`` and the antecedent of ``|=>`` with the first iteration's value when the operand is a wire or register declared inside a generate loop, and such a property can then miss a fault on any other iteration. Port bits indexed by the genvar and ``##N`` delays are evaluated correctly. Every bound checker was read for this pattern when it was written, and loop properties compare registered copies of each iteration under ``|->``. kb_supd_chk and kb_sched_chk were read again when the judged release ports were added, and no property of that form was found in them. The sampled-value functions and ``|=>`` of kb_sched_lane_chk and kb_supd_chk act on ports and module-level signals of a checker bound to each instance, not on signals declared in a generate loop.
 * The waiver of m11 rests on reasoning rather than a proof.
