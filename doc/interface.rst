@@ -193,7 +193,7 @@ step                                                  cycles
 ====================================================  =======================
 the cycle of the judgment                             1
 kb_supd offers the toggle on ft_valid (S_LAT)         at most 7
-kb_wmem writes the toggle (L_FT)                      at most 19 (9 as built)
+kb_wmem writes the toggle (L_FT)                      at most 19 (13 as built)
 ====================================================  =======================
 
 A result judged in cycle t therefore has written its toggles by the end of cycle t + 26. A row that is not retired in cycle t is read in cycle t + L + 1 or later, so the write comes first with one cycle to spare. kb_wmem counts every cycle its flip bank spends on retirement reads, arrival clears and earlier toggles in L_FT (see doc/wmem.rst). The guard is stated in cycles, so it does not depend on the row pacing or on how many rows fall into L.
@@ -237,14 +237,24 @@ Ranking
 Carriers are ranked in every cycle and lane. The order among carriers is formed in cycle t - 1 from registered state and used in cycle t, while the part of its floor that a carrier has not yet received is kept exactly, from the grants of every cycle. Each lane grants the head of the highest-ranked carrier whose head passes the check above, in this order:
 
 1. carriers in the floor group of the lane, in a rotating order that advances by one carrier every cycle;
-2. the other carriers with a nonzero weight, by their deficit, largest first, with ties broken by the lower carrier number;
-3. the other carriers with weight 0, by carrier number.
+2. carriers in the deficit group of the lane, in the deficit order;
+3. the other carriers, in the deficit order.
+
+The deficit order puts carriers with a nonzero weight before carriers with weight 0, then orders by the deficit plus the refill M W_c, larger first, and breaks ties by the lower carrier number. The order used in cycle t takes the deficit at the start of cycle t - 1 and the M and W_c formed in cycle t - 2 (see the refill rule below). The refill is added so that a carrier with a small weight whose deficit sits near zero does not rank above the heavier carriers while every deficit waits for the next refill.
 
 Let R be the number of slots a carrier still needs to reach 2,550 in the current interval. A carrier is in the floor group of a lane when it holds a candidate in that lane and fewer than R of its lower-numbered lanes hold one. With R of 16 or more this is every lane in which it holds a candidate. In the cycle in which a carrier reaches its floor it is in the floor group only in its first R lanes that hold a candidate, and it ranks by its deficit in the others. Because held candidates are counted, whether or not they pass the check, a carrier never receives more than R floor-group slots in a cycle, and so exactly 2,550 in an interval when it has enough ready work. From the next cycle R is 0 and the carrier ranks by its deficit in every lane.
 
+A carrier outside the floor group of a lane is in the deficit group of that lane when its weight is nonzero, its deficit D is positive, it holds a candidate in the lane and fewer than D of its lower-numbered lanes hold one. A carrier therefore ranks in the deficit group in at most D lanes of a cycle, so a carrier with a small deficit takes a few lanes per cycle before the heavier carriers instead of every lane for the cycles in which its deficit lags its grants.
+
 A carrier is not ranked while kb_supd holds credit_ok low for it (see Issue and results), so a carrier whose results are slow to apply throttles only itself. A slot belongs to the interval in which its syndrome is read, one cycle after its grant, so R returns to 2,550 for the grants of the last cycle of every interval, and every active carrier enters an interval in the floor group.
 
-Each carrier has a 16-bit signed deficit that saturates at -32768 and at 32767. Every slot granted outside the floor group is a spare slot and decrements the deficit by one, two cycles after its grant. A carrier is backlogged when it is active, credited, not being flushed and has ready work, and it is eligible when it is backlogged and has R = 0. A refill is due in a cycle when at least one carrier was eligible in the previous cycle and every carrier that was eligible then holds a deficit of zero or less. Every carrier that was backlogged in the previous cycle then adds M times its weight (WEIGHT, 0 to 255) to its deficit, including a carrier that is still in the floor group, so that a carrier which reaches its floor later in an interval than the others misses no refill. M is the smallest power of two for which M times the sum of the backlogged weights is at least 16, so that one refill covers at least one cycle of spare slots and the shares follow the weights even when the weights are small. A carrier with weight 0 receives a spare slot only in a lane where no carrier with a nonzero weight has a head that passes the check. The deficit of an inactive carrier is zero.
+Each carrier has a 16-bit signed deficit that saturates at -32768 and at 32767. Every slot granted outside the floor group is a spare slot and decrements the deficit by one, two cycles after its grant. A carrier is backlogged when it is active, credited, not being flushed and has ready work, and it is eligible when it is backlogged and has R = 0. The refill rule is:
+
+* A refill is due in cycle t when at least one carrier was eligible in cycle t - 1 and every carrier that was eligible then holds a deficit of zero or less at the start of t.
+* M is the smallest power of two for which M times the sum of the weights of the carriers eligible in cycle t - 1 is at least 16, and 1 when that sum is 0.
+* When a refill is due, every carrier c that was backlogged in cycle t - 1 adds min(M W_c, max(0, 4 M W_c - D)) to its deficit D, where W_c is its weight (WEIGHT, 0 to 255) in cycle t - 1. A refill therefore never raises a deficit above 4 M W_c and never lowers one.
+
+Only eligible carriers decide when a refill is due and set M, because a carrier in the floor group takes its slots by the floor and could hold a positive deficit, or a large weight, without taking part in the spare slots. Carriers in the floor group still take refills, so that a carrier which reaches its floor later in an interval than the others misses no refill. The cap of four refills binds only carriers in the floor group, because an eligible carrier holds a deficit of zero or less whenever a refill is due. It bounds what a carrier that keeps work below its floor can bank, so a carrier that then becomes saturated receives at most 4 M W_c spare slots beyond its share. A carrier with weight 0 receives a spare slot only in a lane where no carrier with a nonzero weight has a head that passes the check. The deficit of an inactive carrier is zero.
 
 An active carrier whose ready work keeps a checked candidate in every lane in every cycle of an interval receives at least 2,550 slots in it. A carrier with less ready work is still served in every lane: in the cycles in which it holds credit_ok and is at least 32 slots short of its floor, a ready codeword of the carrier is issued within 768 such cycles of becoming ready. The scan reaches it after at most the other positions of its lane, and the floor-group rotation puts the carrier first in the lane at least once in every 4 cycles, so each queue position before it is granted or dropped within 4 of those cycles. The only condition that can hold such a carrier below its floor is the withdrawal of credit_ok by kb_supd, which happens when its own flips exceed its share of the flip budget, so it throttles only itself.
 
@@ -274,7 +284,7 @@ When two results of a carrier would flip the same bit in the same cycle (the two
 
 The flip budget is 8 flips per cycle, shared through a flip credit per carrier of 0 to 4. At the end of each cycle, every carrier with a result to apply accrues 2, and the rest of the 8 goes in rotation among those carriers, first to those whose first result in the serial order was held by the flip credit in that cycle, up to 4 each. A result is applied only when its flips fit the credit left. The first result of a carrier is held by the flip credit in at most two consecutive cycles, whatever the other carriers do. The carriers apply at most 8 N + 16 flips in any N cycles, and one carrier at most 4 in a cycle.
 
-The floor is owed and measured per carrier and scheduling interval. Carrier c is owed its floor in an interval when no flush of c falls in the interval and, at the start of every cycle whose grants are read in it (from the cycle before its start to its second-last cycle), each of the 16 lanes holds at least three ready codewords of c, one more than the candidates a lane can hold. A codeword is in flight from its grant, which the issue event (``iss_valid``) shows one cycle later, until its release on either port, and its dirty bit follows the write reports (``wr_valid``, ``wr_nonzero``), the grants, the releases with ``rel_dirty`` and the leaving sets by the rules under Ready codewords. A carrier that is owed its floor receives at least 2,550 slots in the interval, counted at ``slots_used``, unless its own flips exceed its share of the flip budget. They do when both of the following hold for the cycles of the interval in which ``credit_ok`` of c is low:
+The floor is owed and measured per carrier and scheduling interval. Carrier c is owed its floor in an interval when no flush of c falls in the interval and, at the start of every cycle whose grants are read in it (from the cycle before its start to its second-last cycle), each of the 16 lanes holds at least three ready codewords of c, one more than the candidates a lane can hold. A codeword is in flight from its grant, which the issue event (``iss_valid``) shows one cycle later, until its release on either port, and its dirty bit follows the write reports (``wr_valid``, ``wr_nonzero``), the grants, the releases marked dirty (``rel_dirty``, ``judged_rel_dirty``) and the leaving sets by the rules under Ready codewords. A carrier that is owed its floor receives at least 2,550 slots in the interval, counted at ``slots_used``, unless its own flips exceed its share of the flip budget. They do when both of the following hold for the cycles of the interval in which ``credit_ok`` of c is low:
 
 * they number at least (2,550 - S) / 16, where S is the slots that c received in the interval;
 * the flip toggles of c on ``ft_valid`` in those cycles number at least 2 per cycle, less the 4 that a carrier can bank.
@@ -503,7 +513,7 @@ Syndrome deltas
 
 kb_syn sends one delta per row of blocks 1 and up (``syn_valid``, ``syn_row``, ``syn_slot``, ``syn_gen``, ``syn_delta``, ``syn_last`` for row ROWS - 1). The slot and generation are those of win_forming when the row moved. kb_wmem queues kb_syn deltas without backpressure.
 
-kb_supd sends syndrome deltas to kb_wmem at most one per lane bank per cycle (``sd_valid``, ``sd_addr``, ``sd_gen``, ``sd_delta`` per lane), and flip toggles at most one per flip bank per cycle. A flip bank is a block slot and a row modulo 4, 24 banks per carrier (``ft_valid``, ``ft_row``, ``ft_col``, ``ft_gen`` per flip bank). kb_wmem returns one credit per lane bank (``sd_credit``) and per flip bank (``ft_credit``) for each entry that leaves its queue, including the entries that a flush drops. kb_supd starts with SD_CREDITS = 4 and FT_CREDITS = 4 credits per bank (``KB_SD_CREDITS`` and ``KB_FT_CREDITS``, passed to both units) and sends nothing to a bank without a credit.
+kb_supd sends syndrome deltas to kb_wmem at most one per lane bank per cycle (``sd_valid``, ``sd_addr``, ``sd_gen``, ``sd_delta`` per lane), and flip toggles at most one per flip bank per cycle. A flip bank is a block slot and a row modulo 4, 24 banks per carrier (``ft_valid``, ``ft_row``, ``ft_col``, ``ft_gen`` per flip bank). kb_wmem returns one credit per lane bank (``sd_credit``) and per flip bank (``ft_credit``) for each entry that leaves its queue, including the entries that a flush drops. kb_supd starts with SD_CREDITS = 6 and FT_CREDITS = 6 credits per bank (``KB_SD_CREDITS`` and ``KB_FT_CREDITS``, passed to both units) and sends nothing to a bank without a credit. A write holds its credit from the cycle in which it is judged until kb_supd sees the credit again, five cycles when nothing delays it (the judgment, the apply stage, the write queue of kb_supd, the queue of kb_wmem and the credit register). The sixth credit covers a cycle in which a kb_syn delta, a retirement read or an arrival clear takes the bank. Every lane bank and every flip bank of a carrier therefore takes one write per cycle from kb_supd in the cycles that kb_wmem leaves it free, so the corrected results of a carrier can fill one lane in every cycle.
 
 ft_gen is the generation of the block that owns the toggled bit: win_gen[b] for block slot b when b is not the forming slot, and win_gen[b] - 1 (modulo 2^GEN_W) when it is, because the forming slot still holds the retiring block of the set that left. kb_supd stamps each toggle with it when the result is validated. In kb_wmem, row r of the forming slot belongs to the arriving block (generation win_gen[b]) once row r of that block has been written, and to the block before it otherwise. A toggle whose stamp is not the generation of the owner of its row when it reaches the flip plane is dropped. This never happens outside a flush while the guard holds, and the bound checker of kb_wmem flags it.
 
@@ -514,7 +524,7 @@ Issue and results
 
 kb_sched issues at most one codeword per lane per cycle, for one carrier, as a read of that carrier's lane bank (``rd_valid``, ``rd_addr`` per lane) in the cycle after the grant. kb_wmem accepts every read and returns the syndrome exactly RD_LAT cycles later. The value returned includes every delta already accepted into the bank's queue or pipeline, so an issued codeword never decodes a syndrome that misses an accepted write. kb_sched forwards the syndrome to the lane's engine with the sideband {carrier, epoch, slot, generation, q, position limit}, where the epoch and generation are the stamps of the granted candidate. The issue event to kb_supd (``iss_valid``, ``iss_carrier``, ``iss_addr`` per lane) leaves with the read, and credit_ok gates the grants of the cycle in which it is seen.
 
-kb_supd receives each engine result. Clean and rejected results release the in-flight bit at once on port 0 (and set dirty under SKIP_OFF). The corrected results of a carrier that return in one cycle take one entry of its result queue, a RAM of 24 entries per carrier. A judged result releases its in-flight bit on port 1 of its lane and sets dirty when it was discarded in the window. Port 1 of lane l carries the releases of carrier (t + l) mod CARRIERS in cycle t after reset, so a judged release leaves within CARRIERS cycles of its judgment, whatever the other carriers do. Results of one issue cycle return in one cycle. One result credit is one entry: every issue cycle of the carrier takes one, and it comes back when the return cycle has no entry to store in the RAM or when its entry leaves the RAM, so the credits, the stored entries and the issue cycles in flight always add up to 24. An issue event comes one cycle after the decision that saw credit_ok, so kb_supd asserts ``credit_ok`` for the carrier while its credits, less the issue event of the current cycle, are at least one. The queue delivers one entry per cycle to judging whenever judging takes one, and a carrier granted in every cycle keeps credit_ok with a backlog of up to 10 stored entries.
+kb_supd receives each engine result. Clean and rejected results release the in-flight bit at once on port 0 (and set dirty under SKIP_OFF). The corrected results of a carrier that return in one cycle take one entry of its result queue, a RAM of 24 entries per carrier. A judged result releases its in-flight bit on port 1, which every carrier has in every lane of its own, in the cycle after its judgment. The release sets dirty when the result was discarded while its set was in the window in the judging cycle. No state of another carrier can delay the judging, the release or the next issue of a carrier. Results of one issue cycle return in one cycle. One result credit is one entry: every issue cycle of the carrier takes one, and it comes back when the return cycle has no entry to store in the RAM or when its entry leaves the RAM, so the credits, the stored entries and the issue cycles in flight always add up to 24. An issue event comes one cycle after the decision that saw credit_ok, so kb_supd asserts ``credit_ok`` for the carrier while its credits, less the issue event of the current cycle, are at least one. The queue delivers one entry per cycle to judging whenever judging takes one, and a carrier granted in every cycle keeps credit_ok with a backlog of up to 10 stored entries. A carrier whose return cycles each bring three corrected results in three lanes is judged at three results per cycle, and one whose corrected results all fall in one lane at one per cycle, as long as its flips stay within its flip credit and no bank of the carrier receives more than one write per cycle on average.
 
 Arrays in flops
 ~~~~~~~~~~~~~~~

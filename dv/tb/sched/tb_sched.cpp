@@ -299,23 +299,34 @@ class Bench {
         in_.wr_nonzero[c][l] = chance(profile.nonzero_pct);
       }
     }
-    for (int port = 0; port < 2; ++port)
-      for (int l = 0; l < kLanes; ++l) in_.rel_valid[port][l] = 0;
+    for (int l = 0; l < kLanes; ++l) {
+      in_.rel_valid[l] = 0;
+      for (int c = 0; c < kCarriers; ++c) in_.judged_valid[c][l] = 0;
+    }
+    // a due release takes port 0 of its lane or the judged port of its carrier and lane, either
+    // one when both are free
     std::deque<Pending> later;
     for (const Pending& p : pending_) {
       if (p.due > cycle_) {
         later.push_back(p);
         continue;
       }
-      int port = !in_.rel_valid[0][p.lane] ? 0 : (!in_.rel_valid[1][p.lane] ? 1 : -1);
-      if (port < 0) {
+      bool shared_free = !in_.rel_valid[p.lane];
+      bool own_free = !in_.judged_valid[p.carrier][p.lane];
+      if (!shared_free && !own_free) {
         later.push_back(p);
         continue;
       }
-      in_.rel_valid[port][p.lane] = 1;
-      in_.rel_carrier[port][p.lane] = p.carrier;
-      in_.rel_addr[port][p.lane] = p.addr;
-      in_.rel_dirty[port][p.lane] = p.dirty;
+      if (own_free && (!shared_free || chance(50))) {
+        in_.judged_valid[p.carrier][p.lane] = 1;
+        in_.judged_addr[p.carrier][p.lane] = p.addr;
+        in_.judged_dirty[p.carrier][p.lane] = p.dirty;
+      } else {
+        in_.rel_valid[p.lane] = 1;
+        in_.rel_carrier[p.lane] = p.carrier;
+        in_.rel_addr[p.lane] = p.addr;
+        in_.rel_dirty[p.lane] = p.dirty;
+      }
     }
     pending_.swap(later);
   }
@@ -343,13 +354,16 @@ class Bench {
         put(top_->wr_nonzero, index, 1, in_.wr_nonzero[c][l]);
       }
     }
-    for (int port = 0; port < 2; ++port) {
-      for (int l = 0; l < kLanes; ++l) {
-        int index = port * kLanes + l;
-        put(top_->rel_valid, index, 1, in_.rel_valid[port][l]);
-        put(top_->rel_carrier, index * kCarrierW, kCarrierW, in_.rel_carrier[port][l]);
-        put(top_->rel_addr, index * kAddrW, kAddrW, in_.rel_addr[port][l]);
-        put(top_->rel_dirty, index, 1, in_.rel_dirty[port][l]);
+    for (int l = 0; l < kLanes; ++l) {
+      put(top_->rel_valid, l, 1, in_.rel_valid[l]);
+      put(top_->rel_carrier, l * kCarrierW, kCarrierW, in_.rel_carrier[l]);
+      put(top_->rel_addr, l * kAddrW, kAddrW, in_.rel_addr[l]);
+      put(top_->rel_dirty, l, 1, in_.rel_dirty[l]);
+      for (int c = 0; c < kCarriers; ++c) {
+        int index = c * kLanes + l;
+        put(top_->judged_rel_valid, index, 1, in_.judged_valid[c][l]);
+        put(top_->judged_rel_addr, index * kAddrW, kAddrW, in_.judged_addr[c][l]);
+        put(top_->judged_rel_dirty, index, 1, in_.judged_dirty[c][l]);
       }
     }
     // syndrome store: data for the reads issued RD_LAT cycles ago
@@ -890,7 +904,7 @@ int main(int argc, char** argv) {
   // sharing of spare slots by weight over 64 intervals
 sharing:
   if (kCarriers == 4) {
-    int sets[2][4] = {{1, 2, 3, 4}, {10, 255, 60, 31}};
+    int sets[3][4] = {{1, 2, 3, 4}, {10, 255, 60, 31}, {0, 255, 255, 255}};
     for (auto& weights : sets) {
       std::string name = "weights " + std::to_string(weights[0]) + ":" + std::to_string(weights[1]) +
                          ":" + std::to_string(weights[2]) + ":" + std::to_string(weights[3]) +
@@ -923,14 +937,169 @@ sharing:
         long taken = 0;
         for (int slots : bench.completed(c)) taken += slots - kFloor;
         double expected = 64.0 * spare * weights[c] / sum;
-        double error = (taken - expected) / expected;
-        ok = ok && std::fabs(error) <= 0.05 && bench.completed(c).size() == 64;
         char part[64];
-        std::snprintf(part, sizeof part, "%s%+.2f%%", c ? " " : "", 100.0 * error);
+        if (weights[c] == 0) {
+          // weight 0 takes no spare slot while weighted carriers are saturated
+          ok = ok && taken == 0 && bench.completed(c).size() == 64;
+          std::snprintf(part, sizeof part, "%s%ld", c ? " " : "", taken);
+        } else {
+          double error = (taken - expected) / expected;
+          ok = ok && std::fabs(error) <= 0.05 && bench.completed(c).size() == 64;
+          std::snprintf(part, sizeof part, "%s%+.2f%%", c ? " " : "", 100.0 * error);
+        }
         note += part;
       }
       note += ")";
       report(name, ok, note);
+    }
+  }
+
+  // Refill cases at four carriers. Carrier 0 keeps work below its floor
+  // through write reports aimed at it while the others are saturated.
+  if (kCarriers == 4) {
+    std::mt19937 aim(seed + 11);
+    auto selected = [&](const std::string& name) {
+      return (only.empty() || name.find(only) != std::string::npos) &&
+             (skip.empty() || name.find(skip) == std::string::npos);
+    };
+    // one nonzero write report per listed lane and cycle, at a random row of an active set
+    auto light_reports = [&](SchedInputs& in, int c, const std::vector<int>& lanes) {
+      for (int l = 0; l < kLanes; ++l) in.wr_valid[c][l] = 0;
+      for (int l : lanes) {
+        int addr;
+        do {
+          addr = kRpl + static_cast<int>(aim() % (5 * kRpl));
+        } while (kLanes * (addr % kRpl) + l >= kRows);
+        in.wr_valid[c][l] = 1;
+        in.wr_addr[c][l] = addr;
+        in.wr_nonzero[c][l] = 1;
+      }
+    };
+    // spare slots of the listed carriers over the completed intervals, against
+    // their weights and the spare slots they took together
+    auto shares = [&](Bench& bench, const std::vector<int>& carriers, const std::vector<int>& weights,
+                      std::string& note) {
+      long pool = 0;
+      int sum = 0;
+      std::vector<long> taken(kCarriers, 0);
+      for (int c : carriers) {
+        for (int slots : bench.completed(c)) taken[c] += slots - kFloor;
+        pool += taken[c];
+        sum += weights[c];
+      }
+      bool ok = true;
+      note = "(";
+      for (int c : carriers) {
+        double expected = static_cast<double>(pool) * weights[c] / sum;
+        double error = (taken[c] - expected) / expected;
+        ok = ok && std::fabs(error) <= 0.05;
+        char part[64];
+        std::snprintf(part, sizeof part, "%s%+.2f%%", c == carriers.front() ? "" : " ", 100.0 * error);
+        note += part;
+      }
+      note += ")";
+      return ok;
+    };
+    Profile profile;
+    profile.saturate = true;
+    profile.leaves = false;
+    profile.wr_pct = 0;
+    profile.latency_min = 2;
+    profile.latency_max = full ? 12 : 5;
+
+    // A weight-255 carrier below its floor with work in two lanes must not
+    // set M for the saturated carriers of weights 1, 2 and 4.
+    std::string name = "weights 255:1:2:4, carrier 0 below its floor";
+    if (selected(name)) {
+      Bench bench(seed + 21, config);
+      bench.set_release(profile);
+      std::vector<int> weights = {255, 1, 2, 4};
+      for (int c = 0; c < kCarriers; ++c) {
+        bench.bring_up(c, c != 0, weights[c]);
+        bench.fill_window(c);
+      }
+      int low = 0;
+      int high = 0;
+      bench.set_traffic_hook([&](uint64_t, SchedInputs& in) {
+        light_reports(in, 0, {0, 1});
+        for (int c = 0; c < kCarriers; ++c) {
+          low = std::min(low, bench.model().deficit(c));
+          high = std::max(high, bench.model().deficit(c));
+        }
+      });
+      bench.run(kInterval, profile);
+      bench.clear_counts();
+      bench.run(64 * kInterval, profile);
+      std::string note;
+      bool ok = shares(bench, {1, 2, 3}, weights, note);
+      int most = 0;
+      for (int slots : bench.completed(0)) most = std::max(most, slots);
+      ok = ok && bench.errors() == 0 && bench.completed(0).size() == 64 && most < kFloor;
+      ok = ok && low > kDeficitMin && high < -kDeficitMin - 1;
+      report(name + " within 5%", ok,
+             note + " carrier 0 at most " + std::to_string(most) + ", deficits " + std::to_string(low) +
+                 " to " + std::to_string(high));
+    }
+
+    // A carrier with light work below its floor for 32 intervals banks at
+    // most CARRIERS M W_c of refills, and once saturated the spare slots of
+    // the next 64 intervals still follow the weights.
+    name = "refill cap, carrier 0 light for 32 intervals";
+    if (selected(name)) {
+      Bench bench(seed + 22, config);
+      bench.set_release(profile);
+      std::vector<int> weights = {4, 4, 4, 4};
+      for (int c = 0; c < kCarriers; ++c) {
+        bench.bring_up(c, c != 0, weights[c]);
+        bench.fill_window(c);
+      }
+      bool light = true;
+      int banked = 0;
+      bench.set_traffic_hook([&](uint64_t, SchedInputs& in) {
+        if (light) {
+          light_reports(in, 0, {static_cast<int>(aim() % kLanes)});
+          banked = std::max(banked, bench.model().deficit(0));
+        }
+      });
+      bench.run(32 * kInterval, profile);
+      int most = 0;
+      for (int slots : bench.completed(0)) most = std::max(most, slots);
+      light = false;
+      bench.bring_up(0, true, weights[0]);
+      bench.run(kInterval, profile);
+      bench.clear_counts();
+      bench.run(64 * kInterval, profile);
+      std::string note;
+      bool ok = shares(bench, {0, 1, 2, 3}, weights, note);
+      // M is 2 for the three saturated carriers of weight 4, and 4 in the
+      // cycles where one of them alone has met its floor
+      int cap = kCarriers * 4 * weights[0];
+      ok = ok && bench.errors() == 0 && bench.completed(0).size() == 64 && most < kFloor && banked <= cap;
+      report(name + " within 5%", ok,
+             note + " light at most " + std::to_string(most) + " slots, banked " + std::to_string(banked) +
+                 " of " + std::to_string(cap));
+    }
+
+    // Carrier 3 is active without work for one interval and then saturated.
+    name = "weights 1:2:3:4, carrier 3 idle for an interval";
+    if (selected(name)) {
+      Bench bench(seed + 23, config);
+      bench.set_release(profile);
+      std::vector<int> weights = {1, 2, 3, 4};
+      for (int c = 0; c < kCarriers; ++c) {
+        bench.bring_up(c, true, weights[c]);
+        bench.fill_window(c);
+      }
+      bench.run(4 * kInterval, profile);
+      bench.bring_up(3, false, weights[3]);
+      bench.run(kInterval, profile);
+      bench.bring_up(3, true, weights[3]);
+      bench.clear_counts();
+      bench.run(64 * kInterval, profile);
+      std::string note;
+      bool ok = shares(bench, {0, 1, 2, 3}, weights, note);
+      ok = ok && bench.errors() == 0 && bench.completed(3).size() == 64;
+      report(name + " within 5%", ok, note);
     }
   }
 
