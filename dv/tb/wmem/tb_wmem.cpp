@@ -19,10 +19,10 @@
 #define T_LANES 16
 #endif
 #ifndef T_SD_CREDITS
-#define T_SD_CREDITS 4
+#define T_SD_CREDITS 6
 #endif
 #ifndef T_FT_CREDITS
-#define T_FT_CREDITS 4
+#define T_FT_CREDITS 6
 #endif
 #ifndef T_SCALE
 #define T_SCALE 1
