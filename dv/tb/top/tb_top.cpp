@@ -26,6 +26,9 @@ constexpr int kDeliveredTarget = 64;
 constexpr int kLanes = 16;
 
 constexpr int64_t kOut = 10;
+// cycles from the marker word of a block in LOCK to the cycle in which its boundary is confirmed
+// and a receive setting applies
+constexpr uint64_t kMarkLat = 16;
 
 const kb::Code& code() {
   static const kb::Code instance;
@@ -499,6 +502,13 @@ class InvariantTracker {
 
   // once per cycle, between clock edges
   void step() {
+    if (seen >= limit && !image_ && !leaving_) return;
+    const auto began = std::chrono::steady_clock::now();
+    check_step();
+    seconds += std::chrono::duration<double>(std::chrono::steady_clock::now() - began).count();
+  }
+
+  void check_step() {
     const int rows = kb::kRows;
     int slot = 0, row = 0;
     bool read = view_->retire_read(&slot, &row) && slot < 6 && row < rows;
@@ -556,9 +566,13 @@ class InvariantTracker {
     r.check(copies == 0,
             "%s: both syndrome store copies agree at every boundary (%llu entries differ)", what,
             (unsigned long long)copies);
-    r.note("%s: kb_supd writes held in kb_supd at the boundaries: %llu", what,
-           (unsigned long long)folded);
+    r.note("%s: kb_supd writes held in kb_supd at the boundaries: %llu, %.1f s of checking",
+           what, (unsigned long long)folded, seconds);
   }
+
+  // boundaries checked before the tracker stops
+  uint64_t limit = kNever;
+  double seconds = 0.0;
 
   uint64_t seen = 0;
   uint64_t sets = 0;
@@ -780,6 +794,9 @@ constexpr uint64_t kSharedIntervals = 64;
 constexpr int kFlipShare = 2;
 constexpr uint64_t kFlipBank = 4;
 constexpr int kRowsPerLane = 32;
+// a ready codeword waits at most for every other position of its lane, each granted within one
+// turn of the floor-group rotation
+constexpr uint64_t kReadyWait = uint64_t(kCarriers) * 6 * kRowsPerLane;
 
 // one scheduling interval as kb_sched reports it to kb_stat and kb_supd sees it
 struct IntervalRecord {
@@ -835,6 +852,7 @@ class PoolProbe {
     res_status_ = at("u_supd.res_status");
     res_count_ = at("u_supd.res_count");
     res_side_ = at("u_supd.res_side");
+    for (int k = 0; k < 3; ++k) res_pos_[k] = at("u_supd.res_pos" + std::to_string(k));
     for (int c = 0; c < kCarriers; ++c) {
       std::string wmem = "g_carrier[" + std::to_string(c) + "].u_wmem.";
       ft_valid_[c] = at(wmem + "ft_valid");
@@ -870,6 +888,7 @@ class PoolProbe {
         for (LaneMirror& m : mirror_[c]) m = LaneMirror();
         epoch_seen_[c] = epoch;
         current.flushed[c] = true;
+        flushes[c].push_back(cycle);
       }
       uint32_t left = active_seen_[c] & ~active;
       for (int s = 0; s < kSlots; ++s) {
@@ -892,7 +911,6 @@ class PoolProbe {
         }
       }
     }
-    (void)cycle;
   }
 
   // ready codewords at the start of the cycle, after the grants of the last cycle
@@ -1011,6 +1029,27 @@ class PoolProbe {
       }
     }
 
+    // corrected results of the traced carrier as the engines return them, with their positions.
+    // The sideband is {carrier, epoch, slot, generation, q}.
+    if (traced >= 0 && res_valid_.value()) {
+      const uint64_t returned = res_valid_.value();
+      std::vector<uint64_t> status = res_status_.read();
+      std::vector<uint64_t> count = res_count_.read();
+      std::vector<uint64_t> side = res_side_.read();
+      std::array<std::vector<uint64_t>, 3> pos;
+      for (int k = 0; k < 3; ++k) pos[k] = res_pos_[k].read();
+      const int pos_w = res_pos_[0].width() / kLanes;
+      for (int l = 0; l < kLanes; ++l) {
+        if (!((returned >> l) & 1) || Signal::field(status, 2 * l, 2) != 1) continue;
+        const uint64_t band = Signal::field(side, l * side_w_, side_w_);
+        if (int(band >> (side_w_ - carrier_w_)) != traced) continue;
+        Return e{cycle, l, uint32_t(kRowsPerLane * ((band >> 9) & 7) + (band & 31)), {-1, -1, -1}};
+        const int n = int(Signal::field(count, 2 * l, 2));
+        for (int k = 0; k < n && k < 3; ++k) e.pos[k] = int(Signal::field(pos[k], l * pos_w, pos_w));
+        returns.push_back(e);
+      }
+    }
+
     // corrected results as the engines return them, for the positions per result
     if (count_results) {
       uint64_t returned = res_valid_.value();
@@ -1076,37 +1115,64 @@ class PoolProbe {
     }
   }
 
-  // how long each ready codeword of one carrier waits for its issue, counting only the cycles in
-  // which the carrier is credited and at least 32 slots short of its floor. Slot increments arrive
-  // two cycles after their grants, so the count here allows two more cycles of grants.
+  // how long each ready codeword waits for its issue, counting only the cycles in which its
+  // carrier holds credit_ok and still needs at least 32 slots for its floor. R is kept exactly
+  // from the issue events, which are the reads of the grants of the last cycle, and a grant in the
+  // last cycle of an interval is read in the next one, where R starts again at 2,550.
   void time_ready(uint64_t cycle) {
-    if (waits_for < 0) return;
-    const int c = waits_for;
-    const bool counted =
-        ((credit_ok_.value() >> c) & 1) && current.slots[c] + 4 * kLanes <= kFloor;
-    for (int l = 0; l < kLanes; ++l) {
-      const LaneMirror& m = mirror_[c][l];
-      std::array<uint64_t, 3> ready_now{};
-      for (int p = 0; p < kSlots * kRowsPerLane; ++p) {
-        const int w = p >> 6;
-        const uint64_t bit = uint64_t(1) << (p & 63);
-        const bool in_window = (window_[c] >> (p / kRowsPerLane)) & 1;
-        const bool ready = in_window && (exists_[l][w] & m.dirty[w] & ~m.flight[w] & bit);
-        uint64_t& waited = wait_[l][p];
-        if (!ready) {
-          if ((waiting_[l][w] & bit) && (m.flight[w] & bit)) ++timed_issues;
-          waited = 0;
-          continue;
-        }
-        ready_now[w] |= bit;
-        waited += counted;
-        if (waited > longest_wait) {
-          longest_wait = waited;
-          longest_wait_at = "lane " + std::to_string(l) + " position " + std::to_string(p) +
-                            " in cycle " + std::to_string(cycle);
+    const bool start_now = interval_start_.value() != 0;
+    if (start_now) {
+      read_in_interval_.fill(0);
+      starts_seen_ = true;
+    }
+    const uint64_t issued = iss_valid_.value();
+    if (issued) {
+      std::vector<uint64_t> carriers = iss_carrier_.read();
+      for (int l = 0; l < kLanes; ++l) {
+        if ((issued >> l) & 1) ++read_in_interval_[Signal::field(carriers, l * carrier_w_, carrier_w_)];
+      }
+    }
+    const uint64_t since = start_now ? 0 : cycle - last_start;
+    const bool next_starts = starts_seen_ && since + 1 == kInterval;
+    const uint64_t credit = credit_ok_.value();
+    for (int c = 0; c < kCarriers; ++c) {
+      std::array<uint64_t, 3> in_window{};
+      for (int s = 0; s < kSlots; ++s) {
+        if (!((window_[c] >> s) & 1)) continue;
+        for (int q = 0; q < kRowsPerLane; ++q) set_bit(&in_window, kRowsPerLane * s + q);
+      }
+      const uint64_t short_by =
+          next_starts ? kFloor : kFloor - std::min<uint64_t>(kFloor, read_in_interval_[c]);
+      const bool counted = starts_seen_ && ((credit >> c) & 1) && short_by >= 2 * kLanes;
+      const bool known = skip[c] != Skip::kUnknown;
+      for (int l = 0; l < kLanes; ++l) {
+        const LaneMirror& m = mirror_[c][l];
+        std::array<uint64_t, 3>& waiting = waiting_[c][l];
+        for (int w = 0; w < 3; ++w) {
+          const uint64_t wanted = skip[c] == Skip::kOff ? ~uint64_t(0) : m.dirty[w];
+          const uint64_t ready = known ? in_window[w] & exists_[l][w] & wanted & ~m.flight[w] : 0;
+          timed_issues[c] += __builtin_popcountll(waiting[w] & ~ready & m.flight[w]);
+          for (uint64_t gone = waiting[w] & ~ready; gone; gone &= gone - 1) {
+            wait_[c][l][64 * w + __builtin_ctzll(gone)] = 0;
+          }
+          waiting[w] = ready;
+          if (!counted) continue;
+          for (uint64_t bits = ready; bits; bits &= bits - 1) {
+            const int p = 64 * w + __builtin_ctzll(bits);
+            const uint64_t waited = ++wait_[c][l][p];
+            if (waited > longest_wait[c]) {
+              longest_wait[c] = waited;
+              longest_wait_at[c] = "lane " + std::to_string(l) + " position " + std::to_string(p) +
+                                   " in cycle " + std::to_string(cycle);
+            }
+            if (waited == kReadyWait + 1 && !late[c]++) {
+              first_late[c] = "lane " + std::to_string(l) + " position " + std::to_string(p) +
+                              " in cycle " + std::to_string(cycle);
+            }
+          }
         }
       }
-      waiting_[l] = ready_now;
+      counted_cycles[c] += counted;
     }
   }
 
@@ -1133,12 +1199,22 @@ class PoolProbe {
   };
   int traced = -1;
   std::vector<Release> releases;
+  // corrected results of the traced carrier as the engines return them
+  struct Return {
+    uint64_t cycle;
+    int lane;
+    uint32_t addr;
+    std::array<int, 3> pos;
+  };
+  std::vector<Return> returns;
   // issues of one codeword (lane, address) of the traced carrier
   std::pair<int, uint32_t> watched{-1, 0};
   std::vector<uint64_t> watched_issues;
 
   std::vector<IntervalRecord> intervals;
   IntervalRecord current;
+  // cycles in which the epoch of each carrier's kb_wmem was seen to change
+  std::array<std::vector<uint64_t>, kCarriers> flushes;
   uint64_t last_start = 0;
   std::array<uint64_t, kCarriers> most_flips{};
   std::array<uint64_t, kCarriers> most_validated{};
@@ -1150,11 +1226,13 @@ class PoolProbe {
   bool count_results = false;
   std::array<uint64_t, kCarriers> corrected{};
   std::array<uint64_t, kCarriers> corrected_positions{};
-  // ready waits of one carrier (none when negative)
-  int waits_for = -1;
-  uint64_t longest_wait = 0;
-  std::string longest_wait_at = "none";
-  uint64_t timed_issues = 0;
+  // ready waits of every carrier, against the bound of Ranking
+  std::array<uint64_t, kCarriers> longest_wait{};
+  std::array<std::string, kCarriers> longest_wait_at{{"none", "none", "none", "none"}};
+  std::array<uint64_t, kCarriers> timed_issues{};
+  std::array<uint64_t, kCarriers> counted_cycles{};
+  std::array<uint64_t, kCarriers> late{};
+  std::array<std::string, kCarriers> first_late{{"none", "none", "none", "none"}};
 
   // ready codewords each lane must hold for the floor to be owed (DEPTH + 1)
   static constexpr uint64_t kReadyDepth = 3;
@@ -1183,6 +1261,7 @@ class PoolProbe {
   Signal res_status_;
   Signal res_count_;
   Signal res_side_;
+  std::array<Signal, 3> res_pos_;
   std::array<Signal, kCarriers> ft_valid_;
   std::array<Signal, kCarriers> active_;
   std::array<Signal, kCarriers> epoch_;
@@ -1204,8 +1283,10 @@ class PoolProbe {
   std::array<uint32_t, kCarriers> window_{};
   std::array<uint64_t, kCarriers> ready_now_{};
   std::array<uint64_t, kCarriers> ready_before_{};
-  std::array<std::array<uint64_t, kSlots * kRowsPerLane>, kLanes> wait_{};
-  std::array<std::array<uint64_t, 3>, kLanes> waiting_{};
+  std::array<std::array<std::array<uint64_t, kSlots * kRowsPerLane>, kLanes>, kCarriers> wait_{};
+  std::array<std::array<std::array<uint64_t, 3>, kLanes>, kCarriers> waiting_{};
+  std::array<uint64_t, kCarriers> read_in_interval_{};
+  bool starts_seen_ = false;
 };
 
 std::unique_ptr<PoolProbe> attach_pool(Bench& b, Results& r) {
@@ -1282,6 +1363,15 @@ bool check_floor_rule(Results& r, const PoolProbe& pool, uint64_t to, const char
              "mark active",
              what, c, (unsigned long long)unreported);
     }
+    all &= r.check(pool.late[c] == 0,
+                   "%s: ready-codeword bound on carrier %d (%s): %llu issues timed over %llu "
+                   "credited cycles at least 32 slots short of the floor, longest wait %llu of "
+                   "%llu at %s, %llu waits past the bound (first at %s)",
+                   what, c, mode, (unsigned long long)pool.timed_issues[c],
+                   (unsigned long long)pool.counted_cycles[c],
+                   (unsigned long long)pool.longest_wait[c], (unsigned long long)kReadyWait,
+                   pool.longest_wait_at[c].c_str(), (unsigned long long)pool.late[c],
+                   pool.first_late[c].c_str());
   }
   return all;
 }
@@ -1479,6 +1569,9 @@ bool run_delivered(Bench& b, uint32_t carriers, const std::array<size_t, kCarrie
       budget, "delivered blocks on every carrier");
 }
 
+// window boundaries of each carrier at which correct4 checks the syndromes
+constexpr uint64_t kInvariantBoundaries = kNever;
+
 void test_correct4(VerilatedContext* context, Results& r) {
   const uint64_t seeds[kCarriers] = {201, 202, 203, 204};
   std::array<ImpairConfig, kCarriers> impair;
@@ -1498,6 +1591,23 @@ void test_correct4(VerilatedContext* context, Results& r) {
   const uint64_t span = latest + kPriming + kDeliveredTarget + 4;
   Bench b(context, &r, 1201, span * kb::kPaceLong + kDelay + 12000);
   for (int c = 0; c < kCarriers; ++c) loop_carrier(b, c, impair[c], seeds[c]);
+
+  // syndromes against H times the stored bits at the window boundaries of the run
+  std::vector<std::unique_ptr<InvariantTracker>> trackers;
+  for (int c = 0; c < kCarriers; ++c) {
+    std::string missing;
+    std::unique_ptr<WindowView> view = bind_window_view(b.top(), c, &missing);
+    if (!r.check(view != nullptr, "carrier %d: testbench view of kb_wmem bound (missing: %s)", c,
+                 missing.empty() ? "none" : missing.c_str())) {
+      return;
+    }
+    trackers.emplace_back(new InvariantTracker(std::move(view)));
+    trackers.back()->limit = kInvariantBoundaries;
+  }
+  b.after_edge.push_back([&] {
+    if (!b.top()->rst_n) return;
+    for (auto& t : trackers) t->step();
+  });
   reset_and_identify(b, r);
   if (!bring_up(b, {KB_RX_CFG_ENABLE, KB_RX_CFG_ENABLE, KB_RX_CFG_ENABLE, KB_RX_CFG_ENABLE},
                 0xF)) {
@@ -1517,6 +1627,15 @@ void test_correct4(VerilatedContext* context, Results& r) {
     r.check((state & KB_STATUS_RX_STATE_MASK) == KB_RX_STATE_LOCK && (state & KB_STATUS_ACTIVE),
             "carrier %d: STATUS shows LOCK and active (0x%x)", c, state);
   }
+  b.after_edge.clear();
+  for (int c = 0; c < kCarriers; ++c) {
+    r.check(trackers[c]->seen >= std::min<uint64_t>(kInvariantBoundaries, kDeliveredTarget),
+            "carrier %d: %llu window boundaries checked (at least %llu)", c,
+            (unsigned long long)trackers[c]->seen,
+            (unsigned long long)std::min<uint64_t>(kInvariantBoundaries, kDeliveredTarget));
+    trackers[c]->report(r, std::min<uint64_t>(kInvariantBoundaries, kDeliveredTarget),
+                        ("carrier " + std::to_string(c) + " window boundaries").c_str());
+  }
   check_protocol(b, r);
 }
 
@@ -1524,10 +1643,6 @@ void test_correct4(VerilatedContext* context, Results& r) {
 // payload with skipping off and weight 255 beside a carrier 0 of weight 0, which has skipping off
 // or on
 enum class Aggressors { kMixed, kRandom, kSaturated, kSaturatedSkipping };
-
-// a ready codeword waits at most for every other position of its lane, each granted within one
-// turn of the floor-group rotation
-constexpr uint64_t kReadyWait = uint64_t(kCarriers) * 6 * kRowsPerLane;
 
 // carrier 0 at the target rate beside three aggressors
 void run_isolation(VerilatedContext* context, Results& r, Aggressors kind) {
@@ -1573,7 +1688,6 @@ void run_isolation(VerilatedContext* context, Results& r, Aggressors kind) {
   }
   std::unique_ptr<PoolProbe> pool = attach_pool(b, r);
   if (!pool) return;
-  if (skipping) pool->waits_for = 0;
   reset_and_identify(b, r);
   const uint32_t saturated = KB_RX_CFG_ENABLE | KB_RX_CFG_SKIP_OFF;
   const uint32_t aggressor = saturating ? saturated : KB_RX_CFG_ENABLE;
@@ -1641,11 +1755,9 @@ void run_isolation(VerilatedContext* context, Results& r, Aggressors kind) {
             "carrier 0: BLOCKS %u (expect %zu), PRIMING %u", n.blocks, delivered, n.priming);
     note_slots(r, *pool, 0, owed, end, "carrier 0 with skipping on");
     r.note("carrier 0: SLOTS_MIN %u", slots_min);
-    r.check(pool->timed_issues > 0 && pool->longest_wait <= kReadyWait,
-            "carrier 0: every ready codeword issued within %llu credited cycles below its floor "
-            "(%llu issues timed, longest wait %llu at %s)",
-            (unsigned long long)kReadyWait, (unsigned long long)pool->timed_issues,
-            (unsigned long long)pool->longest_wait, pool->longest_wait_at.c_str());
+    r.check(pool->timed_issues[0] > 0,
+            "carrier 0: %llu issues timed against the ready-codeword bound, longest wait %llu",
+            (unsigned long long)pool->timed_issues[0], (unsigned long long)pool->longest_wait[0]);
   }
 
   // with skipping off, the floor in every completed interval from the slot increments
@@ -1770,8 +1882,17 @@ void run_sharing(VerilatedContext* context, Results& r, const std::array<uint32_
       error = (spare - expect) / expect;
       ok = std::abs(error) <= 0.05;
     } else {
-      // a weight of 0 gets no spare slot, only the overshoot of the cycle that reaches the floor
-      ok = spare >= 0 && spare <= int64_t(kSharedIntervals * (kLanes - 1));
+      // under saturation a carrier of weight 0 gets exactly its floor in every interval
+      uint64_t over = 0;
+      uint64_t most = 0;
+      for (const IntervalRecord& i : pool->intervals) {
+        if (!i.complete || i.start < from || i.end > to) continue;
+        over += i.slots[c] != kFloor;
+        most = std::max(most, i.slots[c]);
+      }
+      ok = spare == 0 && over == 0;
+      r.note("carrier %d weight 0: %llu of %llu intervals with other than 2550 slots, most %llu", c,
+             (unsigned long long)over, (unsigned long long)counted, (unsigned long long)most);
     }
     r.check(ok,
             "carrier %d weight %u: %lld spare slots over 64 intervals, expected %.0f (%+.2f%%), "
@@ -1921,16 +2042,36 @@ void test_line_stop(VerilatedContext* context, Results& r) {
   Impairment* im = coded->impairment();
   lock[stopped] = predict_lock([&](uint64_t k) { return im->marker_errors(k); }, 0, 20);
 
-  // stop the line with 400 words of the fourth delivered block out
+  // 63 cycles without a complete row in the third delivered block are no line stop
   RxMonitor& rx = b.rx[stopped];
-  if (!b.run_until([&] { return rx.blocks().size() >= 3 && rx.words_in_current() >= 400; },
+  if (!b.run_until([&] { return rx.blocks().size() >= 2 && rx.words_in_current() >= 400; },
                    (lock[stopped] + kPriming + 6) * kb::kPaceLong + kDelay,
-                   "carrier 2 in its fourth delivered block")) {
+                   "carrier 2 in its third delivered block")) {
     return;
   }
-  line->stop_at(b.cycle());
-  const uint64_t stop = b.cycle();
+  const uint64_t short_gap = coded->pause_rows(b.cycle(), 63);
+  b.run_until([&] { return b.cycle() > short_gap + 200; }, 400, "the short gap");
+  uint32_t gap_status = b.read(KB_REG_IRQ_STATUS);
+  uint32_t gap_state = status(b, stopped);
+  r.check(!(gap_status & KB_ALARM_BIT(stopped, KB_ALARM_LINE_STOP)) &&
+              (gap_state & KB_STATUS_RX_STATE_MASK) == KB_RX_STATE_LOCK,
+          "carrier 2: 63 cycles without a row after cycle %llu are no line stop (IRQ_STATUS "
+          "0x%08x, STATUS 0x%x)",
+          (unsigned long long)short_gap, gap_status, gap_state);
+
+  // 64 cycles without a complete row with 400 words of the fourth delivered block out are a
+  // line stop, although the line comes back after them. It stops for good before its next
+  // marker, so the carrier stays in HUNT.
+  if (!b.run_until([&] { return rx.blocks().size() >= 3 && rx.words_in_current() >= 400; },
+                   4 * kb::kPaceLong, "carrier 2 in its fourth delivered block")) {
+    return;
+  }
+  const uint64_t stop = coded->pause_rows(b.cycle(), 64) + 1;
+  const uint64_t resumed = stop + 64;
+  line->stop_at(resumed + 100);
   size_t words_before = rx.words_in_current();
+  uint64_t markers_before = 0;
+  while (im->marker_cycle(markers_before) != kNever) ++markers_before;
   if (!b.run_until([&] { return rx.blocks().size() >= 4; }, 2 * kb::kPaceLong,
                    "the cut block closed")) {
     return;
@@ -1974,8 +2115,16 @@ void test_line_stop(VerilatedContext* context, Results& r) {
 
   uint32_t irq_status = b.read(KB_REG_IRQ_STATUS);
   uint32_t state = status(b, stopped);
+  uint64_t markers_after = 0;
+  while (im->marker_cycle(markers_after) != kNever) ++markers_after;
+  r.check(markers_after == markers_before,
+          "carrier 2: no marker sent in the 100 cycles of line after the 64-cycle gap (%llu "
+          "markers before, %llu after)",
+          (unsigned long long)markers_before, (unsigned long long)markers_after);
   r.check((irq_status & KB_ALARM_BIT(stopped, KB_ALARM_LINE_STOP)) && b.top()->irq,
-          "LINE_STOP of carrier 2 raised irq (IRQ_STATUS 0x%08x)", irq_status);
+          "LINE_STOP of carrier 2 raised irq after 64 cycles without a row from cycle %llu "
+          "(IRQ_STATUS 0x%08x)",
+          (unsigned long long)stop, irq_status);
   r.check((state & KB_STATUS_RX_STATE_MASK) == KB_RX_STATE_HUNT && !(state & KB_STATUS_ACTIVE),
           "carrier 2 back in HUNT and inactive (STATUS 0x%x)", state);
   b.write(KB_REG_CTRL, KB_CTRL_SNAP);
@@ -2308,6 +2457,68 @@ void test_contention(VerilatedContext* context, Results& r) {
       }
     }
   }
+  // Both codewords through one bit returned corrected in the same cycle, each with that bit, are
+  // judged in lane order. The one in the lower lane is applied, and the other is discarded,
+  // because the crossing delta of the first reached its syndrome after its issue.
+  auto release_after = [&](int lane, uint32_t addr, uint64_t cycle) -> const PoolProbe::Release* {
+    const PoolProbe::Release* found = nullptr;
+    auto range = by_codeword.equal_range(std::make_pair(lane, addr));
+    for (auto e = range.first; e != range.second; ++e) {
+      if (e->second->cycle >= cycle && (!found || e->second->cycle < found->cycle)) {
+        found = e->second;
+      }
+    }
+    return found;
+  };
+  auto holds = [](const PoolProbe::Return& e, int position) {
+    return e.pos[0] == position || e.pos[1] == position || e.pos[2] == position;
+  };
+  std::multimap<uint64_t, const PoolProbe::Return*> returned;
+  for (const PoolProbe::Return& e : pool->returns) returned.emplace(e.cycle, &e);
+  uint64_t meetings = 0;
+  uint64_t outcome_wrong = 0;
+  std::string first_wrong = "none";
+  for (int i = 0; i < 40; ++i) {
+    const int row = 5 + 12 * i;
+    const auto row_cw = codeword(8 % 6, row);
+    for (int j = 0; j < 4; ++j) {
+      const int column = (37 * (4 * i + j) + 11) % kb::kRows;
+      const auto column_cw = codeword(9 % 6, column);
+      for (const PoolProbe::Return& e : pool->returns) {
+        if (e.lane != row_cw.first || e.addr != row_cw.second ||
+            !holds(e, kb::kRows - 1 - column)) {
+          continue;
+        }
+        auto same = returned.equal_range(e.cycle);
+        for (auto o = same.first; o != same.second; ++o) {
+          const PoolProbe::Return& f = *o->second;
+          if (f.lane != column_cw.first || f.addr != column_cw.second ||
+              !holds(f, 2 * kb::kRows - 1 - row)) {
+            continue;
+          }
+          ++meetings;
+          const PoolProbe::Return& early = e.lane < f.lane ? e : f;
+          const PoolProbe::Return& late = e.lane < f.lane ? f : e;
+          const PoolProbe::Release* early_rel = release_after(early.lane, early.addr, e.cycle);
+          const PoolProbe::Release* late_rel = release_after(late.lane, late.addr, e.cycle);
+          if (early_rel && late_rel && !early_rel->discarded && late_rel->discarded) continue;
+          if (!outcome_wrong++) {
+            first_wrong = "bit (" + std::to_string(row) + ", " + std::to_string(column) +
+                          ") of block 8 after lock, returned in cycle " + std::to_string(e.cycle) +
+                          ": lane " + std::to_string(early.lane) + " " +
+                          (early_rel ? (early_rel->discarded ? "discarded" : "applied") : "unreleased") +
+                          ", lane " + std::to_string(late.lane) + " " +
+                          (late_rel ? (late_rel->discarded ? "discarded" : "applied") : "unreleased");
+          }
+        }
+      }
+    }
+  }
+  r.check(meetings > 0 && outcome_wrong == 0,
+          "carrier 0: both codewords through one bit returned corrected in one cycle %llu times, "
+          "the lower lane applied and the other discarded in every one (%llu otherwise, first: %s)",
+          (unsigned long long)meetings, (unsigned long long)outcome_wrong, first_wrong.c_str());
+
   // the row with the five errors, from the activation of set 1 until set 2 becomes active with
   // the marker of block 3 after lock. Rows 0 to 15 of block 0 count as retired only from 27
   // cycles before their reads, long after this, so the miscorrection is applied once, which
@@ -2503,6 +2714,49 @@ void test_relock(VerilatedContext* context, Results& r) {
   auto* source = new CodedSource(impair, seed + 50, b.cycle() + 16, nullptr);
   b.line[relocking].reset(source);
   Impairment* im = source->impairment();
+
+  // The loss of lock is decided with the block boundary of the fourth bad marker, MARK_LAT
+  // cycles after its marker word, and the flush raises LOL and counts in LOCK_LOSS in that cycle.
+  // A snapshot one cycle earlier holds no loss, and reads in the cycle after it see LOL and HUNT.
+  // The third bad marker keeps the lock.
+  const uint64_t third = source->marker_word_cycle(bad_first + 2);
+  const uint64_t fourth = source->marker_word_cycle(bad_first + 3);
+  b.run_until([&] { return b.cycle() + 1 >= third + kMarkLat + 1; }, fourth, "third bad marker");
+  uint32_t third_irq = b.read(KB_REG_IRQ_STATUS);
+  uint32_t third_state = status(b, relocking);
+  b.run_until([&] { return b.cycle() + 3 >= fourth + kMarkLat; }, 2 * kInterval,
+              "fourth bad marker");
+  const uint64_t before_snapshot = b.cycle() + 2;
+  b.write(KB_REG_CTRL, KB_CTRL_SNAP);
+  b.run(1);
+  const uint64_t lol_read = b.cycle() + 1;
+  uint32_t fourth_irq = b.read(KB_REG_IRQ_STATUS);
+  const uint64_t state_read = b.cycle() + 1;
+  uint32_t fourth_state = status(b, relocking);
+  uint32_t losses_before = b.read(KB_CARRIER_REG(relocking, KB_REG_LOCK_LOSS));
+  const uint32_t lol = KB_ALARM_BIT(relocking, KB_ALARM_LOL);
+  r.check(im->marker_cycle(bad_first + 2) == third && im->marker_cycle(bad_first + 3) == fourth,
+          "carrier 0: marker words of the third and fourth bad markers in cycles %llu and %llu "
+          "(seen %llu and %llu)",
+          (unsigned long long)third, (unsigned long long)fourth,
+          (unsigned long long)im->marker_cycle(bad_first + 2),
+          (unsigned long long)im->marker_cycle(bad_first + 3));
+  r.check(!(third_irq & lol) && (third_state & KB_STATUS_RX_STATE_MASK) == KB_RX_STATE_LOCK,
+          "carrier 0: still locked after the third bad marker (IRQ_STATUS 0x%08x, STATUS 0x%x "
+          "read from cycle %llu)",
+          third_irq, third_state, (unsigned long long)(third + kMarkLat + 1));
+  r.check(before_snapshot == fourth + kMarkLat - 1 && losses_before == 0 &&
+              lol_read == fourth + kMarkLat + 1 && (fourth_irq & lol) &&
+              state_read == fourth + kMarkLat + 3 &&
+              (fourth_state & KB_STATUS_RX_STATE_MASK) == KB_RX_STATE_HUNT,
+          "carrier 0: loss of lock at the fourth bad marker in cycle %llu, its marker word plus "
+          "MARK_LAT (LOCK_LOSS %u in a snapshot of cycle %llu, IRQ_STATUS 0x%08x read in cycle "
+          "%llu, STATUS 0x%x read in cycle %llu, epoch of kb_wmem changed in cycle %s)",
+          (unsigned long long)(fourth + kMarkLat), losses_before,
+          (unsigned long long)before_snapshot, fourth_irq, (unsigned long long)lol_read,
+          fourth_state, (unsigned long long)state_read,
+          pool->flushes[relocking].empty() ? "none"
+                                           : std::to_string(pool->flushes[relocking][0]).c_str());
 
   // three delivered blocks after the relock
   RxMonitor& rx = b.rx[relocking];
@@ -2740,9 +2994,6 @@ uint64_t next_marker(Impairment* im, uint64_t cycle, uint64_t* block) {
   }
   return kNever;
 }
-
-// cycles from the marker word of a block in LOCK to the cycle in which a receive setting applies
-constexpr uint64_t kMarkLat = 16;
 
 // A receive setting written in access cycle w while locked applies at the end of cycle T + 16 of
 // the first marker word T with T + 16 > w, so PENDING reads set in access cycle T + 16 and clear

@@ -1249,9 +1249,11 @@ void test_rate_100g(VerilatedContext* context, Results& r) {
     check_clean(b, r, c, lock[c], n[c], count[c], delivered);
     uint64_t words = 0;
     for (size_t j = 0; j < count[c]; ++j) words += b.rx[c].blocks()[j].words.size();
-    r.note("%s: %llu words delivered in %zu blocks, %llu of %llu headers justified", what.c_str(),
-           (unsigned long long)words, count[c], (unsigned long long)b.tx[c].justified(),
-           (unsigned long long)b.tx[c].headers());
+    r.check(b.tx[c].justified() == 0,
+            "%s: %llu words delivered in %zu blocks, %llu of %llu headers justified (none, "
+            "because the client starts with a full queue)",
+            what.c_str(), (unsigned long long)words, count[c],
+            (unsigned long long)b.tx[c].justified(), (unsigned long long)b.tx[c].headers());
   }
   check_protocol(b, r);
 }

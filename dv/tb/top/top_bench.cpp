@@ -173,9 +173,37 @@ const std::vector<Word256>& CodedSource::words(uint64_t k) {
   return sent_[k];
 }
 
+bool CodedSource::ends_row(uint64_t word) const {
+  const int64_t first = int64_t(word * kb::kLineWidth) - impair_.offset() - (kb::kRows - 1);
+  const int64_t last = first + kb::kLineWidth - 1;
+  if (last < 0) return false;
+  const int64_t row = first <= 0 ? 0 : (first + kb::kRows - 1) / kb::kRows;
+  return row * kb::kRows <= last;
+}
+
+uint64_t CodedSource::paced(uint64_t word) const {
+  return start_ + shift_ + kb::Pacing::word_cycle(word);
+}
+
+uint64_t CodedSource::pause_rows(uint64_t from, uint64_t rowless) {
+  uint64_t before = words_;
+  while (paced(before) < from || !ends_row(before)) ++before;
+  uint64_t after = before + 1;
+  while (!ends_row(after)) ++after;
+  const uint64_t last = paced(before);
+  pause_from_ = last + 1;
+  pause_cycles_ = last + rowless + 1 - paced(after);
+  return last;
+}
+
 bool CodedSource::next(uint64_t cycle, Word320* word) {
   if (cycle < start_) return false;
-  if (kb::Pacing::word_cycle(words_) != cycle - start_) return false;
+  if (cycle >= pause_from_) {
+    if (cycle < pause_from_ + pause_cycles_) return false;
+    shift_ += pause_cycles_;
+    pause_from_ = kNever;
+  }
+  if (kb::Pacing::word_cycle(words_) != cycle - start_ - shift_) return false;
   while (!impair_.ready()) {
     generate(((fed_ + 1) * kb::kLineWidth - 1) / kBlockBits + 1);
     impair_.feed(tx_.line_word(fed_++));
@@ -550,6 +578,7 @@ void Bench::tick() {
   top_->clk = 1;
   top_->eval();
   ++cycle_;
+  for (auto& hook : after_edge) hook();
   if (top_->contextp()->gotError() || top_->contextp()->gotFinish()) {
     aborted_ = true;
     results_->check(false, "simulation stopped by an assertion or $finish at cycle %llu",

@@ -87,6 +87,7 @@ class Impairment {
   uint64_t ones(uint64_t block) { return count_(block).ones; }
   int marker_errors(uint64_t block) { return count_(block).marker; }
   uint64_t marker_cycle(uint64_t block) const;
+  int offset() const { return config_.offset; }
 
  private:
   struct Count {
@@ -131,8 +132,20 @@ class CodedSource : public LineSource {
   const kb::Block& block(uint64_t k);
   const std::vector<Word256>& words(uint64_t k);
 
+  // Holds valid low so that exactly the given number of cycles pass without a complete row,
+  // after the first word from a cycle on that completes a row, and returns the cycle of that
+  // word. The later words keep their pacing, shifted by the pause. Rows are counted from the
+  // block alignment of an unslipped line.
+  uint64_t pause_rows(uint64_t from, uint64_t rowless);
+  // cycle of the line word that holds bit 0 of the marker of a block, with no pause ahead of it
+  uint64_t marker_word_cycle(uint64_t block) const {
+    return paced((uint64_t(impair_.offset()) + block * kBlockBits) / kb::kLineWidth);
+  }
+
  private:
   void generate(uint64_t blocks);
+  bool ends_row(uint64_t word) const;
+  uint64_t paced(uint64_t word) const;
 
   Impairment impair_;
   std::mt19937_64 data_;
@@ -142,6 +155,9 @@ class CodedSource : public LineSource {
   std::vector<std::vector<Word256>> sent_;
   uint64_t fed_ = 0;
   uint64_t words_ = 0;
+  uint64_t pause_from_ = kNever;
+  uint64_t pause_cycles_ = 0;
+  uint64_t shift_ = 0;
 };
 
 // the transmit line of a carrier looped back through the channel
@@ -371,6 +387,8 @@ class Bench {
 
   // called in every cycle after the ports are sampled, with the design settled before the edge
   std::vector<std::function<void(uint64_t)>> probes;
+  // called in every cycle after the clock edge, with the registers of the next cycle
+  std::vector<std::function<void()>> after_edge;
 
   // carriers whose outputs must stay low
   uint32_t quiet = 0;
