@@ -2651,7 +2651,7 @@ std::shared_ptr<ResultTrace> trace_carrier(Bench& b, Results& r, int c, uint64_t
 // carrier 0 loses lock on four bad markers and relocks, while carriers 1 to 3 run at the target
 // rate. Carriers 1 and 2 keep skipping on, so the correction target covers their blocks, and
 // carrier 3 has skipping off and takes every spare slot, so the pool runs full.
-void test_relock(VerilatedContext* context, Results& r) {
+void test_relock(VerilatedContext* context, Results& r, bool lol_cycle) {
   const uint64_t seed = 1601;
   const int relocking = 0;
   const uint64_t bad_first = 11;
@@ -2715,20 +2715,20 @@ void test_relock(VerilatedContext* context, Results& r) {
   b.line[relocking].reset(source);
   Impairment* im = source->impairment();
 
-  // The loss of lock is decided with the block boundary of the fourth bad marker, MARK_LAT
-  // cycles after its marker word, and the flush raises LOL and counts in LOCK_LOSS in that cycle.
-  // A snapshot one cycle earlier holds no loss, and reads in the cycle after it see LOL and HUNT.
-  // The third bad marker keeps the lock.
+  // The third bad marker keeps the lock. The loss of lock at the fourth falls after its marker
+  // word is taken and, in IRQ_STATUS and STATUS, shows by the boundary that MARK_LAT confirms.
+  // Lock decisions are confirmed MARK_LAT cycles after the marker word, and that is the only
+  // cycle the specification gives for them, so relock-lol expects the flush in that cycle: a
+  // snapshot of the cycle before holds no loss.
   const uint64_t third = source->marker_word_cycle(bad_first + 2);
   const uint64_t fourth = source->marker_word_cycle(bad_first + 3);
   b.run_until([&] { return b.cycle() + 1 >= third + kMarkLat + 1; }, fourth, "third bad marker");
   uint32_t third_irq = b.read(KB_REG_IRQ_STATUS);
   uint32_t third_state = status(b, relocking);
-  b.run_until([&] { return b.cycle() + 3 >= fourth + kMarkLat; }, 2 * kInterval,
-              "fourth bad marker");
-  const uint64_t before_snapshot = b.cycle() + 2;
+  const uint64_t snapped = lol_cycle ? fourth + kMarkLat - 1 : fourth - 1;
+  b.run_until([&] { return b.cycle() + 2 >= snapped; }, 2 * kInterval, "fourth bad marker");
   b.write(KB_REG_CTRL, KB_CTRL_SNAP);
-  b.run(1);
+  b.run_until([&] { return b.cycle() >= fourth + kMarkLat; }, 2 * kInterval, "its boundary");
   const uint64_t lol_read = b.cycle() + 1;
   uint32_t fourth_irq = b.read(KB_REG_IRQ_STATUS);
   const uint64_t state_read = b.cycle() + 1;
@@ -2745,18 +2745,19 @@ void test_relock(VerilatedContext* context, Results& r) {
           "carrier 0: still locked after the third bad marker (IRQ_STATUS 0x%08x, STATUS 0x%x "
           "read from cycle %llu)",
           third_irq, third_state, (unsigned long long)(third + kMarkLat + 1));
-  r.check(before_snapshot == fourth + kMarkLat - 1 && losses_before == 0 &&
-              lol_read == fourth + kMarkLat + 1 && (fourth_irq & lol) &&
+  const std::string flushed =
+      pool->flushes[relocking].empty() ? "none" : std::to_string(pool->flushes[relocking][0]);
+  r.check(losses_before == 0 && lol_read == fourth + kMarkLat + 1 && (fourth_irq & lol) &&
               state_read == fourth + kMarkLat + 3 &&
               (fourth_state & KB_STATUS_RX_STATE_MASK) == KB_RX_STATE_HUNT,
-          "carrier 0: loss of lock at the fourth bad marker in cycle %llu, its marker word plus "
-          "MARK_LAT (LOCK_LOSS %u in a snapshot of cycle %llu, IRQ_STATUS 0x%08x read in cycle "
-          "%llu, STATUS 0x%x read in cycle %llu, epoch of kb_wmem changed in cycle %s)",
-          (unsigned long long)(fourth + kMarkLat), losses_before,
-          (unsigned long long)before_snapshot, fourth_irq, (unsigned long long)lol_read,
-          fourth_state, (unsigned long long)state_read,
-          pool->flushes[relocking].empty() ? "none"
-                                           : std::to_string(pool->flushes[relocking][0]).c_str());
+          "carrier 0: loss of lock at the fourth bad marker, %s cycle %llu (marker word %llu plus "
+          "MARK_LAT): LOCK_LOSS %u in a snapshot of cycle %llu, IRQ_STATUS 0x%08x read in cycle "
+          "%llu, STATUS 0x%x read in cycle %llu, epoch of kb_wmem changed in cycle %s",
+          lol_cycle ? "in" : "after the marker word and by", (unsigned long long)(fourth + kMarkLat),
+          (unsigned long long)fourth, losses_before, (unsigned long long)snapped, fourth_irq,
+          (unsigned long long)lol_read, fourth_state, (unsigned long long)state_read,
+          flushed.c_str());
+  if (lol_cycle) return;
 
   // three delivered blocks after the relock
   RxMonitor& rx = b.rx[relocking];
@@ -4055,7 +4056,8 @@ const Test kTests[] = {
     {"latency4", test_latency4},
     {"line-stop", test_line_stop},
     {"rate", test_rate},
-    {"relock", test_relock},
+    {"relock", [](VerilatedContext* c, Results& r) { test_relock(c, r, false); }},
+    {"relock-lol", [](VerilatedContext* c, Results& r) { test_relock(c, r, true); }},
     {"weights-in-service", test_weights_in_service},
     {"rx-reconfig", test_rx_reconfig},
     {"reset-relock", test_reset_relock},

@@ -20,7 +20,7 @@ TOP_ARGS ?=
 TOP_CASES := tx-match correct correct-202 correct-203 stall syndrome-invariant reset latency \
 	correct4 isolation isolation-random sharing sharing-extreme contention syndrome-invariant4 \
 	isolation-saturated isolation-saturated-skip sharing-weights-1-255 three-flip-victim guard-boundary \
-	latency4 line-stop rate relock weights-in-service rx-reconfig reset-relock \
+	latency4 line-stop rate relock relock-lol weights-in-service rx-reconfig reset-relock \
 	miscorrection-retired
 
 # the design is verilated into a library of its own, so harness changes only relink
