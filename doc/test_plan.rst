@@ -70,6 +70,8 @@ The four-carrier cases give each carrier its own DSP and client models. A looped
 
 Every case that counts slots (isolation, isolation-random, isolation-saturated, isolation-saturated-skip, sharing, sharing-extreme, sharing-weights-1-255, weights-in-service, contention, rate, relock, line-stop, rx-reconfig, three-flip-victim and guard-boundary) also applies the floor rule of the specification (Decoding pool, Decode and update) to every carrier in every completed interval up to the case's last snapshot, with skipping on and off. For this the harness keeps its own copy of the dirty and in-flight bitmaps of kb_sched from the issue events, the releases of both ports, the write reports of each kb_wmem (``wr_valid``, ``wr_addr``, ``wr_nonzero``), its active sets, leaving strobe and epoch, and the skipping mode that the case applied. An interval whose mode is changing is not owed. For each carrier the case reports the intervals in which the floor was owed, met and held by the carrier's own flips, and fails on any other owed interval below 2,550 slots.
 
+The same cases apply the ready-codeword bound of the specification (Ranking) to every carrier, with skipping on and off, over the whole run. From the same copy of the bitmaps the harness counts, for every ready codeword, the cycles in which its carrier holds ``credit_ok`` and still needs at least 32 slots for its floor, and fails when a codeword stays ready past 768 of them. The slots still needed (R) are kept exactly from the issue events, which are the reads of the grants of the cycle before, and R is 2,550 for the grants of the last cycle of an interval. With skipping off every active codeword that is not in flight counts as ready. For each carrier the case reports the issues timed, the counted cycles and the longest wait.
+
 .. list-table::
    :header-rows: 1
 
@@ -107,10 +109,10 @@ Every case that counts slots (isolation, isolation-random, isolation-saturated, 
      - four carriers looped back at 4.0e-3 with channel errors in rows 0 to 399 only, so that no counted correction retires within about 100 cycles of a snapshot taken while rows 450 to 490 of a block are read. Four snapshots are written to land in chosen cycles (the second with SNAP_CLEAR). Every counter of every carrier is checked (no transmit block of the run is justified, so TX_JUSTIFY stays 0): CORR_ONES, CORR_ZEROS, BLOCKS, PRIMING and TX_JUSTIFY against the channel and the transmit headers by the retirement and header timing of the specification, SLOTS and UNCORR against the increments that kb_sched and kb_supd hand to kb_stat (read through VPI) up to and including the snapshot cycle, SLOTS_MIN against the fewest slots of an active interval, the rest zero. After SNAP_CLEAR the counts start from the cycle after the snapshot, and a later snapshot without it does not clear
      - runs
    * - tx-disable
-     - four carriers looped back at 4.0e-3. TX_CFG of carrier 3 is cleared in service: it is PENDING until the next transmit block start, and from the cycle after it m_line_valid and s_axis_tready stay low and that block sends no header. An enable written in that first cycle applies at the end of the first cycle of the next interval, s_axis_tready rises in the cycle after it, the first line word leaves 29 cycles after the first cycle of the interval with SEQUENCE 0 and equals the model, and the client word waiting since the disable is the first taken. The receiver of carrier 3 raises LINE_STOP, relocks and delivers clean at the same latency, TX_JUSTIFY counts only the headers sent, and the others deliver 20 blocks clean
+     - four carriers looped back at 4.0e-3. TX_CFG of carrier 3 is cleared in service: PENDING is set after the write, and from the cycle after the next transmit block start m_line_valid and s_axis_tready stay low and that block sends no header. An enable written in that first cycle applies at the end of the first cycle of the next interval, s_axis_tready rises in the cycle after it, the first line word leaves 29 cycles after the first cycle of the interval with SEQUENCE 0 and equals the model, and the client word waiting since the disable is the first taken. The receiver of carrier 3 raises LINE_STOP, relocks and delivers clean at the same latency, TX_JUSTIFY counts only the headers sent, and the others deliver 20 blocks clean
      - runs
    * - reset-traffic
-     - four carriers looped back at 4.0e-3, rst_n low for 6 cycles at a random point of the fourth delivered block with an APB access held on the bus. Every output required low is low in reset. In the first cycle after it an APB read of ID completes and every carrier offers a client word with m_axis_tready high. Every register of every carrier reads its reset value, every counter zero after a snapshot (SLOTS_MIN all ones), and after the bring-up each carrier takes the word offered in that first cycle first and delivers 3 blocks clean at the latency 5,850 + K_OUT with exact counts
+     - four carriers looped back at 4.0e-3, rst_n low for 6 cycles at a random point of the fourth delivered block with an APB access held on the bus. Every output required low is low in reset. An APB read of ID with its setup phase in the first cycle after it completes without a wait state, and in that cycle every carrier offers a client word with m_axis_tready high. Every register of every carrier reads its reset value, every counter zero after a snapshot (SLOTS_MIN all ones), and after the bring-up each carrier takes the word offered in that first cycle first and delivers 3 blocks clean at the latency 5,850 + K_OUT with exact counts
      - runs
    * - carrier-disable
      - four carriers looped back at 4.0e-3. RX_CFG of carrier 1 is cleared twice in service. The first disable gives the delay from the marker to the flush (the epoch of kb_wmem read through VPI), and the second is followed by an RX_CFG enable whose setup phase falls in the first cycle of its flush. That write is taken and pending, STATUS shows HUNT, inactive and clearing, the enable applies at the next interval start, and carrier 1 relocks. Each flush closes the block in delivery with a zero word with tlast and tuser, the whole blocks are clean at the latency 5,850 + K_OUT, LOCK_LOSS is 2, PRIMING 9, the transmitter of carrier 1 never changes, and the others deliver 30 blocks clean
@@ -119,19 +121,22 @@ Every case that counts slots (isolation, isolation-random, isolation-saturated, 
      - four carriers looped back at 4.0e-3. The client of carrier 1 stalls 300 words into its fourth delivered block, RX_CFG is cleared 200 cycles later and set again after the flush, and the client returns 300 words into the first block delivered after the relock that the lock rules predict. No packet ends during the stall. The cut block is a prefix of its words closed by the zero word with tlast and tuser, the next block is one packet of its last words ending with its own tlast, the two blocks after it are clean, CLIENT_DROP grows after the flush by exactly the words missing from that block, LOCK_LOSS is 1, and the others deliver 24 blocks clean
      - runs
    * - line-stop
-     - with the other three carriers at 4.0e-3, carrier 2 (4.0e-3, channel seed 1303) stops with 400 words of its fourth delivered block out: the cut block is a clean prefix closed by one zero word with tlast and tuser, LINE_STOP raises irq, STATUS returns to HUNT, LOCK_LOSS counts the stop and then the disable, nothing more is delivered, the disable applies at the next interval start (INTERVAL advances by one), and the other carriers deliver clean with exact corrected-bit counts
+     - with the other three carriers at 4.0e-3, carrier 2 (4.0e-3, channel seed 1303) holds line valid low in its third delivered block so that exactly 63 cycles pass without a complete row, which is no line stop (IRQ_STATUS without LINE_STOP and STATUS in LOCK 200 cycles later, and LOCK_LOSS 1, not 2, after the later stop). With 400 words of its fourth delivered block out it holds valid low so that exactly 64 cycles pass without a row, sends its line for 100 more cycles without a marker and then stops. The 64 cycles are a line stop: the cut block is a clean prefix closed by one zero word with tlast and tuser, LINE_STOP raises irq, STATUS returns to HUNT, LOCK_LOSS counts the stop and then the disable, nothing more is delivered, the disable applies at the next interval start (INTERVAL advances by one), and the other carriers deliver clean with exact corrected-bit counts
      - runs
    * - reset-relock
      - four carriers looped back at 4.0e-3 with clients always ready. Reset falls in the cycle in which the fourth set of carrier 0 becomes active (``win_leave``), and an RX_CFG write to carrier 0 starts in the first cycle after it and applies at the next interval start. The syndrome RAMs keep what the traffic and the random initial contents (``+verilator+rand+reset+2``) left in them. Every carrier relocks, and its first three delivered blocks are clean at the latency 5,850 + K_OUT with exact CORR_ONES and CORR_ZEROS and NONZERO 0
      - runs
    * - relock
-     - carrier 0 at 4.0e-3 (skipping on) has 12 marker bits inverted in transmit blocks 11 to 14, so it loses lock at the fourth bad marker and relocks as the lock rules predict, while carriers 1 to 3 run looped back at 4.0e-3, carriers 1 and 2 with skipping on and carrier 3 with skipping off, so that carrier 3 takes every spare slot and the pool runs full. Clients are always ready. Carrier 0 delivers clean blocks before the loss, at most one block cut by the flush (a clean prefix closed by one zero word with tlast and tuser), and after the relock three priming blocks and then three clean blocks, all at the latency 5,850 + K_OUT. LOCK_LOSS is 1, PRIMING 6, and LOL raises irq. Carriers 1 to 3 deliver 20 blocks at the same latency with LOCK_LOSS 0. Carriers 1 and 2 deliver them clean with exact corrected-bit counts and NONZERO 0. Carrier 3 has at least 2,550 slots in every completed interval while active, and its residual errors are reported only, because the specification sets no correction target for a carrier with skipping off (Correction target). With +trace the case prints the issues, results, judgments, toggles and early retirement reads of carriers 1 to 3 and the position of every residual bit
+     - carrier 0 at 4.0e-3 (skipping on) has 12 marker bits inverted in transmit blocks 11 to 14, so it loses lock at the fourth bad marker and relocks as the lock rules predict, while carriers 1 to 3 run looped back at 4.0e-3, carriers 1 and 2 with skipping on and carrier 3 with skipping off, so that carrier 3 takes every spare slot and the pool runs full. Clients are always ready. The third bad marker keeps the lock (IRQ_STATUS without LOL in an access 17 cycles after its marker word, STATUS in LOCK). The fourth bad marker, with its marker word taken in cycle T, loses the lock after T and by its boundary at T + 16 (MARK_LAT): a snapshot of cycle T - 1 holds LOCK_LOSS 0, and in accesses in cycles T + 17 and T + 19 IRQ_STATUS holds LOL and STATUS shows HUNT. Carrier 0 delivers clean blocks before the loss, at most one block cut by the flush (a clean prefix closed by one zero word with tlast and tuser), and after the relock three priming blocks and then three clean blocks, all at the latency 5,850 + K_OUT. LOCK_LOSS is 1, PRIMING 6, and LOL raises irq. Carriers 1 to 3 deliver 20 blocks at the same latency with LOCK_LOSS 0. Carriers 1 and 2 deliver them clean with exact corrected-bit counts and NONZERO 0. Carrier 3 has at least 2,550 slots in every completed interval while active, and its residual errors are reported only, because the specification sets no correction target for a carrier with skipping off (Correction target). With +trace the case prints the issues, results, judgments, toggles and early retirement reads of carriers 1 to 3 and the position of every residual bit
      - runs
+   * - relock-lol
+     - the relock case up to the loss of lock, which it expects in exactly cycle T + 16 of the fourth bad marker, the only cycle the specification gives for a lock decision (Receive path, Errors, flush and reconfiguration): a snapshot of cycle T + 15 holds LOCK_LOSS 0, and IRQ_STATUS holds LOL and STATUS shows HUNT in accesses in cycles T + 17 and T + 19
+     - fails, listed in ``dv/known_failures.txt``
    * - rate-100g
-     - four carriers looped back at 4.0e-3 with clients sending exactly 125 words in 128 cycles (100 Gb/s). No client falls more than 16 words (its own queue) behind that rate once its transmitter runs, the transmit line equals the model with JUSTIFY exactly when fewer than 8 words wait, and 30 delivered blocks per carrier equal the words taken, clean at the latency 5,850 + K_OUT with exact corrected-bit counts. The clients start with a full queue, so no block of the 42 sent needs justification in this run
+     - four carriers looped back at 4.0e-3 with clients sending exactly 125 words in 128 cycles (100 Gb/s). No client falls more than 16 words (its own queue) behind that rate once its transmitter runs, the transmit line equals the model with JUSTIFY exactly when fewer than 8 words wait, and 30 delivered blocks per carrier equal the words taken, clean at the latency 5,850 + K_OUT with exact corrected-bit counts. The clients start with a full queue, and the case checks that no transmit block of the run is justified
      - runs
    * - correct4
-     - all four carriers looped back at 4.0e-3 on channel seeds 201 to 204 deliver 65 blocks each after their priming blocks with no residual error, and on every carrier CORR_ONES and CORR_ZEROS equal the errors received as 1 and as 0 and NONZERO is 0
+     - all four carriers looped back at 4.0e-3 on channel seeds 201 to 204 deliver 65 blocks each after their priming blocks with no residual error, and on every carrier CORR_ONES and CORR_ZEROS equal the errors received as 1 and as 0 and NONZERO is 0. The checks of syndrome-invariant run at every window boundary of the run, which is every block retirement, on every carrier (at least 64 each, 73 in the run: 355 active sets and 68 leaving sets per carrier). They add 9.2 to 9.8 s of harness time per carrier, about 0.13 s per boundary, to a run of 240 s on the shared machine. The same full check at every row retirement instead would run 510 times per block, about 65 s per block and carrier or about 5 hours for this case, so it is not done
      - runs
    * - isolation
      - carrier 0 at 4.0e-3 with skipping off and a client that is always ready, beside three aggressors: one with intact markers on random payload, one whose line slips 7 bits every 8 blocks so that it locks, loses lock and hunts again, and one whose line stops 20 block intervals into the measurement. Carrier 0 delivers 65 blocks clean at the latency 5,850 + K_OUT and has at least 2,550 slots in every completed interval, from the slot increments and from SLOTS_MIN after a snapshot with SNAP_CLEAR. The aggressors are checked to have locked, lost lock or stopped as set up.
@@ -143,8 +148,8 @@ Every case that counts slots (isolation, isolation-random, isolation-saturated, 
      - four saturated carriers (skipping off, clean lines) with weights 1, 2, 5 and 8. Two snapshots are taken in the cycles of interval starts 64 intervals apart. From the SLOTS counters, the slots of each carrier beyond 64 x 2,550 are within 5% of 64 x 5,400 W_c / (W_0 + W_1 + W_2 + W_3), and every carrier meets its floor in every interval
      - runs
    * - sharing-extreme
-     - as sharing with weights 0, 255, 8 and 32. The carrier with weight 0 may receive only the slots beyond 2,550 of the cycle in which it reaches its floor (at most 15 per interval).
-     - runs
+     - as sharing with weights 0, 255, 8 and 32. The carrier with weight 0 receives exactly 2,550 slots in every interval and no spare slot over the 64 intervals, which is what the specification owes it under saturation (Ranking)
+     - fails, listed in ``dv/known_failures.txt``
    * - isolation-saturated
      - as isolation, with the three aggressors on random payload with skipping off and weight 255, and carrier 0 with weight 0. The case expects clean blocks, which the specification does not owe to a carrier with skipping off and weight 0 (Correction target, Skipping and the targets)
      - fails, listed in ``dv/known_failures.txt``
@@ -155,7 +160,7 @@ Every case that counts slots (isolation, isolation-random, isolation-saturated, 
      - as sharing with weights 1, 255, 1 and 255
      - fails, listed in ``dv/known_failures.txt``
    * - contention
-     - carrier 0 with skipping off and injected patterns while carriers 1 to 3 run at 4.0e-3: five errors in row 77 of block 1 after lock whose decode points into rows 0 to 15 of block 0 (not yet retired, because rows count as retired only from 27 cycles before their reads), the 4 x 4 stall of the stall case, and 40 rows of four errors whose columns carry one error each, so that the row and column codewords through each of these bits meet once set 9 is active. The stall stays as received, NONZERO equals the model's 8, every other error is corrected once (exact CORR_ONES and CORR_ZEROS), the decodes of row 77 of set 1 before set 2 is active give exactly one applied result and no discarded one (block 0 is a priming block and is not delivered), and every corrected result that kb_supd discards (a release on port 1 with rel_dirty) is issued again unless its set has left first. The other carriers deliver clean. Whether the two codewords through one bit are judged in the same cycle depends on the scheduling and is not forced here. The case reports how often both left kb_supd in one cycle, and the event itself is left to the cover point cov_same_bit of kb_supd_chk.
+     - carrier 0 with skipping off and injected patterns while carriers 1 to 3 run at 4.0e-3: five errors in row 77 of block 1 after lock whose decode points into rows 0 to 15 of block 0 (not yet retired, because rows count as retired only from 27 cycles before their reads), the 4 x 4 stall of the stall case, and 40 rows of four errors whose columns carry one error each, so that the row and column codewords through each of these bits meet once set 9 is active. The stall stays as received, NONZERO equals the model's 8, every other error is corrected once (exact CORR_ONES and CORR_ZEROS), the decodes of row 77 of set 1 before set 2 is active give exactly one applied result and no discarded one (block 0 is a priming block and is not delivered), and every corrected result that kb_supd discards (a release on port 1 with rel_dirty) is issued again unless its set has left first. The other carriers deliver clean. Whether the two codewords through one bit are judged in the same cycle depends on the scheduling and is not forced here. Where the engines return both codewords through one bit of these rows as corrected results in the same cycle, each with that bit among its positions (``res_valid``, ``res_pos0`` to ``res_pos2`` and ``res_side`` at kb_supd), the one in the lower lane is first in the validation order and must be applied, and the other must be discarded (its release on port 1 carries rel_dirty) and issued again. The case fails when no such meeting occurs, and the run has one. It also reports how often both left kb_supd in one cycle, and a meeting in one judging cycle stays with the cover point cov_same_bit of kb_supd_chk.
      - runs
    * - syndrome-invariant4
      - the checks of syndrome-invariant on all four carriers at once, looped back at 4.0e-3, 12 window boundaries each
