@@ -21,7 +21,7 @@ The specification is doc/interface.rst. The window memory, the scheduler, the pr
 
 All units are written and wired into kb_top (rtl/top) with its final ports for four carriers. The update network (kb_supd) judges up to four corrected results per carrier and cycle against credits and a changed-since-issue bit per codeword, with per-bank write queues, a flip credit per carrier, a result queue in a RAM macro with a two-entry skid FIFO, and judged releases in a fixed rotation of the carriers. The scheduler (kb_sched) is pipelined, with a two-stage scan per carrier and lane, candidates stamped with epoch and generation, and floor grants that stop exactly at the floor. The retirement guard is stated in cycles and runs across block boundaries and read gaps. The RAM wrappers map every array over 4,096 bits to the ASAP7 fakeram7 and fakeregfile macros, with simulation models in rtl/ram/models, and every test runs on them. The arrays that stay in flops are listed with their reasons in doc/interface.rst.
 
-The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP and client model, and an APB host. Four carriers at the recorded input error rate deliver clean blocks with exact corrected-bit counts, a carrier at that rate keeps its floor beside three aggressor carriers, spare slots divide by weight within 5% for the weight sets of the sharing cases, every block on every carrier sees the same latency, and the register map, alarms, snapshots, resets and client backpressure are exercised at the top. Four top-level cases fail and are listed in doc/known_issues.rst. kb_sched meets 2.5 ns at a reduced size only, the timing of kb_supd and the full design are not measured, and only kb_regs has been laid out (see doc/known_issues.rst).
+The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP and client model, and an APB host. Four carriers at the recorded input error rate deliver clean blocks with exact corrected-bit counts, a carrier at that rate keeps its floor beside three aggressor carriers, spare slots divide by weight within 5% for the weight sets of the sharing cases, every block on every carrier sees the same latency, and the register map, alarms, snapshots, resets and client backpressure are exercised at the top. Five top-level cases fail and are listed in doc/known_issues.rst. kb_sched meets 2.5 ns at a reduced size only, the timing of kb_supd and the full design are not measured, and only kb_regs has been laid out (see doc/known_issues.rst).
 
 | unit | own test | what the test covers |
 | --- | --- | --- |
@@ -47,12 +47,16 @@ The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP 
 | the same beside three random-payload carriers | clean blocks, fewest slots in an interval 6,259 | make test-top-isolation-random |
 | carrier 0 at 4.0e-3 with skipping on and weight 0 beside three saturated random-payload carriers of weight 255 | 65 clean blocks with exact CORR_ONES and CORR_ZEROS, 0 to 1,658 slots per interval, longest wait of a ready codeword 151 cycles against the bound of 768 | make test-top-isolation-saturated-skip |
 | spare slots of four saturated carriers, weights 1, 2, 5 and 8, over 64 intervals | -0.02%, +0.03%, -0.01% and -0.03% of 5,400 W_c / (W_0 + W_1 + W_2 + W_3) | make test-top-sharing |
-| the same with weights 0, 255, 8 and 32 | 18 spare slots to the weight-0 carrier in 64 intervals, the others within -0.17% to +0.08% | make test-top-sharing-extreme |
+| the same with weights 0, 255, 8 and 32 | 18 spare slots to the weight-0 carrier in 64 intervals, where it is owed none (2 intervals above 2,550, at most 2,564), the others within -0.17% to +0.08% | make test-top-sharing-extreme |
 | the same with weights 1, 255, 1 and 255 | weight 1: 742 spare slots against 675 (+9.93%, misses 5%) | make test-top-sharing-weights-1-255 |
 | the same after a weight changes in service (1, 16, 5, 8), over 24 intervals | within 0.74% | make test-top-weights-in-service |
 | one carrier at 4.0e-3 with skipping off, 70 intervals | 0.537 judged results per cycle on average, at most 4 in a cycle, fewest slots in an interval 8,752 (9,488 before the release turns and the result RAM), no floor slot lost | make test-top-rate |
 | marker word to first client word | 5,860 cycles (K_OUT = 10) for every delivered block on four carriers, clean and at 4.0e-3, and on carrier 0 in the isolation case | make test-top-latency4 |
 | syndromes against H times the stored bits, 12 window boundaries on each of four carriers | 50 active sets and 7 leaving sets per carrier, no row differs | make test-top-syndrome-invariant4 |
+| syndromes against H times the stored bits at every window boundary of a 65-block run on four carriers | 73 boundaries per carrier (355 active sets, 68 leaving sets), no row differs, about 0.13 s of harness time per boundary and carrier | make test-top-correct4 |
+| longest wait of a ready codeword, in cycles with credit_ok at least 32 slots below the floor, against the bound of 768 | 641 (skipping off, beside saturated carriers), 165 with skipping on | make test-top-isolation-saturated, make test-top-contention |
+| cycles without a complete row before a line stop | 63 give none, 64 give one | make test-top-line-stop |
+| loss of lock at the fourth bad marker, marker word in cycle T | epoch of kb_wmem changes in cycle T + 7 and LOCK_LOSS counts it by T + 15, before the boundary at T + 16 | make test-top-relock-lol |
 | 4 x 4 stall at the top | stays uncorrected, NONZERO = UNCORR = 8, no hang | make test-top-stall |
 | relock of one carrier while three run at 4.0e-3, two with skipping on and one with skipping off | three priming blocks and latency unchanged; the two with skipping on clean with exact corrected-bit counts, the one with skipping off at least 6,223 slots in every interval | make test-top-relock |
 | seeds whose first delivered block keeps errors at 4.0e-3 with skipping off, at 2,550, 3,900, 4,232 and 5,200 slots per interval and with 16 per cycle, of 200 | 200, 47, 35, 2 and 0 | make ber |
