@@ -187,6 +187,132 @@ The same cases apply the ready-codeword bound of the specification (Ranking) to 
      - all four carriers on clean lines with different offsets and skipping on. From the block after lock, rows 1 to 15 and 494 to 509 of every block hold two errors in columns 0 to 15 and one in the parity columns 494 to 509, so each set corrects them as it becomes active and its crossing deltas reach rows 0 to 15 and 494 to 509 of the forming set while those rows arrive. The model corrects every delivered block of the same pattern fully. Every carrier delivers 12 blocks clean at the latency 5,850 + K_OUT, with CORR_ONES and CORR_ZEROS equal to the errors received as 1 and as 0 and NONZERO 0. Corrections validated while their rows retire are not forced here, because the pattern resolves as each set becomes active; test-wmem-guard-carry drives them at the unit
      - runs
 
+Last run
+~~~~~~~~
+
+Every top-level case was run once on the current design with ``make test-top-<case>``, four at a time beside other builds on the shared eight-core machine, so the wall times are only a guide. The failing cases are the five listed in ``dv/known_failures.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - result
+     - wall time (s)
+   * - tx-match
+     - 15 passed
+     - 97
+   * - correct
+     - 23 passed
+     - 215
+   * - correct-202
+     - 23 passed
+     - 199
+   * - correct-203
+     - 23 passed
+     - 210
+   * - stall
+     - 15 passed
+     - 49
+   * - syndrome-invariant
+     - 8 passed
+     - 54
+   * - reset
+     - 37 passed
+     - 84
+   * - latency
+     - 12 passed
+     - 61
+   * - bp-limit
+     - 52 passed
+     - 132
+   * - tx-underrun
+     - 42 passed
+     - 112
+   * - uncorr-irq
+     - 44 passed
+     - 93
+   * - snapshot
+     - 77 passed
+     - 91
+   * - tx-disable
+     - 51 passed
+     - 152
+   * - rate-100g
+     - 50 passed
+     - 215
+   * - reset-traffic
+     - 38 passed
+     - 143
+   * - carrier-disable
+     - 50 passed
+     - 194
+   * - flush-full
+     - 39 passed
+     - 162
+   * - correct4
+     - 72 passed
+     - 240
+   * - isolation
+     - 24 passed
+     - 309
+   * - isolation-random
+     - 24 passed
+     - 325
+   * - isolation-saturated
+     - 22 passed, 2 failed
+     - 333
+   * - isolation-saturated-skip
+     - 25 passed
+     - 258
+   * - sharing
+     - 22 passed
+     - 202
+   * - sharing-extreme
+     - 21 passed, 1 failed
+     - 279
+   * - sharing-weights-1-255
+     - 21 passed, 1 failed
+     - 317
+   * - weights-in-service
+     - 26 passed
+     - 156
+   * - contention
+     - 57 passed
+     - 94
+   * - syndrome-invariant4
+     - 20 passed
+     - 72
+   * - latency4
+     - 32 passed
+     - 50
+   * - line-stop
+     - 56 passed
+     - 90
+   * - rate
+     - 21 passed
+     - 193
+   * - relock
+     - 60 passed
+     - 41
+   * - relock-lol
+     - 6 passed, 1 failed
+     - 50
+   * - rx-reconfig
+     - 61 passed
+     - 88
+   * - reset-relock
+     - 52 passed
+     - 46
+   * - miscorrection-retired
+     - 15 passed
+     - 41
+   * - three-flip-victim
+     - 21 passed, 2 failed
+     - 70
+   * - guard-boundary
+     - 45 passed
+     - 58
+
 Coverage
 --------
 
