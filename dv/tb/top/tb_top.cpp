@@ -502,7 +502,6 @@ class InvariantTracker {
 
   // once per cycle, between clock edges
   void step() {
-    if (seen >= limit && !image_ && !leaving_) return;
     const auto began = std::chrono::steady_clock::now();
     check_step();
     seconds += std::chrono::duration<double>(std::chrono::steady_clock::now() - began).count();
@@ -570,8 +569,6 @@ class InvariantTracker {
            what, (unsigned long long)folded, seconds);
   }
 
-  // boundaries checked before the tracker stops
-  uint64_t limit = kNever;
   double seconds = 0.0;
 
   uint64_t seen = 0;
@@ -1043,9 +1040,13 @@ class PoolProbe {
         if (!((returned >> l) & 1) || Signal::field(status, 2 * l, 2) != 1) continue;
         const uint64_t band = Signal::field(side, l * side_w_, side_w_);
         if (int(band >> (side_w_ - carrier_w_)) != traced) continue;
-        Return e{cycle, l, uint32_t(kRowsPerLane * ((band >> 9) & 7) + (band & 31)), {-1, -1, -1}};
+        const uint64_t q = band & (kRowsPerLane - 1);
+        const uint64_t slot = (band >> (kQBits + kGenBits)) & ((1u << kSlotBits) - 1);
+        Return e{cycle, l, uint32_t(kRowsPerLane * slot + q), {-1, -1, -1}};
         const int n = int(Signal::field(count, 2 * l, 2));
-        for (int k = 0; k < n && k < 3; ++k) e.pos[k] = int(Signal::field(pos[k], l * pos_w, pos_w));
+        for (int k = 0; k < n && k < 3; ++k) {
+          e.pos[k] = int(Signal::field(pos[k], l * pos_w, pos_w));
+        }
         returns.push_back(e);
       }
     }
@@ -1129,7 +1130,8 @@ class PoolProbe {
     if (issued) {
       std::vector<uint64_t> carriers = iss_carrier_.read();
       for (int l = 0; l < kLanes; ++l) {
-        if ((issued >> l) & 1) ++read_in_interval_[Signal::field(carriers, l * carrier_w_, carrier_w_)];
+        if (!((issued >> l) & 1)) continue;
+        ++read_in_interval_[Signal::field(carriers, l * carrier_w_, carrier_w_)];
       }
     }
     const uint64_t since = start_now ? 0 : cycle - last_start;
@@ -1236,6 +1238,10 @@ class PoolProbe {
 
   // ready codewords each lane must hold for the floor to be owed (DEPTH + 1)
   static constexpr uint64_t kReadyDepth = 3;
+  // fields of the engine sideband below the carrier and epoch
+  static constexpr int kQBits = 5;
+  static constexpr int kGenBits = 4;
+  static constexpr int kSlotBits = 3;
 
  private:
   static constexpr int kSlots = 6;
@@ -1569,9 +1575,6 @@ bool run_delivered(Bench& b, uint32_t carriers, const std::array<size_t, kCarrie
       budget, "delivered blocks on every carrier");
 }
 
-// window boundaries of each carrier at which correct4 checks the syndromes
-constexpr uint64_t kInvariantBoundaries = kNever;
-
 void test_correct4(VerilatedContext* context, Results& r) {
   const uint64_t seeds[kCarriers] = {201, 202, 203, 204};
   std::array<ImpairConfig, kCarriers> impair;
@@ -1602,7 +1605,6 @@ void test_correct4(VerilatedContext* context, Results& r) {
       return;
     }
     trackers.emplace_back(new InvariantTracker(std::move(view)));
-    trackers.back()->limit = kInvariantBoundaries;
   }
   b.after_edge.push_back([&] {
     if (!b.top()->rst_n) return;
@@ -1629,11 +1631,10 @@ void test_correct4(VerilatedContext* context, Results& r) {
   }
   b.after_edge.clear();
   for (int c = 0; c < kCarriers; ++c) {
-    r.check(trackers[c]->seen >= std::min<uint64_t>(kInvariantBoundaries, kDeliveredTarget),
-            "carrier %d: %llu window boundaries checked (at least %llu)", c,
-            (unsigned long long)trackers[c]->seen,
-            (unsigned long long)std::min<uint64_t>(kInvariantBoundaries, kDeliveredTarget));
-    trackers[c]->report(r, std::min<uint64_t>(kInvariantBoundaries, kDeliveredTarget),
+    r.check(trackers[c]->seen >= kDeliveredTarget,
+            "carrier %d: %llu window boundaries checked (at least %d)", c,
+            (unsigned long long)trackers[c]->seen, kDeliveredTarget);
+    trackers[c]->report(r, kDeliveredTarget,
                         ("carrier " + std::to_string(c) + " window boundaries").c_str());
   }
   check_protocol(b, r);
@@ -2753,7 +2754,8 @@ void test_relock(VerilatedContext* context, Results& r, bool lol_cycle) {
           "carrier 0: loss of lock at the fourth bad marker, %s cycle %llu (marker word %llu plus "
           "MARK_LAT): LOCK_LOSS %u in a snapshot of cycle %llu, IRQ_STATUS 0x%08x read in cycle "
           "%llu, STATUS 0x%x read in cycle %llu, epoch of kb_wmem changed in cycle %s",
-          lol_cycle ? "in" : "after the marker word and by", (unsigned long long)(fourth + kMarkLat),
+          lol_cycle ? "in" : "after the marker word and by",
+          (unsigned long long)(fourth + kMarkLat),
           (unsigned long long)fourth, losses_before, (unsigned long long)snapped, fourth_irq,
           (unsigned long long)lol_read, fourth_state, (unsigned long long)state_read,
           flushed.c_str());

@@ -132,10 +132,8 @@ class CodedSource : public LineSource {
   const kb::Block& block(uint64_t k);
   const std::vector<Word256>& words(uint64_t k);
 
-  // Holds valid low so that exactly the given number of cycles pass without a complete row,
-  // after the first word from a cycle on that completes a row, and returns the cycle of that
-  // word. The later words keep their pacing, shifted by the pause. Rows are counted from the
-  // block alignment of an unslipped line.
+  // holds valid low after the first word from the given cycle on that completes a row, so that
+  // exactly the given number of cycles pass without a complete row, and returns that word's cycle
   uint64_t pause_rows(uint64_t from, uint64_t rowless);
   // cycle of the line word that holds bit 0 of the marker of a block, with no pause ahead of it
   uint64_t marker_word_cycle(uint64_t block) const {
