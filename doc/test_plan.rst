@@ -136,7 +136,7 @@ The same cases apply the ready-codeword bound of the specification (Ranking) to 
      - four carriers looped back at 4.0e-3 with clients sending exactly 125 words in 128 cycles (100 Gb/s). No client falls more than 16 words (its own queue) behind that rate once its transmitter runs, the transmit line equals the model with JUSTIFY exactly when fewer than 8 words wait, and 30 delivered blocks per carrier equal the words taken, clean at the latency 5,850 + K_OUT with exact corrected-bit counts. The clients start with a full queue, and the case checks that no transmit block of the run is justified
      - runs
    * - correct4
-     - all four carriers looped back at 4.0e-3 on channel seeds 201 to 204 deliver 65 blocks each after their priming blocks with no residual error, and on every carrier CORR_ONES and CORR_ZEROS equal the errors received as 1 and as 0 and NONZERO is 0. The checks of syndrome-invariant run at every window boundary of the run, which is every block retirement, on every carrier (at least 64 each, 73 in the run: 355 active sets and 68 leaving sets per carrier). They add 9.2 to 9.8 s of harness time per carrier, about 0.13 s per boundary, to a run of 240 s on the shared machine. The same full check at every row retirement instead would run 510 times per block, about 65 s per block and carrier or about 5 hours for this case, so it is not done
+     - all four carriers looped back at 4.0e-3 on channel seeds 201 to 204 deliver 65 blocks each after their priming blocks with no residual error, and on every carrier CORR_ONES and CORR_ZEROS equal the errors received as 1 and as 0 and NONZERO is 0. The checks of syndrome-invariant run at every window boundary of the run, which is every block retirement, on every carrier (at least 64 each, 73 in the run: 355 active sets and 68 leaving sets per carrier). They add 6.3 to 9.8 s of harness time per carrier, 0.09 to 0.13 s per boundary, to runs of 87 s and 240 s of wall time on the shared machine, about a third of the run when it is quiet. The same full check at every row retirement instead would run 510 times per block, 45 to 65 s per block and carrier or 4 to 5 hours for this case, so it is not done
      - runs
    * - isolation
      - carrier 0 at 4.0e-3 with skipping off and a client that is always ready, beside three aggressors: one with intact markers on random payload, one whose line slips 7 bits every 8 blocks so that it locks, loses lock and hunts again, and one whose line stops 20 block intervals into the measurement. Carrier 0 delivers 65 blocks clean at the latency 5,850 + K_OUT and has at least 2,550 slots in every completed interval, from the slot increments and from SLOTS_MIN after a snapshot with SNAP_CLEAR. The aggressors are checked to have locked, lost lock or stopped as set up.
@@ -190,7 +190,7 @@ The same cases apply the ready-codeword bound of the specification (Ranking) to 
 Last run
 ~~~~~~~~
 
-Every top-level case was run once on the current design with ``make test-top-<case>``, four at a time beside other builds on the shared eight-core machine, so the wall times are only a guide. The failing cases are the five listed in ``dv/known_failures.txt``.
+Every top-level case was run once on the current design with ``make test-top-<case>``, four at a time beside other builds on the shared eight-core machine, so the wall times are only a guide. correct4 and contention were run again after the last change to the testbench, which touched only them. The failing cases are the five listed in ``dv/known_failures.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -251,7 +251,7 @@ Every top-level case was run once on the current design with ``make test-top-<ca
      - 162
    * - correct4
      - 72 passed
-     - 240
+     - 87
    * - isolation
      - 24 passed
      - 309
@@ -278,7 +278,7 @@ Every top-level case was run once on the current design with ``make test-top-<ca
      - 156
    * - contention
      - 57 passed
-     - 94
+     - 27
    * - syndrome-invariant4
      - 20 passed
      - 72

@@ -53,7 +53,7 @@ The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP 
 | one carrier at 4.0e-3 with skipping off, 70 intervals | 0.537 judged results per cycle on average, at most 4 in a cycle, fewest slots in an interval 8,752 (9,488 before the release turns and the result RAM), no floor slot lost | make test-top-rate |
 | marker word to first client word | 5,860 cycles (K_OUT = 10) for every delivered block on four carriers, clean and at 4.0e-3, and on carrier 0 in the isolation case | make test-top-latency4 |
 | syndromes against H times the stored bits, 12 window boundaries on each of four carriers | 50 active sets and 7 leaving sets per carrier, no row differs | make test-top-syndrome-invariant4 |
-| syndromes against H times the stored bits at every window boundary of a 65-block run on four carriers | 73 boundaries per carrier (355 active sets, 68 leaving sets), no row differs, about 0.13 s of harness time per boundary and carrier | make test-top-correct4 |
+| syndromes against H times the stored bits at every window boundary of a 65-block run on four carriers | 73 boundaries per carrier (355 active sets, 68 leaving sets), no row differs, 0.09 to 0.13 s of harness time per boundary and carrier | make test-top-correct4 |
 | longest wait of a ready codeword, in cycles with credit_ok at least 32 slots below the floor, against the bound of 768 | 641 (skipping off, beside saturated carriers), 165 with skipping on | make test-top-isolation-saturated, make test-top-contention |
 | cycles without a complete row before a line stop | 63 give none, 64 give one | make test-top-line-stop |
 | loss of lock at the fourth bad marker, marker word in cycle T | epoch of kb_wmem changes in cycle T + 7 and LOCK_LOSS counts it by T + 15, before the boundary at T + 16 | make test-top-relock-lol |
