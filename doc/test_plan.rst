@@ -160,7 +160,7 @@ The same cases apply the ready-codeword bound of the specification (Ranking) to 
      - as sharing with weights 1, 255, 1 and 255
      - fails, listed in ``dv/known_failures.txt``
    * - contention
-     - carrier 0 with skipping off and injected patterns while carriers 1 to 3 run at 4.0e-3: five errors in row 77 of block 1 after lock whose decode points into rows 0 to 15 of block 0 (not yet retired, because rows count as retired only from 27 cycles before their reads), the 4 x 4 stall of the stall case, and 40 rows of four errors whose columns carry one error each, so that the row and column codewords through each of these bits meet once set 9 is active. The stall stays as received, NONZERO equals the model's 8, every other error is corrected once (exact CORR_ONES and CORR_ZEROS), the decodes of row 77 of set 1 before set 2 is active give exactly one applied result and no discarded one (block 0 is a priming block and is not delivered), and every corrected result that kb_supd discards (a release on port 1 with rel_dirty) is issued again unless its set has left first. The other carriers deliver clean. Whether the two codewords through one bit are judged in the same cycle depends on the scheduling and is not forced here. Where the engines return both codewords through one bit of these rows as corrected results in the same cycle, each with that bit among its positions (``res_valid``, ``res_pos0`` to ``res_pos2`` and ``res_side`` at kb_supd), the one in the lower lane is first in the validation order and must be applied, and the other must be discarded (its release on port 1 carries rel_dirty) and issued again. The case fails when no such meeting occurs, and the run has one. It also reports how often both left kb_supd in one cycle, and a meeting in one judging cycle stays with the cover point cov_same_bit of kb_supd_chk.
+     - carrier 0 with skipping off and injected patterns while carriers 1 to 3 run at 4.0e-3: five errors in row 77 of block 1 after lock whose decode points into rows 0 to 15 of block 0 (not yet retired, because rows count as retired only from 27 cycles before their reads), the 4 x 4 stall of the stall case, and 40 rows of four errors whose columns carry one error each, so that the row and column codewords through each of these bits meet once set 9 is active. The stall stays as received, NONZERO equals the model's 8, every other error is corrected once (exact CORR_ONES and CORR_ZEROS), the decodes of row 77 of set 1 before set 2 is active give exactly one applied result and no discarded one (block 0 is a priming block and is not delivered), and every corrected result that kb_supd discards (a release on port 1 with rel_dirty) is issued again unless its set has left first. The other carriers deliver clean. Whether the two codewords through one bit are judged in the same cycle depends on the scheduling and is not forced here. Where the engines return both codewords through one bit of these rows as corrected results in the same cycle, each with that bit among its positions (``res_valid``, ``res_pos0`` to ``res_pos2`` and ``res_side`` at kb_supd), the one in the lower lane is first in the validation order and must be applied, and the other must be discarded (its release on port 1 carries rel_dirty) and issued again. The case fails when no such meeting occurs, and the run has one. Over the whole run each of the 160 bits of these rows is flipped by exactly one applied result, and every other corrected result holding it is discarded (222 corrected results held them in the run). It also reports how often both left kb_supd in one cycle, and a meeting in one judging cycle stays with the cover point cov_same_bit of kb_supd_chk.
      - runs
    * - syndrome-invariant4
      - the checks of syndrome-invariant on all four carriers at once, looped back at 4.0e-3, 12 window boundaries each
@@ -277,8 +277,8 @@ Every top-level case was run once on the current design with ``make test-top-<ca
      - 26 passed
      - 156
    * - contention
-     - 57 passed
-     - 27
+     - 58 passed
+     - 15
    * - syndrome-invariant4
      - 20 passed
      - 72

@@ -2515,6 +2515,43 @@ void test_contention(VerilatedContext* context, Results& r) {
       }
     }
   }
+  // Over the whole run every such bit is flipped by exactly one applied result, whichever of its
+  // two codewords returned first, and every other corrected result holding it is discarded.
+  uint64_t bits_seen = 0;
+  uint64_t bits_wrong = 0;
+  uint64_t holders = 0;
+  std::string first_bit = "none";
+  for (int i = 0; i < 40; ++i) {
+    const int row = 5 + 12 * i;
+    const auto row_cw = codeword(8 % 6, row);
+    for (int j = 0; j < 4; ++j) {
+      const int column = (37 * (4 * i + j) + 11) % kb::kRows;
+      const auto column_cw = codeword(9 % 6, column);
+      uint64_t applied = 0;
+      uint64_t held = 0;
+      for (const PoolProbe::Return& e : pool->returns) {
+        const bool by_row = e.lane == row_cw.first && e.addr == row_cw.second &&
+                            holds(e, kb::kRows - 1 - column);
+        const bool by_column = e.lane == column_cw.first && e.addr == column_cw.second &&
+                               holds(e, 2 * kb::kRows - 1 - row);
+        if (!by_row && !by_column) continue;
+        ++held;
+        const PoolProbe::Release* rel = release_after(e.lane, e.addr, e.cycle);
+        applied += rel && !rel->discarded;
+      }
+      ++bits_seen;
+      holders += held;
+      if (applied != 1 && !bits_wrong++) {
+        first_bit = "bit (" + std::to_string(row) + ", " + std::to_string(column) + "): " +
+                    std::to_string(applied) + " applied of " + std::to_string(held);
+      }
+    }
+  }
+  r.check(bits_wrong == 0,
+          "carrier 0: each of the %llu bits of the four-error rows flipped by exactly one applied "
+          "result (%llu corrected results held them, %llu bits otherwise, first: %s)",
+          (unsigned long long)bits_seen, (unsigned long long)holders,
+          (unsigned long long)bits_wrong, first_bit.c_str());
   r.check(meetings > 0 && outcome_wrong == 0,
           "carrier 0: both codewords through one bit returned corrected in one cycle %llu times, "
           "the lower lane applied and the other discarded in every one (%llu otherwise, first: %s)",
