@@ -190,7 +190,7 @@ The same cases apply the ready-codeword bound of the specification (Ranking) to 
 Last run
 ~~~~~~~~
 
-Every top-level case was run once on the current design with ``make test-top-<case>``, four at a time beside other builds on the shared eight-core machine, so the wall times are only a guide. correct4 and contention were run again after the last change to the testbench, which touched only them. The failing cases are the five listed in ``dv/known_failures.txt``.
+Every top-level case was run once on the current design with ``make test-top-<case>``, four at a time beside other builds on the shared eight-core machine, so the wall times are only a guide. correct4, contention and line-stop were run again after the last changes to the testbench, which touched only them. The failing cases are the five listed in ``dv/known_failures.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -287,7 +287,7 @@ Every top-level case was run once on the current design with ``make test-top-<ca
      - 50
    * - line-stop
      - 56 passed
-     - 90
+     - 16
    * - rate
      - 21 passed
      - 193

@@ -2126,6 +2126,12 @@ void test_line_stop(VerilatedContext* context, Results& r) {
           "LINE_STOP of carrier 2 raised irq after 64 cycles without a row from cycle %llu "
           "(IRQ_STATUS 0x%08x)",
           (unsigned long long)stop, irq_status);
+  if (!pool->flushes[stopped].empty()) {
+    r.note("carrier 2: epoch of kb_wmem changed in cycle %llu, %lld cycles after the 64th cycle "
+           "without a row",
+           (unsigned long long)pool->flushes[stopped][0],
+           (long long)(pool->flushes[stopped][0] - (stop + 63)));
+  }
   r.check((state & KB_STATUS_RX_STATE_MASK) == KB_RX_STATE_HUNT && !(state & KB_STATUS_ACTIVE),
           "carrier 2 back in HUNT and inactive (STATUS 0x%x)", state);
   b.write(KB_REG_CTRL, KB_CTRL_SNAP);

@@ -55,7 +55,7 @@ The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP 
 | syndromes against H times the stored bits, 12 window boundaries on each of four carriers | 50 active sets and 7 leaving sets per carrier, no row differs | make test-top-syndrome-invariant4 |
 | syndromes against H times the stored bits at every window boundary of a 65-block run on four carriers | 73 boundaries per carrier (355 active sets, 68 leaving sets), no row differs, 0.09 to 0.13 s of harness time per boundary and carrier | make test-top-correct4 |
 | longest wait of a ready codeword, in cycles with credit_ok at least 32 slots below the floor, against the bound of 768 | 641 (skipping off, beside saturated carriers), 165 with skipping on | make test-top-isolation-saturated, make test-top-contention |
-| cycles without a complete row before a line stop | 63 give none, 64 give one | make test-top-line-stop |
+| cycles without a complete row before a line stop | 63 give none, 64 give one, and the epoch of kb_wmem changes 4 cycles after the 64th | make test-top-line-stop |
 | loss of lock at the fourth bad marker, marker word in cycle T | epoch of kb_wmem changes in cycle T + 7 and LOCK_LOSS counts it by T + 15, before the boundary at T + 16 | make test-top-relock-lol |
 | 4 x 4 stall at the top | stays uncorrected, NONZERO = UNCORR = 8, no hang | make test-top-stall |
 | relock of one carrier while three run at 4.0e-3, two with skipping on and one with skipping off | three priming blocks and latency unchanged; the two with skipping on clean with exact corrected-bit counts, the one with skipping off at least 6,223 slots in every interval | make test-top-relock |
