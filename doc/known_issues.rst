@@ -12,7 +12,7 @@ Each target below runs in CI, is listed in ``dv/known_failures.txt`` and does no
 * ``test-top-three-flip-victim``: carrier 0 with skipping off takes a line whose blocks from one after lock carry three errors in every row (20 delivered blocks), beside carriers 1 to 3 on random payload with skipping off. The floor rule expects at least 2,550 slots in each of the 26 intervals where the floor is owed, or a shortfall held by the carrier's own flips (credit_ok low in enough cycles, with at least 2 toggles per such cycle less 4). Carrier 0 receives 2,464 slots in the interval from cycle 10,729 and 2,446 in one more, with credit_ok low in 483 cycles of the first and 779 toggles in them, where 962 would excuse it. It applies 1.545 flips per cycle over the run (at most 1,656 in an interval) at 3.000 flips per applied result, so its flips stay within its share. Its 20 blocks are delivered clean at the fixed latency with exact CORR_ONES and CORR_ZEROS, and the aggressors apply about 0.09 flips per cycle each.
 * ``test-top-isolation-saturated``: carrier 0 at 4.0e-3 (channel seed 801) with skipping off and weight 0, beside three aggressors on random payload with skipping off and weight 255. The case expects 65 delivered blocks clean at the latency 5,850 + K_OUT and at least 2,550 slots in every interval. The slots hold (at least 2,550 in each of 70 intervals), but 10 delivered blocks keep 28 residual bits and NONZERO is 48. The reference model with the floor budget alone and skipping off leaves residual bits in 25 of 65 delivered blocks of the same channel at the line phase of the case (120 bits, NONZERO 176, ``kb_replay --seed 801 --skip-off --offset 30``) and in 26 to 55 over 39 phases 25 cycles apart, and none with skipping on at any of them. The specification (Correction target, Skipping and the targets) now owes the correction target and the error-free part of the isolation target only to a carrier with skipping on, and owes a carrier with skipping off and weight 0 its floor, the fixed latency and its counters, but not error-free blocks. The case therefore expects more than the specification owes. It stays as written, and ``test-top-isolation-saturated-skip`` is the case that the specification owes.
 * ``test-top-relock-lol``: carrier 0 at 4.0e-3 has 12 marker bits inverted in transmit blocks 11 to 14 beside three looped-back carriers. The specification confirms the marker compare and the lock decision MARK_LAT = 16 cycles after the marker word (cycle T) and gives no other cycle for a loss of lock, so the case expects the flush at the fourth bad marker in cycle T + 16 and LOCK_LOSS 0 in a snapshot of cycle T + 15. The snapshot of cycle T + 15 (15,643) holds LOCK_LOSS 1, and the epoch of kb_wmem changes in cycle T + 7. LOL and HUNT are shown by T + 17, and the third bad marker keeps the lock, which ``test-top-relock`` checks. Either the specification gives the earlier cycle or the loss of lock waits for the boundary.
-* ``test-top-sharing-extreme``: four saturated carriers with weights 0, 255, 8 and 32. The specification owes the weight-0 carrier exactly 2,550 slots in every interval and no spare slot under saturation (Ranking). It receives 18 spare slots over 64 intervals, with 2 of the 64 intervals above 2,550 (at most 2,564). This is the floor-group overshoot of the pipelined ranking, as in test-top-sharing-weights-1-255. The case allowed up to 15 slots per interval before.
+* ``test-top-sharing-extreme``: four saturated carriers with weights 0, 255, 8 and 32. The specification owes the weight-0 carrier exactly 2,550 slots in every interval and no spare slot under saturation (Ranking). It receives 18 spare slots over 64 intervals, with 2 of the 64 intervals above 2,550 (at most 2,564). The cause was not traced in this case, and the weight-1 carriers of test-top-sharing-weights-1-255 show the same kind of excess. The case allowed up to 15 slots per interval before.
 * ``test-top-sharing-weights-1-255``: four saturated carriers with weights 1, 255, 1 and 255. The expected spare slots over 64 intervals are 675 for each weight-1 carrier and 172,125 for each weight-255 carrier, within 5%. The weight-255 carriers are within 0.4%, and carrier 2 of weight 1 within 1.04%, but carrier 0 of weight 1 receives 742 (+9.93%). This is the floor-group overshoot of the pipelined ranking, as in test-top-sharing-extreme.
 
 Features not yet built
