@@ -990,6 +990,10 @@ class PoolProbe {
           set_bit(&m.set_now, int(addr));
         }
         if (slice < kLanes) continue;
+        // port 1 of lane l belongs to carrier (t + l) mod CARRIERS in cycle t after reset
+        const uint64_t turn = (cycle - reset_end + uint64_t(l)) % kCarriers;
+        const uint64_t phase = (uint64_t(c) + kCarriers - turn) % kCarriers;
+        ++turn_phases[phase];
         ++now[c];
         ++current.validated[c];
         if (discard) {
@@ -1217,6 +1221,10 @@ class PoolProbe {
   IntervalRecord current;
   // cycles in which the epoch of each carrier's kb_wmem was seen to change
   std::array<std::vector<uint64_t>, kCarriers> flushes;
+  // first cycle after the last reset, and the judged releases on port 1 by their carrier's offset
+  // from the turn of the lane in their cycle
+  uint64_t reset_end = 0;
+  std::array<uint64_t, kCarriers> turn_phases{};
   uint64_t last_start = 0;
   std::array<uint64_t, kCarriers> most_flips{};
   std::array<uint64_t, kCarriers> most_validated{};
@@ -1305,7 +1313,11 @@ std::unique_ptr<PoolProbe> attach_pool(Bench& b, Results& r) {
   PoolProbe* probe = pool.get();
   Vkb_top* top = b.top();
   b.probes.push_back([probe, top](uint64_t cycle) {
-    if (top->rst_n) probe->sample(cycle);
+    if (top->rst_n) {
+      probe->sample(cycle);
+    } else {
+      probe->reset_end = cycle + 1;
+    }
   });
   return pool;
 }
@@ -1321,6 +1333,21 @@ void set_skip(PoolProbe* pool, const std::array<uint32_t, kCarriers>& rx_cfg) {
 // by the given cycle
 bool check_floor_rule(Results& r, const PoolProbe& pool, uint64_t to, const char* what) {
   bool all = true;
+  uint64_t judged = 0;
+  for (uint64_t n : pool.turn_phases) judged += n;
+  // the specification does not number the first cycle after reset, so the rotation is checked
+  // with the origin that the releases show
+  int origin = 0;
+  for (int k = 1; k < kCarriers; ++k) {
+    if (pool.turn_phases[k] > pool.turn_phases[origin]) origin = k;
+  }
+  all &= r.check(judged > 0 && pool.turn_phases[origin] == judged,
+                 "%s: every judged release on port 1 of lane l in cycle t is of carrier "
+                 "(t + l) mod 4, with the first cycle after reset as cycle %d modulo 4 (%llu "
+                 "releases, %llu, %llu, %llu and %llu at the four origins)",
+                 what, origin, (unsigned long long)judged,
+                 (unsigned long long)pool.turn_phases[0], (unsigned long long)pool.turn_phases[1],
+                 (unsigned long long)pool.turn_phases[2], (unsigned long long)pool.turn_phases[3]);
   for (int c = 0; c < kCarriers; ++c) {
     uint64_t active = 0;
     uint64_t owed = 0;
