@@ -50,6 +50,7 @@ Verification notes
 
 * Every top-level case was run on the design with the fixed release turns and the result RAM of kb_supd, and doc/test_plan.rst lists the results. The five cases listed above fail and the others pass.
 * The floor rule of the specification owes the floor only in intervals where every lane holds at least three ready codewords of the carrier in every cycle. No carrier met that condition with skipping on in any interval of the slot-counting cases run on the design of this list (carrier 1 of rx-reconfig was owed 3 intervals while its SKIP_OFF applied, and met them), so for carriers with skipping on the rule asks nothing and the ready-codeword bound of Ranking is what they are checked against. The bound holds on every carrier of every slot-counting case. The longest wait is 641 counted cycles of the 768 (carrier 0 of test-top-isolation-saturated, skipping off), and carriers with skipping off beside saturated carriers all wait more than 600. A carrier that kept skipping on waits at most 165 (carrier 1 of test-top-contention).
+* The specification gives port 1 of lane l to carrier (t + l) mod 4 in cycle t after reset without saying which cycle is t = 0. The judged releases of every slot-counting case follow the rotation exactly, with the first cycle after reset counted as cycle 3 modulo 4, so t = 0 falls in the second cycle after reset. The top-level cases check the rotation with that origin and not the origin itself.
 * Verilator 5.052 can evaluate ``$past``, ``$stable``, ``$rose``, ``$fell``, ``$changed`` and the antecedent of ``|=>`` with the first iteration's value when the operand is a wire or register declared inside a generate loop, and such a property can then miss a fault on any other iteration. Port bits indexed by the genvar and ``##N`` delays are evaluated correctly. Every bound checker was read for this pattern when it was written, and loop properties compare registered copies of each iteration under ``|->``. The checkers of the rebuilt kb_sched and kb_supd have not been read again for it.
 * The waiver of m11 rests on reasoning rather than a proof.
 * The supd window-edge case runs only at 64 rows with one carrier.

@@ -72,6 +72,8 @@ Every case that counts slots (isolation, isolation-random, isolation-saturated, 
 
 The same cases apply the ready-codeword bound of the specification (Ranking) to every carrier, with skipping on and off, over the whole run. From the same copy of the bitmaps the harness counts, for every ready codeword, the cycles in which its carrier holds ``credit_ok`` and still needs at least 32 slots for its floor, and fails when a codeword stays ready past 768 of them. The slots still needed (R) are kept exactly from the issue events, which are the reads of the grants of the cycle before, and R is 2,550 for the grants of the last cycle of an interval. With skipping off every active codeword that is not in flight counts as ready. For each carrier the case reports the issues timed, the counted cycles and the longest wait.
 
+Two carriers' judged results meet at port 1 of a lane's release, which the specification shares in a fixed rotation (Issue and results). The same cases check that every release on port 1 of lane l in cycle t is of carrier (t + l) mod 4, so that no carrier ever takes another's turn. The specification does not number the first cycle after reset, so the check takes the origin that the releases show and reports it.
+
 .. list-table::
    :header-rows: 1
 
