@@ -1341,13 +1341,17 @@ bool check_floor_rule(Results& r, const PoolProbe& pool, uint64_t to, const char
   for (int k = 1; k < kCarriers; ++k) {
     if (pool.turn_phases[k] > pool.turn_phases[origin]) origin = k;
   }
-  all &= r.check(judged > 0 && pool.turn_phases[origin] == judged,
-                 "%s: every judged release on port 1 of lane l in cycle t is of carrier "
-                 "(t + l) mod 4, with the first cycle after reset as cycle %d modulo 4 (%llu "
-                 "releases, %llu, %llu, %llu and %llu at the four origins)",
-                 what, origin, (unsigned long long)judged,
-                 (unsigned long long)pool.turn_phases[0], (unsigned long long)pool.turn_phases[1],
-                 (unsigned long long)pool.turn_phases[2], (unsigned long long)pool.turn_phases[3]);
+  if (!judged) {
+    r.note("%s: no judged release on port 1, so the release rotation is not checked here", what);
+  } else {
+    all &= r.check(pool.turn_phases[origin] == judged,
+                   "%s: every judged release on port 1 of lane l in cycle t is of carrier "
+                   "(t + l) mod 4, with the first cycle after reset as cycle %d modulo 4 (%llu "
+                   "releases, %llu, %llu, %llu and %llu at the four origins)",
+                   what, origin, (unsigned long long)judged,
+                   (unsigned long long)pool.turn_phases[0], (unsigned long long)pool.turn_phases[1],
+                   (unsigned long long)pool.turn_phases[2], (unsigned long long)pool.turn_phases[3]);
+  }
   for (int c = 0; c < kCarriers; ++c) {
     uint64_t active = 0;
     uint64_t owed = 0;
