@@ -192,7 +192,7 @@ Two carriers' judged results meet at port 1 of a lane's release, which the speci
 Last run
 ~~~~~~~~
 
-Every top-level case was run once on the current design with ``make test-top-<case>``, four at a time beside other builds on the shared eight-core machine, so the wall times are only a guide. correct4, contention and line-stop were run again after the last changes to the testbench, which touched only them. The failing cases are the five listed in ``dv/known_failures.txt``.
+Every top-level case was run once on the current design with ``make test-top-<case>``, four at a time beside other builds on the shared eight-core machine, so the wall times are only a guide. correct4 and the slot-counting cases were run again after the last changes to the testbench, which touched only them. The failing cases are the five listed in ``dv/known_failures.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -255,32 +255,32 @@ Every top-level case was run once on the current design with ``make test-top-<ca
      - 72 passed
      - 87
    * - isolation
-     - 24 passed
-     - 309
-   * - isolation-random
-     - 24 passed
-     - 325
-   * - isolation-saturated
-     - 22 passed, 2 failed
-     - 333
-   * - isolation-saturated-skip
      - 25 passed
-     - 258
+     - 327
+   * - isolation-random
+     - 25 passed
+     - 250
+   * - isolation-saturated
+     - 23 passed, 2 failed
+     - 357
+   * - isolation-saturated-skip
+     - 26 passed
+     - 236
    * - sharing
      - 22 passed
-     - 202
+     - 242
    * - sharing-extreme
      - 21 passed, 1 failed
-     - 279
+     - 247
    * - sharing-weights-1-255
      - 21 passed, 1 failed
-     - 317
+     - 247
    * - weights-in-service
      - 26 passed
-     - 156
+     - 202
    * - contention
-     - 58 passed
-     - 15
+     - 59 passed
+     - 78
    * - syndrome-invariant4
      - 20 passed
      - 72
@@ -288,19 +288,19 @@ Every top-level case was run once on the current design with ``make test-top-<ca
      - 32 passed
      - 50
    * - line-stop
-     - 56 passed
-     - 16
+     - 57 passed
+     - 58
    * - rate
-     - 21 passed
-     - 193
+     - 22 passed
+     - 214
    * - relock
-     - 60 passed
-     - 41
+     - 61 passed
+     - 88
    * - relock-lol
      - 6 passed, 1 failed
      - 50
    * - rx-reconfig
-     - 61 passed
+     - 62 passed
      - 88
    * - reset-relock
      - 52 passed
@@ -309,11 +309,11 @@ Every top-level case was run once on the current design with ``make test-top-<ca
      - 15 passed
      - 41
    * - three-flip-victim
-     - 21 passed, 2 failed
-     - 70
+     - 22 passed, 2 failed
+     - 106
    * - guard-boundary
-     - 45 passed
-     - 58
+     - 46 passed
+     - 82
 
 Coverage
 --------
