@@ -192,7 +192,7 @@ Two carriers' judged results meet at port 1 of a lane's release, which the speci
 Last run
 ~~~~~~~~
 
-Every top-level case was run once on the current design with ``make test-top-<case>``, four at a time beside other builds on the shared eight-core machine, so the wall times are only a guide. correct4 and the slot-counting cases were run again after the last changes to the testbench, which touched only them. The failing cases are the five listed in ``dv/known_failures.txt``.
+Every top-level case was run once on the current design with ``make test-top-<case>``, four at a time beside other builds on the shared eight-core machine, so the wall times are only a guide. The case correct4 and the slot-counting cases were run again after the last changes to the testbench, which touched only them. The failing cases are the five listed in ``dv/known_failures.txt``.
 
 .. list-table::
    :header-rows: 1
