@@ -61,7 +61,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - The floor proof at two carriers and four engines cannot hold at full size and would need a depth of 975 cycles.
      - high
      - Block dimension, lanes, interval and floor are parameters, and the proof runs at two carriers, four lanes, 8 rows, a 24-cycle interval and a floor of 40.
-     - make formal-sched (the floor of each carrier at the proof size, bounded at depth 28, one interval plus the pipeline) and make formal-supd (no flip or delta lost or duplicated, bounded at depth 6). kb_sched, kb_supd, kb_wmem, kb_syn and kb_bch pass their tests at the proof size.
+     - make formal-sched (the floor of each carrier at the proof size in every interval, by k-induction, with lane readiness assumed at the candidate level) and make formal-supd (no flip or delta lost or duplicated, bounded at depth 6). kb_sched, kb_supd, kb_wmem, kb_syn and kb_bch pass their tests at the proof size.
    * - 11
      - kb_syn, kb_enc and kb_sched are each over 100,000 cells at full size, and unit layout would need more than 30 GB.
      - high

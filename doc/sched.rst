@@ -214,6 +214,23 @@ a_granted_was_ready           a granted head is ready in the checker's model
 a_set_beats_clear             a set and a clear of one dirty bit in the same cycle leave it set
 ============================  ===================================================================
 
+kb_sched_arb_chk (``kb_sched_arb_chk.sv``) is bound to kb_sched_arb and holds the invariants of the interval accounting that the floor proof needs. Each is a clocked assertion of one expression, so that SymbiYosys reads the same file.
+
+============================  ===================================================================
+assertion                     property
+============================  ===================================================================
+a_cycle_range                 the interval counter stays below INTERVAL
+a_rotate_one_hot              the rotation start is one-hot
+a_settled                     in the first cycle after reset the counter is 0 and the rotation starts at carrier 0
+a_interval_start              interval_start is high exactly in cycle 0 of every interval but the first
+a_rotation_formed             the pairwise rotation order is the one formed from the rotation start of the previous cycle
+a_rotate_phase                when INTERVAL is a multiple of CARRIERS, the rotation starts at carrier (cycle mod CARRIERS)
+a_remaining_range             the floor left of a carrier never exceeds FLOOR
+a_floor_grants_left           the floor grants of a cycle never exceed the floor left
+a_count_range                 the slot count of a carrier is at most LANES times the cycle of the interval
+a_floor_counted               outside the last cycle of an interval, the slot count, the grants of the issue register and the floor left add up to at least FLOOR
+============================  ===================================================================
+
 ==========================  ====================================================================
 cover point                 event
 ==========================  ====================================================================
@@ -231,11 +248,26 @@ Formal
 * it is enabled, locked and credited, and it is never flushed (credit held, no flush during the interval);
 * it has SKIP_OFF set and sees a full window (slots 1 to 5 active, slot 1 oldest) that never leaves and whose epoch and generations never change;
 * every codeword issued for any carrier is released on release port 0 six cycles after its issue event, and release port 1 is idle, and the tested carrier has no write reports (SKIP_OFF makes them irrelevant);
-* from the fourth cycle after reset, when the first candidates can reach the head of a queue, every lane holds a checked candidate of the tested carrier (readiness held, the definition of ready work in the floor above).
+* from cycle 3 of the first interval after reset, when the first candidates can reach the head of a queue, every lane holds a checked candidate of the tested carrier (readiness held, the definition of ready work in the floor above).
 
-The other carrier is left entirely free, including its flushes, credit, window and weights. The proof asserts that the tested carrier's interval_slots reaches FLOOR at every interval_start. Three lemmas are asserted on the way and help the solver: the carrier reads in every lane in one of any two consecutive cycles while at least LANES slots of its floor remain, and its count of the interval stays above a bound that grows by LANES every second cycle. The proof is a bounded model check of depth 28, which covers the first interval after reset and its pipeline (the first interval_start comes in step 26). A cover task shows that the assumptions admit a trace to that interval_start, so the bounded proof is not vacuous. Tasks floor0 and floor1 prove the floor for carrier 0 and carrier 1, and reach0 and reach1 are the cover tasks. A task that fails, times out or ends undecided fails the target. The four tasks ran one after another in 5 minutes of wall time on a machine whose eight cores were all busy with other work, and in 15 minutes under a heavier load.
+The other carrier is left entirely free, including its flushes, credit, window and weights. The proof asserts that the tested carrier's interval_slots reaches FLOOR at every interval_start. It is a proof by k-induction (SymbiYosys prove mode, smtbmc with yices, depth 4), so it holds in every interval after reset. The induction rests on the invariants of ``kb_sched_arb_chk`` (listed above), which hold for any inputs, and on these lemmas of the harness, which hold only under its assumptions:
 
-Only the first interval after reset is covered by the proof. Later intervals start from registers that the proof does not constrain, and they are checked in simulation by a_floor_met.
+==========================  ===================================================================
+lemma                       statement
+==========================  ===================================================================
+a_first_steps               in the first interval after reset, the harness step count equals the cycle of the interval
+a_later_steps               after the first interval the step count is at least 3, so every lane holds a checked candidate
+a_first_no_start            interval_start stays low during the first interval
+a_floor_served              the floor left is zero, or it is at most FLOOR less LANES for every decision cycle since it was set in which the carrier came first in the rotation and held its candidates
+a_floor_closed              in the last cycle of an interval, the count plus the slots of the issue register reach FLOOR
+a_floor_recorded            after the first interval, interval_slots of the carrier is at least FLOOR
+==========================  ===================================================================
+
+With two carriers and an even interval the rotation puts the tested carrier first in every second decision cycle, and the harness counts those cycles from the cycle number alone (the function ``favoured``). The floor count is set in the second last cycle of an interval, so the last decision of an interval is counted in the next one. Each such cycle takes LANES of the floor, or all that is left of it, so carrier 1, whose favoured cycles start latest after reset, reaches its floor in the last decision of the first interval.
+
+Tasks floor0 and floor1 prove the floor for carrier 0 and carrier 1. The cover tasks reach0 and reach1 (depth 28) show that the assumptions admit a trace to the first interval_start, in step 26. A task that fails, times out or ends undecided fails the target, and each task has a time-out of 15 minutes (``SCHED_FORMAL_TIMEOUT``). The four tasks ran one after another on one core in 4 minutes of wall time and 84 seconds of CPU time, while the machine's eight cores were all busy with other work.
+
+Several invariants follow details of kb_sched_arb that can change: the rotation register and the cycle that forms the pairwise order from it (a_rotation_formed, a_rotate_phase and the harness function ``favoured``), the cycle in which the floor count is set (a_floor_counted and ``favoured``), and the issue register that the interval count adds one cycle later (a_floor_counted, a_floor_closed). The slot counts, the floor count and the interval counter themselves are stable structures.
 
 Verification
 ~~~~~~~~~~~~

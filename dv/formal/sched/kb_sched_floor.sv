@@ -184,75 +184,105 @@ module kb_sched_floor #(
     end
   end
 
-  // Helper lemmas, checked in every step before the floor itself. They hold
-  // for two carriers, where the rotation puts the tested carrier first in
-  // every second cycle.
-  localparam OTHER = 1 - TESTED;
+  // The interval seen from the tested carrier. It holds a checked candidate
+  // in every lane from cycle SUPPLIED of the first interval after reset on,
+  // and in every later cycle. With two carriers and an even interval the
+  // rotation puts it first in every second decision cycle, so each of those
+  // cycles takes LANES of its floor, or what is left of it.
   localparam CYCLE_W = $clog2(INTERVAL);
-  localparam [COUNT_W-1:0] FLOOR_COUNT = FLOOR;
-  localparam [5:0] SUPPLIED_STEP = 6'd4;
-  localparam [5:0] SERVED_STEP = 6'd6;
-  localparam [CYCLE_W-1:0] FIRST_READ = 4;
+  localparam STEPS_W = 6;
+  localparam integer INTERVAL_END_VALUE = INTERVAL - 1;
+  localparam [CYCLE_W-1:0] INTERVAL_END = INTERVAL_END_VALUE[CYCLE_W-1:0];
+  localparam [STEPS_W-1:0] SUPPLIED = 3;
+  localparam [STEPS_W-1:0] STEPS_MAX = {STEPS_W{1'b1}};
+  localparam integer FIRST_PARITY = (TESTED + 1) % 2;
 
-  reg [5:0] steps_reg = 6'd0;
+  // cycles since reset, saturating, and the first interval after reset
+  reg [STEPS_W-1:0] steps_reg = {STEPS_W{1'b0}};
   reg first_reg = 1'b1;
-  reg below_decided_reg = 1'b0;
-  reg below_read_reg = 1'b0;
-  reg all_read_reg = 1'b0;
-  reg [COUNT_W-1:0] bound_reg = {COUNT_W{1'b0}};
-  reg tick_reg = 1'b0;
 
   wire [CYCLE_W-1:0] phase = u_sched.u_arb.cycle_reg;
-  wire [COUNT_W-1:0] count = u_sched.u_arb.count_reg[TESTED*COUNT_W+:COUNT_W];
-  wire [COUNT_W-1:0] remaining = u_sched.u_arb.remaining_reg[TESTED*COUNT_W+:COUNT_W];
-  wire all_read = &rd_valid[TESTED*LANES+:LANES];
-  wire [COUNT_W-1:0] bound_step = bound_reg + LANES;
-  wire counting = !first_reg || phase >= FIRST_READ;
 
   always @(posedge clk) begin
-    steps_reg <= (steps_reg == 6'd63) ? steps_reg : steps_reg + 1'b1;
-    if (started_reg && interval_start) begin
-      first_reg <= 1'b0;
-    end
-    below_decided_reg <= remaining >= LANES;
-    below_read_reg <= below_decided_reg;
-    all_read_reg <= all_read;
-
-    // the bound grows by LANES every second read cycle of the interval
-    // the first reads after reset come four cycles into the interval
-    if (!started_reg || interval_start) begin
-      bound_reg <= {COUNT_W{1'b0}};
-      tick_reg  <= started_reg;
-    end else if (counting) begin
-      tick_reg <= ~tick_reg;
-      if (tick_reg) begin
-        bound_reg <= (bound_step > FLOOR_COUNT) ? FLOOR_COUNT : bound_step;
+    if (!started_reg) begin
+      steps_reg <= {STEPS_W{1'b0}};
+      first_reg <= 1'b1;
+    end else begin
+      steps_reg <= (steps_reg == STEPS_MAX) ? steps_reg : steps_reg + 1'b1;
+      if (phase == INTERVAL_END) begin
+        first_reg <= 1'b0;
       end
     end
   end
 
-  // Ready work in the sense of the floor: from the fourth cycle after reset,
-  // when the first candidates can be at the head, every lane holds a checked
-  // candidate of the tested carrier.
   always @(posedge clk) begin
-    if (steps_reg >= SUPPLIED_STEP) begin
+    if (started_reg && steps_reg >= SUPPLIED) begin
       assume (&u_sched.head_ok[TESTED*LANES+:LANES]);
     end
   end
 
-  // with LANES or more of its floor left it reads in every lane in one of two cycles
-  a_served :
-  assert property (@(posedge clk) steps_reg < SERVED_STEP || !below_read_reg
-      || !below_decided_reg || all_read || all_read_reg);
+  // Decision cycles since the floor count was last set, in which the tested
+  // carrier comes first in the rotation and holds its candidates. The count
+  // is set in the second last cycle of an interval, so the last decision of
+  // an interval belongs to the next one.
+  function [7:0] favoured;
+    input [CYCLE_W-1:0] now;
+    input first;
+    integer decision;
+    begin
+      favoured = 8'd0;
+      if (now != INTERVAL_END) begin
+        if (!first && INTERVAL_END_VALUE % 2 == FIRST_PARITY) begin
+          favoured = favoured + 8'd1;
+        end
+        for (decision = 0; decision < INTERVAL - 1; decision = decision + 1) begin
+          if (decision < now && decision % 2 == FIRST_PARITY && (!first || decision >= SUPPLIED)) begin
+            favoured = favoured + 8'd1;
+          end
+        end
+      end
+    end
+  endfunction
 
-  // the count of the interval keeps up with the bound
-  a_count_bound :
-  assert property (@(posedge clk) !started_reg || interval_start || count >= bound_reg);
+  wire [31:0] count = {{(32 - COUNT_W) {1'b0}}, u_sched.u_arb.count_reg[TESTED*COUNT_W+:COUNT_W]};
+  wire [31:0] remaining = {{(32 - COUNT_W) {1'b0}}, u_sched.u_arb.remaining_reg[TESTED*COUNT_W+:COUNT_W]};
+  wire [31:0] slots = {{(32 - COUNT_W) {1'b0}}, interval_slots[TESTED*COUNT_W+:COUNT_W]};
+  wire [31:0] served = LANES * {24'd0, favoured(phase, first_reg)};
+  wire [LANES-1:0] issue_lanes = u_sched.u_arb.grant_reg[TESTED*LANES+:LANES];
+  reg [31:0] issued;
+  integer lane;
+
+  always @(*) begin
+    issued = 32'd0;
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      issued = issued + {31'd0, issue_lanes[lane]};
+    end
+  end
+
+  // the harness phase follows the unit
+  a_first_steps :
+  assert property (@(posedge clk) !started_reg || !first_reg || steps_reg == {{(STEPS_W - CYCLE_W) {1'b0}}, phase});
+
+  a_later_steps :
+  assert property (@(posedge clk) !started_reg || first_reg || steps_reg >= SUPPLIED);
+
+  a_first_no_start :
+  assert property (@(posedge clk) !started_reg || !first_reg || !interval_start);
+
+  // the floor left shrinks by LANES in every favoured decision cycle
+  a_floor_served :
+  assert property (@(posedge clk) !started_reg || remaining == 0 || remaining + served <= FLOOR);
+
+  // the slots counted when the interval closes
+  a_floor_closed :
+  assert property (@(posedge clk) !started_reg || phase != INTERVAL_END || count + issued >= FLOOR);
+
+  a_floor_recorded :
+  assert property (@(posedge clk) !started_reg || first_reg || slots >= FLOOR);
 
   // the tested carrier gets its floor in every interval
   a_floor_met :
-  assert property (@(posedge clk) !(started_reg && interval_start)
-      || interval_slots[TESTED*COUNT_W+:COUNT_W] >= FLOOR);
+  assert property (@(posedge clk) !(started_reg && interval_start) || slots >= FLOOR);
 
   // the assumptions admit a trace to the end of the first interval
   c_first_interval :

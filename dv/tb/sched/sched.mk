@@ -3,7 +3,7 @@ VERILATOR_JOBS ?= 2
 VERILATOR ?= verilator
 
 SCHED_BUILD := $(BUILD)/sched
-SCHED_SOURCES := $(filter rtl/%,$(shell cat rtl/core/kb_sched.f)) rtl/core/kb_sched_chk.sv rtl/include/kb_defs.vh \
+SCHED_SOURCES := $(filter rtl/%,$(shell cat rtl/core/kb_sched.f)) rtl/core/kb_sched_chk.sv rtl/core/kb_sched_arb_chk.sv rtl/include/kb_defs.vh \
 	dv/tb/sched/tb_sched.cpp dv/tb/sched/sched_model.h dv/tb/sched/sched.vlt
 
 # carriers lanes rows interval floor
@@ -20,7 +20,7 @@ sched_defines = -CFLAGS "-DTB_CARRIERS=$(call sched_size,$(1),1) -DTB_LANES=$(ca
 
 SCHED_VERILATE := $(VERILATOR) --cc --exe --build -j $(VERILATOR_JOBS) -O2 -Wall --assert --x-assign unique --x-initial unique \
 	$(VERILATOR_CFLAGS) \
-	dv/tb/sched/sched.vlt -f rtl/core/kb_sched.f rtl/core/kb_sched_chk.sv --top-module kb_sched
+	dv/tb/sched/sched.vlt -f rtl/core/kb_sched.f rtl/core/kb_sched_chk.sv rtl/core/kb_sched_arb_chk.sv --top-module kb_sched
 
 $(SCHED_BUILD)/%/Vkb_sched: $(SCHED_SOURCES)
 	@mkdir -p $(SCHED_BUILD)

@@ -55,7 +55,7 @@ The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP 
 | 4 x 4 stall at the top | stays uncorrected, NONZERO = UNCORR = 8, no hang | make test-top-stall |
 | relock of one carrier while three run at 4.0e-3 with skipping off | three priming blocks and latency unchanged; the other three at least 3,959 slots in every interval, but carriers 1 and 2 keep 2 and 1 residual bits in their first delivered block (fails) | make test-top-relock |
 | spare slots against weights over 64 intervals, 1:2:3:4 and 10:255:60:31, full and middle size | within 0.2% at full size, within 1.1% at the middle size | make test-sched, make test-sched-sharing-mid |
-| floor at the proof size (two carriers, four lanes, 8 rows, interval 24, floor 40) | proved, bounded at depth 28 | make formal-sched |
+| floor at the proof size (two carriers, four lanes, 8 rows, interval 24, floor 40), with every lane holding a candidate of the carrier | proved for every interval by k-induction (depth 4) | make formal-sched |
 | no flip or syndrome delta lost or duplicated by kb_supd and its write queues, proof size | proved, bounded at depth 6 | make formal-supd |
 | Murphi models of the update protocol with queued writes, several results judged per cycle and the flip credit | 3,835,506 and 149,632 states, no error | make model |
 | kb_bch engine, ASAP7 slow corner, 2.5 ns, no wire parasitics | 11,300 cells, worst slack +1,187 ps, latency 7 cycles | make syn-bch |
