@@ -39,7 +39,7 @@ Missed targets and weaknesses
 * Refills of the deficit go to every carrier with ready work, including carriers still in the floor group, and only carriers past their floor decide when a refill is due. With exact floor grants, refills only to carriers past their floor gave the first carrier to cross its floor extra refills at the middle size of test-sched. A carrier that keeps work but never reaches its floor can build its deficit up to 32,767 and then ranks first for spare slots until that is spent. This rule differs from the architecture's text and has had no design review.
 * The flip budget of 8 per cycle is a rate. Each carrier banks up to 4 flips, so the four carriers together can apply up to 16 flips in one cycle, and at most 8 N + 16 in any N cycles.
 * With skipping on, a loaded carrier at 4.0e-3 has credit_ok low in about half of its cycles in its first blocks after lock (``test-top-line-stop``: 914 to 1,644 slots per interval, credit_ok low in 3,859 cycles of 8 intervals; ``test-top-relock``: 0 to 1,700 slots per interval after the relock). Those carriers deliver clean blocks, and with skipping off the rate case loses no floor slot (``test-top-rate``), but no test measures whether a carrier with skipping on is held below its floor while it has ready work.
-* ``make formal-supd`` is bounded at 6 cycles from reset, which reaches the write queues but not a full queue. Step 6 of a deeper run did not finish within 15 minutes. ``make formal-sched`` is bounded at depth 28, which covers the first interval after reset at the proof size with two helper lemmas and the readiness of every lane assumed at the candidate level. Later intervals are checked only in simulation (a_floor_met in kb_sched_chk).
+* ``make formal-supd`` is a bounded proof of 6 cycles from reset, not an unbounded one. Two attempts at a proof by k-induction did not close (the apply stage and the judgment, whose invariants equate counts of writes per bank across the routing of flips onto flip lanes, ran without a result), so the invariants written for it run only in Verilator. The bound covers the deltas of the first applied results (held from step 5) but no toggle (first held in step 6), no full write queue (step 8 in the cover task) and no full result RAM (step 10), because step 6 did not finish within 10 minutes. These are checked only in simulation, by kb_supd_chk. ``make formal-sched`` proves the floor by k-induction for every interval after reset, but it still assumes the readiness of every lane at the candidate level (a checked head of the carrier in every lane from cycle 3 after reset) instead of deriving it from the bitmaps and the releases, so a fault that starves a candidate queue is caught only in simulation (a_floor_met in kb_sched_chk).
 * Coverage. The top-level model counts cover points only, because its line-instrumented build took over an hour on this machine, so the line and branch figures of ``make coverage`` come from the unit tests alone. The four-carrier and full-size kb_supd models count cover points only as well, because their line-instrumented builds were the longest of the unit tests.
 * The ingress buffer of kb_rxsync (8 rows of 520 bits, 4,160 bits) is an array above 4,096 bits that stays in flops. No 1R1W macro of 8 words exists, so ``syn/config.mk`` raises the flow's memory limit (``SYNTH_MEMORY_MAX_BITS``) to exactly that size.
 * The first delivered block is the weakest block after lock. The model itself leaves residual errors in it at 4.0e-3 for 13 of 600 seeds with two priming blocks, and for seed 210 at some line offsets, through a miscorrection that ping-pongs with the crossing codewords until the row retires. With three priming blocks it leaves none of 600 seeds (``make ber``).
@@ -52,7 +52,7 @@ Verification notes
 
 * The top-level cases have not been run since kb_supd gave each carrier a fixed turn on the judged release port and moved its result queue to a RAM with a skid FIFO, so the figures of ``test-top-rate`` in the README (0.536 judged results per cycle, fewest slots in an interval 9,488) were measured on the design before. ``test-top-rate``, ``test-top-correct4`` and ``test-top-isolation`` must be run on the current design. The cases of ``test-supd`` at all four sizes, the result credit case and ``make formal-supd`` pass on it.
 * The floor rule of the specification owes the floor only in intervals where every lane holds at least three ready codewords of the carrier in every cycle. In the cases run so far no carrier with skipping on met that condition in any interval (line-stop, relock, guard-boundary), so the rule has been exercised on carriers with skipping off only. On carriers with skipping off it holds in every owed interval of isolation, isolation-random, isolation-saturated, sharing, sharing-extreme, sharing-weights-1-255, weights-in-service, contention, rate, relock and rx-reconfig, and fails only in three-flip-victim.
-* Verilator 5.052 can evaluate ``$past``, ``$stable``, ``$rose``, ``$fell``, ``$changed`` and the antecedent of ``|=>`` with the first iteration's value when the operand is a wire or register declared inside a generate loop, and such a property can then miss a fault on any other iteration. Port bits indexed by the genvar and ``##N`` delays are evaluated correctly. Every bound checker was read for this pattern when it was written, and loop properties compare registered copies of each iteration under ``|->``. The checkers of the rebuilt kb_sched and kb_supd have not been read again for it.
+* Verilator 5.052 can evaluate ``$past``, ``$stable``, ``$rose``, ``$fell``, ``$changed`` and the antecedent of ``|=>`` with the first iteration's value when the operand is a wire or register declared inside a generate loop, and such a property can then miss a fault on any other iteration. Port bits indexed by the genvar and ``##N`` delays are evaluated correctly. Every bound checker was read for this pattern when it was written, and loop properties compare registered copies of each iteration under ``|->``. ``kb_sched_chk.sv`` and ``kb_supd_chk.sv`` were read again for it and have no such use. Their ``$past`` and ``|=>`` (a_pointer_moves_past and a_set_beats_clear in kb_sched_lane_chk, the flip credit hold in kb_supd_chk) sit at module level of checkers bound to each instance, which Verilator evaluates per instance, and the properties inside generate loops use ``|->`` or registered copies only. The checkers added for the proofs (kb_sched_arb_chk, kb_supd_carrier_chk, kb_supd_judge_chk, kb_supd_apply_chk and kb_supd_wqueue_chk) use no sampled-value function.
 * The waiver of m11 rests on reasoning rather than a proof.
 * The supd window-edge case runs only at 64 rows with one carrier.
 * The Murphi models judge up to two results per cycle (kb_supd judges four) and leave out the block generation of toggles, the epoch and the flush.

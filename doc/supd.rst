@@ -142,7 +142,14 @@ Checks
 
 ``kb_supd_chk`` is bound to every apply path. It recomputes the writes of each applied result from its positions and the window state, with its own h(j), and follows each to its port. It asserts that every write offered to kb_wmem was sent by a result of the same carrier and leaves within S_LAT, that no write is lost, that the writes held per bank equal those validated and not yet offered, that no bank ever holds more writes than credits, that no flip lands on a retired bit or twice on one bit in a cycle, that a judged result waits only for its own release register, which leaves in the carrier's turn, that the flip credit is never overspent and holds a head for at most two cycles, that the result credits, the entries in the result RAM and the issue cycles in flight add up to ENTRIES, that no entry is written to a full RAM or read from an empty one, and that the carrier loses credit_ok only after its own head was held or a return cycle brought more results than one cycle judges. ``kb_supd_top_chk`` asserts one decode in flight per codeword, one release per decode, and that the turns on port 1 follow the rotation above. The cover points of the specification (cov_flip_credit_hold, cov_stale_discard, cov_cross_forming, cov_cross_out, cov_same_bit, cov_flush_in_flight, cov_multi_validate) sit in ``kb_supd_chk``.
 
+Four more checkers hold invariants of the apply path, which were written for an unbounded proof and run in every Verilator build of the unit. ``kb_supd_carrier_chk`` asserts that the flip credit never passes FLIP_BANK, that the candidates are a prefix of the serial order and each flips exactly as many bits as it counts, and that no bank holds more writes than its credit register or has more credits than SD_CREDITS or FT_CREDITS. ``kb_supd_judge_chk`` asserts that the results applied in one judgment fit the room of every bank and the flip credit. ``kb_supd_apply_chk`` asserts that the flips of the applied results fit the flip lanes and that, one cycle later, the apply stage offers exactly as many toggles and deltas to each bank as the applied results sent there. ``kb_supd_wqueue_chk`` asserts for every write queue that a push never passes the free entries, that the valid entries run from the read pointer to the write pointer, and that the entry count follows the pushes and the head that leaves.
+
 Formal
 ------
 
-``make formal-supd`` checks kb_supd at the proof size (two carriers, four lanes, 8 rows per set, 4 result queue entries) with every input free, except that kb_wmem returns a credit only for a write it holds (``dv/formal/supd``). A checker bound to each apply path asserts that every bank holds exactly the flips and deltas of the applied results that have not yet left on its port, one for one, that no bank holds more than 4 writes, that an apply stage never carries more than 4 flips, and that no bank is sent more writes than it has credits. The column table is replaced by a stand-in, because the proof counts writes and never reads a delta. The proof is a bounded model check of depth 6 cycles from reset (SymbiYosys, smtbmc with boolector), which takes about a minute. Depth 6 reaches the write queues but not a full queue, and the check of step 6 had not finished after 15 minutes, so deeper bounds are not part of the target. The same properties are concurrent assertions in ``kb_supd_chk``.
+``make formal-supd`` checks kb_supd at the proof size (two carriers, four lanes, 8 rows per set, 4 result queue entries) with every input free, except that kb_wmem returns a credit only for a write it holds (``dv/formal/supd``). A checker bound to each apply path asserts that every bank holds exactly the flips and deltas of the applied results that have not yet left on its port, one for one, that no bank holds more than 4 writes and that an apply stage never carries more than 4 flips, and the harness asserts that no bank is sent more writes than it has credits. Each of these is one assertion over all banks, because the bounded engine checks every assertion on its own. The column table is replaced by a stand-in, because the proof counts writes and never reads a delta. The same properties are concurrent assertions in ``kb_supd_chk``.
+
+The proof is a bounded model check of 6 cycles from reset (SymbiYosys, btormc), task bmc. The cover task reach (depth 12) shows where that bound stands. Carrier 0 holds its first delta in step 5 and its first toggle in step 6, and its toggle and delta queues are full in step 8 and its result RAM (4 entries) in step 10. The bounded proof therefore checks the writes of the first applied results, which carry no flip yet, because the flip credit accrues only once a result waits, but no toggle, no full write queue and no full result RAM. Step 6 of the check did not finish within 10 minutes with btormc, nor within 3 minutes with ABC's bmc3, which is why the bound stays at 6. A task that fails, times out (15 minutes, ``SUPD_FORMAL_TIMEOUT``) or ends undecided fails the target. The two tasks ran one after another on one core in 2 minutes 16 seconds of wall time and 86 seconds of CPU time (3 minutes 54 seconds of wall time in an earlier run), while the machine's eight cores were all busy with other work.
+
+An unbounded proof by k-induction was tried twice and did not close. With the invariants of the four checkers above, an induction of depth 1 over the whole unit ran for more than 30 minutes without a result (yices), and one of depth 2 with the invariants sampled at the clock edge for more than 15 minutes. Split into parts, the write queues alone closed in under a minute with a_no_overflow assumed, but the judgment alone and the apply stage alone each ran for more than 5 minutes without a result. Both of these equate counts of writes per bank across a data-dependent routing (the flips of up to four results onto four flip lanes, and the serial room counts of the judgment), which the solvers did not decide in the time tried.
+

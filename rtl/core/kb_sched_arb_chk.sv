@@ -13,15 +13,15 @@ module kb_sched_arb_chk #(
     input wire clk,
     input wire rst_n,
 
-    input wire [         CYCLE_W-1:0] cycle_reg,
-    input wire                        interval_start_reg,
-    input wire [        CARRIERS-1:0] rotate_reg,
+    input wire [          CYCLE_W-1:0] cycle_reg,
+    input wire                         interval_start_reg,
+    input wire [         CARRIERS-1:0] rotate_reg,
     input wire [CARRIERS*CARRIERS-1:0] rotation_reg,
-    input wire [CARRIERS*COUNT_W-1:0] count_reg,
-    input wire [CARRIERS*COUNT_W-1:0] remaining_reg,
-    input wire [  CARRIERS*LANES-1:0] grant,
-    input wire [  CARRIERS*LANES-1:0] grant_reg,
-    input wire [  CARRIERS*LANES-1:0] floor_lane
+    input wire [ CARRIERS*COUNT_W-1:0] count_reg,
+    input wire [ CARRIERS*COUNT_W-1:0] remaining_reg,
+    input wire [   CARRIERS*LANES-1:0] grant,
+    input wire [   CARRIERS*LANES-1:0] grant_reg,
+    input wire [   CARRIERS*LANES-1:0] floor_lane
 );
 
   localparam integer INTERVAL_END_VALUE = INTERVAL - 1;

@@ -245,7 +245,9 @@ module kb_sched_floor #(
   endfunction
 
   wire [31:0] count = {{(32 - COUNT_W) {1'b0}}, u_sched.u_arb.count_reg[TESTED*COUNT_W+:COUNT_W]};
-  wire [31:0] remaining = {{(32 - COUNT_W) {1'b0}}, u_sched.u_arb.remaining_reg[TESTED*COUNT_W+:COUNT_W]};
+  wire [31:0] remaining = {
+    {(32 - COUNT_W) {1'b0}}, u_sched.u_arb.remaining_reg[TESTED*COUNT_W+:COUNT_W]
+  };
   wire [31:0] slots = {{(32 - COUNT_W) {1'b0}}, interval_slots[TESTED*COUNT_W+:COUNT_W]};
   wire [31:0] served = LANES * {24'd0, favoured(phase, first_reg)};
   wire [LANES-1:0] issue_lanes = u_sched.u_arb.grant_reg[TESTED*LANES+:LANES];

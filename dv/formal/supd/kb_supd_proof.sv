@@ -131,15 +131,50 @@ module kb_supd_proof #(
     end
   end
 
+  // one property for all banks, because the bounded engine checks each property on its own
+  reg credits_ok;
+
   always @(*) begin
+    credits_ok = 1'b1;
     for (bank = 0; bank < CARRIERS * LANES; bank = bank + 1) begin
       assume (!sd_credit[bank] || (rst_n && sd_taken_reg[bank] != 0));
-      assert (!rst_n || sd_taken_reg[bank] <= SD_CREDITS);
+      if (sd_taken_reg[bank] > SD_CREDITS) credits_ok = 1'b0;
     end
     for (bank = 0; bank < CARRIERS * FT_BANKS; bank = bank + 1) begin
       assume (!ft_credit[bank] || (rst_n && ft_taken_reg[bank] != 0));
-      assert (!rst_n || ft_taken_reg[bank] <= FT_CREDITS);
+      if (ft_taken_reg[bank] > FT_CREDITS) credits_ok = 1'b0;
+    end
+    if (rst_n) begin
+      a_credits_held : assert (credits_ok);
     end
   end
+
+  // where the bound stands: the first delta and the first toggle held by carrier 0, and its
+  // write and result queues full
+  localparam integer RESULT_COUNT_W = $clog2(ENTRIES) + 2;
+  localparam [RESULT_COUNT_W-1:0] RESULT_FULL = ENTRIES;
+  localparam [2:0] QUEUE_FULL = `KB_WRITE_DEPTH;
+
+  wire [RESULT_COUNT_W-1:0] results_held = u_supd.g_carrier[0].u_carrier.entry_count;
+  wire [2:0] lane_queue_used = u_supd.g_carrier[0].u_carrier.g_lane[0].used;
+  wire [2:0] flip_queue_used = u_supd.g_carrier[0].u_carrier.g_flip[0].used;
+
+  wire [`KB_FT_BANKS*3-1:0] toggles_held = u_supd.g_carrier[0].u_carrier.ft_held;
+  wire [LANES*3-1:0] deltas_held = u_supd.g_carrier[0].u_carrier.sd_held;
+
+  c_delta_held :
+  cover property (@(posedge clk) rst_n && deltas_held != 0);
+
+  c_toggle_held :
+  cover property (@(posedge clk) rst_n && toggles_held != 0);
+
+  c_result_queue_full :
+  cover property (@(posedge clk) rst_n && results_held == RESULT_FULL);
+
+  c_lane_queue_full :
+  cover property (@(posedge clk) rst_n && lane_queue_used == QUEUE_FULL);
+
+  c_flip_queue_full :
+  cover property (@(posedge clk) rst_n && flip_queue_used == QUEUE_FULL);
 
 endmodule

@@ -75,25 +75,28 @@ module kb_supd_proof_chk #(
     end
   end
 
+  // one property per kind for all banks, because the bounded engine checks each property on
+  // its own
+  reg one_for_one;
+  reg within_depth;
+
   always @(*) begin
-    if (rst_n) begin
-      assert (flips <= `KB_FLIP_BANK);
-    end
+    one_for_one  = 1'b1;
+    within_depth = 1'b1;
     for (bank = 0; bank < FT_BANKS; bank = bank + 1) begin
-      if (check_reg && rst_n && !flush) begin
-        assert (ft_held[bank*ROOM_W+:ROOM_W] == ft_expect_reg[bank]);
-      end
-      if (rst_n) begin
-        assert (ft_held[bank*ROOM_W+:ROOM_W] <= `KB_WRITE_DEPTH);
-      end
+      if (ft_held[bank*ROOM_W+:ROOM_W] != ft_expect_reg[bank]) one_for_one = 1'b0;
+      if (ft_held[bank*ROOM_W+:ROOM_W] > `KB_WRITE_DEPTH) within_depth = 1'b0;
     end
     for (bank = 0; bank < LANES; bank = bank + 1) begin
-      if (check_reg && rst_n && !flush) begin
-        assert (sd_held[bank*ROOM_W+:ROOM_W] == sd_expect_reg[bank]);
-      end
-      if (rst_n) begin
-        assert (sd_held[bank*ROOM_W+:ROOM_W] <= `KB_WRITE_DEPTH);
-      end
+      if (sd_held[bank*ROOM_W+:ROOM_W] != sd_expect_reg[bank]) one_for_one = 1'b0;
+      if (sd_held[bank*ROOM_W+:ROOM_W] > `KB_WRITE_DEPTH) within_depth = 1'b0;
+    end
+    if (rst_n) begin
+      a_flips_within_bank : assert (flips <= `KB_FLIP_BANK);
+      a_within_depth : assert (within_depth);
+    end
+    if (check_reg && rst_n && !flush) begin
+      a_one_for_one : assert (one_for_one);
     end
   end
 

@@ -1,0 +1,115 @@
+`include "kb_defs.vh"
+
+// Invariants of one apply path. The credit registers sit in the generate blocks of the bank
+// queues and are reached by name.
+module kb_supd_carrier_chk #(
+    parameter LANES      = `KB_LANES,
+    parameter SD_CREDITS = `KB_SD_CREDITS,
+    parameter FT_CREDITS = `KB_FT_CREDITS,
+    parameter FLIP_W     = 3
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [  `KB_JUDGE-1:0] cand_valid_reg,
+    input wire [`KB_JUDGE*2-1:0] cand_count,
+    input wire [`KB_JUDGE*3-1:0] cand_flip_valid_reg,
+    input wire [     FLIP_W-1:0] flip_credit
+);
+
+  localparam V = `KB_JUDGE;
+  localparam FT_BANKS = `KB_FT_BANKS;
+  localparam SD_CREDIT_W = $clog2(SD_CREDITS + 1);
+  localparam FT_CREDIT_W = $clog2(FT_CREDITS + 1);
+  localparam ROOM_W = $clog2(`KB_WRITE_DEPTH) + 1;
+  localparam SD_HELD_W = SD_CREDIT_W + ROOM_W;
+  localparam FT_HELD_W = FT_CREDIT_W + ROOM_W;
+  localparam [FLIP_W-1:0] FLIP_BANK = `KB_FLIP_BANK;
+
+  a_flip_credit_range :
+  assert property (@(posedge clk) !rst_n || (flip_credit <= FLIP_BANK));
+
+  // the candidates are a prefix of the serial order, and each one flips as many bits as it counts
+  a_candidates_prefix :
+  assert property (@(posedge clk) !rst_n
+      || (cand_valid_reg & (cand_valid_reg + 1'b1)) == {V{1'b0}});
+
+  genvar index;
+  genvar flip;
+  generate
+    for (index = 0; index < V; index = index + 1) begin : g_candidate
+      for (flip = 0; flip < 3; flip = flip + 1) begin : g_flip
+        localparam [1:0] FLIP = flip;
+
+        a_flips_counted :
+        assert property (@(posedge clk) !rst_n || !cand_valid_reg[index]
+            || cand_flip_valid_reg[index*3+flip] == (cand_count[index*2+:2] > FLIP));
+      end
+    end
+  endgenerate
+
+  // a bank holds no more writes than it has credits for
+  genvar bank;
+  generate
+    for (bank = 0; bank < LANES; bank = bank + 1) begin : g_lane
+      wire [SD_CREDIT_W-1:0] credit = kb_supd_carrier.g_lane[bank].credit_reg;
+      wire [SD_HELD_W-1:0] held_bits = kb_supd_carrier.g_lane[bank].held;
+      wire [31:0] held = {{(32 - SD_HELD_W) {1'b0}}, held_bits};
+
+      a_credit_range :
+      assert property (@(posedge clk) !rst_n || (credit <= SD_CREDITS));
+
+      a_held_credited :
+      assert property (@(posedge clk) !rst_n || (held <= {{(32 - SD_CREDIT_W) {1'b0}}, credit}));
+    end
+
+    for (bank = 0; bank < FT_BANKS; bank = bank + 1) begin : g_flip_bank
+      wire [FT_CREDIT_W-1:0] credit = kb_supd_carrier.g_flip[bank].credit_reg;
+      wire [FT_HELD_W-1:0] held_bits = kb_supd_carrier.g_flip[bank].held;
+      wire [31:0] held = {{(32 - FT_HELD_W) {1'b0}}, held_bits};
+
+      a_credit_range :
+      assert property (@(posedge clk) !rst_n || (credit <= FT_CREDITS));
+
+      a_held_credited :
+      assert property (@(posedge clk) !rst_n || (held <= {{(32 - FT_CREDIT_W) {1'b0}}, credit}));
+    end
+  endgenerate
+
+endmodule
+
+bind kb_supd_carrier kb_supd_carrier_chk #(
+    .LANES     (LANES),
+    .SD_CREDITS(SD_CREDITS),
+    .FT_CREDITS(FT_CREDITS),
+    .FLIP_W    (FLIP_W)
+) u_kb_supd_carrier_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .cand_valid_reg     (cand_valid_reg),
+    .cand_count         (cand_count),
+    .cand_flip_valid_reg(cand_flip_valid_reg),
+    .flip_credit        (flip_credit)
+);
+
+bind kb_supd_carrier kb_supd_judge_chk #(
+    .LANES (LANES),
+    .LANE_W(LANE_W),
+    .JUDGE (V),
+    .ROOM_W(ROOM_W),
+    .FLIP_W(FLIP_W)
+) u_kb_supd_judge_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .applied        (applied),
+    .cand_lane      (cand_lane),
+    .cand_count     (cand_count),
+    .cand_flip_valid(cand_flip_valid_reg),
+    .cand_tog_bank  (cand_tog_bank_reg),
+    .cand_cross_lane(cand_cross_lane_reg),
+    .cross_exists   (cross_exists),
+    .ft_room        (ft_room),
+    .sd_room        (sd_room),
+    .flip_credit    (flip_credit),
+    .flip_spend     (flip_spend)
+);

@@ -1,0 +1,93 @@
+`include "kb_defs.vh"
+
+// The results applied in one judgment fit the room of every bank and the flip credit.
+// kb_supd_judge has no clock, so kb_supd_carrier_chk.sv binds this checker to the apply path.
+module kb_supd_judge_chk #(
+    parameter LANES  = `KB_LANES,
+    parameter LANE_W = `KB_LANE_W,
+    parameter JUDGE  = `KB_JUDGE,
+    parameter ROOM_W = 3,
+    parameter FLIP_W = 3
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [                JUDGE-1:0] applied,
+    input wire [         JUDGE*LANE_W-1:0] cand_lane,
+    input wire [              JUDGE*2-1:0] cand_count,
+    input wire [              JUDGE*3-1:0] cand_flip_valid,
+    input wire [JUDGE*3*`KB_FT_BANK_W-1:0] cand_tog_bank,
+    input wire [       JUDGE*3*LANE_W-1:0] cand_cross_lane,
+    input wire [              JUDGE*3-1:0] cross_exists,
+    input wire [  `KB_FT_BANKS*ROOM_W-1:0] ft_room,
+    input wire [         LANES*ROOM_W-1:0] sd_room,
+    input wire [               FLIP_W-1:0] flip_credit,
+    input wire [               FLIP_W-1:0] flip_spend
+);
+
+  localparam BANK_W = `KB_FT_BANK_W;
+  localparam FT_BANKS = `KB_FT_BANKS;
+  localparam COUNT_W = 5;
+
+  reg [COUNT_W-1:0] flips;
+  integer index;
+
+  always @(*) begin
+    flips = {COUNT_W{1'b0}};
+    for (index = 0; index < JUDGE; index = index + 1) begin
+      if (applied[index]) begin
+        flips = flips + {{(COUNT_W - 2) {1'b0}}, cand_count[index*2+:2]};
+      end
+    end
+  end
+
+  a_flips_credited :
+  assert property (@(posedge clk) !rst_n || (flips <= {{(COUNT_W - FLIP_W) {1'b0}}, flip_credit}
+      && flips == {{(COUNT_W - FLIP_W) {1'b0}}, flip_spend}));
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < FT_BANKS; bank = bank + 1) begin : g_flip_bank
+      localparam [BANK_W-1:0] BANK = bank;
+
+      reg [COUNT_W-1:0] uses;
+      integer source;
+
+      always @(*) begin
+        uses = {COUNT_W{1'b0}};
+        for (source = 0; source < JUDGE * 3; source = source + 1) begin
+          uses = uses + {{(COUNT_W - 1) {1'b0}}, applied[source/3] && cand_flip_valid[source]
+              && cand_tog_bank[source*BANK_W+:BANK_W] == BANK};
+        end
+      end
+
+      a_flip_room_kept :
+      assert property (@(posedge clk) !rst_n
+          || uses <= {{(COUNT_W - ROOM_W) {1'b0}}, ft_room[bank*ROOM_W+:ROOM_W]});
+    end
+
+    for (bank = 0; bank < LANES; bank = bank + 1) begin : g_lane
+      localparam [LANE_W-1:0] LANE = bank;
+
+      reg [COUNT_W-1:0] uses;
+      integer source;
+
+      always @(*) begin
+        uses = {COUNT_W{1'b0}};
+        for (source = 0; source < JUDGE; source = source + 1) begin
+          uses = uses + {{(COUNT_W - 1) {1'b0}}, applied[source]
+              && cand_lane[source*LANE_W+:LANE_W] == LANE};
+        end
+        for (source = 0; source < JUDGE * 3; source = source + 1) begin
+          uses = uses + {{(COUNT_W - 1) {1'b0}}, applied[source/3] && cross_exists[source]
+              && cand_cross_lane[source*LANE_W+:LANE_W] == LANE};
+        end
+      end
+
+      a_lane_room_kept :
+      assert property (@(posedge clk) !rst_n
+          || uses <= {{(COUNT_W - ROOM_W) {1'b0}}, sd_room[bank*ROOM_W+:ROOM_W]});
+    end
+  endgenerate
+
+endmodule
