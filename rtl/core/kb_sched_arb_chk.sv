@@ -33,7 +33,11 @@ module kb_sched_arb_chk #(
     input wire [    CARRIERS*SUM_W-1:0] refill_reg
 );
 
-  // refill rule
+  genvar c;
+
+  // Refill rule. The floor proof defines KB_FLOOR_PROOF and leaves this part out, because
+  // its read_slang front end takes neither the open scale loop nor the implications.
+`ifndef KB_FLOOR_PROOF
   localparam WEIGHT_W = `KB_WEIGHT_W;
   localparam integer DEFICIT_MAX = (1 << (DEFICIT_W - 1)) - 1;
   localparam integer DEFICIT_MIN = -(1 << (DEFICIT_W - 1));
@@ -111,7 +115,6 @@ module kb_sched_arb_chk #(
     started_reg <= rst_n;
   end
 
-  genvar c;
   genvar l;
   generate
     for (c = 0; c < CARRIERS; c = c + 1) begin : g_carrier
@@ -181,6 +184,7 @@ module kb_sched_arb_chk #(
       cover property (@(posedge clk) disable iff (!rst_n) |(grant[c*LANES+:LANES] & deficit_lane[c*LANES+:LANES]));
     end
   endgenerate
+`endif
 
   // Interval accounting. These are clocked assertions of one expression, so that the floor
   // proof reads them as they are, and its induction needs them.
