@@ -58,10 +58,17 @@ module kb_supd_apply_chk #(
   assert property (@(posedge clk) !rst_n || (fits));
 
   reg routed_reg;
+  reg live_reg;
 
   always @(posedge clk) begin
     routed_reg <= rst_n && !flush && fits;
+    live_reg   <= rst_n && !flush;
   end
+
+  // nothing is offered in a flush cycle or in the cycle after a reset or a flush
+  a_quiet :
+  assert property (@(posedge clk) !rst_n || (live_reg && !flush)
+      || (sd_src_valid == {SOURCES{1'b0}} && ft_src_valid == {FLIPS{1'b0}}));
 
   // toggles per flip bank
   genvar bank;

@@ -101,7 +101,10 @@ bind kb_supd_carrier kb_supd_judge_chk #(
 ) u_kb_supd_judge_chk (
     .clk            (clk),
     .rst_n          (rst_n),
+    .cand_valid     (cand_valid_reg),
+    .judged         (judged),
     .applied        (applied),
+    .judge_count    (judge_count),
     .cand_lane      (cand_lane),
     .cand_count     (cand_count),
     .cand_flip_valid(cand_flip_valid_reg),

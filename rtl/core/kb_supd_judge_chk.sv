@@ -12,7 +12,10 @@ module kb_supd_judge_chk #(
     input wire clk,
     input wire rst_n,
 
+    input wire [                JUDGE-1:0] cand_valid,
+    input wire [                JUDGE-1:0] judged,
     input wire [                JUDGE-1:0] applied,
+    input wire [      $clog2(JUDGE+1)-1:0] judge_count,
     input wire [         JUDGE*LANE_W-1:0] cand_lane,
     input wire [              JUDGE*2-1:0] cand_count,
     input wire [              JUDGE*3-1:0] cand_flip_valid,
@@ -40,6 +43,32 @@ module kb_supd_judge_chk #(
       end
     end
   end
+
+  // the judged results are a prefix of the valid candidates, the applied ones are judged, and
+  // every crossing belongs to a flip
+  reg [COUNT_W-1:0] judged_total;
+
+  always @(*) begin
+    judged_total = {COUNT_W{1'b0}};
+    for (index = 0; index < JUDGE; index = index + 1) begin
+      judged_total = judged_total + {{(COUNT_W - 1) {1'b0}}, judged[index]};
+    end
+  end
+
+  a_judged_prefix :
+  assert property (@(posedge clk) !rst_n
+      || ((judged & (judged + 1'b1)) == {JUDGE{1'b0}} && (judged & ~cand_valid) == {JUDGE{1'b0}}));
+
+  a_applied_judged :
+  assert property (@(posedge clk) !rst_n || (applied & ~judged) == {JUDGE{1'b0}});
+
+  a_judge_count :
+  assert property (@(posedge clk) !rst_n || judged_total == {{(COUNT_W - $clog2(
+      JUDGE + 1
+  )) {1'b0}}, judge_count});
+
+  a_crossing_flips :
+  assert property (@(posedge clk) !rst_n || (cross_exists & ~cand_flip_valid) == {(JUDGE * 3) {1'b0}});
 
   a_flips_credited :
   assert property (@(posedge clk) !rst_n || (flips <= {{(COUNT_W - FLIP_W) {1'b0}}, flip_credit}

@@ -155,6 +155,41 @@ module kb_supd_proof #(
     end
   end
 
+  // every credit of a bank is either in its credit register or held by kb_wmem
+  localparam SD_CREDIT_W = $clog2(SD_CREDITS + 1);
+  localparam FT_CREDIT_W = $clog2(FT_CREDITS + 1);
+
+  wire [CARRIERS*LANES-1:0] sd_unbalanced;
+  wire [CARRIERS*FT_BANKS-1:0] ft_unbalanced;
+
+  genvar carrier;
+  genvar lane;
+  generate
+    for (carrier = 0; carrier < CARRIERS; carrier = carrier + 1) begin : g_balance
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+        localparam INDEX = carrier * LANES + lane;
+        wire [SD_CREDIT_W-1:0] credit = u_supd.g_carrier[carrier].u_carrier.g_lane[lane].credit_reg;
+
+        assign sd_unbalanced[INDEX] = {{(4 - SD_CREDIT_W) {1'b0}}, credit} + sd_taken_reg[INDEX]
+            != SD_CREDITS;
+      end
+
+      for (lane = 0; lane < FT_BANKS; lane = lane + 1) begin : g_flip
+        localparam INDEX = carrier * FT_BANKS + lane;
+        wire [FT_CREDIT_W-1:0] credit = u_supd.g_carrier[carrier].u_carrier.g_flip[lane].credit_reg;
+
+        assign ft_unbalanced[INDEX] = {{(4 - FT_CREDIT_W) {1'b0}}, credit} + ft_taken_reg[INDEX]
+            != FT_CREDITS;
+      end
+    end
+  endgenerate
+
+  always @(*) begin
+    if (rst_n) begin
+      a_credits_balanced : assert (sd_unbalanced == 0 && ft_unbalanced == 0);
+    end
+  end
+
   // where the bound stands: the first delta and the first toggle held by carrier 0, and its
   // write and result queues full
   localparam integer RESULT_COUNT_W = $clog2(ENTRIES) + 2;

@@ -49,4 +49,4 @@ test-supd-one-lane: $(SUPD_DIR)/reduced/Vtb_supd_top
 # the mutants of kb_supd run against the two-carrier build of 64 rows alone
 .PHONY: test-supd-reduced
 test-supd-reduced: $(SUPD_DIR)/reduced/Vtb_supd_top
-	$(SUPD_DIR)/reduced/Vtb_supd_top "+skip=$(SUPD_CREDIT_CASE)"
+	$(SUPD_DIR)/reduced/Vtb_supd_top "+skip=$(SUPD_CREDIT_CASE)" "+skip=$(SUPD_ONE_LANE_CASE)"
