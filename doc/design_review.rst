@@ -61,7 +61,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - The floor proof at two carriers and four engines cannot hold at full size and would need a depth of 975 cycles.
      - high
      - Block dimension, lanes, interval and floor are parameters, and the proof runs at two carriers, four lanes, 8 rows, a 24-cycle interval and a floor of 40.
-     - make formal-sched (the floor of each carrier at the proof size in every interval, by k-induction, with lane readiness assumed at the candidate level) and make formal-supd (no flip or delta lost or duplicated, bounded at depth 6, which reaches the first deltas but no toggle). kb_sched, kb_supd, kb_wmem, kb_syn and kb_bch pass their tests at the proof size.
+     - make formal-sched (the floor of each carrier at the proof size in every interval, by k-induction, with lane readiness assumed at the candidate level) and make formal-supd (no flip or delta lost or duplicated, proved for every reachable state in the apply stage, the judgment and the write queues alone, and bounded at depth 6 for the whole unit, which reaches the first deltas but no toggle and no full queue). kb_sched, kb_supd, kb_wmem, kb_syn and kb_bch pass their tests at the proof size.
    * - 11
      - kb_syn, kb_enc and kb_sched are each over 100,000 cells at full size, and unit layout would need more than 30 GB.
      - high
@@ -116,7 +116,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - X's result toggles bit b and its crossing delta into Y drains. Y's result, computed before that delta and still queued, is validated later and passes a tag check that only looks at queued writes, so it toggles b back.
      - high
      - Staleness is a changed-since-issue bit per codeword in flops, set when a delta is accepted and cleared by an issue only when no accepted delta for the codeword still waits to be written.
-     - make test-supd (stale result queued behind a burst while the crossing drains, the Murphi counterexamples change-own, change-queued and same-cycle), make model (a planted early clear flips a bit twice), make formal-supd (no flip duplicated, bounded at depth 6, which reaches no toggle)
+     - make test-supd (stale result queued behind a burst while the crossing drains, the Murphi counterexamples change-own, change-queued and same-cycle), make model (a planted early clear flips a bit twice), make formal-supd (the apply stage offers each flip of an applied result exactly once, for every reachable state, and the whole unit bounded at depth 6, which reaches no toggle)
    * - 22
      - With a plain flip guarantee of 2 per cycle per carrier and three carriers always using their shares, a 3-flip result at the head of the fourth carrier is never admitted, its credits run out and it stops decoding.
      - high

@@ -33,7 +33,7 @@ Missed targets and weaknesses
 * The result credit register of kb_supd runs one cycle behind the grant stage of kb_sched and keeps one credit for the decision of the current cycle, where the architecture places the register in the grant stage itself.
 * The flip budget of 8 per cycle is a rate. Each carrier banks up to 4 flips, so the four carriers together can apply up to 16 flips in one cycle, and at most 8 N + 16 in any N cycles.
 * With skipping on, a loaded carrier at 4.0e-3 has credit_ok low in about half of its cycles in its first blocks after lock (``test-top-line-stop``: 914 to 1,644 slots per interval, credit_ok low in 3,859 cycles of 8 intervals; ``test-top-relock``: 0 to 1,519 slots per interval after the relock). Those carriers deliver clean blocks, and with skipping off the rate case loses no floor slot (``test-top-rate``), but no test measures whether a carrier with skipping on is held below its floor while it has ready work.
-* ``make formal-supd`` is a bounded proof of 6 cycles from reset, not an unbounded one. Two attempts at a proof by k-induction did not close (the apply stage and the judgment, whose invariants equate counts of writes per bank across the routing of flips onto flip lanes, ran without a result), so the invariants written for it run only in Verilator. The bound covers the deltas of the first applied results (held from step 5) but no toggle (first held in step 6), no full write queue (step 8 in the cover task) and no full result RAM (step 10), because step 6 did not finish within 10 minutes. These are checked only in simulation, by kb_supd_chk. ``make formal-sched`` proves the floor by k-induction for every interval after reset, but it still assumes the readiness of every lane at the candidate level (a checked head of the carrier in every lane from cycle 3 after reset) instead of deriving it from the bitmaps and the releases, so a fault that starves a candidate queue is caught only in simulation (a_floor_met in kb_sched_chk).
+* ``make formal-supd`` misses its target, which is an unbounded proof that kb_supd neither loses nor duplicates a flip or a syndrome delta. The apply stage, the judgment and the write queues are each proved alone for every reachable state, but the whole unit only by a bounded check of 6 cycles from reset. That bound reaches the first deltas but no toggle (step 6 of the cover task), no full write queue (step 7) and no full result RAM (step 9), so the fallback target of a bounded check that reaches full queues is missed as well. Every proof by k-induction of the whole unit ran for more than 15 minutes without a result, with the parts proved and assumed, with the outputs of the apply stage and of the judgment cut free, and with one carrier, and a bound of 7 cycles did not finish within 20 minutes (doc/supd.rst, Formal). Full queues are checked in simulation only, by kb_supd_chk and the checkers of the parts. ``make formal-sched`` proves the floor by k-induction for every interval after reset, but it still assumes the readiness of every lane at the candidate level (a checked head of the carrier in every lane from cycle 3 after reset) instead of deriving it from the bitmaps and the releases, so a fault that starves a candidate queue is caught only in simulation (a_floor_met in kb_sched_chk).
 * Coverage. The top-level model counts cover points only, because its line-instrumented build took over an hour on this machine, so the line and branch figures of ``make coverage`` come from the unit tests alone. The four-carrier and full-size kb_supd models count cover points only as well, because their line-instrumented builds were the longest of the unit tests.
 * The ingress buffer of kb_rxsync (8 rows of 520 bits, 4,160 bits) is an array above 4,096 bits that stays in flops. No 1R1W macro of 8 words exists, so ``syn/config.mk`` raises the flow's memory limit (``SYNTH_MEMORY_MAX_BITS``) to exactly that size.
 * The first delivered block is the weakest block after lock. The model itself leaves residual errors in it at 4.0e-3 for 10 of 600 seeds with two priming blocks, and for seed 210 at some line offsets, through a miscorrection that ping-pongs with the crossing codewords until the row retires. With three priming blocks it leaves none of 600 seeds (``make ber``).
@@ -46,7 +46,7 @@ Verification notes
 
 * ``test-top-rate`` and ``test-top-isolation`` pass on the design with the changed refill rule and ranking of kb_sched, with the figures of the README (0.537 validated results per cycle and fewest slots 8,752 in the rate case, fewest slots 7,540 for carrier 0 in the isolation case). ``test-top-correct4`` has not been run on it. The cases of ``test-supd`` at all four sizes, the result credit case and ``make formal-supd`` pass on the kb_supd of this design.
 * The floor rule of the specification owes the floor only in intervals where every lane holds at least three ready codewords of the carrier in every cycle. In the cases run so far no carrier with skipping on met that condition in any interval (line-stop, relock, guard-boundary, isolation-saturated-skip), so the rule has been exercised on carriers with skipping off only. On carriers with skipping off it holds in every owed interval of isolation, isolation-random, isolation-saturated, sharing, sharing-extreme, sharing-weights-1-255, weights-in-service, contention, rate, relock and rx-reconfig, and fails only in three-flip-victim.
-* Verilator 5.052 can evaluate ``$past``, ``$stable``, ``$rose``, ``$fell``, ``$changed`` and the antecedent of ``|=>`` with the first iteration's value when the operand is a wire or register declared inside a generate loop, and such a property can then miss a fault on any other iteration. Port bits indexed by the genvar and ``##N`` delays are evaluated correctly. Every bound checker was read for this pattern when it was written, and loop properties compare registered copies of each iteration under ``|->``. ``kb_sched_chk.sv`` and ``kb_supd_chk.sv`` were read again for it and have no such use. Their ``$past`` and ``|=>`` (a_pointer_moves_past and a_set_beats_clear in kb_sched_lane_chk, the flip credit hold in kb_supd_chk) sit at module level of checkers bound to each instance, which Verilator evaluates per instance, and the properties inside generate loops use ``|->`` or registered copies only. The checkers added for the proofs (kb_sched_arb_chk, kb_supd_carrier_chk, kb_supd_judge_chk, kb_supd_apply_chk and kb_supd_wqueue_chk) use no sampled-value function.
+* Verilator 5.052 can evaluate ``$past``, ``$stable``, ``$rose``, ``$fell``, ``$changed`` and the antecedent of ``|=>`` with the first iteration's value when the operand is a wire or register declared inside a generate loop, and such a property can then miss a fault on any other iteration. Port bits indexed by the genvar and ``##N`` delays are evaluated correctly. Every bound checker of kb_sched and kb_supd was read again for this pattern on the merged design: ``kb_sched_chk.sv`` (kb_sched_chk and kb_sched_lane_chk), ``kb_sched_arb_chk.sv``, ``kb_supd_chk.sv`` (kb_supd_chk and kb_supd_top_chk), ``kb_supd_carrier_chk.sv``, ``kb_supd_judge_chk.sv``, ``kb_supd_apply_chk.sv`` and ``kb_supd_wqueue_chk.sv``. None of them has the pattern, so nothing was changed. The only sampled-value functions and ``|=>`` are a_pointer_moves_past and a_set_beats_clear in kb_sched_lane_chk and the flip credit hold in kb_supd_chk, and each sits at module level of a checker bound to every instance. The properties inside generate loops use ``|->`` on port bits or compare registered copies of each iteration (grant_reg in kb_sched_chk, expected_reg and bound_reg in the refill part of kb_sched_arb_chk, sent_reg in kb_supd_apply_chk). A small model run in Verilator 5.052 showed the difference: ``$past`` of a wire declared in a generate loop failed on every iteration once the iterations carried different values, while the same check at module level of a module instantiated in the loop, and a registered copy compared under ``|->``, failed only on the iteration with the planted fault.
 * The waiver of m11 rests on reasoning rather than a proof.
 * The supd window-edge case runs only at 64 rows with one carrier.
 * The Murphi models judge up to two results per cycle (kb_supd judges four) and leave out the block generation of toggles, the epoch and the flush.

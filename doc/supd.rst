@@ -147,14 +147,27 @@ Checks
 
 ``kb_supd_chk`` is bound to every apply path. It recomputes the writes of each applied result from its positions and the window state, with its own h(j), and follows each to its port. It asserts that every write offered to kb_wmem was sent by a result of the same carrier and leaves within S_LAT, that no write is lost, that the writes held per bank equal those validated and not yet offered, that no bank ever holds more writes than credits, that no flip lands on a retired bit or twice on one bit in a cycle, that every judged result leaves on its own port in the next cycle whatever the other carriers do and that nothing else leaves on it, that the flip credit is never overspent and holds a head for at most two cycles, that the result credits, the entries in the result RAM and the issue cycles in flight add up to ENTRIES, that no entry is written to a full RAM or read from an empty one, and that the carrier loses credit_ok only after its own head was held or a return cycle brought more results than one cycle judges. ``kb_supd_top_chk`` asserts one decode in flight per codeword and one release per decode, over port 0 and the judged ports of every carrier. The cover points of the specification (cov_flip_credit_hold, cov_stale_discard, cov_cross_forming, cov_cross_out, cov_same_bit, cov_flush_in_flight, cov_multi_validate) sit in ``kb_supd_chk``.
 
-Four more checkers hold invariants of the apply path, which were written for an unbounded proof and run in every Verilator build of the unit. ``kb_supd_carrier_chk`` asserts that the flip credit never passes FLIP_BANK, that the candidates are a prefix of the serial order and each flips exactly as many bits as it counts, and that no bank holds more writes than its credit register or has more credits than SD_CREDITS or FT_CREDITS. ``kb_supd_judge_chk`` asserts that the results applied in one judgment fit the room of every bank and the flip credit. ``kb_supd_apply_chk`` asserts that the flips of the applied results fit the flip lanes and that, one cycle later, the apply stage offers exactly as many toggles and deltas to each bank as the applied results sent there. ``kb_supd_wqueue_chk`` asserts for every write queue that a push never passes the free entries, that the valid entries run from the read pointer to the write pointer, and that the entry count follows the pushes and the head that leaves.
+Four more checkers hold the invariants that the proof of the apply path rests on, and they run in every Verilator build of the unit. ``kb_supd_carrier_chk`` asserts that the flip credit never passes FLIP_BANK, that the candidates are a prefix of the serial order and each flips exactly as many bits as it counts, and that no bank holds more writes than its credit register or has more credits than SD_CREDITS or FT_CREDITS. ``kb_supd_judge_chk`` asserts that the judged results are a prefix of the valid candidates and judge_count counts them, that only judged results are applied, that every crossing belongs to a flip, and that the results applied in one judgment fit the room of every bank and the flip credit. ``kb_supd_apply_chk`` asserts that the flips of the applied results fit the flip lanes, that one cycle later the apply stage offers exactly as many toggles and deltas to each bank as the applied results sent there, and that it offers nothing in a flush cycle or in the cycle after a reset or a flush. ``kb_supd_wqueue_chk`` asserts for every write queue that a push never passes the free entries, that the valid entries run from the read pointer to the write pointer, and that the entry count follows the pushes and the head that leaves.
 
 Formal
 ------
 
-``make formal-supd`` checks kb_supd at the proof size (two carriers, four lanes, 8 rows per set, 4 result queue entries) with every input free, except that kb_wmem returns a credit only for a write it holds (``dv/formal/supd``). A checker bound to each apply path asserts that every bank holds exactly the flips and deltas of the applied results that have not yet left on its port, one for one, that no bank holds more than 4 writes and that an apply stage never carries more than 4 flips, and the harness asserts that no bank is sent more writes than it has credits. Each of these is one assertion over all banks, because the bounded engine checks every assertion on its own. The column table is replaced by a stand-in, because the proof counts writes and never reads a delta. The same properties are concurrent assertions in ``kb_supd_chk``.
+``make formal-supd`` checks kb_supd at the proof size (two carriers, four lanes, 8 rows per set, 4 result queue entries) with every input free, except that kb_wmem returns a credit only for a write it holds (``dv/formal/supd``). A checker bound to each apply path (``kb_supd_proof_chk``) asserts that every bank holds exactly the flips and deltas of the applied results that have not yet left on its port, one for one, that no bank holds more than 4 writes and that an apply stage never carries more than 4 flips. The harness asserts that no bank is sent more writes than it has credits and that every credit of a bank is either in its credit register or held by kb_wmem. Each of these is one assertion over all banks, because the bounded engine checks every assertion on its own. The column table is replaced by a stand-in, because the proof counts writes and never reads a delta.
 
-The proof is a bounded model check of 6 cycles from reset (SymbiYosys, btormc), task bmc. The cover task reach (depth 12) shows where that bound stands. Carrier 0 holds its first delta in step 5 and its first toggle in step 6, and its toggle and delta queues are full in step 8 and its result RAM (4 entries) in step 10. The bounded proof therefore checks the writes of the first applied results, which carry no flip yet, because the flip credit accrues only once a result waits, but no toggle, no full write queue and no full result RAM. Step 6 of the check did not finish within 10 minutes with btormc, nor within 3 minutes with ABC's bmc3, which is why the bound stays at 6. A task that fails, times out (15 minutes, ``SUPD_FORMAL_TIMEOUT``) or ends undecided fails the target. The two tasks ran one after another on one core in 2 minutes 16 seconds of wall time and 86 seconds of CPU time (3 minutes 54 seconds of wall time in an earlier run), while the machine's eight cores were all busy with other work.
+The proof is split into the parts of the apply path and the unit around them. Each part is proved alone with every input free, for every reachable state:
 
-An unbounded proof by k-induction was tried twice and did not close. With the invariants of the four checkers above, an induction of depth 1 over the whole unit ran for more than 30 minutes without a result (yices), and one of depth 2 with the invariants sampled at the clock edge for more than 15 minutes. Split into parts, the write queues alone closed in under a minute with a_no_overflow assumed, but the judgment alone and the apply stage alone each ran for more than 5 minutes without a result. Both of these equate counts of writes per bank across a data-dependent routing (the flips of up to four results onto four flip lanes, and the serial room counts of the judgment), which the solvers did not decide in the time tried.
+==========  ============================================  =====================================================================  ======================
+task        part                                          assertions                                                             method
+==========  ============================================  =====================================================================  ======================
+apply       kb_supd_apply                                 ``kb_supd_apply_chk`` without a_flips_fit                              k-induction, depth 2
+judge       kb_supd_judge                                 ``kb_supd_judge_chk``                                                  PDR
+lanequeue   kb_supd_wqueue with 8 sources (a lane queue)  ``kb_supd_wqueue_chk``, with a_no_overflow assumed                     PDR
+flipqueue   kb_supd_wqueue with 4 sources (a flip queue)  ``kb_supd_wqueue_chk``, with a_no_overflow assumed                     PDR
+==========  ============================================  =====================================================================  ======================
+
+The unit task checks the whole unit with the harness checker only, as a bounded model check of 6 cycles from reset (btormc). The cover task reach checks the same unit to depth 12 and shows where that bound stands. Carrier 0 holds its first delta in step 5 and its first toggle in step 6, its toggle and delta queues are full in step 7 and its result RAM (4 entries) in step 9, counted in cycles from the reset cycle. The bound of 6 therefore checks the writes of the first applied results, which carry no flip yet, but no toggle, no full write queue and no full result RAM. A full queue is covered only within the parts above, whose proofs hold for any push pattern. A task that fails, times out (15 minutes, ``SUPD_FORMAL_TIMEOUT``) or ends undecided fails the target.
+
+Each task runs on one core. Together they took 7 minutes 39 seconds of wall time and 130 seconds of CPU time (apply 18 s, judge 59 s, the queues 5 s each, unit 4 minutes, reach 2 minutes 14 seconds), with a load average near 30 on the machine's eight cores.
+
+The unit is not proved for every reachable state, and its bound does not reach full queues. A bound of 7 cycles did not finish within 20 minutes (btormc), with or without the payloads cut free, and on the design before the judged release port per carrier and lane it did not finish within 3 minutes with ABC's bmc3. On that design, two proofs by k-induction of the whole unit with the invariants of the checkers above ran for more than 30 and 15 minutes without a result (yices, depths 1 and 2). With the parts proved and their properties assumed in the unit, and the payloads, stored results and change bits cut free, inductions of depth 2 and 3 ran for more than 15 minutes without a result (yices and bitwuzla), with two carriers and with one. Cutting the outputs of the judgment and of the apply stage free as well, constrained only by the assumed properties of those parts, left inductions of depth 2 without a result after 30 minutes, and a bounded check of that abstraction did not finish step 6 within 7 minutes. A PDR run (ABC) over the whole unit did not get past the translation of the design within 5 minutes. Note that a result whose slot field is 6 or 7, which kb_sched never issues, names a flip bank above 23 that no queue serves, so the harness counts its toggles neither as sent nor as held.
 

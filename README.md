@@ -59,8 +59,8 @@ The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP 
 | seeds whose first delivered block keeps errors at 4.0e-3 with skipping off, at 2,550, 3,900, 4,232 and 5,200 slots per interval and with 16 per cycle, of 200 | 200, 47, 35, 2 and 0 | make ber |
 | spare slots against weights over 64 intervals, 1:2:3:4, 10:255:60:31 and 0:255:255:255, full and middle size | within 0.05% at full size, within 0.9% at the middle size, no spare slot to weight 0 | make test-sched, make test-sched-sharing-mid |
 | refill cases: weight 255 below its floor beside 1:2:4, a carrier light for 32 intervals then saturated, a carrier idle for an interval | within 0.02%, 0.07% and 2.93% at full size, within 0.73%, 1.19% and 4.49% at the middle size | make test-sched |
-| floor at the proof size (two carriers, four lanes, 8 rows, interval 24, floor 40), with every lane holding a candidate of the carrier | proved for every interval by k-induction (depth 4) | make formal-sched |
-| no flip or syndrome delta lost or duplicated by kb_supd and its write queues, proof size | proved, bounded at depth 6, which reaches the first deltas but no toggle and no full queue | make formal-supd |
+| floor at the proof size (two carriers, four lanes, 8 rows, interval 24, floor 40), with every lane holding a candidate of the carrier | proved for every interval by k-induction (depth 4), unbounded | make formal-sched |
+| no flip or syndrome delta lost or duplicated by kb_supd and its write queues, proof size | apply stage, judgment and write queues proved alone for every reachable state, and the whole unit bounded at depth 6, which reaches no full write queue and no full result RAM (misses the target) | make formal-supd |
 | Murphi models of the update protocol with queued writes, several results judged per cycle and the flip credit | 3,835,506 and 149,632 states, no error | make model |
 | kb_bch engine, ASAP7 slow corner, 2.5 ns, no wire parasitics | 11,300 cells, worst slack +1,187 ps, latency 7 cycles | make syn-bch |
 | kb_syn at full size, ASAP7 slow corner, 2.5 ns, after global placement and buffering, ideal clock | 261,622 cells, worst slack +543 ps | make syn-syn |
@@ -83,7 +83,7 @@ This is the command CI runs. It runs lint and elab, the tests on instrumented bu
 
 The mutants target applies each of the 30 deliberate one-line faults of dv/mutants/mutants.tsv to a copy of the tree and runs the unit test that must catch it, on a plain build. Verilated C++ goes through ccache when it is installed, so a mutant recompiles only the models that its line changes. The models compile the code that runs every cycle at -O2 and leave the constructors and coverage tables, which run once, unoptimized. The four-carrier and full-size kb_supd models and the top-level model count cover points only, so the line and branch figures come from the other unit models.
 
-The checks need Verilator 5 with verilator_coverage, slang, Yosys with read_slang, SymbiYosys with yices and btormc (Boolector's model checker), g++ and Python 3 with the packages in dv/model/requirements.txt. The test part ends with a line of the form `N passed, N failed`. Tests listed in dv/known_failures.txt run and are reported but do not fail the run, and so does a coverage miss listed there.
+The checks need Verilator 5 with verilator_coverage, slang, Yosys with read_slang, SymbiYosys with yices, bitwuzla, btormc (Boolector's model checker) and yosys-abc, g++ and Python 3 with the packages in dv/model/requirements.txt. The test part ends with a line of the form `N passed, N failed`. Tests listed in dv/known_failures.txt run and are reported but do not fail the run, and so does a coverage miss listed there.
 
 `bash .ci/run` took 45 minutes of wall time on a clean clone with an empty HOME on eight cores (measured here, with the machine not otherwise idle), above the thirty-minute aim. CI on two cores has not been measured and is expected to exceed its 120-minute limit (doc/known_issues.rst).
 
@@ -95,10 +95,10 @@ Other targets, outside CI: `make model` (Murphi, needs the rumur package), `make
 
 | target | property | kind | time on one core |
 | --- | --- | --- | --- |
-| make formal-sched | each carrier gets its floor in every interval while every lane holds a candidate of it | k-induction, depth 4, and a cover of the first interval at depth 28 | 2 to 4 minutes (61 to 84 s of CPU time) |
-| make formal-supd | kb_supd neither loses nor duplicates a flip or a syndrome delta | bounded, depth 6, which checks no toggle and no full queue, and a cover of full write and result queues at depth 12 | 2 to 4 minutes (86 s of CPU time) |
+| make formal-sched | each carrier gets its floor in every interval while every lane holds a candidate of it | unbounded, k-induction of depth 4, and a cover of the first interval at depth 28 | 7 minutes 6 seconds (77 s of CPU time) |
+| make formal-supd | kb_supd neither loses nor duplicates a flip or a syndrome delta | apply stage, judgment and write queues unbounded (k-induction and PDR), the whole unit bounded at depth 6, and a cover of full write and result queues at depth 12 | 7 minutes 39 seconds (130 s of CPU time) |
 
-Both times were measured while the machine's eight cores were busy with other work. doc/sched.rst and doc/supd.rst describe the harnesses, and doc/known_issues.rst the limits of each proof.
+Both times were measured while the machine's eight cores were loaded far beyond their number (a load average near 30). doc/sched.rst and doc/supd.rst describe the harnesses, and doc/known_issues.rst the limits of each proof.
 
 ## Synthesis
 
