@@ -12,6 +12,8 @@ Each target below runs in CI, is listed in ``dv/known_failures.txt`` and does no
 * ``test-top-three-flip-victim``: carrier 0 with skipping off takes a line whose blocks from one after lock carry three errors in every row (20 delivered blocks), beside carriers 1 to 3 on random payload with skipping off. The floor rule expects at least 2,550 slots in each of the 26 intervals where the floor is owed, or a shortfall held by the carrier's own flips (credit_ok low in enough cycles, with at least 2 toggles per such cycle less 4). Carrier 0 receives 2,510 slots in the interval from cycle 15,604 and 2,430 in one more, with credit_ok low in 473 cycles of the first and 806 toggles in them, where 942 would excuse it. It applies 1.525 flips per cycle over the run (at most 1,637 in an interval) at 3.000 flips per applied result, so its flips stay within its share. Its 20 blocks are delivered clean at the fixed latency with exact CORR_ONES and CORR_ZEROS, and the aggressors apply about 0.09 flips per cycle each.
 * ``test-top-isolation-saturated``: carrier 0 at 4.0e-3 (channel seed 801) with skipping off and weight 0, beside three aggressors on random payload with skipping off and weight 255. The case expects 65 delivered blocks clean at the latency 5,850 + K_OUT and at least 2,550 slots in every interval. The slots hold (at least 2,550 in each of 70 intervals), but 10 delivered blocks keep 28 residual bits and NONZERO is 48. The reference model with the floor budget alone and skipping off leaves residual bits in 25 of 65 delivered blocks of the same channel at the line phase of the case (120 bits, NONZERO 176, ``kb_replay --seed 801 --skip-off --offset 30``) and in 26 to 55 over 39 phases 25 cycles apart, and none with skipping on at any of them. The specification (Correction target, Skipping and the targets) now owes the correction target and the error-free part of the isolation target only to a carrier with skipping on, and owes a carrier with skipping off and weight 0 its floor, the fixed latency and its counters, but not error-free blocks. The case therefore expects more than the specification owes. It stays as written, and ``test-top-isolation-saturated-skip`` is the case that the specification owes.
 * ``test-top-sharing-weights-1-255``: four saturated carriers with weights 1, 255, 1 and 255. The expected spare slots over 64 intervals are 675 for each weight-1 carrier and 172,125 for each weight-255 carrier, within 5%. With the refill cap, M from the eligible weights, the deficit group and the refill in the deficit order, carrier 2 receives 678 (+0.44%) and the weight-255 carriers are within 0.3%, but carrier 0 receives 728 (+7.85%). The case counts 439 of those 728 spare grants in lanes where no other ranked carrier had a head that passed the check (84 of carrier 2's 678), so they are the work-conserving leftovers of lanes in which both weight-255 carriers had no checked head, and carrier 0 ends the window at a deficit of -49 that the refills of 1 had not yet paid back. A trace of the first 40 of these grants puts every one of them in the last three cycles of an interval (interval cycles 971 to 973), where carriers 1 and 3 have no checked head in any lane. Why the two saturated carriers lose their heads there has not been found. At 675 slots a deficit of 34 at either end of the window is enough to miss the target. Before the change the weight-1 carriers received 1,388 and 1,196.
+* ``test-sched``: at the middle size (4 carriers, 16 lanes, 64 rows, interval 100, floor 320) the case with weights 1:2:3:4 and carrier 3 idle for one interval expects every carrier within 5% of its spare share over 64 intervals. Seen: +4.30%, +4.30%, +2.47% and -5.08%. The same case gave 4.49% on the changed refill rule before the judged release port per carrier and lane was merged with it, and it passes at full size (-2.99% at worst). Every other case of the three sizes passes, with the assertions of kb_sched_chk and kb_sched_arb_chk on. The cause has not been looked for.
+* ``test-supd-one-lane``: corrected results of one carrier in one lane, one per cycle, on the 64-row build of kb_supd. Seen: results 4 to 7 in lane 15 are released 17 cycles after their issue, where the case expects the 16 cycles of the first result. The RTL of kb_supd and its testbench are those of the judged release port per carrier and lane, unchanged by the merges around it, and the case has not been run there. ``test-supd-reduced`` skips the case, as ``test-supd`` does, and passes its other 73 cases.
 
 Features not yet built
 ----------------------
