@@ -33,7 +33,7 @@ Missed targets and weaknesses
 * The result credit register of kb_supd runs one cycle behind the grant stage of kb_sched and keeps one credit for the decision of the current cycle, where the architecture places the register in the grant stage itself.
 * The flip budget of 8 per cycle is a rate. Each carrier banks up to 4 flips, so the four carriers together can apply up to 16 flips in one cycle, and at most 8 N + 16 in any N cycles.
 * With skipping on, a loaded carrier at 4.0e-3 has credit_ok low in about half of its cycles in its first blocks after lock (``test-top-line-stop``: 948 to 1,753 slots per interval, credit_ok low in 3,180 cycles of 8 intervals; ``test-top-relock``: 0 to 1,884 slots per interval after the relock, credit_ok low in 1,172 cycles of 9 intervals). Those carriers deliver clean blocks, and every ready codeword of theirs is issued within the bound of Ranking in the cycles that it counts, but the bound counts only cycles with credit_ok, so a carrier held by credit_ok with ready work is measured only by the floor rule, which does not owe it the floor at that load.
-* ``make formal-supd`` is bounded at 6 cycles from reset, which reaches the write queues but not a full queue. Step 6 of a deeper run did not finish within 15 minutes. ``make formal-sched`` is bounded at depth 28, which covers the first interval after reset at the proof size with two helper lemmas and the readiness of every lane assumed at the candidate level. Later intervals are checked only in simulation (a_floor_met in kb_sched_chk).
+* ``make formal-supd`` misses its target, which is an unbounded proof that kb_supd neither loses nor duplicates a flip or a syndrome delta. The apply stage, the judgment and the write queues are each proved alone for every reachable state, but the whole unit only by a bounded check of 6 cycles from reset. That bound reaches the first deltas but no toggle (step 6 of the cover task), no full write queue (step 7) and no full result RAM (step 9), so the fallback target of a bounded check that reaches full queues is missed as well. Every proof by k-induction of the whole unit ran for more than 15 minutes without a result, with the parts proved and assumed, with the outputs of the apply stage and of the judgment cut free, and with one carrier, and a bound of 7 cycles did not finish within 20 minutes (doc/supd.rst, Formal). Full queues are checked in simulation only, by kb_supd_chk and the checkers of the parts. ``make formal-sched`` proves the floor by k-induction for every interval after reset, but it still assumes the readiness of every lane at the candidate level (a checked head of the carrier in every lane from cycle 3 after reset) instead of deriving it from the bitmaps and the releases, so a fault that starves a candidate queue is caught only in simulation (a_floor_met in kb_sched_chk).
 * Coverage. The top-level model counts cover points only, because its line-instrumented build took over an hour on this machine, so the line and branch figures of ``make coverage`` come from the unit tests alone. The four-carrier and full-size kb_supd models count cover points only as well, because their line-instrumented builds were the longest of the unit tests.
 * The ingress buffer of kb_rxsync (8 rows of 520 bits, 4,160 bits) is an array above 4,096 bits that stays in flops. No 1R1W macro of 8 words exists, so ``syn/config.mk`` raises the flow's memory limit (``SYNTH_MEMORY_MAX_BITS``) to exactly that size.
 * The first delivered block is the weakest block after lock. The model itself leaves residual errors in it at 4.0e-3 for 10 of 600 seeds with two priming blocks, and for seed 210 at some line offsets, through a miscorrection that ping-pongs with the crossing codewords until the row retires. With three priming blocks it leaves none of 600 seeds (``make ber``).
@@ -46,7 +46,7 @@ Verification notes
 
 * Every top-level case of ``dv/tb/top/top.mk`` was run on the design with the judged release port per carrier and lane, six credits per bank of kb_wmem and the changed refill rule of kb_sched, before the checks of the ready-codeword bound, the exact floor of a weight-0 carrier, the line stop, the loss of lock and the syndromes at every window boundary of correct4 were added. Those checks were run on the design before the release ports, where doc/test_plan.rst gives their results.
 * The floor rule of the specification owes the floor only in intervals where every lane holds at least three ready codewords of the carrier in every cycle. No carrier met that condition with skipping on in any interval of the slot-counting cases run on the design of this list (carrier 1 of rx-reconfig was owed 3 intervals while its SKIP_OFF applied, and met them), so for carriers with skipping on the rule asks nothing and the ready-codeword bound of Ranking is what they are checked against. The bound holds on every carrier of every slot-counting case. The longest wait is 641 counted cycles of the 768 (carrier 0 of test-top-isolation-saturated, skipping off), and carriers with skipping off beside saturated carriers all wait more than 600. A carrier that kept skipping on waits at most 165 (carrier 1 of test-top-contention).
-* Verilator 5.052 can evaluate ``$past``, ``$stable``, ``$rose``, ``$fell``, ``$changed`` and the antecedent of ``|=>`` with the first iteration's value when the operand is a wire or register declared inside a generate loop, and such a property can then miss a fault on any other iteration. Port bits indexed by the genvar and ``##N`` delays are evaluated correctly. Every bound checker was read for this pattern when it was written, and loop properties compare registered copies of each iteration under ``|->``. kb_supd_chk and kb_sched_chk were read again when the judged release ports were added, and no property of that form was found in them. The sampled-value functions and ``|=>`` of kb_sched_lane_chk and kb_supd_chk act on ports and module-level signals of a checker bound to each instance, not on signals declared in a generate loop.
+* Verilator 5.052 can evaluate ``$past``, ``$stable``, ``$rose``, ``$fell``, ``$changed`` and the antecedent of ``|=>`` with the first iteration's value when the operand is a wire or register declared inside a generate loop, and such a property can then miss a fault on any other iteration. Port bits indexed by the genvar and ``##N`` delays are evaluated correctly. Every bound checker of kb_sched and kb_supd was read again for this pattern on the merged design: ``kb_sched_chk.sv`` (kb_sched_chk and kb_sched_lane_chk), ``kb_sched_arb_chk.sv``, ``kb_supd_chk.sv`` (kb_supd_chk and kb_supd_top_chk), ``kb_supd_carrier_chk.sv``, ``kb_supd_judge_chk.sv``, ``kb_supd_apply_chk.sv`` and ``kb_supd_wqueue_chk.sv``. None of them has the pattern, so nothing was changed. The only sampled-value functions and ``|=>`` are a_pointer_moves_past and a_set_beats_clear in kb_sched_lane_chk and the flip credit hold in kb_supd_chk, and each sits at module level of a checker bound to every instance. The properties inside generate loops use ``|->`` on port bits or compare registered copies of each iteration (grant_reg in kb_sched_chk, expected_reg and bound_reg in the refill part of kb_sched_arb_chk, sent_reg in kb_supd_apply_chk). A small model run in Verilator 5.052 showed the difference: ``$past`` of a wire declared in a generate loop failed on every iteration once the iterations carried different values, while the same check at module level of a module instantiated in the loop, and a registered copy compared under ``|->``, failed only on the iteration with the planted fault.
 * The waiver of m11 rests on reasoning rather than a proof.
 * The supd window-edge case runs only at 64 rows with one carrier.
 * The Murphi models judge up to two results per cycle (kb_supd judges four) and leave out the block generation of toggles, the epoch and the flush.

@@ -137,15 +137,85 @@ module kb_supd_proof #(
     end
   end
 
+  // one property for all banks, because the bounded engine checks each property on its own
+  reg credits_ok;
+
   always @(*) begin
+    credits_ok = 1'b1;
     for (bank = 0; bank < CARRIERS * LANES; bank = bank + 1) begin
       assume (!sd_credit[bank] || (rst_n && sd_taken_reg[bank] != 0));
-      assert (!rst_n || sd_taken_reg[bank] <= SD_CREDITS);
+      if (sd_taken_reg[bank] > SD_CREDITS) credits_ok = 1'b0;
     end
     for (bank = 0; bank < CARRIERS * FT_BANKS; bank = bank + 1) begin
       assume (!ft_credit[bank] || (rst_n && ft_taken_reg[bank] != 0));
-      assert (!rst_n || ft_taken_reg[bank] <= FT_CREDITS);
+      if (ft_taken_reg[bank] > FT_CREDITS) credits_ok = 1'b0;
+    end
+    if (rst_n) begin
+      a_credits_held : assert (credits_ok);
     end
   end
+
+  // every credit of a bank is either in its credit register or held by kb_wmem
+  localparam SD_CREDIT_W = $clog2(SD_CREDITS + 1);
+  localparam FT_CREDIT_W = $clog2(FT_CREDITS + 1);
+
+  wire [CARRIERS*LANES-1:0] sd_unbalanced;
+  wire [CARRIERS*FT_BANKS-1:0] ft_unbalanced;
+
+  genvar carrier;
+  genvar lane;
+  generate
+    for (carrier = 0; carrier < CARRIERS; carrier = carrier + 1) begin : g_balance
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+        localparam INDEX = carrier * LANES + lane;
+        wire [SD_CREDIT_W-1:0] credit = u_supd.g_carrier[carrier].u_carrier.g_lane[lane].credit_reg;
+
+        assign sd_unbalanced[INDEX] = {{(4 - SD_CREDIT_W) {1'b0}}, credit} + sd_taken_reg[INDEX]
+            != SD_CREDITS;
+      end
+
+      for (lane = 0; lane < FT_BANKS; lane = lane + 1) begin : g_flip
+        localparam INDEX = carrier * FT_BANKS + lane;
+        wire [FT_CREDIT_W-1:0] credit = u_supd.g_carrier[carrier].u_carrier.g_flip[lane].credit_reg;
+
+        assign ft_unbalanced[INDEX] = {{(4 - FT_CREDIT_W) {1'b0}}, credit} + ft_taken_reg[INDEX]
+            != FT_CREDITS;
+      end
+    end
+  endgenerate
+
+  always @(*) begin
+    if (rst_n) begin
+      a_credits_balanced : assert (sd_unbalanced == 0 && ft_unbalanced == 0);
+    end
+  end
+
+  // where the bound stands: the first delta and the first toggle held by carrier 0, and its
+  // write and result queues full
+  localparam integer RESULT_COUNT_W = $clog2(ENTRIES) + 2;
+  localparam [RESULT_COUNT_W-1:0] RESULT_FULL = ENTRIES;
+  localparam [2:0] QUEUE_FULL = `KB_WRITE_DEPTH;
+
+  wire [RESULT_COUNT_W-1:0] results_held = u_supd.g_carrier[0].u_carrier.entry_count;
+  wire [2:0] lane_queue_used = u_supd.g_carrier[0].u_carrier.g_lane[0].used;
+  wire [2:0] flip_queue_used = u_supd.g_carrier[0].u_carrier.g_flip[0].used;
+
+  wire [`KB_FT_BANKS*3-1:0] toggles_held = u_supd.g_carrier[0].u_carrier.ft_held;
+  wire [LANES*3-1:0] deltas_held = u_supd.g_carrier[0].u_carrier.sd_held;
+
+  c_delta_held :
+  cover property (@(posedge clk) rst_n && deltas_held != 0);
+
+  c_toggle_held :
+  cover property (@(posedge clk) rst_n && toggles_held != 0);
+
+  c_result_queue_full :
+  cover property (@(posedge clk) rst_n && results_held == RESULT_FULL);
+
+  c_lane_queue_full :
+  cover property (@(posedge clk) rst_n && lane_queue_used == QUEUE_FULL);
+
+  c_flip_queue_full :
+  cover property (@(posedge clk) rst_n && flip_queue_used == QUEUE_FULL);
 
 endmodule
