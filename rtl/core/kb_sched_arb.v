@@ -94,6 +94,7 @@ module kb_sched_arb #(
   reg  [    CARRIERS*SUM_W-1:0] cap_reg;
   reg  [    CARRIERS*SUM_W-1:0] cap_margin_reg;
   reg  [    CARRIERS*LANES-1:0] grant_reg;
+  reg  [ CARRIERS*WEIGHT_W-1:0] weight_reg;
 
   wire [          CARRIERS-1:0] spent;
   wire [          CARRIERS-1:0] nonpositive;
@@ -188,12 +189,14 @@ module kb_sched_arb #(
       backlog_reg  <= {CARRIERS{1'b0}};
       eligible_reg <= {CARRIERS{1'b0}};
       grant_reg    <= {(CARRIERS * LANES) {1'b0}};
+      weight_reg   <= {(CARRIERS * WEIGHT_W) {1'b0}};
     end else begin
       rotation_reg <= rotation;
       heavier_reg  <= heavier;
       backlog_reg  <= backlog;
       eligible_reg <= eligible;
       grant_reg    <= grant;
+      weight_reg   <= weight;
     end
   end
 
@@ -316,8 +319,9 @@ module kb_sched_arb #(
       wire [USED_W-1:0] spare_count = issued - floor_used_reg[c*USED_W+:USED_W];
 
       // The refill is cut so that it raises the deficit to at most the cap
-      // and never lowers it. The three sums and the comparisons run side by
-      // side to keep the adder chain short.
+      // and never lowers it. The cap and the cap less one refill are
+      // registered with the refill, so the three sums and the two comparisons
+      // run side by side and the cut adds no adder to the chain.
       wire signed [SUM_W-1:0] base = {{2{deficit[DEFICIT_W-1]}}, deficit};
       wire [SUM_W-1:0] spare = {{(SUM_W - USED_W) {1'b0}}, spare_reg[c*USED_W+:USED_W]};
       wire [SUM_W-1:0] cap = cap_reg[c*SUM_W+:SUM_W];
@@ -333,6 +337,22 @@ module kb_sched_arb #(
       wire [DEFICIT_W-1:0] deficit_next = underflow ? DEFICIT_MIN[DEFICIT_W-1:0]
           : (overflow ? DEFICIT_MAX[DEFICIT_W-1:0] : sum[DEFICIT_W-1:0]);
 
+      // A new weight starts the deficit again from zero, because a balance
+      // earned or owed at the old weight would otherwise be paid out at the
+      // new one. A carrier of weight 0 holds zero, since it is charged for the
+      // spare slots it takes but never refilled.
+      wire [WEIGHT_W-1:0] weight_now = weight[c*WEIGHT_W+:WEIGHT_W];
+      wire restart = ~|weight_now | (weight_now != weight_reg[c*WEIGHT_W+:WEIGHT_W]);
+
+      // A carrier that ends an interval short of its floor keeps no positive
+      // deficit into the next one. Refills taken while it sat in the floor
+      // group would otherwise be spent ahead of the others once it has work.
+      // The floor grants never exceed the remaining floor, so an equality
+      // stands in for the subtraction.
+      wire short_of_floor = interval_last & (remaining != {{(COUNT_W - USED_W) {1'b0}}, floor_used});
+      wire positive = ~deficit_next[DEFICIT_W-1] & (|deficit_next);
+      wire clear = ~active[c] | restart | (short_of_floor & positive);
+
       always @(posedge clk) begin
         if (!rst_n) begin
           count_reg[c*COUNT_W+:COUNT_W]          <= {COUNT_W{1'b0}};
@@ -347,7 +367,7 @@ module kb_sched_arb #(
         end else begin
           count_reg[c*COUNT_W+:COUNT_W] <= count_next;
           remaining_reg[c*COUNT_W+:COUNT_W] <= remaining_next;
-          deficit_reg[c*DEFICIT_W+:DEFICIT_W] <= active[c] ? deficit_next : {DEFICIT_W{1'b0}};
+          deficit_reg[c*DEFICIT_W+:DEFICIT_W] <= clear ? {DEFICIT_W{1'b0}} : deficit_next;
           floor_used_reg[c*USED_W+:USED_W] <= floor_used;
           spare_reg[c*USED_W+:USED_W] <= spare_count;
           slots_used_reg[c*USED_W+:USED_W] <= issued;

@@ -3,6 +3,7 @@
 module kb_sched_arb_chk #(
     parameter CARRIERS  = `KB_CARRIERS,
     parameter LANES     = `KB_LANES,
+    parameter INTERVAL  = `KB_INTERVAL,
     parameter COUNT_W   = 14,
     parameter DEFICIT_W = `KB_DEFICIT_W,
     parameter SUM_W     = DEFICIT_W + 2
@@ -101,6 +102,16 @@ module kb_sched_arb_chk #(
     started_reg <= rst_n;
   end
 
+  // own interval count; grants of the second-last cycle close the floor
+  integer cycle_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) cycle_reg <= 0;
+    else cycle_reg <= (cycle_reg == INTERVAL - 1) ? 0 : cycle_reg + 1;
+  end
+
+  wire interval_last = (cycle_reg == INTERVAL - 2);
+
   genvar c;
   genvar l;
   generate
@@ -109,10 +120,14 @@ module kb_sched_arb_chk #(
       wire signed [31:0] deficit = {{(32 - DEFICIT_W) {deficit_bits[DEFICIT_W-1]}}, deficit_bits};
       wire signed [31:0] refill_seen = {{(32 - SUM_W) {1'b0}}, refill_reg[c*SUM_W+:SUM_W]};
       wire [WEIGHT_W-1:0] weight_then = weight_reg[c*WEIGHT_W+:WEIGHT_W];
+      wire [WEIGHT_W-1:0] weight_now = weight[c*WEIGHT_W+:WEIGHT_W];
       integer refill;
       integer cap;
       integer expected;
+      integer charged;
       integer count;
+      integer floor_grants;
+      reg short_of_floor;
 
       always @(*) begin
         refill = scale_reg * weight_then;
@@ -123,21 +138,31 @@ module kb_sched_arb_chk #(
         end
         if (expected > DEFICIT_MAX) expected = DEFICIT_MAX;
         if (expected < DEFICIT_MIN) expected = DEFICIT_MIN;
-        if (!active[c]) expected = 0;
+        charged = expected;
         count = 0;
+        floor_grants = 0;
         for (lane = 0; lane < LANES; lane = lane + 1) begin
           count = count + deficit_lane[c*LANES+lane];
+          floor_grants = floor_grants + (grant[c*LANES+lane] && floor_lane[c*LANES+lane]);
         end
+        short_of_floor = interval_last && {{(32 - COUNT_W) {1'b0}}, remaining_reg[c*COUNT_W+:COUNT_W]} > floor_grants;
+        if (weight_now == 0 || weight_now != weight_then) expected = 0;
+        if (short_of_floor && expected > 0) expected = 0;
+        if (!active[c]) expected = 0;
       end
 
       // registered copies, so that no sampled-value function sits inside the
       // generate loop
       integer expected_reg;
       integer bound_reg;
+      reg zero_weight_reg;
+      reg short_reg;
 
       always @(posedge clk) begin
-        expected_reg <= expected;
-        bound_reg    <= (deficit > cap) ? deficit : cap;
+        expected_reg    <= expected;
+        bound_reg       <= (deficit > cap) ? deficit : cap;
+        zero_weight_reg <= weight_now == 0;
+        short_reg       <= short_of_floor;
       end
 
       // the refill is the weight times M of the eligible carriers
@@ -151,6 +176,14 @@ module kb_sched_arb_chk #(
 
       a_deficit_next :
       assert property (@(posedge clk) disable iff (!rst_n || !started_reg) deficit == expected_reg);
+
+      // a carrier of weight 0 owes and is owed nothing
+      a_deficit_weight_zero :
+      assert property (@(posedge clk) disable iff (!rst_n || !started_reg) zero_weight_reg |-> deficit == 0);
+
+      // no positive deficit enters an interval after one that ended short of the floor
+      a_deficit_short_floor :
+      assert property (@(posedge clk) disable iff (!rst_n || !started_reg) short_reg |-> deficit <= 0);
 
       // a carrier ranks in the deficit group in at most as many lanes as its
       // positive deficit, and never with weight 0 or inside the floor group
@@ -168,6 +201,13 @@ module kb_sched_arb_chk #(
       cover property (@(posedge clk) disable iff (!rst_n)
           refill_due && backlog_reg[c] && deficit < cap && cap - deficit < refill);
 
+      cov_deficit_clipped :
+      cover property (@(posedge clk) disable iff (!rst_n) active[c] && short_of_floor && charged > 0);
+
+      cov_weight_restart :
+      cover property (@(posedge clk) disable iff (!rst_n || !started_reg)
+          active[c] && weight_now != 0 && weight_now != weight_then && deficit != 0);
+
       cov_deficit_grant :
       cover property (@(posedge clk) disable iff (!rst_n) |(grant[c*LANES+:LANES] & deficit_lane[c*LANES+:LANES]));
     end
@@ -178,6 +218,7 @@ endmodule
 bind kb_sched_arb kb_sched_arb_chk #(
     .CARRIERS (CARRIERS),
     .LANES    (LANES),
+    .INTERVAL (INTERVAL),
     .COUNT_W  (COUNT_W),
     .DEFICIT_W(DEFICIT_W)
 ) u_kb_sched_arb_chk (
