@@ -28,18 +28,26 @@ $(SCHED_BUILD)/%/Vkb_sched: $(SCHED_SOURCES)
 		-CFLAGS -I$(abspath dv/tb/sched) -o Vkb_sched $(abspath dv/tb/sched/tb_sched.cpp) \
 		> $(SCHED_BUILD)/$*.log 2>&1 || { tail -30 $(SCHED_BUILD)/$*.log; exit 1; }
 
-TESTS += test-sched test-sched-sharing-mid
+TESTS += test-sched test-sched-sharing-mid test-sched-transition-mid
 
 # the sharing check with weights 10:255:60:31 at the middle size runs as a target of its own
 SCHED_MID_SHARING := weights 10:255:60:31
 
-.PHONY: test-sched test-sched-sharing-mid
+# At the middle size a weight-1 carrier beside weights of 255 is owed 27 to 79
+# spare slots in 64 intervals, and one refill of it alone (16 slots) is 20% to
+# 60% of that. These cases run there as a target of their own.
+SCHED_MID_TRANSITION := changed to 1:255:1:255|then 1:255:255:255|carrier 0 in two lanes|credited one cycle in 8
+
+.PHONY: test-sched test-sched-sharing-mid test-sched-transition-mid
 test-sched: $(foreach size,$(SCHED_SIZES),$(SCHED_BUILD)/$(size)/Vkb_sched)
 	@status=0; for size in $(SCHED_SIZES); do \
 		echo "kb_sched at the $$size size"; \
-		skip=""; [ $$size = mid ] && skip="+skip=$(SCHED_MID_SHARING)"; \
+		skip=""; [ $$size = mid ] && skip="+skip=$(SCHED_MID_SHARING)|$(SCHED_MID_TRANSITION)"; \
 		$(SCHED_BUILD)/$$size/Vkb_sched +verilator+seed+1 +verilator+rand+reset+2 "$$skip" || status=1; \
 	done; exit $$status
 
 test-sched-sharing-mid: $(SCHED_BUILD)/mid/Vkb_sched
 	$(SCHED_BUILD)/mid/Vkb_sched +verilator+seed+1 +verilator+rand+reset+2 "+case=$(SCHED_MID_SHARING)"
+
+test-sched-transition-mid: $(SCHED_BUILD)/mid/Vkb_sched
+	$(SCHED_BUILD)/mid/Vkb_sched +verilator+seed+1 +verilator+rand+reset+2 "+case=$(SCHED_MID_TRANSITION)"

@@ -113,6 +113,7 @@ class SchedModel {
     backlog_.assign(c, 0);
     eligible_.assign(c, 0);
     refill_.assign(c, 0);
+    last_weight_.assign(c, 0);
     grant_.assign(c, std::vector<uint8_t>(l, 0));
     rotate_ = 0;
     cycle_ = 0;
@@ -315,8 +316,12 @@ class SchedModel {
       // a refill raises a deficit to at most CARRIERS refills and never lowers it
       int refill = 0;
       if (replenish && backlog_[c]) refill = std::max(0, std::min(refill_[c], C * refill_[c] - deficit_[c]));
-      int next = deficit_[c] - spare_[c] + refill;
-      deficit_[c] = active(in, c) ? std::min(std::max(next, k_.deficit_min), -k_.deficit_min - 1) : 0;
+      int next = std::min(std::max(deficit_[c] - spare_[c] + refill, k_.deficit_min), -k_.deficit_min - 1);
+      // a new weight or weight 0 starts from zero
+      if (in.weight[c] == 0 || in.weight[c] != last_weight_[c]) next = 0;
+      // no positive deficit leaves an interval that ended short of the floor
+      if (cycle_ == k_.interval - 2 && remaining_[c] - floor_used[c] > 0) next = std::min(next, 0);
+      deficit_[c] = active(in, c) ? next : 0;
       spare_[c] = issued[c] - floor_used_[c];
       floor_used_[c] = floor_used[c];
       // grants of the last cycle of an interval are read in the next one
@@ -339,6 +344,7 @@ class SchedModel {
     backlog_ = backlog;
     eligible_ = eligible;
     for (int c = 0; c < C; ++c) refill_[c] = in.weight[c] * scale;
+    last_weight_ = in.weight;
     for (int c = 0; c < C; ++c)
       for (int l = 0; l < L; ++l) grant_[c][l] = d.carrier[l] == c;
 
@@ -464,7 +470,7 @@ class SchedModel {
   std::vector<int> left_sets_;
   std::vector<std::vector<uint8_t>> rotation_, heavier_;
   std::vector<uint8_t> backlog_, eligible_;
-  std::vector<int> refill_;
+  std::vector<int> refill_, last_weight_;
   std::vector<std::vector<uint8_t>> grant_;
   int rotate_ = 0;
   int cycle_ = 0;

@@ -445,6 +445,14 @@ class Bench {
     next.whole = d.interval_active;
     next_ = next;
     have_next_ = true;
+    // An interval is counted in the cycle that ends it, so a clear of the
+    // counts at an interval boundary leaves out the interval before it.
+    if (d.interval_end) {
+      for (int c = 0; c < kCarriers; ++c) {
+        completed_[c].push_back(d.interval_slots[c]);
+        completed_active_[c].push_back(d.interval_active[c]);
+      }
+    }
     for (int l = 0; l < kLanes; ++l) {
       int c = d.carrier[l];
       if (c < 0) continue;
@@ -510,8 +518,6 @@ class Bench {
                           c, slots, whole, next_.slots[c], next_.whole[c]);
             fail(text);
           }
-          completed_[c].push_back(next_.slots[c]);
-          completed_active_[c].push_back(next_.whole[c]);
         }
       }
     }
@@ -650,7 +656,8 @@ SchedConfig make_config() {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
-  // +case= runs only the sharing checks whose name holds it, +skip= leaves those out
+  // +case= runs only the sharing checks whose name holds one of its
+  // '|'-separated parts, +skip= leaves those out
   std::string only;
   std::string skip;
   for (int i = 1; i < argc; ++i) {
@@ -658,6 +665,16 @@ int main(int argc, char** argv) {
     if (arg.rfind("+case=", 0) == 0) only = arg.substr(6);
     if (arg.rfind("+skip=", 0) == 0) skip = arg.substr(6);
   }
+  auto matches = [](const std::string& name, const std::string& list) {
+    std::size_t from = 0;
+    while (from <= list.size()) {
+      std::size_t to = list.find('|', from);
+      if (to == std::string::npos) to = list.size();
+      if (to > from && name.find(list.substr(from, to - from)) != std::string::npos) return true;
+      from = to + 1;
+    }
+    return false;
+  };
   int passed = 0;
   int failed = 0;
   auto report = [&](const std::string& name, bool ok, const std::string& note) {
@@ -895,8 +912,7 @@ sharing:
       std::string name = "weights " + std::to_string(weights[0]) + ":" + std::to_string(weights[1]) +
                          ":" + std::to_string(weights[2]) + ":" + std::to_string(weights[3]) +
                          " within 5%";
-      if ((!only.empty() && name.find(only) == std::string::npos) ||
-          (!skip.empty() && name.find(skip) != std::string::npos)) {
+      if ((!only.empty() && !matches(name, only)) || (!skip.empty() && matches(name, skip))) {
         continue;
       }
       Bench bench(seed + 5 + weights[1], config);
@@ -945,8 +961,7 @@ sharing:
   if (kCarriers == 4) {
     std::mt19937 aim(seed + 11);
     auto selected = [&](const std::string& name) {
-      return (only.empty() || name.find(only) != std::string::npos) &&
-             (skip.empty() || name.find(skip) == std::string::npos);
+      return (only.empty() || matches(name, only)) && (skip.empty() || !matches(name, skip));
     };
     // one nonzero write report per listed lane and cycle, at a random row of an active set
     auto light_reports = [&](SchedInputs& in, int c, const std::vector<int>& lanes) {
@@ -1085,6 +1100,110 @@ sharing:
       std::string note;
       bool ok = shares(bench, {0, 1, 2, 3}, weights, note);
       ok = ok && bench.errors() == 0 && bench.completed(3).size() == 64;
+      report(name + " within 5%", ok, note);
+    }
+
+    // The weights change at an interval boundary after 8 intervals of
+    // saturation. A deficit earned at the old weight must not be paid out at
+    // the new one.
+    name = "weights 255:1:255:1 changed to 1:255:1:255";
+    if (selected(name)) {
+      Bench bench(seed + 24, config);
+      bench.set_release(profile);
+      std::vector<int> before = {255, 1, 255, 1};
+      std::vector<int> weights = {1, 255, 1, 255};
+      for (int c = 0; c < kCarriers; ++c) {
+        bench.bring_up(c, true, before[c]);
+        bench.fill_window(c);
+      }
+      bench.run(8 * kInterval, profile);
+      for (int c = 0; c < kCarriers; ++c) bench.set_weight(c, weights[c]);
+      bench.clear_counts();
+      bench.run(64 * kInterval, profile);
+      std::string note;
+      bool ok = shares(bench, {0, 1, 2, 3}, weights, note);
+      ok = ok && bench.errors() == 0 && bench.completed(0).size() == 64;
+      report(name + " within 5%", ok, note);
+    }
+
+    // A saturated carrier of weight 0 takes the spare slots that the others,
+    // with work in two lanes each, leave. It owes nothing for them once its
+    // weight becomes 1 and every carrier is saturated.
+    name = "weight 0 with spare slots, then 1:255:255:255";
+    if (selected(name)) {
+      Bench bench(seed + 25, config);
+      bench.set_release(profile);
+      std::vector<int> weights = {1, 255, 255, 255};
+      bench.bring_up(0, true, 0);
+      for (int c = 1; c < kCarriers; ++c) bench.bring_up(c, false, weights[c]);
+      for (int c = 0; c < kCarriers; ++c) bench.fill_window(c);
+      bool light = true;
+      int lowest = 0;
+      bench.set_traffic_hook([&](uint64_t, SchedInputs& in) {
+        if (!light) return;
+        for (int c = 1; c < kCarriers; ++c) light_reports(in, c, {0, 1});
+        lowest = std::min(lowest, bench.model().deficit(0));
+      });
+      bench.run(8 * kInterval, profile);
+      light = false;
+      for (int c = 0; c < kCarriers; ++c) bench.bring_up(c, true, weights[c]);
+      bench.clear_counts();
+      bench.run(64 * kInterval, profile);
+      std::string note;
+      bool ok = shares(bench, {0, 1, 2, 3}, weights, note);
+      ok = ok && bench.errors() == 0 && bench.completed(0).size() == 64 && lowest == 0;
+      report(name + " within 5%", ok, note + " weight-0 deficit at least " + std::to_string(lowest));
+    }
+
+    // Carrier 0 of weight 255 has work in lanes 0 and 1 for 8 intervals and
+    // is then saturated. Refills taken below the floor must not be spent
+    // ahead of the others.
+    name = "weights 255:1:2:4, carrier 0 in two lanes, then saturated";
+    if (selected(name)) {
+      Bench bench(seed + 26, config);
+      bench.set_release(profile);
+      std::vector<int> weights = {255, 1, 2, 4};
+      for (int c = 0; c < kCarriers; ++c) {
+        bench.bring_up(c, c != 0, weights[c]);
+        bench.fill_window(c);
+      }
+      bool light = true;
+      bench.set_traffic_hook([&](uint64_t, SchedInputs& in) {
+        if (light) light_reports(in, 0, {0, 1});
+      });
+      bench.run(8 * kInterval, profile);
+      light = false;
+      bench.bring_up(0, true, weights[0]);
+      bench.clear_counts();
+      bench.run(64 * kInterval, profile);
+      std::string note;
+      bool ok = shares(bench, {0, 1, 2, 3}, weights, note);
+      ok = ok && bench.errors() == 0 && bench.completed(0).size() == 64;
+      report(name + " within 5%", ok, note);
+    }
+
+    // Carrier 1 of weight 255 holds credit in one cycle of 8 for 8 intervals
+    // and is then saturated. A carrier throttled by its own flips throttles
+    // only itself, also afterwards.
+    name = "weights 1:255:1:1, carrier 1 credited one cycle in 8";
+    if (selected(name)) {
+      Bench bench(seed + 27, config);
+      bench.set_release(profile);
+      std::vector<int> weights = {1, 255, 1, 1};
+      for (int c = 0; c < kCarriers; ++c) {
+        bench.bring_up(c, true, weights[c]);
+        bench.fill_window(c);
+      }
+      const uint64_t kThrottled = 8 * kInterval;
+      bench.set_hook([&](uint64_t cycle, SchedInputs& in, std::vector<Window>&) {
+        in.credit_ok[1] = cycle >= kThrottled || cycle % 8 == 0;
+      });
+      bench.run(kThrottled, profile);
+      bench.clear_counts();
+      bench.run(64 * kInterval, profile);
+      std::string note;
+      bool ok = shares(bench, {0, 1, 2, 3}, weights, note);
+      ok = ok && bench.errors() == 0 && bench.completed(0).size() == 64;
       report(name + " within 5%", ok, note);
     }
   }
