@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part in it. Each finding below was shown with a concrete failing case, and the architecture was changed to fix it. A second reading of the plan added findings 14 to 17. Findings 18 to 22 come from a review of the later change to the update network, the scheduler pipeline and the memory macros, made after the first build measured one carrier at about 0.7 validated results per cycle and both units short of 400 MHz. Findings 23 to 27 come from a review of the change to the guard, the floor grants, the result queue and the release paths, and finding 28 was found in the built four-carrier design. Findings 29 to 34 come from a review of the design as built after that change: the refill rule of kb_sched, the release turns and result credits of kb_supd and the hold stage of the client buffer. Findings 35 to 39 come from a review of the change to the refill rule and the ranking of kb_sched that fixes findings 30 and 31, worked through with the cycle-level model of kb_sched at full size (weights 1, 255, 1 and 255; 255, 1, 2 and 4 with carrier 0 below its floor; 0, 255, 255 and 255; one carrier idle for an interval and then saturated; one carrier with light work and then saturated). The last column names the test or run that covers each finding, or says that it is not yet written.
+The architecture was reviewed before design work by reviewers who had no part in it. Each finding below was shown with a concrete failing case, and the architecture was changed to fix it. A second reading of the plan added findings 14 to 17. Findings 18 to 22 come from a review of the later change to the update network, the scheduler pipeline and the memory macros, made after the first build measured one carrier at about 0.7 validated results per cycle and both units short of 400 MHz. Findings 23 to 27 come from a review of the change to the guard, the floor grants, the result queue and the release paths, and finding 28 was found in the built four-carrier design. Findings 29 to 34 come from a review of the design as built after that change: the refill rule of kb_sched, the release turns and result credits of kb_supd and the hold stage of the client buffer. Findings 35 to 39 come from a review of the change to the refill rule and the ranking of kb_sched that fixes findings 30 and 31, worked through with the cycle-level model of kb_sched at full size (weights 1, 255, 1 and 255; 255, 1, 2 and 4 with carrier 0 below its floor; 0, 255, 255 and 255; one carrier idle for an interval and then saturated; one carrier with light work and then saturated). Findings 40 to 44 come from a review of the change to the refill rule and the ranking by a reviewer who had no part in it, worked with the cycle-level model of kb_sched at full size. The fixes of findings 40 and 42 were worked through the review's cases in the model and have had no review of their own. The last column names the test or run that covers each finding, or says that it is not yet written.
 
 .. list-table::
    :header-rows: 1
@@ -195,8 +195,8 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - 37
      - Weights 255, 1, 2 and 4, carrier 0 below its floor with work in two lanes for 32 intervals, then saturated. In the crossing cycles in which the weight-1 carrier alone is eligible M is 16, so the cap of carrier 0 is 4 x 16 x 255 = 16,320 and carrier 0 banks all of it. Once saturated it takes about three intervals of spare slots, and over the next 64 intervals the weight-1 carrier gets -5.1% and the others -3.9% and -3.8% of their shares at full size (-65% to -80% at the middle size, where an interval has 320 spare slots).
      - medium
-     - Not yet fixed. The cap follows M of each refill, so a heavy carrier below its floor beside light eligible carriers can bank up to 64 W_c. A cap formed with the M of all backlogged carriers bounds the bank at 1,020, but in the model at the middle size it gives the weight-1, 2 and 4 carriers +65% to +111% under plain saturation.
-     - Not yet written as a test. The model figures come from the cycle-level model of kb_sched.
+     - Fixed by the clear of finding 42. The cap still follows M of each refill, so a heavy carrier in the floor group beside light eligible carriers can bank up to 64 W_c within an interval, but a carrier that ends an interval short of its floor keeps no positive deficit, so a bank built below the floor is never spent. A cap formed with the M of all backlogged carriers bounds the bank at 1,020, but in the model at the middle size it gives the weight-1, 2 and 4 carriers +65% to +111% under plain saturation.
+     - make test-sched at full size (weights 255:1:2:4, carrier 0 in two lanes for 8 intervals, then saturated: -3.19%, -1.67% and +0.15%). The case of 32 intervals below the floor has no test.
    * - 38
      - Weights 0, 255, 255 and 255. The weight-0 carrier crosses its floor first and is eligible alone, with a deficit of zero or less that no refill raises, so a refill falls due in every cycle of the crossing until the others cross, and every weighted carrier in the floor group takes one each cycle.
      - none as built
@@ -207,3 +207,28 @@ The architecture was reviewed before design work by reviewers who had no part in
      - none as built
      - No change. The carried deficits settle within a few refills. Over the next 64 intervals the model gives weights 1, 2, 3 and 4 within 5%, and a weight-1 carrier beside weights of 255 within -7.4% to +2.2% depending on which carrier was idle, the spread that the refills of 1 leave at 675 slots.
      - make test-sched (weights 1:2:3:4, carrier 3 idle for an interval: shares of the next 64 intervals within 5%)
+   * - 40
+     - Weights 255, 1, 255 and 1 under saturation, changed at an interval boundary to 1, 255, 1 and 255. The deficits built at the old weights are carried over, and over the next 64 intervals carrier 0 gets 2,165 spare slots against a share of 675 (+221%) and carrier 2 +223%. A carrier of weight 0 is charged for the spare slots it takes but never refilled, so its deficit falls to -32,768. With weight 0 saturated beside three carriers with work in two lanes each, then weights 1, 255, 255 and 255 all saturated, carrier 0 gets no spare slot in 64 intervals (-100%), and with weights 255 on all four it gets -27.6% and the others +9.2%.
+     - high
+     - A carrier whose weight is 0, or differs from its weight in the cycle before, ends the cycle with a deficit of 0. At full size make test-sched gives the new weight-1 carriers of the swap +1.04% and +1.33%, and the carrier of weight 0 then 1 -1.59%. In the model weight 0 then 255 gives -0.2%, and the steady saturation cases of the review are unchanged.
+     - make test-sched at full size (weights 255:1:255:1 changed to 1:255:1:255; weight 0 with spare slots, then 1:255:255:255), kb_sched_arb_chk assertions a_deficit_next and a_deficit_weight_zero, cover point cov_weight_restart. At the middle size the same cases run as make test-sched-transition-mid, which misses 5% (doc/known_issues.rst).
+   * - 41
+     - Weights 1, 255, 1 and 1. Carrier 1 has work in lanes 0 to 7 only for 16 intervals and is then saturated. The weight-1 carriers take the spare slots of lanes 8 to 15, which carrier 1 cannot use, and their deficits fall to about -670. Once carrier 1 is saturated they repay that debt for tens of intervals, and over the next 64 intervals each gets -44.8% of its share (-31.6% when carrier 1 has lanes 0 to 11).
+     - high
+     - Not fixed. Three bounds tried in the model each broke another case: a lower clamp of -(4 M W_c + 3 LANES) at a refill (weights 1:2:3:4 saturated give carrier 0 +11%), no charge for a spare slot in a lane that no carrier with a positive deficit wanted (1:2:3:4 +154%, 1:1:1:2 +80%), and a clamp at -128 at the end of an interval (the case still gives -7.7%, because carrier 1 also reaches its floor late and banks 14,358). The fixes of findings 40 and 42 leave the case at -44.8%.
+     - Not yet written. The figures come from the cycle-level model of kb_sched.
+   * - 42
+     - A refill is capped at 4 M W_c, but M is 16 in the cycles in which a weight-1 carrier is the only eligible one, so a carrier held in the floor group banks up to 4 x 16 x 255 = 16,320. Weights 255, 1, 2 and 4 with carrier 0 in lanes 0 and 1 for 8 intervals, then saturated, give carriers 1 to 3 -4.6%, -5.2% and -5.4% over the next 64 intervals. Weights 1, 255, 1 and 1 with carrier 1 credited in one cycle of 8 for 8 intervals give carriers 2 and 3 -6.7% and -5.3%, so a carrier throttled by its own flips takes slots from the others once its credit returns.
+     - medium
+     - In the second-last cycle of an interval, a positive deficit of a carrier whose floor grants of the interval are fewer than the floor is cleared to zero. A carrier keeps a bank only from the interval in which it reaches its floor. At full size make test-sched gives carriers 1 to 3 of the first case -3.19%, -1.67% and +0.15%, and the weight-1 carriers of the second -0.64%, -3.77% and -2.43%. The steady saturation cases are unchanged. The same clear bounds the case of finding 37.
+     - make test-sched at full size (weights 255:1:2:4, carrier 0 in two lanes, then saturated; weights 1:255:1:1, carrier 1 credited one cycle in 8), kb_sched_arb_chk assertions a_deficit_next and a_deficit_short_floor, cover point cov_deficit_clipped. At the middle size the same cases run as make test-sched-transition-mid, which misses 5% (doc/known_issues.rst).
+   * - 43
+     - The specification said a spare slot decrements the deficit two cycles after its grant, where doc/sched.rst gives the end of cycle t + 2, visible from t + 3. The deficit group did not say in which cycle the deficit is taken. Backlogged meant having ready work in the specification, a term defined under the floor as a checked candidate in every lane, and a ready codeword in any lane in doc/sched.rst.
+     - low
+     - The Ranking section of the specification states each once, by cycle: the spare slots of cycle t are charged at the end of t + 2 and first seen at the start of t + 3, the deficit group uses the deficit at the start of the cycle, and a carrier is backlogged when it holds a ready codeword in at least one lane. doc/sched.rst uses the same terms.
+     - kb_sched_arb_chk assertions a_deficit_next (charge cycle and backlog) and a_deficit_lanes (deficit of the cycle)
+   * - 44
+     - doc/sched.rst claimed that the refill cut adds no adder, but a comparison of D against (CARRIERS - 1) M W_c needs a multiple of the refill that is not a shift.
+     - low
+     - The RTL already registers CARRIERS M W_c and (CARRIERS - 1) M W_c beside M W_c when it is formed (cap_reg and cap_margin_reg of kb_sched_arb), so no adder sits before the comparisons. doc/sched.rst now says so.
+     - kb_sched_arb_chk assertion a_deficit_next. The full-size timing of kb_sched has not been measured (doc/known_issues.rst).

@@ -244,17 +244,19 @@ The deficit order puts carriers with a nonzero weight before carriers with weigh
 
 Let R be the number of slots a carrier still needs to reach 2,550 in the current interval. A carrier is in the floor group of a lane when it holds a candidate in that lane and fewer than R of its lower-numbered lanes hold one. With R of 16 or more this is every lane in which it holds a candidate. In the cycle in which a carrier reaches its floor it is in the floor group only in its first R lanes that hold a candidate, and it ranks by its deficit in the others. Because held candidates are counted, whether or not they pass the check, a carrier never receives more than R floor-group slots in a cycle, and so exactly 2,550 in an interval when it has enough ready work. From the next cycle R is 0 and the carrier ranks by its deficit in every lane.
 
-A carrier outside the floor group of a lane is in the deficit group of that lane when its weight is nonzero, its deficit D is positive, it holds a candidate in the lane and fewer than D of its lower-numbered lanes hold one. A carrier therefore ranks in the deficit group in at most D lanes of a cycle, so a carrier with a small deficit takes a few lanes per cycle before the heavier carriers instead of every lane for the cycles in which its deficit lags its grants.
+A carrier outside the floor group of a lane is in the deficit group of that lane in cycle t when its weight is nonzero, its deficit D at the start of cycle t is positive, it holds a candidate in the lane and fewer than D of its lower-numbered lanes hold one. A carrier therefore ranks in the deficit group in at most D lanes of a cycle, so a carrier with a small deficit takes a few lanes per cycle before the heavier carriers instead of every lane for the cycles in which its deficit lags its grants.
 
 A carrier is not ranked while kb_supd holds credit_ok low for it (see Issue and results), so a carrier whose results are slow to apply throttles only itself. A slot belongs to the interval in which its syndrome is read, one cycle after its grant, so R returns to 2,550 for the grants of the last cycle of every interval, and every active carrier enters an interval in the floor group.
 
-Each carrier has a 16-bit signed deficit that saturates at -32768 and at 32767. Every slot granted outside the floor group is a spare slot and decrements the deficit by one, two cycles after its grant. A carrier is backlogged when it is active, credited, not being flushed and has ready work, and it is eligible when it is backlogged and has R = 0. The refill rule is:
+Each carrier has a 16-bit signed deficit that saturates at -32768 and at 32767. Every slot granted outside the floor group is a spare slot. The spare slots granted in cycle t decrement the deficit at the end of cycle t + 2, so the deficit at the start of cycle t + 3 is the first to include them. A carrier is backlogged in a cycle when it is active, credited and not being flushed, and holds a ready codeword (as defined above) in at least one lane. It is eligible when it is backlogged and has R = 0. The refill rule is:
 
 * A refill is due in cycle t when at least one carrier was eligible in cycle t - 1 and every carrier that was eligible then holds a deficit of zero or less at the start of t.
 * M is the smallest power of two for which M times the sum of the weights of the carriers eligible in cycle t - 1 is at least 16, and 1 when that sum is 0.
 * When a refill is due, every carrier c that was backlogged in cycle t - 1 adds min(M W_c, max(0, 4 M W_c - D)) to its deficit D, where W_c is its weight (WEIGHT, 0 to 255) in cycle t - 1. A refill therefore never raises a deficit above 4 M W_c and never lowers one.
+* The spare slots are charged, the refill is added and the result saturates. Then a carrier whose weight in cycle t is 0 or differs from its weight in cycle t - 1 ends cycle t with a deficit of 0.
+* In the second-last cycle of an interval, a carrier whose floor grants of the interval, those of that cycle included, are fewer than 2,550 ends the cycle with a deficit of min(D, 0), where D is its deficit after the steps above.
 
-Only eligible carriers decide when a refill is due and set M, because a carrier in the floor group takes its slots by the floor and could hold a positive deficit, or a large weight, without taking part in the spare slots. Carriers in the floor group still take refills, so that a carrier which reaches its floor later in an interval than the others misses no refill. The cap of four refills binds only carriers in the floor group, because an eligible carrier holds a deficit of zero or less whenever a refill is due. It bounds what a carrier that keeps work below its floor can bank, so a carrier that then becomes saturated receives at most 4 M W_c spare slots beyond its share. A carrier with weight 0 receives a spare slot only in a lane where no carrier with a nonzero weight has a head that passes the check. The deficit of an inactive carrier is zero.
+Only eligible carriers decide when a refill is due and set M, because a carrier in the floor group takes its slots by the floor and could hold a positive deficit, or a large weight, without taking part in the spare slots. Carriers in the floor group still take refills, so that a carrier which reaches its floor later in an interval than the others misses no refill. The cap of four refills binds only carriers in the floor group, because an eligible carrier holds a deficit of zero or less whenever a refill is due. M is 16 in the cycles in which a carrier of weight 1 is the only eligible one, so within an interval a carrier in the floor group can bank up to 64 W_c. A carrier that ends an interval short of its floor keeps no positive deficit, so only what it banks in the interval in which it reaches its floor is spent ahead of its share. A new weight starts the deficit from 0, because a balance earned or owed at the old weight would otherwise be paid out at the new one. A carrier with weight 0 is charged for no spare slot, and it receives one only in a lane where no carrier with a nonzero weight has a head that passes the check. The deficit of an inactive carrier is zero.
 
 An active carrier whose ready work keeps a checked candidate in every lane in every cycle of an interval receives at least 2,550 slots in it. The only condition that can hold such a carrier below its floor is the withdrawal of credit_ok by kb_supd, which happens when its own flips exceed its share of the flip budget, so it throttles only itself.
 

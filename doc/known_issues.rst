@@ -14,6 +14,7 @@ Each target below runs in CI, is listed in ``dv/known_failures.txt`` and does no
 * ``test-top-three-flip-victim``: carrier 0 with skipping off takes a line whose blocks from one after lock carry three errors in every row (20 delivered blocks), beside carriers 1 to 3 on random payload with skipping off. The floor rule expects at least 2,550 slots in each of the 26 intervals where the floor is owed, or a shortfall held by the carrier's own flips (credit_ok low in enough cycles, with at least 2 toggles per such cycle less 4). Carrier 0 receives 2,510 slots in the interval from cycle 15,604 and 2,430 in one more, with credit_ok low in 473 cycles of the first and 806 toggles in them, where 942 would excuse it. It applies 1.525 flips per cycle over the run (at most 1,637 in an interval) at 3.000 flips per applied result, so its flips stay within its share. Its 20 blocks are delivered clean at the fixed latency with exact CORR_ONES and CORR_ZEROS, and the aggressors apply about 0.09 flips per cycle each.
 * ``test-top-isolation-saturated``: carrier 0 at 4.0e-3 (channel seed 801) with skipping off and weight 0, beside three aggressors on random payload with skipping off and weight 255. The case expects 65 delivered blocks clean at the latency 5,850 + K_OUT and at least 2,550 slots in every interval. The slots hold (at least 2,558 in each of 71 intervals), but 3 delivered blocks keep 15 residual bits and NONZERO is 36. The reference model with the floor budget alone and skipping off leaves residual bits in 30 of 65 delivered blocks of the same channel (84 bits, 126 nonzero codewords), and none with skipping on, so the correction target is not reachable on the floor alone with skipping off. The specification does not say whether the target holds for a carrier with skipping off and weight 0.
 * ``test-top-sharing-weights-1-255``: four saturated carriers with weights 1, 255, 1 and 255. The expected spare slots over 64 intervals are 675 for each weight-1 carrier and 172,125 for each weight-255 carrier, within 5%. The weight-255 carriers are within 0.5%, but the weight-1 carriers receive 1,388 (+105.63%) and 1,196 (+77.19%). This is the floor-group overshoot of the pipelined ranking, as in test-top-sharing-extreme.
+* ``test-sched-transition-mid``: the four sharing cases of test-sched that follow a change of weight, work or credit, at the middle size (4 carriers, 16 lanes, 64 rows, interval 100, floor 320). Expected: the spare slots of the next 64 intervals within 5% of the weights. Seen: weights 255:1:255:1 changed to 1:255:1:255 give the weight-1 carriers +20.00% each, weight 0 then 1:255:255:255 gives carrier 0 +60.83%, weights 255:1:2:4 with carrier 0 in two lanes then saturated give carriers 1 to 3 +4.90%, +16.42% and -13.97%, and weights 1:255:1:1 with carrier 1 credited one cycle in 8 give the weight-1 carriers -39.53%, -65.99% and -29.45%. An interval has 320 spare slots at this size, so a weight-1 carrier is owed 27 to 79 slots in 64 intervals, and one refill of it alone is 16. The same cases pass at full size in ``make test-sched``, and the steady weights 1:255:1:255 at the middle size give ±20% in the model of kb_sched as well, so the target is met at the product size only.
 
 Features not yet built
 ----------------------
@@ -34,6 +35,7 @@ Missed targets and weaknesses
 * Design review finding 29: a carrier whose corrected results fall in one lane, one per return cycle, waits for a release turn every 4 cycles and judges about 1.66 results per cycle, so its result credits run out and it can fall below its floor with its flips inside its share. The fix is a judged release port per carrier and lane at kb_sched.
 * Design review finding 30: a carrier that stays below its floor with ready work takes every deficit refill without spending it, reaches a deficit of 32,767 and then takes all spare slots for about six intervals, breaking the 5% sharing target and isolation. The fix is a cap on the refills of a carrier in the floor group.
 * Design review finding 31: M is formed with the weights of carriers still in the floor group, so with weights 255, 1, 2 and 4 and the weight-255 carrier below its floor, refills fall due every cycle and the spare shares of the others drift toward equal.
+* Design review finding 41: spare slots taken by light carriers in lanes that a heavier carrier cannot use are charged to their deficits, and that debt is repaid for tens of intervals once the heavier carrier uses every lane. With weights 1, 255, 1 and 1 and carrier 1 in lanes 0 to 7 for 16 intervals, then saturated, the cycle-level model gives each weight-1 carrier -44.8% of its share over the next 64 intervals (-31.6% with lanes 0 to 11), against the 5% sharing target. No bound tried in the model (a lower clamp at a refill, no charge in uncontested lanes, a clamp at the end of an interval) fixes it without breaking plain saturation, and no test covers it.
 * Design review finding 33: a flush while the client buffer is full drops the zero word that closes the cut block, so that block is never closed and the next delivered block runs on in the same packet.
 * The result credit register of kb_supd runs one cycle behind the grant stage of kb_sched and keeps one credit for the decision of the current cycle, where the architecture places the register in the grant stage itself.
 * Refills of the deficit go to every carrier with ready work, including carriers still in the floor group, and only carriers past their floor decide when a refill is due. With exact floor grants, refills only to carriers past their floor gave the first carrier to cross its floor extra refills at the middle size of test-sched. A carrier that keeps work but never reaches its floor can build its deficit up to 32,767 and then ranks first for spare slots until that is spent. This rule differs from the architecture's text and has had no design review.

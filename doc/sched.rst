@@ -77,11 +77,11 @@ Two pairwise orders of the carriers are formed in cycle t - 1 from registers and
 
 Each carrier has a floor-remaining register R, which is FLOOR after reset. In cycle t carrier c is in the floor group of lane l (floor_lane) when its queue in lane l holds a candidate and fewer than R of its queues in lanes 0 to l - 1 hold one. Outside the floor group, c is in the deficit group of lane l (deficit_lane) when its weight is nonzero, its deficit D at the start of t is positive, its queue in lane l holds a candidate and fewer than D of its queues in lanes 0 to l - 1 hold one. Only the registered queue valid bits are counted, so the prefix counts do not wait for the head check, and one prefix count per lane serves both groups. In lane l the carriers in the floor group come first, in the rotation, then the carriers in the deficit group, in the deficit order, then the others, in the deficit order. A grant in a floor lane is a floor grant and every other grant is a spare slot. R decreases at the end of cycle t by the floor grants of cycle t, so it never goes below zero and a carrier never receives more than FLOOR floor grants in an interval. Slots are counted in the interval of their read, one cycle after the grant, so R is set to FLOOR at the end of the second-last cycle of an interval, for the grants of its last cycle. Every active carrier therefore starts an interval in the floor group.
 
-The deficit is a signed 16-bit value that saturates at -32768 and at 32767. Each spare slot subtracts one from it, and the spare slots of the grants of cycle t are subtracted at the end of cycle t + 2. The deficit therefore reaches the ranking three cycles after the grants it pays for, and a carrier at the head of the deficit order would take every lane for those cycles. The deficit group limits that to D lanes per cycle, and the refill in the key keeps a carrier whose small weight leaves its deficit near zero from ranking above the heavier carriers while they wait for the next refill. Without them a carrier of weight 1 beside carriers of weight 255 took its spare slots in bursts of about 64, about ten of them in 64 intervals against a share of 675, and missed the 5% target on the count of bursts alone.
+The deficit is a signed 16-bit value that saturates at -32768 and at 32767. Each spare slot subtracts one from it, and the spare slots of the grants of cycle t are subtracted at the end of cycle t + 2, so the deficit at the start of t + 3 is the first to include them. The deficit therefore reaches the ranking three cycles after the grants it pays for, and a carrier at the head of the deficit order would take every lane for those cycles. The deficit group limits that to D lanes per cycle, and the refill in the key keeps a carrier whose small weight leaves its deficit near zero from ranking above the heavier carriers while they wait for the next refill. Without them a carrier of weight 1 beside carriers of weight 255 took its spare slots in bursts of about 64, about ten of them in 64 intervals against a share of 675, and missed the 5% target on the count of bursts alone.
 
-A carrier is backlogged in a cycle when it is ranked and has a ready codeword in any lane, and eligible when it is backlogged and has R = 0. Backlog, eligibility and the refill amount M W_c are formed in cycle t - 1, where M is the smallest power of two for which M times the sum of the eligible carriers' weights reaches LANES (M is 1 when that sum is LANES or more, or 0). In cycle t a refill is due when at least one carrier was eligible in t - 1 and every carrier eligible then has a deficit of zero or less at the start of t. Every backlogged carrier then adds M W_c, cut so that the refill raises its deficit to at most CARRIERS M W_c and never lowers it: a carrier with deficit D adds min(M W_c, max(0, CARRIERS M W_c - D)). The datapath forms the three sums D + M W_c - S, CARRIERS M W_c - S and D - S (S the spare slots being charged) beside the two comparisons of D against CARRIERS M W_c and (CARRIERS - 1) M W_c, and picks one, so the cut adds no adder to the chain. An inactive carrier's deficit is held at zero. An unranked carrier neither blocks nor receives a refill, so a carrier without credit cannot stall the spare slots of the others. A carrier of weight 0 comes after every weighted carrier in the deficit order and is never in the deficit group, so it takes a spare slot only in a lane where no weighted carrier has a head that passes the check.
+A carrier is backlogged in a cycle when it is ranked and holds a ready codeword in at least one lane (the OR of its lanes' work flags), and eligible when it is backlogged and has R = 0. Backlog, eligibility and the refill amount M W_c are formed in cycle t - 1, where M is the smallest power of two for which M times the sum of the eligible carriers' weights reaches LANES (M is 1 when that sum is LANES or more, or 0). In cycle t a refill is due when at least one carrier was eligible in t - 1 and every carrier eligible then has a deficit of zero or less at the start of t. Every backlogged carrier then adds M W_c, cut so that the refill raises its deficit to at most CARRIERS M W_c and never lowers it: a carrier with deficit D adds min(M W_c, max(0, CARRIERS M W_c - D)). CARRIERS M W_c and (CARRIERS - 1) M W_c are registered beside M W_c when it is formed. In cycle t the datapath forms the three sums D + M W_c - S, CARRIERS M W_c - S and D - S (S the spare slots being charged) beside the two comparisons of D against those registers, and picks one, so the cut adds no adder to the chain. After the saturation the deficit is cleared to zero when the carrier is inactive, when its weight is 0 and when its weight differs from the cycle before (a register of the previous weights). In the second-last cycle of an interval a positive deficit is cleared to zero when R differs from the floor grants of the cycle, which is the carrier ending the interval short of its floor. The floor grants never exceed R, so an equality compare stands in for the subtraction. An unranked carrier neither blocks nor receives a refill, so a carrier without credit cannot stall the spare slots of the others. A carrier of weight 0 comes after every weighted carrier in the deficit order and is never in the deficit group, so it takes a spare slot only in a lane where no weighted carrier has a head that passes the check.
 
-Eligible carriers alone decide when a refill is due and set M. A carrier in the floor group takes no spare slot in most cycles and could hold a positive deficit indefinitely, and with its weight in M a carrier of weight 255 below its floor would shrink the refill of eligible carriers of weights 1, 2 and 4 to 7 slots against 14 spent per cycle, so the refill would fall due in every cycle and the spare slots would go round almost evenly. Carriers in the floor group still take every refill, because the carriers leave the floor group at different cycles of an interval, in the same order in every interval when INTERVAL is a multiple of CARRIERS, and a carrier that left it first would otherwise collect more refills. The cap of CARRIERS refills binds only carriers in the floor group, because an eligible carrier has a deficit of zero or less whenever a refill falls due. A carrier that keeps work below its floor for many intervals therefore banks at most CARRIERS M W_c, where it used to bank up to 32,767 and then take every spare slot for several intervals once saturated.
+Eligible carriers alone decide when a refill is due and set M. A carrier in the floor group takes no spare slot in most cycles and could hold a positive deficit indefinitely, and with its weight in M a carrier of weight 255 below its floor would shrink the refill of eligible carriers of weights 1, 2 and 4 to 7 slots against 14 spent per cycle, so the refill would fall due in every cycle and the spare slots would go round almost evenly. Carriers in the floor group still take every refill, because the carriers leave the floor group at different cycles of an interval, in the same order in every interval when INTERVAL is a multiple of CARRIERS, and a carrier that left it first would otherwise collect more refills. The cap of CARRIERS refills binds only carriers in the floor group, because an eligible carrier has a deficit of zero or less whenever a refill falls due. M is LANES in the cycles in which a carrier of weight 1 alone is eligible, so within an interval a carrier in the floor group can bank up to CARRIERS LANES W_c (16,320 at weight 255). The clear at the end of an interval that it ends short of its floor drops that bank, so it is never spent by a carrier that stays below its floor, whether for lack of work or of credit. Only the refills banked in the interval in which a carrier reaches its floor are spent ahead of the others.
 
 The factor M matters only for small weights. A lane gives one carrier up to LANES spare slots in a cycle, so with a refill of less than LANES the refill condition would hold in every cycle, every deficit would fall by the shortfall each cycle, and the spare slots would go round evenly instead of by weight.
 
@@ -221,6 +221,8 @@ a_refill_cap                  no refill raises a deficit above CARRIERS M W_c (k
 a_deficit_next                every deficit follows the checker's own refill, cap, spare charge and saturation (kb_sched_arb_chk)
 a_deficit_lanes               a carrier is in the deficit group in at most as many lanes as its positive deficit, and never with weight 0 (kb_sched_arb_chk)
 a_deficit_lane_held           a deficit lane holds a candidate and is not a floor lane (kb_sched_arb_chk)
+a_deficit_weight_zero         a carrier of weight 0 in the cycle before has a deficit of zero (kb_sched_arb_chk)
+a_deficit_short_floor         no positive deficit follows the second-last cycle of an interval that a carrier ended short of its floor (kb_sched_arb_chk)
 ============================  ===================================================================
 
 ==========================  ====================================================================
@@ -232,6 +234,8 @@ cov_unranked_credit         an active carrier with ready work left unranked for 
 cov_candidate_dropped       a head dropped at a ranked cycle because its epoch or generation changed
 cov_refill_capped           a refill cut by the cap of CARRIERS refills (kb_sched_arb_chk)
 cov_deficit_grant           a slot granted in the deficit group of the lane (kb_sched_arb_chk)
+cov_deficit_clipped         a positive deficit cleared at the end of an interval ended short of the floor (kb_sched_arb_chk)
+cov_weight_restart          a nonzero deficit cleared by a new nonzero weight (kb_sched_arb_chk)
 ==========================  ====================================================================
 
 Formal
@@ -253,6 +257,8 @@ Verification
 
 ``make test-sched`` builds the unit at three sizes: the proof size (2 carriers, 4 lanes, ROWS 8, interval 24, floor 40), a middle size (4, 16, 64, 100, 320) and the full size. The testbench drives random write reports, releases after a random latency, credit drops, leaving strobes and flushes, and compares every output in every cycle with a cycle-level C++ model of this section written from the specification (``dv/tb/sched/sched_model.h``), including the scan, the candidate queues, the head check and the ranking formed one cycle ahead. Part of the traffic is aimed at the codewords granted in the same cycle to produce sets and clears that meet. The testbench also fails a grant whose stamps differ from the window of the grant cycle.
 
+The spare slots of a sharing case are counted over the intervals that end after its last change. At the middle size an interval has 320 spare slots, and a carrier of weight 1 beside carriers of weight 255 is owed 27 to 79 of them in 64 intervals, while one refill of such a carrier alone is 16 slots. The case with weights 10:255:60:31 therefore runs there as ``make test-sched-sharing-mid``, and the four cases that follow a change of weight, work or credit run there as ``make test-sched-transition-mid``, which misses 5% (doc/known_issues.rst). ``make test-sched`` runs the other cases at the middle size and every case at full size.
+
 ===============================================  ==========================================================================
 case                                             checks
 ===============================================  ==========================================================================
@@ -267,6 +273,10 @@ weights within 5%                                at four carriers, each carrier'
 weights 255:1:2:4, carrier 0 below its floor     carrier 0 keeps work in lanes 0 and 1 only, below its floor in every interval, and the spare slots of carriers 1 to 3 over 64 intervals are within 5% of their own total times W_c / 7, with no deficit at either clamp
 refill cap, carrier 0 light for 32 intervals     weights of 4, carrier 0 with one write report per cycle below its floor for 32 intervals banks no deficit above 4 x 4 x 4 (M is 4 while one saturated carrier alone is eligible), then saturated, and the spare slots of the next 64 intervals are within 5% of the weights
 weights 1:2:3:4, carrier 3 idle for an interval  carrier 3 active without ready work for one interval, then saturated, and the spare slots of the next 64 intervals are within 5% of the weights
+weights 255:1:255:1 changed to 1:255:1:255       8 saturated intervals, then the weights swap at an interval boundary, and the spare slots of the next 64 intervals are within 5% of the new weights
+weight 0 with spare slots, then 1:255:255:255    carrier 0 of weight 0 saturated while the others have work in lanes 0 and 1 for 8 intervals, its deficit stays 0, then all saturated with weights 1:255:255:255, and the next 64 intervals are within 5%
+weights 255:1:2:4, carrier 0 in two lanes        carrier 0 with work in lanes 0 and 1 for 8 intervals, then saturated, and the spare slots of the next 64 intervals are within 5% of the weights
+weights 1:255:1:1, carrier 1 credited 1 in 8     carrier 1 credited in one cycle of 8 for 8 intervals, then always, and the spare slots of the next 64 intervals are within 5% of the weights
 ===============================================  ==========================================================================
 
 Synthesis
