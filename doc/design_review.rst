@@ -150,13 +150,13 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - 28
      - The second release port of a lane was shared by the carriers in rotation. A judged result waits in its lane's release register until the port is free, so the releases of other carriers delayed a carrier's judging, release and next issue by up to three cycles, depending on their traffic.
      - medium
-     - Port 1 of lane l belongs to carrier (t + l) mod CARRIERS in cycle t, a fixed rotation that no carrier's state changes, so a carrier's judging waits only on its own release register. A port per carrier and lane at kb_sched would remove the wait for the turn.
-     - make test-supd (judged releases of one carrier leave at the same offsets from their issue beside idle carriers and beside three carriers streaming corrections), kb_supd_chk and kb_supd_top_chk assertions that a judged result waits only for its own release register and that the turns follow the rotation
+     - Every carrier has its own judged release port (port 1) in every lane of kb_sched. A judged result leaves on it in the cycle after its judgment, so judging never waits for a release and no state of another carrier reaches a carrier's judging, release or next issue. This replaced a fixed rotation of a shared port 1, which still made a release wait up to three cycles for its carrier's turn.
+     - make test-supd (judged releases of one carrier leave at the same offsets from their issue beside idle carriers and beside three carriers streaming corrections, and in the guard carry cases at full size every release leaves in the cycle after its judgment), kb_supd_chk assertions a_release_next_cycle, a_release_fields and a_release_one_per_lane, and the assertion that the flip budget, the one resource the carriers share, holds a head for at most two cycles, kb_supd_top_chk (one release per decode over port 0 and the judged ports of every carrier)
    * - 29
      - Carrier A has ready work in every lane while B, C and D have none in lane 15. A takes lane 15 in every cycle, its result RAM fills with one-result entries of lane 15, and each needs a release turn that comes once in 4 cycles. Judging is serial, so A judges about 1.66 results per cycle with 70% single-flip corrections, its credits run out, and it gets 2,237 to 2,467 slots per interval with its flips inside its share. Sparse entries in every cycle give the same 1.66 judged per cycle against the 3 the architecture requires.
      - high
-     - Not yet fixed. A judged release port per carrier and lane at kb_sched (CARRIERS x LANES ports), so a release leaves in the cycle after its judgment.
-     - Not yet written: the lane-15 case above at the top with the floor rule, and a kb_supd case of sparse entries in every cycle that expects at least 3 judged results per cycle. make test-top-three-flip-victim fails with credit_ok low in the intervals below the floor.
+     - The judged release port per carrier and lane of row 28, so a release leaves in the cycle after its judgment and no longer holds back judging, and six credits per lane bank and flip bank (row 45), so one lane takes a corrected result of a carrier in every cycle.
+     - make test-supd-one-lane (one corrected result per cycle in lane 15, each released at the same offset from its issue with credit_ok high), the case of sparse entries in make test-supd (three corrected results per return cycle, judged at 3 per cycle at 64 rows and at full size). Not yet written: the lane-15 case at the top with the floor rule.
    * - 30
      - Carrier 0 has light work (about 1,000 slots per interval) beside three saturated carriers of equal weight. It takes every refill but spends none, because all its grants are floor grants, and its deficit reaches 32,767 after about 20 intervals. When it becomes saturated it takes all 5,400 spare slots of the next six intervals, and over 64 intervals it gets +28.7% of its share and the others -9.6%.
      - high
@@ -175,8 +175,8 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - 33
      - The client stalls and the 64-word buffer fills, then a loss of lock flushes the carrier. The zero word with tlast and tuser that closes the cut block finds the buffer full, so the block is never closed, and after relock the first delivered block follows its kept words as one packet.
      - medium
-     - Not yet fixed. Keep a close-pending flag that sends the closing word as soon as a place frees, ahead of any later word.
-     - Not yet written: a top-level flush during a client stall with the buffer full.
+     - kb_out already held the closing word in a close-pending flag until a place freed, ahead of every later word. Working the case through the RTL found two holes of the same kind, because the flag followed the offered block: a last word still in the hold stage at the flush was discarded and no closing word followed, and a block whose last word was dropped left the packet open into the next lock. The close is now owed to the open client packet (the last admitted word has no tlast), and the specification states when the closing word enters a full buffer and which later words are dropped.
+     - make test-rx (cases flush_full, with the client stalled through the relock into the first delivered block, and flush_edges, with a flush in every cycle around the last word of a block and after a dropped last word); make test-top-flush-full; the kb_out_chk assertions that the first word admitted after such a flush is the closing word and that a closing word is admitted only when owed and never dropped.
    * - 34
      - A 300-cycle stall drops about 300 words of a block, whose last word still reaches the buffer at its fixed time, so BLOCKS counts the block while the client has taken about 588 of its words, against the bound of 888 that the specification gave.
      - low
@@ -232,3 +232,8 @@ The architecture was reviewed before design work by reviewers who had no part in
      - low
      - The RTL already registers CARRIERS M W_c and (CARRIERS - 1) M W_c beside M W_c when it is formed (cap_reg and cap_margin_reg of kb_sched_arb), so no adder sits before the comparisons. doc/sched.rst now says so.
      - kb_sched_arb_chk assertion a_deficit_next. The full-size timing of kb_sched has not been measured (doc/known_issues.rst).
+   * - 45
+     - Carrier A returns one corrected result per cycle, all in lane 15. The own delta of each result holds one of the 4 credits of the lane-15 bank from its judgment until kb_supd sees the credit again, five cycles in all (judgment, apply stage, write queue of kb_supd, queue of kb_wmem, credit register). The bank therefore takes at most 0.8 writes per cycle, the fifth result of every five waits a cycle, A fills its result RAM and loses credit_ok. The toggles of the rows of one lane meet in one flip bank per block slot and have the same limit.
+     - high
+     - SD_CREDITS and FT_CREDITS are 6, so a lane bank and a flip bank take one kb_supd write in every cycle, with one credit to spare for a cycle that kb_syn, a retirement read or an arrival clear takes. The queues of kb_wmem hold six entries, L_FT becomes 13 cycles, within the 19 of the guard, and kb_wmem_chk checks both. The two extra entries of every queue add about 2,600 flops per carrier at full size (two delta entries of 44 bits in each of 16 lane bank queues and two toggle entries of 20 bits in each of 24 flip bank queues, with their valid, live and pointer bits), and the issue read of a lane bank compares six queued addresses instead of four. Neither the area nor the timing of this change has been measured.
+     - make test-supd-one-lane (eight results of lane 15 in eight cycles, all released 16 cycles after their issue), kb_wmem_chk configuration checks of L_FT and the credits, kb_supd_chk bank room assertions. The case of sparse entries in make test-supd (three results per cycle, judged at 3 per cycle) does not cover this finding: its writes load no bank above 0.75 per cycle, and it also gave 3.00 per cycle with 4 credits in a probe on a copy of the design.

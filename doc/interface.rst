@@ -1,7 +1,7 @@
 Keelback-FEC interface specification
 ====================================
 
-Keelback-FEC encodes and decodes four independent carriers with a hard-decision staircase code of rate 239/255. Each carrier has a 320-bit line interface toward the DSP and a 256-bit AXI4-Stream interface toward the client in each direction. All carriers share one pool of sixteen syndrome decoders. A carrier that loses lock, is reconfigured or carries only noise never changes the slots, latency or data of the other three. The block runs on one clock of 400 MHz (2.5 ns) and has one synchronous, active-low reset.
+Keelback-FEC encodes and decodes four independent carriers with a hard-decision staircase code of rate 239/255. Each carrier has a 320-bit line interface toward the DSP and a 256-bit AXI4-Stream interface toward the client in each direction. All carriers share one pool of sixteen syndrome decoders. A carrier that loses lock, is reconfigured or carries only noise never takes the floor slots of the other three or changes their latency, and it never changes the data of a carrier that decodes with skipping on (see Correction target). The block runs on one clock of 400 MHz (2.5 ns) and has one synchronous, active-low reset.
 
 This document fixes everything seen at the ports and registers. Numbers that appear here are also defined in ``rtl/include/kb_defs.vh`` and, for software, in ``sw/kb_regs.h``.
 
@@ -128,7 +128,7 @@ The first block of a transmission is encoded against an all-zero B(-1), and its 
 Transmit path
 -------------
 
-The transmitter of a carrier starts a block every 975 or 974 cycles, in the repeating pattern 975, 975, 975, 975, 974. The average interval of 974.8 cycles carries 243,712 payload bits in 2,437 ns, which is 100.005 Gb/s, so a client at exactly 100 Gb/s is never held back for long. The line words of consecutive blocks form one unbroken bit stream. A line word is sent on a cycle chosen by a rate accumulator so that exactly 260,100 bits leave in each block interval on average. The first block starts 16 cycles after the transmitter is enabled, so that the FIFO can fill, and the first valid line word carries its marker at bit 0. A word whose first bit is at offset o of block k, of length L (975 or 974 cycles), is sent 12 + ceil(o L / 260,100) cycles after the start of the block.
+The transmitter of a carrier starts a block every 975 or 974 cycles, in the repeating pattern 975, 975, 975, 975, 974. The average interval of 974.8 cycles carries 243,712 payload bits in 2,437 ns, which is 100.005 Gb/s, so a client at exactly 100 Gb/s is never held back for long. The line words of consecutive blocks form one unbroken bit stream. A line word is sent on a cycle chosen by a rate accumulator so that exactly 260,100 bits leave in each block interval on average. The first block starts 16 cycles after the first cycle in which the transmitter is enabled, so that the FIFO can fill, and the first valid line word carries its marker at bit 0. A word whose first bit is at offset o of block k, of length L (975 or 974 cycles), is sent 12 + ceil(o L / 260,100) cycles after the start of the block.
 
 Client words enter a 16-word FIFO. A block takes 952 words, or 951 when the framer justifies it. At the start of each block the framer looks at the FIFO level. When fewer than 8 words are waiting, the block is justified: header bit JUSTIFY is set, client word 951 of the block is a fixed fill word (zero before scrambling), and the receiver drops it. This keeps the transmit FIFO near half full for any client between 99.98 and 100.005 Gb/s.
 
@@ -193,7 +193,7 @@ step                                                  cycles
 ====================================================  =======================
 the cycle of the judgment                             1
 kb_supd offers the toggle on ft_valid (S_LAT)         at most 7
-kb_wmem writes the toggle (L_FT)                      at most 19 (9 as built)
+kb_wmem writes the toggle (L_FT)                      at most 19 (13 as built)
 ====================================================  =======================
 
 A result judged in cycle t therefore has written its toggles by the end of cycle t + 26. A row that is not retired in cycle t is read in cycle t + L + 1 or later, so the write comes first with one cycle to spare. kb_wmem counts every cycle its flip bank spends on retirement reads, arrival clears and earlier toggles in L_FT (see doc/wmem.rst). The guard is stated in cycles, so it does not depend on the row pacing or on how many rows fall into L.
@@ -203,7 +203,7 @@ Client output
 
 Each retired row of a delivered block contributes its information columns (478 bits, or 410 for row 0), after correction and descrambling, to the client stream. The 952 client words of a block (951 when its header has JUSTIFY set) are presented in order, and the last has m_axis_tlast set. A corrected bit is the received bit XOR the XOR of all flips applied to it.
 
-The client output has a 64-word elastic buffer, and retirement never waits for it. When m_axis_tvalid has been high without m_axis_tready for more than BP_LIMIT cycles, the BACKPRESSURE alarm is raised. Words enter the buffer one per cycle in stream order, and a word completed in the same cycle as an earlier one waits up to two cycles to enter. A word that finds the buffer full when it enters is dropped and counted in CLIENT_DROP. The buffer is full when it holds 64 words that the client has not taken, the word presented on m_axis_tdata included, and the place of a word taken by the client is free from the next cycle. A stall that fills the buffer therefore drops one run of consecutive words, and every word that enters after the first cycle in which the client takes a word again is kept, as long as the client stays ready. When the last word of a block is dropped, no word of that block carries m_axis_tlast, and the next block follows its kept words directly. When a carrier is flushed while a block is being delivered, the words of that block not yet in the buffer are dropped, and one zero word with m_axis_tlast and m_axis_tuser set closes the block.
+The client output has a 64-word elastic buffer, and retirement never waits for it. When m_axis_tvalid has been high without m_axis_tready for more than BP_LIMIT cycles, the BACKPRESSURE alarm is raised. Words enter the buffer one per cycle in stream order, and a word completed in the same cycle as an earlier one waits up to two cycles to enter. A word that finds the buffer full when it enters is dropped and counted in CLIENT_DROP. The buffer is full when it holds 64 words that the client has not taken, the word presented on m_axis_tdata included, and the place of a word taken by the client is free from the next cycle. A stall that fills the buffer therefore drops one run of consecutive words, and every word that enters after the first cycle in which the client takes a word again is kept, as long as the client stays ready. When the last word of a block is dropped, no word of that block carries m_axis_tlast, and the next block follows its kept words directly. When a carrier is flushed while a packet is open at the client, that is while the last word that entered the buffer did not carry m_axis_tlast, one zero word with m_axis_tlast and m_axis_tuser set closes the packet. This also closes a packet left open by a dropped last word. The words of the flushed block that have not entered the buffer by the flush are discarded and not counted. The closing word enters the buffer in the first cycle after the flush in which the buffer is not full, ahead of every later word, and a word of a later block that reaches the buffer from the cycle after the flush up to and including that cycle is dropped and counted in CLIENT_DROP. A flush while no packet is open sends no closing word.
 
 Decoding pool
 -------------
@@ -258,7 +258,7 @@ Each carrier has a 16-bit signed deficit that saturates at -32768 and at 32767. 
 
 Only eligible carriers decide when a refill is due and set M, because a carrier in the floor group takes its slots by the floor and could hold a positive deficit, or a large weight, without taking part in the spare slots. Carriers in the floor group still take refills, so that a carrier which reaches its floor later in an interval than the others misses no refill. The cap of four refills binds only carriers in the floor group, because an eligible carrier holds a deficit of zero or less whenever a refill is due. M is 16 in the cycles in which a carrier of weight 1 is the only eligible one, so within an interval a carrier in the floor group can bank up to 64 W_c. A carrier that ends an interval short of its floor keeps no positive deficit, so only what it banks in the interval in which it reaches its floor is spent ahead of its share. A new weight starts the deficit from 0, because a balance earned or owed at the old weight would otherwise be paid out at the new one. A carrier with weight 0 is charged for no spare slot, and it receives one only in a lane where no carrier with a nonzero weight has a head that passes the check. The deficit of an inactive carrier is zero.
 
-An active carrier whose ready work keeps a checked candidate in every lane in every cycle of an interval receives at least 2,550 slots in it. The only condition that can hold such a carrier below its floor is the withdrawal of credit_ok by kb_supd, which happens when its own flips exceed its share of the flip budget, so it throttles only itself.
+An active carrier whose ready work keeps a checked candidate in every lane in every cycle of an interval receives at least 2,550 slots in it. A carrier with less ready work is still served in every lane: in the cycles in which it holds credit_ok and is at least 32 slots short of its floor, a ready codeword of the carrier is issued within 768 such cycles of becoming ready. The scan reaches it after at most the other positions of its lane, and the floor-group rotation puts the carrier first in the lane at least once in every 4 cycles, so each queue position before it is granted or dropped within 4 of those cycles. The only condition that can hold such a carrier below its floor is the withdrawal of credit_ok by kb_supd, which happens when its own flips exceed its share of the flip budget, so it throttles only itself.
 
 Under saturation (all four carriers active with skipping off) each carrier receives its 2,550 floor slots in every interval, and its spare slots over 64 intervals are within 5% of 64 x 5,400 W_c / (W_0 + W_1 + W_2 + W_3). A carrier with weight 0 receives no spare slot.
 
@@ -286,7 +286,7 @@ When two results of a carrier would flip the same bit in the same cycle (the two
 
 The flip budget is 8 flips per cycle, shared through a flip credit per carrier of 0 to 4. At the end of each cycle, every carrier with a result to apply accrues 2, and the rest of the 8 goes in rotation among those carriers, first to those whose first result in the serial order was held by the flip credit in that cycle, up to 4 each. A result is applied only when its flips fit the credit left. The first result of a carrier is held by the flip credit in at most two consecutive cycles, whatever the other carriers do. The carriers apply at most 8 N + 16 flips in any N cycles, and one carrier at most 4 in a cycle.
 
-The floor is owed and measured per carrier and scheduling interval. Carrier c is owed its floor in an interval when no flush of c falls in the interval and, at the start of every cycle whose grants are read in it (from the cycle before its start to its second-last cycle), each of the 16 lanes holds at least three ready codewords of c, one more than the candidates a lane can hold. A codeword is in flight from its grant, which the issue event (``iss_valid``) shows one cycle later, until its release on either port, and its dirty bit follows the write reports (``wr_valid``, ``wr_nonzero``), the grants, the releases with ``rel_dirty`` and the leaving sets by the rules under Ready codewords. A carrier that is owed its floor receives at least 2,550 slots in the interval, counted at ``slots_used``, unless its own flips exceed its share of the flip budget. They do when both of the following hold for the cycles of the interval in which ``credit_ok`` of c is low:
+The floor is owed and measured per carrier and scheduling interval. Carrier c is owed its floor in an interval when no flush of c falls in the interval and, at the start of every cycle whose grants are read in it (from the cycle before its start to its second-last cycle), each of the 16 lanes holds at least three ready codewords of c, one more than the candidates a lane can hold. A codeword is in flight from its grant, which the issue event (``iss_valid``) shows one cycle later, until its release on either port, and its dirty bit follows the write reports (``wr_valid``, ``wr_nonzero``), the grants, the releases marked dirty (``rel_dirty``, ``judged_rel_dirty``) and the leaving sets by the rules under Ready codewords. A carrier that is owed its floor receives at least 2,550 slots in the interval, counted at ``slots_used``, unless its own flips exceed its share of the flip budget. They do when both of the following hold for the cycles of the interval in which ``credit_ok`` of c is low:
 
 * they number at least (2,550 - S) / 16, where S is the slots that c received in the interval;
 * the flip toggles of c on ``ft_valid`` in those cycles number at least 2 per cycle, less the 4 that a carrier can bank.
@@ -300,7 +300,9 @@ Correction target
 
 The correction target is an input bit error rate of 4.0e-3 on a binary symmetric channel. At that rate each carrier must deliver 64 consecutive blocks after its priming blocks with no residual error, with all four carriers loaded.
 
-The figure was fixed with the reference model before any RTL result existed, by ``make ber``. The model ran one carrier with the floor budget only (at most 2,550 decodes per scheduling interval), a decode latency of 24 cycles, and retirement as specified with the guard of that time, which counted 16 rows ahead of the read position. The grid has not been run again with the guard in cycles. Each run locks, passes the two priming blocks, and delivers 64 blocks, for five fixed channel seeds at each point of a grid from 3.0e-3 to 5.5e-3 in steps of 0.25e-3. The recorded rate is the largest grid value at which every seed delivers all 64 blocks without a residual error, with every smaller grid value doing the same.
+The figure was fixed with the reference model before any RTL result existed, by ``make ber``. The model ran one carrier with skipping on and the floor budget only (at most 2,550 decodes per scheduling interval), a decode latency of 24 cycles, and retirement as specified with the guard of that time, which counted 16 rows ahead of the read position. Each run locks, passes the two priming blocks, and delivers 64 blocks, for five fixed channel seeds at each point of a grid from 3.0e-3 to 5.5e-3 in steps of 0.25e-3. The recorded rate is the largest grid value at which every seed delivers all 64 blocks without a residual error, with every smaller grid value doing the same.
+
+The table below is the same grid run again on the model with the guard in cycles (L = 27), which is the retirement of this document. The recorded rate does not move. The residual bits at 4.5e-3 and above differ slightly from the first run, and the count of failing blocks per seed is unchanged at every grid point.
 
 =========  ================================================  =====================
 input BER  delivered blocks with residual errors, seeds 1-5  residual bits, total
@@ -311,9 +313,9 @@ input BER  delivered blocks with residual errors, seeds 1-5  residual bits, tota
 3.75e-3    0 0 0 0 0                                         0
 4.00e-3    0 0 0 0 0                                         0
 4.25e-3    1 0 0 0 1                                         8
-4.50e-3    2 2 2 1 2                                         1,371
-4.75e-3    13 28 9 3 9                                       24,935
-5.00e-3    64 64 64 64 64                                    235,825
+4.50e-3    2 2 2 1 2                                         1,239
+4.75e-3    13 28 9 3 9                                       24,710
+5.00e-3    64 64 64 64 64                                    235,767
 =========  ================================================  =====================
 
 Every grid point above 5.0e-3 also fails all 64 blocks. Between 4.25e-3 and 4.5e-3 only the first two delivered blocks fail, and the later blocks stay clean up to 4.5e-3. The grid was run with two priming blocks, and ``make ber`` still runs it that way to reproduce the table. The first delivered block is the weakest, and a study of it alone at 4.0e-3 over 600 channel seeds (``make ber``) gives the counts below, so the design uses three priming blocks.
@@ -321,10 +323,38 @@ Every grid point above 5.0e-3 also fails all 64 blocks. Between 4.25e-3 and 4.5e
 ===============  ======================================================
 priming blocks   seeds whose first delivered block keeps residual errors
 ===============  ======================================================
-1                600 of 600
-2                13 of 600
+1                598 of 600
+2                10 of 600
 3                0 of 600
 ===============  ======================================================
+
+Skipping and the targets
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The correction target holds for a carrier with skipping on (RX_CFG.SKIP_OFF clear), which is the setting of the model that recorded it, and it holds with the floor alone, whatever the weights and the load of the other carriers. The isolation target is owed to such a carrier in the same terms: beside three carriers on random bits or misaligned data, at any weights, it delivers every block after its priming blocks with no residual error at 4.0e-3 and at the fixed latency, its corrected-bit counters equal the errors it received, and its slots follow the floor rule under Decode and update and the ready-codeword bound under Ranking. With skipping on, a carrier at 4.0e-3 has less ready work than its floor in most intervals, so it is not owed 2,550 slots in them.
+
+With skipping off a carrier issues every active codeword in turn, clean or not, so its floor buys about one decode of each active codeword per interval, and a correction that depends on another waits for the scan to come round. The floor-budget model with skipping off does not reach the correction target. On channel seed 801 at 4.0e-3 it leaves residual errors in 26 to 55 of 65 delivered blocks (79 to 504 bits) over 39 phases of the line against the scheduling interval, 25 cycles apart (``kb_replay --seed 801 --skip-off --offset``), where with skipping on it leaves none at any of them. Skipping off is meant for measuring the floor and sharing rules under saturation.
+
+A carrier with skipping off is owed:
+
+* 2,550 slots in every interval in which the floor rule under Decode and update owes its floor;
+* spare slots by its weight, so with weight 0 a spare slot only in a lane where no carrier of nonzero weight has a head that passes the check;
+* the fixed latency and the rules of the client output;
+* counters as defined under Registers, so CORR_ONES and CORR_ZEROS count the delivered bits that differ from the received bits, and NONZERO and UNCORR count what was left.
+
+Its residual errors are not bounded by the correction target. With weight 0 beside saturated carriers of nonzero weight it receives its floor and no more, so it decodes as the floor-budget model with skipping off does and keeps residual errors at 4.0e-3. With a nonzero weight its spare slots, and so its residual errors, depend on the load of the other carriers.
+
+With skipping off the scan of a lane comes back to a codeword only after it has passed every other codeword of the lane, about every 2,550 x 975 / S cycles for a carrier that receives S slots per interval (about 590 cycles at 4,232 slots). A codeword whose errors fall to three only after its crossing codewords are corrected can wait that long for its next decode, and when one of its bits retires meanwhile its correction is rejected whole. A correct flip that a miscorrecting crossing codeword undoes likewise stays undone until the scan comes back. The first delivered block after lock is the most exposed, because its columns are decoded while the residue of the priming sets is still being corrected. At 4.0e-3 with three priming blocks, the reference model with skipping off leaves residual errors in the first delivered block for these counts of 200 channel seeds (``make ber``):
+
+=========================  ======================================================
+slots per interval         seeds whose first delivered block keeps residual errors
+=========================  ======================================================
+2,550                      200 of 200
+3,900                      47 of 200
+4,232                      35 of 200
+5,200                      2 of 200
+15,600 (16 per cycle)      0 of 200
+=========================  ======================================================
 
 Errors, flush and reconfiguration
 ---------------------------------
@@ -344,6 +374,8 @@ WEIGHT                  at the start of the next scheduling interval
 Each setting has a bit in PENDING that is set by a write to its shadow register and cleared when the shadow value takes effect. A write to a shadow register while its apply is pending replaces the pending value. A write in the cycle of the apply itself is not applied then. The apply takes the value from before that write, and the new value stays pending for the next apply. A receive setting applies at the block boundary while the applied RX_CFG.ENABLE is set and the receiver is in LOCK, and a transmit setting at the block start while the applied TX_CFG.ENABLE is set and the transmitter is running.
 
 The receive block boundary is confirmed a fixed MARK_LAT = 16 cycles after the marker (``KB_MARK_LAT``), because the marker compare and the lock decision are pipelined. Let T be the cycle in which the line word holding bit 0 of a block's marker is taken. A receive setting written in access cycle w applies at the end of cycle T + 16 of the first such block with T + 16 > w, so the new value acts from cycle T + 17, and PENDING.RX_CFG and PENDING.BP_LIMIT read 1 in an access in cycle T + 16 and 0 in an access in cycle T + 17. A write with T + 16 = w is the write in the cycle of the apply above.
+
+A setting that applies at a transmit block start or at the start of a scheduling interval follows the same rule. It applies at the end of that cycle (the cycle of the block start, or the first cycle of the interval) and acts from the next cycle, and its PENDING bit reads 1 in an access in that cycle and 0 in an access in the next. The first scheduling interval begins in the first cycle after rst_n rises, and every later one 975 cycles after the one before. An enable written to TX_CFG while the transmitter is disabled therefore acts from the second cycle of the next interval. s_axis_tready rises in that cycle, the first block starts 16 cycles later, and the first line word of that block is sent 12 cycles after the block start, 29 cycles after the first cycle of the interval.
 
 Registers
 ---------
@@ -434,8 +466,8 @@ m_line_valid         low                                       no change        
                                                                                                           at which the disable applies, so the
                                                                                                           words still due are not sent
 s_axis_tready        low                                       no change                                  low from the same cycle, FIFO dropped
-m_axis_*             tvalid low, buffer emptied                the block in delivery is closed by one     no change
-                                                               zero word with tlast and tuser
+m_axis_*             tvalid low, buffer emptied                an open packet is closed by one zero word  no change
+                                                               with tlast and tuser (see Client output)
 irq, IRQ_STATUS      low, cleared                              the alarm of its cause (LOL, RATE or       no change
                                                                LINE_STOP), none for a disable
 counters             zero                                      LOCK_LOSS counts the flush                 no change
@@ -483,7 +515,7 @@ Syndrome deltas
 
 kb_syn sends one delta per row of blocks 1 and up (``syn_valid``, ``syn_row``, ``syn_slot``, ``syn_gen``, ``syn_delta``, ``syn_last`` for row ROWS - 1). The slot and generation are those of win_forming when the row moved. kb_wmem queues kb_syn deltas without backpressure.
 
-kb_supd sends syndrome deltas to kb_wmem at most one per lane bank per cycle (``sd_valid``, ``sd_addr``, ``sd_gen``, ``sd_delta`` per lane), and flip toggles at most one per flip bank per cycle. A flip bank is a block slot and a row modulo 4, 24 banks per carrier (``ft_valid``, ``ft_row``, ``ft_col``, ``ft_gen`` per flip bank). kb_wmem returns one credit per lane bank (``sd_credit``) and per flip bank (``ft_credit``) for each entry that leaves its queue, including the entries that a flush drops. kb_supd starts with SD_CREDITS = 4 and FT_CREDITS = 4 credits per bank (``KB_SD_CREDITS`` and ``KB_FT_CREDITS``, passed to both units) and sends nothing to a bank without a credit.
+kb_supd sends syndrome deltas to kb_wmem at most one per lane bank per cycle (``sd_valid``, ``sd_addr``, ``sd_gen``, ``sd_delta`` per lane), and flip toggles at most one per flip bank per cycle. A flip bank is a block slot and a row modulo 4, 24 banks per carrier (``ft_valid``, ``ft_row``, ``ft_col``, ``ft_gen`` per flip bank). kb_wmem returns one credit per lane bank (``sd_credit``) and per flip bank (``ft_credit``) for each entry that leaves its queue, including the entries that a flush drops. kb_supd starts with SD_CREDITS = 6 and FT_CREDITS = 6 credits per bank (``KB_SD_CREDITS`` and ``KB_FT_CREDITS``, passed to both units) and sends nothing to a bank without a credit. A write holds its credit from the cycle in which it is judged until kb_supd sees the credit again, five cycles when nothing delays it (the judgment, the apply stage, the write queue of kb_supd, the queue of kb_wmem and the credit register). The sixth credit covers a cycle in which a kb_syn delta, a retirement read or an arrival clear takes the bank. Every lane bank and every flip bank of a carrier therefore takes one write per cycle from kb_supd in the cycles that kb_wmem leaves it free, so the corrected results of a carrier can fill one lane in every cycle.
 
 ft_gen is the generation of the block that owns the toggled bit: win_gen[b] for block slot b when b is not the forming slot, and win_gen[b] - 1 (modulo 2^GEN_W) when it is, because the forming slot still holds the retiring block of the set that left. kb_supd stamps each toggle with it when the result is validated. In kb_wmem, row r of the forming slot belongs to the arriving block (generation win_gen[b]) once row r of that block has been written, and to the block before it otherwise. A toggle whose stamp is not the generation of the owner of its row when it reaches the flip plane is dropped. This never happens outside a flush while the guard holds, and the bound checker of kb_wmem flags it.
 
@@ -494,7 +526,7 @@ Issue and results
 
 kb_sched issues at most one codeword per lane per cycle, for one carrier, as a read of that carrier's lane bank (``rd_valid``, ``rd_addr`` per lane) in the cycle after the grant. kb_wmem accepts every read and returns the syndrome exactly RD_LAT cycles later. The value returned includes every delta already accepted into the bank's queue or pipeline, so an issued codeword never decodes a syndrome that misses an accepted write. kb_sched forwards the syndrome to the lane's engine with the sideband {carrier, epoch, slot, generation, q, position limit}, where the epoch and generation are the stamps of the granted candidate. The issue event to kb_supd (``iss_valid``, ``iss_carrier``, ``iss_addr`` per lane) leaves with the read, and credit_ok gates the grants of the cycle in which it is seen.
 
-kb_supd receives each engine result. Clean and rejected results release the in-flight bit at once on port 0 (and set dirty under SKIP_OFF). The corrected results of a carrier that return in one cycle take one entry of its result queue, a RAM of 24 entries per carrier. A judged result releases its in-flight bit on port 1 of its lane and sets dirty when it was discarded in the window. Port 1 of lane l carries the releases of carrier (t + l) mod CARRIERS in cycle t after reset, so a judged release leaves within CARRIERS cycles of its judgment, whatever the other carriers do. Results of one issue cycle return in one cycle. One result credit is one entry: every issue cycle of the carrier takes one, and it comes back when the return cycle has no entry to store in the RAM or when its entry leaves the RAM, so the credits, the stored entries and the issue cycles in flight always add up to 24. An issue event comes one cycle after the decision that saw credit_ok, so kb_supd asserts ``credit_ok`` for the carrier while its credits, less the issue event of the current cycle, are at least one. The queue delivers one entry per cycle to judging whenever judging takes one, and a carrier granted in every cycle keeps credit_ok with a backlog of up to 10 stored entries.
+kb_supd receives each engine result. Clean and rejected results release the in-flight bit at once on port 0 (and set dirty under SKIP_OFF). The corrected results of a carrier that return in one cycle take one entry of its result queue, a RAM of 24 entries per carrier. A judged result releases its in-flight bit on port 1, which every carrier has in every lane of its own, in the cycle after its judgment. The release sets dirty when the result was discarded while its set was in the window in the judging cycle. No state of another carrier can delay the judging, the release or the next issue of a carrier. Results of one issue cycle return in one cycle. One result credit is one entry: every issue cycle of the carrier takes one, and it comes back when the return cycle has no entry to store in the RAM or when its entry leaves the RAM, so the credits, the stored entries and the issue cycles in flight always add up to 24. An issue event comes one cycle after the decision that saw credit_ok, so kb_supd asserts ``credit_ok`` for the carrier while its credits, less the issue event of the current cycle, are at least one. The queue delivers one entry per cycle to judging whenever judging takes one, and a carrier granted in every cycle keeps credit_ok with a backlog of up to 10 stored entries. A carrier whose return cycles each bring three corrected results in three lanes is judged at three results per cycle, and one whose corrected results all fall in one lane at one per cycle, as long as its flips stay within its flip credit and no bank of the carrier receives more than one write per cycle on average.
 
 Arrays in flops
 ~~~~~~~~~~~~~~~

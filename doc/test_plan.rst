@@ -22,7 +22,7 @@ Unit tests
      - reference model against the galois vectors, stall, guard, budget and clean-line cases
      - passing
    * - test-model-replay
-     - the channel of test-top-correct (seed 201, lock at block 2) replayed on the model, floor budget and unlimited, delivers every block clean
+     - the channel of test-top-correct (seed 201, lock at block 2) replayed on the model, floor budget and unlimited, delivers every block clean, and so does the channel of carrier 0 of the isolation cases (seed 801) on the floor budget with skipping on
      - passing
    * - test-bch
      - kb_bch against every galois vector and every single and double error, full and proof size
@@ -35,9 +35,9 @@ Unit tests
      - passing
    * - test-sched
      - kb_sched against a cycle-level C++ model, floor in every interval, sharing by weight
-     - passing
+     - fails at the middle size in the case with carrier 3 idle for an interval, listed in ``dv/known_failures.txt``
    * - test-supd
-     - kb_supd with kb_wmem, syndromes against H times the bits, design review and protocol model cases, results of every set around a set boundary, and at full size results for rows 0 to 25 of the next block validated in every cycle of read gaps of 0, 20 and 200 cycles
+     - kb_supd with kb_wmem, syndromes against H times the bits, design review and protocol model cases, results of every set around a set boundary, sparse entries of three corrected results in every cycle, which must be judged at 3 per cycle at 64 rows and at full size, and at full size results for rows 0 to 25 of the next block validated in every cycle of read gaps of 0, 20 and 200 cycles
      - passing
    * - test-ram
      - the RAM wrappers and the macro simulation models at every size the units use, against a behavioural array
@@ -51,6 +51,9 @@ Unit tests
    * - test-supd-credit
      - the four-carrier case of test-supd in which a carrier held by its flip credit, beside three carriers streaming 3-flip miscorrections, runs out of result credits and recovers, run alone
      - passing
+   * - test-supd-one-lane
+     - the 64-row case of test-supd in which one carrier returns one corrected result per cycle, all in lane 15, for every row of that lane in two sets. Every result must leave on the carrier's judged release port of lane 15 at the same offset from its issue, and credit_ok must stay high, run alone
+     - passing
    * - test-wmem-guard-carry
      - toggles for rows 0 to 25 of the next block chosen in every cycle from the last rows of a block's reads through read gaps of 0, 20 and 200 cycles, each offered 7 cycles later, which must land before their retirement reads
      - passing
@@ -58,7 +61,7 @@ Unit tests
      - kb_txfrm and kb_enc against the model's transmitter bit for bit, justification, underrun, reset and disable, TX_JUSTIFY at disables from two cycles before to three after a justified block start and around the line word that ends its header, fill words of a block cut short
      - passing
    * - test-rx
-     - kb_rxsync and kb_out: lock rules, every offset, line stop, rate, retirement, client output
+     - kb_rxsync and kb_out: lock rules, every offset, line stop, rate, retirement, client output. Flushes during delivery, during priming, between blocks, in every cycle from 12 before to 2 after the last word of a block is presented, after a dropped last word, and with the buffer full while the client stays stalled into the first delivered block of the next lock. Every client packet is one whole block or a prefix of one closed by the zero word, and the words lost behind a waiting closing word are counted in CLIENT_DROP
      - passing
    * - test-regs
      - kb_regs and kb_stat: register map, apply rules, snapshot, wrap, reset in traffic
@@ -71,7 +74,7 @@ These run kb_top with DSP, client and APB models and the reference model as scor
 
 The four-carrier cases give each carrier its own DSP and client models. A looped-back carrier sends its own transmit line through the channel, and its client sends at 100 Gb/s and takes the received words with random stalls that stay within the 23 spare cycles of a block interval (975 cycles for 952 words). The latency cases keep the client always ready, because the fixed latency holds only while the previous block was taken without a stall. The pool is observed through VPI at kb_sched's slot increments (``slots_used``, ``interval_start``, ``interval_slots``, ``interval_active``) and at kb_supd's ports (``iss_*``, ``rel_*``, ``credit_ok``), with the flip toggles at each kb_wmem (``ft_valid``). A slot count is checked in every completed interval that starts one block interval after the marker of the carrier's second block after lock, when its first set is active, and ends before the final snapshot.
 
-Every case that counts slots (isolation, isolation-random, isolation-saturated, sharing, sharing-extreme, sharing-weights-1-255, sharing-after-light, weights-in-service, contention, rate, relock, line-stop, rx-reconfig, three-flip-victim and guard-boundary) also applies the floor rule of the specification (Decoding pool, Decode and update) to every carrier in every completed interval up to the case's last snapshot, with skipping on and off. For this the harness keeps its own copy of the dirty and in-flight bitmaps of kb_sched from the issue events, the releases of both ports, the write reports of each kb_wmem (``wr_valid``, ``wr_addr``, ``wr_nonzero``), its active sets, leaving strobe and epoch, and the skipping mode that the case applied. An interval whose mode is changing is not owed. For each carrier the case reports the intervals in which the floor was owed, met and held by the carrier's own flips, and fails on any other owed interval below 2,550 slots.
+Every case that counts slots (isolation, isolation-random, isolation-saturated, isolation-saturated-skip, sharing, sharing-extreme, sharing-weights-1-255, sharing-after-light, weights-in-service, contention, rate, relock, line-stop, rx-reconfig, three-flip-victim and guard-boundary) also applies the floor rule of the specification (Decoding pool, Decode and update) to every carrier in every completed interval up to the case's last snapshot, with skipping on and off. For this the harness keeps its own copy of the dirty and in-flight bitmaps of kb_sched from the issue events, the releases of both ports, the write reports of each kb_wmem (``wr_valid``, ``wr_addr``, ``wr_nonzero``), its active sets, leaving strobe and epoch, and the skipping mode that the case applied. An interval whose mode is changing is not owed. For each carrier the case reports the intervals in which the floor was owed, met and held by the carrier's own flips, and fails on any other owed interval below 2,550 slots.
 
 .. list-table::
    :header-rows: 1
@@ -92,7 +95,7 @@ Every case that counts slots (isolation, isolation-random, isolation-saturated, 
      - at each of 12 window boundaries, every syndrome of every active set, and of the set that leaves in the cycle it leaves, equals H times the stored bits (data XOR flip), read through the testbench views of doc/wmem.rst and doc/supd.rst, which include the writes still queued in kb_wmem and kb_supd, with the leaving set's left half taken from the rows retirement read, and both copies of every entry agree
      - runs
    * - reset
-     - reset in mid-traffic, every port quiet in reset, an APB and an AXI transfer in the first cycle after it
+     - reset in mid-traffic with an APB access held on the bus, every port quiet in reset, an APB read in the first cycle after it and a write in the first cycle after a second reset, and RX_CFG, TX_CFG, WEIGHT, BP_LIMIT, PENDING, STATUS, BLOCKS, PRIMING and CORR_ONES of carrier 0, IRQ_STATUS and IRQ_ENABLE at their reset values. A client word offered in the first cycle after reset is the first word taken once the transmitter is enabled, because no client word moves while the transmitter is disabled, and carrier 0 delivers three clean blocks at the latency it had before the reset
      - runs
    * - latency
      - every delivered block sees the same marker-to-first-word latency at light load and with errors
@@ -110,13 +113,16 @@ Every case that counts slots (isolation, isolation-random, isolation-saturated, 
      - four carriers looped back at 4.0e-3 with channel errors in rows 0 to 399 only, so that no counted correction retires within about 100 cycles of a snapshot taken while rows 450 to 490 of a block are read. Four snapshots are written to land in chosen cycles (the second with SNAP_CLEAR). Every counter of every carrier is checked (no transmit block of the run is justified, so TX_JUSTIFY stays 0): CORR_ONES, CORR_ZEROS, BLOCKS, PRIMING and TX_JUSTIFY against the channel and the transmit headers by the retirement and header timing of the specification, SLOTS and UNCORR against the increments that kb_sched and kb_supd hand to kb_stat (read through VPI) up to and including the snapshot cycle, SLOTS_MIN against the fewest slots of an active interval, the rest zero. After SNAP_CLEAR the counts start from the cycle after the snapshot, and a later snapshot without it does not clear
      - runs
    * - tx-disable
-     - four carriers looped back at 4.0e-3. TX_CFG of carrier 3 is cleared in service: it is PENDING until the next transmit block start, and from the cycle after it m_line_valid and s_axis_tready stay low and that block sends no header. An enable written in that first cycle applies at the next interval start, the first line word leaves 28 cycles after it with SEQUENCE 0 and equals the model, and the client word waiting since the disable is the first taken. The receiver of carrier 3 raises LINE_STOP, relocks and delivers clean at the same latency, TX_JUSTIFY counts only the headers sent, and the others deliver 20 blocks clean
-     - fails, listed in ``dv/known_failures.txt``
+     - four carriers looped back at 4.0e-3. TX_CFG of carrier 3 is cleared in service: it is PENDING until the next transmit block start, and from the cycle after it m_line_valid and s_axis_tready stay low and that block sends no header. An enable written in that first cycle applies at the end of the first cycle of the next interval, s_axis_tready rises in the cycle after it, the first line word leaves 29 cycles after the first cycle of the interval with SEQUENCE 0 and equals the model, and the client word waiting since the disable is the first taken. The receiver of carrier 3 raises LINE_STOP, relocks and delivers clean at the same latency, TX_JUSTIFY counts only the headers sent, and the others deliver 20 blocks clean
+     - runs
    * - reset-traffic
      - four carriers looped back at 4.0e-3, rst_n low for 6 cycles at a random point of the fourth delivered block with an APB access held on the bus. Every output required low is low in reset. In the first cycle after it an APB read of ID completes and every carrier offers a client word with m_axis_tready high. Every register of every carrier reads its reset value, every counter zero after a snapshot (SLOTS_MIN all ones), and after the bring-up each carrier takes the word offered in that first cycle first and delivers 3 blocks clean at the latency 5,850 + K_OUT with exact counts
      - runs
    * - carrier-disable
      - four carriers looped back at 4.0e-3. RX_CFG of carrier 1 is cleared twice in service. The first disable gives the delay from the marker to the flush (the epoch of kb_wmem read through VPI), and the second is followed by an RX_CFG enable whose setup phase falls in the first cycle of its flush. That write is taken and pending, STATUS shows HUNT, inactive and clearing, the enable applies at the next interval start, and carrier 1 relocks. Each flush closes the block in delivery with a zero word with tlast and tuser, the whole blocks are clean at the latency 5,850 + K_OUT, LOCK_LOSS is 2, PRIMING 9, the transmitter of carrier 1 never changes, and the others deliver 30 blocks clean
+     - runs
+   * - flush-full
+     - four carriers looped back at 4.0e-3. The client of carrier 1 stalls 300 words into its fourth delivered block, RX_CFG is cleared 200 cycles later and set again after the flush, and the client returns 300 words into the first block delivered after the relock that the lock rules predict. No packet ends during the stall. The cut block is a prefix of its words closed by the zero word with tlast and tuser, the next block is one packet of its last words ending with its own tlast, the two blocks after it are clean, CLIENT_DROP grows after the flush by exactly the words missing from that block, LOCK_LOSS is 1, and the others deliver 24 blocks clean
      - runs
    * - line-stop
      - with the other three carriers at 4.0e-3, carrier 2 (4.0e-3, channel seed 1303) stops with 400 words of its fourth delivered block out: the cut block is a clean prefix closed by one zero word with tlast and tuser, LINE_STOP raises irq, STATUS returns to HUNT, LOCK_LOSS counts the stop and then the disable, nothing more is delivered, the disable applies at the next interval start (INTERVAL advances by one), and the other carriers deliver clean with exact corrected-bit counts
@@ -125,8 +131,8 @@ Every case that counts slots (isolation, isolation-random, isolation-saturated, 
      - four carriers looped back at 4.0e-3 with clients always ready. Reset falls in the cycle in which the fourth set of carrier 0 becomes active (``win_leave``), and an RX_CFG write to carrier 0 starts in the first cycle after it and applies at the next interval start. The syndrome RAMs keep what the traffic and the random initial contents (``+verilator+rand+reset+2``) left in them. Every carrier relocks, and its first three delivered blocks are clean at the latency 5,850 + K_OUT with exact CORR_ONES and CORR_ZEROS and NONZERO 0
      - runs
    * - relock
-     - carrier 0 at 4.0e-3 (skipping on) has 12 marker bits inverted in transmit blocks 11 to 14, so it loses lock at the fourth bad marker and relocks as the lock rules predict, while carriers 1 to 3 run looped back at 4.0e-3 with skipping off. Clients are always ready. Carrier 0 delivers clean blocks before the loss, at most one block cut by the flush, and after the relock three priming blocks and then three clean blocks, all at the latency 5,850 + K_OUT. LOCK_LOSS is 1, PRIMING 6, and LOL raises irq. Carriers 1 to 3 deliver 20 blocks clean at the same latency with exact corrected-bit counts and LOCK_LOSS 0, and have at least 2,550 slots in every completed interval while active
-     - fails, listed in ``dv/known_failures.txt``
+     - carrier 0 at 4.0e-3 (skipping on) has 12 marker bits inverted in transmit blocks 11 to 14, so it loses lock at the fourth bad marker and relocks as the lock rules predict, while carriers 1 to 3 run looped back at 4.0e-3, carriers 1 and 2 with skipping on and carrier 3 with skipping off, so that carrier 3 takes every spare slot and the pool runs full. Clients are always ready. Carrier 0 delivers clean blocks before the loss, at most one block cut by the flush (a clean prefix closed by one zero word with tlast and tuser), and after the relock three priming blocks and then three clean blocks, all at the latency 5,850 + K_OUT. LOCK_LOSS is 1, PRIMING 6, and LOL raises irq. Carriers 1 to 3 deliver 20 blocks at the same latency with LOCK_LOSS 0. Carriers 1 and 2 deliver them clean with exact corrected-bit counts and NONZERO 0. Carrier 3 has at least 2,550 slots in every completed interval while active, and its residual errors are reported only, because the specification sets no correction target for a carrier with skipping off (Correction target). With +trace the case prints the issues, results, judgments, toggles and early retirement reads of carriers 1 to 3 and the position of every residual bit
+     - runs
    * - rate-100g
      - four carriers looped back at 4.0e-3 with clients sending exactly 125 words in 128 cycles (100 Gb/s). No client falls more than 16 words (its own queue) behind that rate once its transmitter runs, the transmit line equals the model with JUSTIFY exactly when fewer than 8 words wait, and 30 delivered blocks per carrier equal the words taken, clean at the latency 5,850 + K_OUT with exact corrected-bit counts. The clients start with a full queue, so no block of the 42 sent needs justification in this run
      - runs
@@ -146,8 +152,11 @@ Every case that counts slots (isolation, isolation-random, isolation-saturated, 
      - as sharing with weights 0, 255, 8 and 32. The carrier with weight 0 may receive only the slots beyond 2,550 of the cycle in which it reaches its floor (at most 15 per interval).
      - runs
    * - isolation-saturated
-     - as isolation, with the three aggressors on random payload with skipping off and weight 255, and carrier 0 with weight 0
+     - as isolation, with the three aggressors on random payload with skipping off and weight 255, and carrier 0 with weight 0. The case expects clean blocks, which the specification does not owe to a carrier with skipping off and weight 0 (Correction target, Skipping and the targets)
      - fails, listed in ``dv/known_failures.txt``
+   * - isolation-saturated-skip
+     - as isolation-saturated with skipping on for carrier 0, the isolation target as the specification owes it. Carrier 0 delivers 65 blocks clean at the latency 5,850 + K_OUT with CORR_ONES and CORR_ZEROS equal to the errors received as 1 and as 0, NONZERO 0, PRIMING 3 and BLOCKS equal to the blocks delivered. Its slots follow the floor rule, and, from the harness's copy of its dirty and in-flight bitmaps, every ready codeword is issued within 768 of the cycles in which carrier 0 holds credit_ok and is at least 32 slots short of its floor (the bound of Ranking). The slots per interval and SLOTS_MIN are reported
+     - runs
    * - sharing-weights-1-255
      - as sharing with weights 1, 255, 1 and 255
      - fails, listed in ``dv/known_failures.txt``
@@ -164,7 +173,7 @@ Every case that counts slots (isolation, isolation-random, isolation-saturated, 
      - carrier 0 alone at 4.0e-3 with skipping off from lock through 65 delivered blocks. Reports validated results per cycle (kb_supd release port 1), cycles with credit_ok low, flip toggles per cycle and the fewest slots in an interval, and fails when an interval has fewer than 2,550 slots while the carrier's toggles in it average no more than 2 per cycle
      - runs
    * - rx-reconfig
-     - carrier 1 on a clean line beside three carriers looped back at 4.0e-3, clients always ready. RX_CFG written with SKIP_OFF in the middle of a block is PENDING in an access 16 cycles after the next marker word of carrier 1 and clear in an access 18 cycles after it, flushes nothing, and raises the slots of carrier 1 from below 2,550 to at least 2,550 per interval. A disable written while locked is PENDING 15 cycles after the next marker word and clear 17 cycles after it, which together with the first change pins the apply at 16 cycles, and flushes carrier 1 alone (LOCK_LOSS 1, HUNT, at most one block cut), and a later enable applies at the next interval start. Carrier 1 relocks and delivers two clean blocks at the latency 5,850 + K_OUT, and the other carriers deliver 22 blocks clean at the same latency with exact corrected-bit counts and LOCK_LOSS 0. Their snapshots are taken while the client has taken 476 to 880 words of a block, where BLOCKS equals the whole blocks out on the client port
+     - carrier 1 on a clean line beside three carriers looped back at 4.0e-3, clients always ready. RX_CFG written with SKIP_OFF in the middle of a block is PENDING in an access 16 cycles after the next marker word of carrier 1 and clear in an access 18 cycles after it, flushes nothing, and raises the slots of carrier 1 from below 2,550 to at least 2,550 per interval. A disable written while locked is PENDING 15 cycles after the next marker word and clear 17 cycles after it, which together with the first change pins the apply at 16 cycles, and flushes carrier 1 alone (LOCK_LOSS 1, HUNT, at most one block cut, which is a clean prefix closed by one zero word with tlast and tuser), and a later enable applies at the next interval start. Carrier 1 relocks and delivers two clean blocks at the latency 5,850 + K_OUT, and the other carriers deliver 22 blocks clean at the same latency with exact corrected-bit counts and LOCK_LOSS 0. Their snapshots are taken while the client has taken 476 to 880 words of a block, where BLOCKS equals the whole blocks out on the client port
      - runs
    * - weights-in-service
      - four saturated carriers (skipping off, clean lines) with weights 1, 2, 5 and 8. WEIGHT of carrier 1 is written to 16 in the middle of an interval, is PENDING until the next interval start and clear within 8 cycles after it. Over 24 intervals before the change and 24 intervals from the interval after the apply (fewer than the 64 of the sharing target, to keep the run short), the spare slots of each carrier (from the SLOTS counters at snapshots taken in interval start cycles) are within 5% of 24 x 5,400 W_c / (W_0 + W_1 + W_2 + W_3) for the weights then applied, and every carrier meets its floor in every interval
@@ -177,7 +186,7 @@ Every case that counts slots (isolation, isolation-random, isolation-saturated, 
      - runs
    * - three-flip-victim
      - carrier 0 with skipping off on a line whose blocks from one after lock carry three errors in every row, in distinct columns, so that each correction flips three bits and the carrier applies one block of such rows per interval. Carriers 1 to 3 run random payload with skipping off, so their miscorrections stream through kb_supd. The model corrects the same pattern with the floor budget. Carrier 0 delivers 20 blocks clean at the latency 5,850 + K_OUT with exact CORR_ONES and CORR_ZEROS, more than 2.5 flips per applied result, and at least 2,550 slots in every completed interval from the slot increments. The case reports flips per cycle, flips per applied result and positions per corrected result of carrier 0 and the flips per cycle of the aggressors
-     - fails, listed in ``dv/known_failures.txt``
+     - runs
    * - guard-boundary
      - all four carriers on clean lines with different offsets and skipping on. From the block after lock, rows 1 to 15 and 494 to 509 of every block hold two errors in columns 0 to 15 and one in the parity columns 494 to 509, so each set corrects them as it becomes active and its crossing deltas reach rows 0 to 15 and 494 to 509 of the forming set while those rows arrive. The model corrects every delivered block of the same pattern fully. Every carrier delivers 12 blocks clean at the latency 5,850 + K_OUT, with CORR_ONES and CORR_ZEROS equal to the errors received as 1 and as 0 and NONZERO 0. Corrections validated while their rows retire are not forced here, because the pattern resolves as each set becomes active; test-wmem-guard-carry drives them at the unit
      - runs

@@ -19,7 +19,7 @@ TOP_RUN := +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
 TOP_ARGS ?=
 TOP_CASES := tx-match correct correct-202 correct-203 stall syndrome-invariant reset latency \
 	correct4 isolation isolation-random sharing sharing-extreme contention syndrome-invariant4 \
-	isolation-saturated sharing-weights-1-255 three-flip-victim guard-boundary \
+	isolation-saturated isolation-saturated-skip sharing-weights-1-255 three-flip-victim guard-boundary \
 	latency4 line-stop rate relock weights-in-service sharing-after-light rx-reconfig reset-relock \
 	miscorrection-retired
 
@@ -57,7 +57,7 @@ $(TOP_BUILD)/Vkb_top: $(TOP_OBJ) $(TOP_LIB)/libVkb_top.a
 
 # control and client cases
 TOP_CASES += bp-limit tx-underrun uncorr-irq snapshot tx-disable rate-100g reset-traffic \
-	carrier-disable
+	carrier-disable flush-full
 
 define top_case
 .PHONY: test-top-$(1)

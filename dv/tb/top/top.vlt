@@ -61,6 +61,7 @@ public_flat_rd -module "kb_sched_arb" -var "deficit_lane"
 public_flat_rd -module "kb_supd" -var "res_*"
 public_flat_rd -module "kb_supd" -var "iss_*"
 public_flat_rd -module "kb_supd" -var "rel_*"
+public_flat_rd -module "kb_supd" -var "judged_rel_*"
 public_flat_rd -module "kb_supd" -var "credit_ok"
 public_flat_rd -module "kb_supd" -var "rejected"
 
