@@ -1220,6 +1220,49 @@ sharing:
       ok = ok && bench.errors() == 0 && bench.completed(0).size() == 64;
       report(name + " within 5%", ok, note);
     }
+
+    // Four saturated carriers whose oldest set leaves once per interval, in
+    // the same interval cycle for all. A carrier with many ready codewords in
+    // a lane must hold a checked head there in every cycle, leave or not.
+    name = "saturated carriers keep a checked head across a set leave";
+    if (selected(name)) {
+      Bench bench(seed + 28, config);
+      Profile leaving = profile;
+      leaving.leaves = true;
+      leaving.block_min = kInterval;
+      leaving.block_max = kInterval;
+      leaving.latency_min = full ? 12 : 3;
+      leaving.latency_max = full ? 14 : 5;
+      bench.set_release(leaving);
+      std::vector<int> weights = {1, 255, 1, 255};
+      for (int c = 0; c < kCarriers; ++c) {
+        bench.bring_up(c, true, weights[c]);
+        bench.fill_window(c);
+      }
+      bench.run(2 * kInterval, leaving);
+      long lost = 0;
+      long near = 0;
+      long leaves = 0;
+      std::vector<uint64_t> left(kCarriers, 0);
+      bench.set_traffic_hook([&](uint64_t cycle, SchedInputs& in) {
+        for (int c = 0; c < kCarriers; ++c) {
+          if (in.win_leave[c]) {
+            ++leaves;
+            left[c] = cycle;
+          }
+          for (int l = 0; l < kLanes; ++l) {
+            if (bench.model().head_ok(in, c, l)) continue;
+            ++lost;
+            if (left[c] && cycle - left[c] < 4) ++near;
+          }
+        }
+      });
+      bench.run(16 * kInterval, leaving);
+      bool ok = bench.errors() == 0 && lost == 0;
+      report(name, ok,
+             "(" + std::to_string(lost) + " lane-cycles without a checked head, " + std::to_string(near) +
+                 " of them in the four cycles from a leave, " + std::to_string(leaves) + " leaves)");
+    }
   }
 
   std::printf("%d passed, %d failed\n", passed, failed);
