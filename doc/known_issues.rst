@@ -9,10 +9,10 @@ Failing and blocked tests
 Each target below runs in CI, is listed in ``dv/known_failures.txt`` and does not fail the run.
 
 
-* ``test-sched`` and ``test-sched-mid``: at the middle size (4 carriers, 16 lanes, 64 rows, interval 100, floor 320), four saturated carriers with weights 1, 2, 3 and 4, of which carrier 3 is idle for one interval, are expected to share the spare slots of the next 64 intervals within 5%. Seen: +4.30%, +4.30%, +2.47% and -5.08%. The same case passes at full size (+2.12%, +1.93%, +1.99% and -2.99%), and kb_sched agrees with its cycle-level model in every cycle of the case. The case gave within 4.49% at the middle size before the merge of the judged release ports, since when the testbench chooses between port 0 and the judged port of a carrier from the same random stream as the traffic, so the traffic of the case has changed. This is the spread of the refill rule after an idle interval (design review finding 39) at the middle size, where an interval has 320 spare slots. Because ``test-sched-mid`` is the target that the kb_sched mutants run against, a mutant of kb_sched counts as caught while this case fails.
 * ``test-top-isolation-saturated``: carrier 0 at 4.0e-3 (channel seed 801) with skipping off and weight 0, beside three aggressors on random payload with skipping off and weight 255. The case expects 65 delivered blocks clean at the latency 5,850 + K_OUT and at least 2,550 slots in every interval. The slots hold (at least 2,550 in each of 70 intervals), but 7 delivered blocks keep 24 residual bits and NONZERO is 39 (10 blocks, 28 bits and 48 with the shared release turns of kb_supd and the earlier refill rule of kb_sched). The reference model with the floor budget alone and skipping off leaves residual bits in 25 of 65 delivered blocks of the same channel at the line phase of the case (120 bits, NONZERO 176, ``kb_replay --seed 801 --skip-off --offset 30``) and in 26 to 55 over 39 phases 25 cycles apart, and none with skipping on at any of them. The specification (Correction target, Skipping and the targets) now owes the correction target and the error-free part of the isolation target only to a carrier with skipping on, and owes a carrier with skipping off and weight 0 its floor, the fixed latency and its counters, but not error-free blocks. The case therefore expects more than the specification owes. It stays as written, and ``test-top-isolation-saturated-skip`` is the case that the specification owes.
-* ``test-top-sharing-weights-1-255``: four saturated carriers with weights 1, 255, 1 and 255. The expected spare slots over 64 intervals are 675 for each weight-1 carrier and 172,125 for each weight-255 carrier, within 5%. With the refill cap, M from the eligible weights, the deficit group and the refill in the deficit order, carrier 2 receives 678 (+0.44%) and the weight-255 carriers are within 0.3%, but carrier 0 receives 728 (+7.85%). The case counts 439 of those 728 spare grants in lanes where no other ranked carrier had a head that passed the check (84 of carrier 2's 678), so they are the work-conserving leftovers of lanes in which both weight-255 carriers had no checked head, and carrier 0 ends the window at a deficit of -49 that the refills of 1 had not yet paid back. A trace of the first 40 of these grants puts every one of them in the last three cycles of an interval (interval cycles 971 to 973), where carriers 1 and 3 have no checked head in any lane. Why the two saturated carriers lose their heads there has not been found. At 675 slots a deficit of 34 at either end of the window is enough to miss the target. Before the change the weight-1 carriers received 1,388 and 1,196.
-* ``test-sched-transition-mid``: the four sharing cases of test-sched that follow a change of weight, work or credit, at the middle size (4 carriers, 16 lanes, 64 rows, interval 100, floor 320). Expected: the spare slots of the next 64 intervals within 5% of the weights. Seen: weights 255:1:255:1 changed to 1:255:1:255 give the weight-1 carriers +20.00% each, weight 0 then 1:255:255:255 gives carrier 0 +60.83%, weights 255:1:2:4 with carrier 0 in two lanes then saturated give carriers 1 to 3 +4.90%, +16.42% and -13.97%, and weights 1:255:1:1 with carrier 1 credited one cycle in 8 give the weight-1 carriers -39.53%, -65.99% and -29.45%. An interval has 320 spare slots at this size, so a weight-1 carrier is owed 27 to 79 slots in 64 intervals, and one refill of it alone is 16. The same cases pass at full size in ``make test-sched``, and the steady weights 1:255:1:255 at the middle size give ±20% in the model of kb_sched as well, so the target is met at the product size only.
+* ``test-top-sharing-weights-1-255``: four saturated carriers with weights 1, 255, 1 and 255. The expected spare slots over 64 intervals are 675 for each weight-1 carrier and 172,125 for each weight-255 carrier, within 5%. With the refill cap, M from the eligible weights, the deficit group and the refill in the deficit order, carrier 2 receives 678 (+0.44%) and the weight-255 carriers are within 0.3%, but carrier 0 receives 728 (+7.85%). The case counts 439 of those 728 spare grants in lanes where no other ranked carrier had a head that passed the check (84 of carrier 2's 678), so they are the work-conserving leftovers of lanes in which both weight-255 carriers had no checked head, and carrier 0 ends the window at a deficit of -49 that the refills of 1 had not yet paid back. A trace of the first 40 of these grants puts every one of them in the last three cycles of an interval (interval cycles 971 to 973), where carriers 1 and 3 have no checked head in any lane. The sets of every carrier leave just before those cycles, and a saturated carrier then has both held candidates of every lane in the leaving set and no checked head for three cycles (design review finding 46, not fixed). At 675 slots a deficit of 34 at either end of the window is enough to miss the target. Before the change the weight-1 carriers received 1,388 and 1,196.
+* ``test-sched-leave``: four saturated carriers with skipping off and weights 1, 255, 1 and 255, whose oldest sets leave once per interval in the same cycle. Expected: every carrier holds a checked head in every lane in every cycle, since each lane keeps far more than DEPTH + 1 ready codewords. Seen: 1,712 lane-cycles without a checked head in 16 intervals at the middle size, 1,648 of them in the four cycles from a leave, and 2,423 at full size, 2,293 of them in those cycles (64 leaves at each size). This is design review finding 46.
+* ``test-sched-transition-mid``: the four sharing cases of test-sched that follow a change of weight, work or credit, at the middle size (4 carriers, 16 lanes, 64 rows, interval 100, floor 320). Expected: the spare slots of the next 64 intervals within 5% of the weights. Seen: weights 255:1:255:1 changed to 1:255:1:255 give the weight-1 carriers +20.00% each, weight 0 then 1:255:255:255 gives carrier 0 +60.83%, weights 255:1:2:4 with carrier 0 in two lanes then saturated give carriers 1 to 3 -38.59%, -38.59% and -11.73%, and weights 1:255:1:1 with carrier 1 credited one cycle in 8 give the weight-1 carriers -39.53%, -65.99% and -29.45%. An interval has 320 spare slots at this size, so a weight-1 carrier is owed 27 to 79 slots in 64 intervals, and one refill of it alone is 16. The same cases pass at full size in ``make test-sched``, and the steady weights 1:255:1:255 at the middle size give ±20% in the model of kb_sched as well, so the target is met at the product size only.
 
 Features not yet built
 ----------------------
@@ -28,6 +28,7 @@ Missed targets and weaknesses
 * ``make synth`` maps each unit with abc and no buffering and times the netlist before any repair, so nets of high fanout set its slack. kb_out alone reports -1,774 ps there (the select of the packer's fine shift drives 1,104 pins), against +878 ps for the same RTL through the flow's synthesis (README). The full-design figure of ``make synth`` can carry the same pessimism.
 * kb_sched has no full-size timing figure. ``make syn-sched`` at full size was tried twice on the pipelined design before the scan was split and stopped both times (a SAT pass of Yosys that did not finish, then the out-of-memory killer during technology mapping), and it has not been run since. At 4 carriers, 4 lanes and 128 rows (interval 975, floor 960), which keeps the 192 positions of a lane and the four-carrier ranking, ``syn/unit.sh -nordff -place`` with Yosys's synth run with -noshare (a change made to a copy of the script for the run, because the share pass had stalled on kb_sched) gives 130,686 cells and a worst setup slack of +130 ps at 2.5 ns after placement and buffering. The worst path runs from the SKIP_OFF input to the refill register of kb_sched_arb, and the worst register-to-register path (+182 ps) from the registered SKIP_OFF through the search stage of a lane into its row register. Before the scan was split the same size missed by 1,930 ps. These figures predate the refill cap, the deficit group and the refill in the deficit order, which add a comparison of the deficit with the prefix counts ahead of the grant, an adder ahead of the pairwise deficit order and the eligible weights ahead of the refill register, and they have not been measured again.
 * The timing of the redesigned kb_supd is not known. ``make syn-supd`` was started twice on the redesigned RTL, and both ended in Yosys (the first was killed after 40 minutes, the second was stopped after 35 minutes to free the shared machine), so there is no slack or cell count. The longest path expected is the judging cycle, from the candidate registers through the window checks, the bank room and the flip credit of four serial candidates to the apply stage, the release registers and the change bits. The design it replaced missed by 1,315 ps with 515,524 cells.
+* Design review finding 46: a saturated carrier loses its checked head in every lane for three cycles at nearly every set leave, because its held candidates are then in the leaving set. The lanes go to whichever carrier still has a current head, as spare slots charged to it, or stay idle. The fix belongs to the scan and queue of kb_sched_lane and is not built.
 * Design review finding 41: spare slots taken by light carriers in lanes that a heavier carrier cannot use are charged to their deficits, and that debt is repaid for tens of intervals once the heavier carrier uses every lane. With weights 1, 255, 1 and 1 and carrier 1 in lanes 0 to 7 for 16 intervals, then saturated, the cycle-level model gives each weight-1 carrier -44.8% of its share over the next 64 intervals (-31.6% with lanes 0 to 11), against the 5% sharing target. No bound tried in the model (a lower clamp at a refill, no charge in uncontested lanes, a clamp at the end of an interval) fixes it without breaking plain saturation, and no test covers it.
 * The result credit register of kb_supd runs one cycle behind the grant stage of kb_sched and keeps one credit for the decision of the current cycle, where the architecture places the register in the grant stage itself.
 * The flip budget of 8 per cycle is a rate. Each carrier banks up to 4 flips, so the four carriers together can apply up to 16 flips in one cycle, and at most 8 N + 16 in any N cycles.

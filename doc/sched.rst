@@ -88,7 +88,7 @@ The factor M matters only for small weights. A lane gives one carrier up to LANE
 Floor
 ~~~~~
 
-An active carrier with ready work gets FLOOR slots in every interval. Ready work means here that in every cycle of the interval every lane holds a candidate of the carrier that passes the check, which holds when each lane keeps at least DEPTH + 1 ready codewords that are not in flight. The only condition that may hold such a carrier below its floor is credit: kb_supd withholds credit_ok when the carrier's own flips exceed its share of the flip budget, and the carrier then throttles only itself. Flushes, leaving sets, write traffic, weights and the behaviour of the other carriers never do. A carrier in the floor group is first in the rotation at least once in every CARRIERS cycles, and then takes every lane in which it holds a candidate, up to its remaining floor, so it reaches FLOOR within an interval whenever FLOOR <= LANES floor(INTERVAL / CARRIERS).
+An active carrier with ready work gets FLOOR slots in every interval. Ready work means here that in every cycle of the interval every lane holds a candidate of the carrier that passes the check. Ready codewords alone do not give that. When a set leaves while the held candidates of a lane belong to it, the lane has no checked head for up to DEPTH + 1 cycles (design review finding 46), and a saturated carrier is in that state at nearly every leave, because the scan resumes at the start of the new oldest set after each leave and sweeps close to a whole number of windows per block. The only condition that may hold such a carrier below its floor is credit: kb_supd withholds credit_ok when the carrier's own flips exceed its share of the flip budget, and the carrier then throttles only itself. Flushes, leaving sets, write traffic, weights and the behaviour of the other carriers never do. A carrier in the floor group is first in the rotation at least once in every CARRIERS cycles, and then takes every lane in which it holds a candidate, up to its remaining floor, so it reaches FLOOR within an interval whenever FLOOR <= LANES floor(INTERVAL / CARRIERS).
 
 Slot counts and the interval
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -260,7 +260,7 @@ Verification
 
 ``make test-sched`` builds the unit at three sizes: the proof size (2 carriers, 4 lanes, ROWS 8, interval 24, floor 40), a middle size (4, 16, 64, 100, 320) and the full size. The testbench drives random write reports, releases after a random latency, credit drops, leaving strobes and flushes, and compares every output in every cycle with a cycle-level C++ model of this section written from the specification (``dv/tb/sched/sched_model.h``), including the scan, the candidate queues, the head check and the ranking formed one cycle ahead. Part of the traffic is aimed at the codewords granted in the same cycle to produce sets and clears that meet. The testbench also fails a grant whose stamps differ from the window of the grant cycle.
 
-The spare slots of a sharing case are counted over the intervals that end after its last change. At the middle size an interval has 320 spare slots, and a carrier of weight 1 beside carriers of weight 255 is owed 27 to 79 of them in 64 intervals, while one refill of such a carrier alone is 16 slots. The case with weights 10:255:60:31 therefore runs there as ``make test-sched-sharing-mid``, and the four cases that follow a change of weight, work or credit run there as ``make test-sched-transition-mid``, which misses 5% (doc/known_issues.rst). ``make test-sched`` runs the other cases at the middle size and every case at full size.
+The spare slots of a sharing case are counted over the intervals that end after its last change. At the middle size an interval has 320 spare slots, and a carrier of weight 1 beside carriers of weight 255 is owed 27 to 79 of them in 64 intervals, while one refill of such a carrier alone is 16 slots. The case with weights 10:255:60:31 therefore runs there as ``make test-sched-sharing-mid``, and the four cases that follow a change of weight, work or credit run there as ``make test-sched-transition-mid``, which misses 5% (doc/known_issues.rst). ``make test-sched`` runs the other cases at the middle size and every case but the last of the table at full size. The last case runs as ``make test-sched-leave`` at the middle and full size and fails (design review finding 46).
 
 ===============================================  ==========================================================================
 case                                             checks
@@ -280,6 +280,7 @@ weights 255:1:255:1 changed to 1:255:1:255       8 saturated intervals, then the
 weight 0 with spare slots, then 1:255:255:255    carrier 0 of weight 0 saturated while the others have work in lanes 0 and 1 for 8 intervals, its deficit stays 0, then all saturated with weights 1:255:255:255, and the next 64 intervals are within 5%
 weights 255:1:2:4, carrier 0 in two lanes        carrier 0 with work in lanes 0 and 1 for 8 intervals, then saturated, and the spare slots of the next 64 intervals are within 5% of the weights
 weights 1:255:1:1, carrier 1 credited 1 in 8     carrier 1 credited in one cycle of 8 for 8 intervals, then always, and the spare slots of the next 64 intervals are within 5% of the weights
+checked head across a set leave                  four saturated carriers, weights 1:255:1:255, whose oldest sets leave once per interval in the same cycle, each with a checked head in every lane in every cycle (``make test-sched-leave``, middle and full size)
 ===============================================  ==========================================================================
 
 Synthesis

@@ -48,6 +48,9 @@ Unit tests
    * - test-sched-transition-mid
      - the four sharing checks of test-sched that follow a change (weights 255:1:255:1 changed to 1:255:1:255, weight 0 then 1:255:255:255, carrier 0 in two lanes then saturated, carrier 1 credited one cycle in 8) at the middle size, run alone
      - fails, listed in ``dv/known_failures.txt``
+   * - test-sched-leave
+     - four saturated carriers with weights 1, 255, 1 and 255 whose oldest sets leave once per interval in the same cycle, at the middle and full size. Every carrier must hold a checked head in every lane in every cycle, and the case counts the lane-cycles without one and those within four cycles of a leave
+     - fails, listed in ``dv/known_failures.txt``
    * - test-supd-credit
      - the four-carrier case of test-supd in which a carrier held by its flip credit, beside three carriers streaming 3-flip miscorrections, runs out of result credits and recovers, run alone
      - passing

@@ -57,8 +57,10 @@ The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP 
 | 4 x 4 stall at the top | stays uncorrected, NONZERO = UNCORR = 8, no hang | make test-top-stall |
 | relock of one carrier while three run at 4.0e-3, two with skipping on and one with skipping off | three priming blocks and latency unchanged; the two with skipping on clean with exact corrected-bit counts, the one with skipping off at least 7,804 slots in every interval | make test-top-relock |
 | seeds whose first delivered block keeps errors at 4.0e-3 with skipping off, at 2,550, 3,900, 4,232 and 5,200 slots per interval and with 16 per cycle, of 200 | 200, 47, 35, 2 and 0 | make ber |
-| spare slots against weights over 64 intervals, 1:2:3:4, 10:255:60:31 and 0:255:255:255, full and middle size | within 0.05% at full size, within 0.9% at the middle size, no spare slot to weight 0 | make test-sched, make test-sched-sharing-mid |
-| refill cases: weight 255 below its floor beside 1:2:4, a carrier light for 32 intervals then saturated, a carrier idle for an interval | within 0.01%, 0.06% and 2.99% at full size, within 1.10%, 1.56% and 5.08% at the middle size (the idle case misses 5% there) | make test-sched |
+| spare slots against weights over 64 intervals, 1:2:3:4, 10:255:60:31 and 0:255:255:255, full and middle size | within 0.02% at full size, within 1.75% at the middle size, no spare slot to weight 0 | make test-sched, make test-sched-sharing-mid |
+| refill cases: weight 255 below its floor beside 1:2:4, a carrier light for 32 intervals then saturated, a carrier idle for an interval | within 0.04%, 0.03% and 0.01% at full size, within 0.82%, 0.49% and 1.27% at the middle size | make test-sched |
+| spare slots over the 64 intervals after a change: weights 255:1:255:1 swapped, weight 0 then 1:255:255:255, weight 255 in two lanes then saturated beside 1:2:4, weight 255 credited one cycle in 8 beside three of weight 1 | at full size within 1.33%, 1.59%, 3.19% and 3.77%; at the middle size up to 20.00%, 60.83%, 38.59% and 65.99% off (misses 5%) | make test-sched, make test-sched-transition-mid |
+| lane-cycles without a checked head, four saturated carriers leaving once per interval in the same cycle, 16 intervals | 1,712 at the middle size and 2,423 at full size, nearly all within four cycles of a leave (fails, design review finding 46) | make test-sched-leave |
 | corrected results of one carrier in entries of three per return cycle, and one per cycle in one lane | judged at 3.00 per cycle at 64 rows (63 results in 21 cycles) and at full size (510 in 170 cycles); the eight results of lane 15 released in 8 cycles, each 16 cycles after its issue | make test-supd, make test-supd-one-lane |
 | floor at the proof size (two carriers, four lanes, 8 rows, interval 24, floor 40) | proved, bounded at depth 28 | make formal-sched |
 | no flip or syndrome delta lost or duplicated by kb_supd and its write queues, proof size | proved, bounded at depth 6 | make formal-supd |
