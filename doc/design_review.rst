@@ -238,7 +238,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - SD_CREDITS and FT_CREDITS are 6, so a lane bank and a flip bank take one kb_supd write in every cycle, with one credit to spare for a cycle that kb_syn, a retirement read or an arrival clear takes. The queues of kb_wmem hold six entries, L_FT becomes 13 cycles, within the 19 of the guard, and kb_wmem_chk checks both. The two extra entries of every queue add about 2,600 flops per carrier at full size (two delta entries of 44 bits in each of 16 lane bank queues and two toggle entries of 20 bits in each of 24 flip bank queues, with their valid, live and pointer bits), and the issue read of a lane bank compares six queued addresses instead of four. Neither the area nor the timing of this change has been measured.
      - make test-supd-one-lane (eight results of lane 15 in eight cycles, all released 16 cycles after their issue), kb_wmem_chk configuration checks of L_FT and the credits, kb_supd_chk bank room assertions. The case of sparse entries in make test-supd (three results per cycle, judged at 3 per cycle) does not cover this finding: its writes load no bank above 0.75 per cycle, and it also gave 3.00 per cycle with 4 credits in a probe on a copy of the design.
    * - 46
-     - Four saturated carriers with skipping off and weights 1, 255, 1 and 255, whose oldest sets leave once per block. Blocks of 974.8 cycles against intervals of 975 keep the leaves within a few cycles of the same interval cycle (about 970 in test-top-sharing-weights-1-255). After a leave the scan resumes at the first position of the new oldest set, and a saturated carrier sweeps close to a whole number of windows per block, so at the next leave the pointer and both held candidates of every lane are in the leaving set again. The head check drops one of them per cycle, and the take of the cycle after the strobe comes from a search over the window before the leave, so the carrier has no checked head in any lane for three cycles. Whichever carrier still holds a current head takes those lanes as spare slots charged to its deficit. In test-top-sharing-weights-1-255, 439 of the 728 spare slots of carrier 0 (weight 1) fall in interval cycles 971 to 973 with no other ranked carrier holding a checked head, and carrier 0 ends the 64 intervals at +7.85% with a deficit of -49. The statement of doc/sched.rst that DEPTH + 1 ready codewords per lane keep a checked head in every cycle does not hold in those cycles.
+     - Four saturated carriers with skipping off and weights 1, 255, 1 and 255, whose oldest sets leave once per block. Blocks of 974.8 cycles against intervals of 975 keep the leaves within a few cycles of the same interval cycle (about 970 in test-top-sharing-weights-1-255). After a leave the scan resumes at the first position of the new oldest set, and a saturated carrier sweeps close to a whole number of windows per block, so at the next leave the pointer and both held candidates of every lane are in the leaving set again. The head check drops one of them per cycle, and the take of the cycle after the strobe comes from a search over the window before the leave, so the carrier has no checked head in any lane for three cycles. Whichever carrier still holds a current head takes those lanes as spare slots charged to its deficit. In test-top-sharing-weights-1-255 the leaves of the 64 intervals fall between interval cycles 962 and 2, and a trace of win_leave of each kb_wmem beside the head checks of kb_sched_arb shows carriers 1 and 3 without a checked head in any lane in the cycle of each of their leaves and the two after it. 439 of the 728 spare slots of carrier 0 (weight 1) are taken in lanes where no other ranked carrier holds a checked head, and carrier 0 ends the 64 intervals at +7.85% with a deficit of -49. The statement of doc/sched.rst that DEPTH + 1 ready codewords per lane keep a checked head in every cycle does not hold in those cycles.
      - medium
      - Not fixed. The fault lies in the scan and the candidate queue of kb_sched_lane, which this change did not touch, and doc/sched.rst now states the exception. A fix still to be worked through the model is to drop every held candidate of the leaving slot in the strobe cycle and to keep that slot out of the take of the next cycle, which would leave the strobe cycle alone without a head. A run of the cycle-level model with one leave per interval near interval cycle 970 gives the weight-1 carriers +0.3% to +4.0% and up to 505 such uncontested spare slots of carrier 0, so the leave alone does not account for the whole +7.85% of the top-level case.
      - make test-sched-leave (four saturated carriers leaving once per interval in the same cycle, which counts the lane-cycles without a checked head and fails), make test-top-sharing-weights-1-255 (fails)

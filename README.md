@@ -49,8 +49,8 @@ The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP 
 | spare slots of four saturated carriers, weights 1, 2, 5 and 8, over 64 intervals | -0.04%, +0.06%, -0.01% and -0.03% of 5,400 W_c / (W_0 + W_1 + W_2 + W_3) | make test-top-sharing |
 | the same with weights 0, 255, 8 and 32 | 1 spare slot to the weight-0 carrier in 64 intervals, the others within -0.04% to +0.06% | make test-top-sharing-extreme |
 | the same with weights 1, 255, 1 and 255 | weight 1: 728 and 678 spare slots against 675 (+7.85%, misses 5%, and +0.44%), weight 255 within 0.3% | make test-top-sharing-weights-1-255 |
-| carrier 0 with light work at 4.0e-3 and skipping on for 34 blocks, then saturated, weights all 255 | banked deficit 1,020 (the cap), spare slots of the next 64 intervals within 0.06% | make test-top-sharing-after-light |
-| the same after a weight changes in service (1, 16, 5, 8), over 24 intervals | within 0.86% | make test-top-weights-in-service |
+| carrier 0 with light work at 4.0e-3 and skipping on for 34 blocks, then saturated, weights all 255 | banked deficit 1,020 (the cap), spare slots of the next 64 intervals within 0.03% | make test-top-sharing-after-light |
+| the same after a weight changes in service (1, 16, 5, 8), over 24 intervals | within 0.25% | make test-top-weights-in-service |
 | one carrier at 4.0e-3 with skipping off, 70 intervals | 0.545 judged results per cycle on average, at most 4 in a cycle, credit_ok low in 9,467 cycles, fewest slots in an interval 12,016 (8,752 with release turns of a shared port, 9,488 before the release turns and the result RAM), no floor slot lost | make test-top-rate |
 | marker word to first client word | 5,860 cycles (K_OUT = 10) for every delivered block on four carriers, clean and at 4.0e-3, and on carrier 0 in the isolation case | make test-top-latency4 |
 | syndromes against H times the stored bits, 12 window boundaries on each of four carriers | 50 active sets and 7 leaving sets per carrier, no row differs | make test-top-syndrome-invariant4 |
