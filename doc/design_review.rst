@@ -240,5 +240,5 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - 46
      - Four saturated carriers with skipping off and weights 1, 255, 1 and 255, whose oldest sets leave once per block. Blocks of 974.8 cycles against intervals of 975 keep the leaves within a few cycles of the same interval cycle (about 970 in test-top-sharing-weights-1-255). After a leave the scan resumes at the first position of the new oldest set, and a saturated carrier sweeps close to a whole number of windows per block, so at the next leave the pointer and both held candidates of every lane are in the leaving set again. The head check drops one of them per cycle, and the take of the cycle after the strobe comes from a search over the window before the leave, so the carrier has no checked head in any lane for three cycles. Whichever carrier still holds a current head takes those lanes as spare slots charged to its deficit. In test-top-sharing-weights-1-255 the leaves of the 64 intervals fall between interval cycles 962 and 2, and a trace of win_leave of each kb_wmem beside the head checks of kb_sched_arb shows carriers 1 and 3 without a checked head in any lane in the cycle of each of their leaves and the two after it. 439 of the 728 spare slots of carrier 0 (weight 1) are taken in lanes where no other ranked carrier holds a checked head, and carrier 0 ends the 64 intervals at +7.85% with a deficit of -49. The statement of doc/sched.rst that DEPTH + 1 ready codewords per lane keep a checked head in every cycle does not hold in those cycles.
      - medium
-     - Not fixed. The fault lies in the scan and the candidate queue of kb_sched_lane, which this change did not touch, and doc/sched.rst now states the exception. A fix still to be worked through the model is to drop every held candidate of the leaving slot in the strobe cycle and to keep that slot out of the take of the next cycle, which would leave the strobe cycle alone without a head. A run of the cycle-level model with one leave per interval near interval cycle 970 gives the weight-1 carriers +0.3% to +4.0% and up to 505 such uncontested spare slots of carrier 0, so the leave alone does not account for the whole +7.85% of the top-level case.
+     - Not fixed. The fault lies in the scan and the candidate queue of kb_sched_lane, which this change did not touch, and doc/sched.rst now states the exception. The proposed fix is to drop every held candidate of the leaving slot in the strobe cycle and to keep that slot out of the takes of the strobe cycle and the next, which leaves the strobe cycle alone without a head. In a copy of the cycle-level model with that change and one leave per interval near interval cycle 970, the cycles in which a weight-255 carrier has no checked head in any lane fall from 176 and 170 to 79 and 60 over 64 intervals, and no spare slot of carrier 0 is taken uncontested (386 before). The change has not been made to the specification, the RTL or the model of the repository. A run of the cycle-level model with one leave per interval near interval cycle 970 gives the weight-1 carriers +0.3% to +4.0% and up to 505 such uncontested spare slots of carrier 0, so the leave alone does not account for the whole +7.85% of the top-level case.
      - make test-sched-leave (four saturated carriers leaving once per interval in the same cycle, which counts the lane-cycles without a checked head and fails), make test-top-sharing-weights-1-255 (fails)
