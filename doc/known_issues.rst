@@ -11,6 +11,8 @@ Each target below runs in CI, is listed in ``dv/known_failures.txt`` and does no
 
 * ``test-top-isolation-saturated``: carrier 0 at 4.0e-3 (channel seed 801) with skipping off and weight 0, beside three aggressors on random payload with skipping off and weight 255. The case expects 65 delivered blocks clean at the latency 5,850 + K_OUT and at least 2,550 slots in every interval. The slots hold (at least 2,550 in each of 70 intervals), but 7 delivered blocks keep 24 residual bits and NONZERO is 39 (10 blocks, 28 bits and 48 with the shared release turns of kb_supd and the earlier refill rule of kb_sched). The reference model with the floor budget alone and skipping off leaves residual bits in 25 of 65 delivered blocks of the same channel at the line phase of the case (120 bits, NONZERO 176, ``kb_replay --seed 801 --skip-off --offset 30``) and in 26 to 55 over 39 phases 25 cycles apart, and none with skipping on at any of them. The specification (Correction target, Skipping and the targets) now owes the correction target and the error-free part of the isolation target only to a carrier with skipping on, and owes a carrier with skipping off and weight 0 its floor, the fixed latency and its counters, but not error-free blocks. The case therefore expects more than the specification owes. It stays as written, and ``test-top-isolation-saturated-skip`` is the case that the specification owes.
 * ``test-top-sharing-weights-1-255``: four saturated carriers with weights 1, 255, 1 and 255. The expected spare slots over 64 intervals are 675 for each weight-1 carrier and 172,125 for each weight-255 carrier, within 5%. With the refill cap, M from the eligible weights, the deficit group and the refill in the deficit order, carrier 2 receives 678 (+0.44%) and the weight-255 carriers are within 0.3%, but carrier 0 receives 728 (+7.85%). The case counts 439 of those 728 spare grants in lanes where no other ranked carrier had a head that passed the check (84 of carrier 2's 678), so they are the work-conserving leftovers of lanes in which both weight-255 carriers had no checked head, and carrier 0 ends the window at a deficit of -49 that the refills of 1 had not yet paid back. A trace of the first 40 of these grants puts every one of them in the last three cycles of an interval (interval cycles 971 to 973), where carriers 1 and 3 have no checked head in any lane. The sets of every carrier leave in those cycles, and a saturated carrier then has both held candidates of every lane in the leaving set and no checked head in the cycle of the leave and the two after it (design review finding 46, not fixed). The deficit clears of findings 40 and 42 leave the figures of the case unchanged. At 675 slots a deficit of 34 at either end of the window is enough to miss the target. Before the change the weight-1 carriers received 1,388 and 1,196.
+* ``test-top-relock-lol``: carrier 0 at 4.0e-3 has 12 marker bits inverted in transmit blocks 11 to 14 beside three looped-back carriers. The specification confirms the marker compare and the lock decision MARK_LAT = 16 cycles after the marker word (cycle T) and gives no other cycle for a loss of lock, so the case expects the flush at the fourth bad marker in cycle T + 16 and LOCK_LOSS 0 in a snapshot of cycle T + 15. The snapshot of cycle T + 15 (15,643) holds LOCK_LOSS 1, and the epoch of kb_wmem changes in cycle T + 7. LOL and HUNT are shown by T + 17, and the third bad marker keeps the lock, which ``test-top-relock`` checks. Either the specification gives the earlier cycle or the loss of lock waits for the boundary.
+* ``test-top-sharing-extreme``: four saturated carriers with weights 0, 255, 8 and 32. The specification owes the weight-0 carrier exactly 2,550 slots in every interval and no spare slot under saturation (Ranking). It receives 18 spare slots over 64 intervals, with 2 of the 64 intervals above 2,550 (at most 2,564). The cause was not traced in this case, and the weight-1 carriers of test-top-sharing-weights-1-255 show the same kind of excess. The case allowed up to 15 slots per interval before.
 * ``test-sched-leave``: four saturated carriers with skipping off and weights 1, 255, 1 and 255, whose oldest sets leave once per interval in the same cycle. Expected: every carrier holds a checked head in every lane in every cycle, since each lane keeps far more than DEPTH + 1 ready codewords. Seen: 1,712 lane-cycles without a checked head in 16 intervals at the middle size, 1,648 of them in the four cycles from a leave, and 2,423 at full size, 2,293 of them in those cycles (64 leaves at each size). This is design review finding 46.
 * ``test-sched-transition-mid``: the four sharing cases of test-sched that follow a change of weight, work or credit, at the middle size (4 carriers, 16 lanes, 64 rows, interval 100, floor 320). Expected: the spare slots of the next 64 intervals within 5% of the weights. Seen: weights 255:1:255:1 changed to 1:255:1:255 give the weight-1 carriers +20.00% each, weight 0 then 1:255:255:255 gives carrier 0 +60.83%, weights 255:1:2:4 with carrier 0 in two lanes then saturated give carriers 1 to 3 -38.59%, -38.59% and -11.73%, and weights 1:255:1:1 with carrier 1 credited one cycle in 8 give the weight-1 carriers -39.53%, -65.99% and -29.45%. An interval has 320 spare slots at this size, so a weight-1 carrier is owed 27 to 79 slots in 64 intervals, and one refill of it alone is 16. The same cases pass at full size in ``make test-sched``, and the steady weights 1:255:1:255 at the middle size give ±20% in the model of kb_sched as well, so the target is met at the product size only.
 
@@ -32,7 +34,7 @@ Missed targets and weaknesses
 * Design review finding 41: spare slots taken by light carriers in lanes that a heavier carrier cannot use are charged to their deficits, and that debt is repaid for tens of intervals once the heavier carrier uses every lane. With weights 1, 255, 1 and 1 and carrier 1 in lanes 0 to 7 for 16 intervals, then saturated, the cycle-level model gives each weight-1 carrier -44.8% of its share over the next 64 intervals (-31.6% with lanes 0 to 11), against the 5% sharing target. No bound tried in the model (a lower clamp at a refill, no charge in uncontested lanes, a clamp at the end of an interval) fixes it without breaking plain saturation, and no test covers it.
 * The result credit register of kb_supd runs one cycle behind the grant stage of kb_sched and keeps one credit for the decision of the current cycle, where the architecture places the register in the grant stage itself.
 * The flip budget of 8 per cycle is a rate. Each carrier banks up to 4 flips, so the four carriers together can apply up to 16 flips in one cycle, and at most 8 N + 16 in any N cycles.
-* With skipping on, a loaded carrier at 4.0e-3 has credit_ok low in about half of its cycles in its first blocks after lock (``test-top-line-stop``: 948 to 1,753 slots per interval, credit_ok low in 3,180 cycles of 8 intervals; ``test-top-relock``: 0 to 1,884 slots per interval after the relock, credit_ok low in 1,172 cycles of 9 intervals). Those carriers deliver clean blocks, and with skipping off the rate case loses no floor slot (``test-top-rate``), but no test measures whether a carrier with skipping on is held below its floor while it has ready work.
+* With skipping on, a loaded carrier at 4.0e-3 has credit_ok low in about half of its cycles in its first blocks after lock (``test-top-line-stop``: 948 to 1,753 slots per interval, credit_ok low in 3,180 cycles of 8 intervals; ``test-top-relock``: 0 to 1,884 slots per interval after the relock, credit_ok low in 1,172 cycles of 9 intervals). Those carriers deliver clean blocks, and every ready codeword of theirs is issued within the bound of Ranking in the cycles that it counts, but the bound counts only cycles with credit_ok, so a carrier held by credit_ok with ready work is measured only by the floor rule, which does not owe it the floor at that load.
 * ``make formal-supd`` is bounded at 6 cycles from reset, which reaches the write queues but not a full queue. Step 6 of a deeper run did not finish within 15 minutes. ``make formal-sched`` is bounded at depth 28, which covers the first interval after reset at the proof size with two helper lemmas and the readiness of every lane assumed at the candidate level. Later intervals are checked only in simulation (a_floor_met in kb_sched_chk).
 * Coverage. The top-level model counts cover points only, because its line-instrumented build took over an hour on this machine, so the line and branch figures of ``make coverage`` come from the unit tests alone. The four-carrier and full-size kb_supd models count cover points only as well, because their line-instrumented builds were the longest of the unit tests.
 * The ingress buffer of kb_rxsync (8 rows of 520 bits, 4,160 bits) is an array above 4,096 bits that stays in flops. No 1R1W macro of 8 words exists, so ``syn/config.mk`` raises the flow's memory limit (``SYNTH_MEMORY_MAX_BITS``) to exactly that size.
@@ -44,8 +46,8 @@ Verification notes
 ------------------
 
 
-* Every top-level case of ``dv/tb/top/top.mk`` was run on the design with the judged release port per carrier and lane, six credits per bank of kb_wmem and the changed refill rule of kb_sched. All pass except isolation-saturated and sharing-weights-1-255, listed above.
-* The floor rule of the specification owes the floor only in intervals where every lane holds at least three ready codewords of the carrier in every cycle. In the cases run so far no carrier with skipping on met that condition in any interval (line-stop, relock, guard-boundary, isolation-saturated-skip), so the rule has been exercised on carriers with skipping off only. On carriers with skipping off it holds in every owed interval of isolation, isolation-random, isolation-saturated, sharing, sharing-extreme, sharing-weights-1-255, weights-in-service, contention, rate, relock and rx-reconfig, and in three-flip-victim since the release port per carrier and lane and the six bank credits (it failed in two intervals before).
+* Every top-level case of ``dv/tb/top/top.mk`` was run on the design with the judged release port per carrier and lane, six credits per bank of kb_wmem and the changed refill rule of kb_sched, before the checks of the ready-codeword bound, the exact floor of a weight-0 carrier, the line stop, the loss of lock and the syndromes at every window boundary of correct4 were added. Those checks were run on the design before the release ports, where doc/test_plan.rst gives their results.
+* The floor rule of the specification owes the floor only in intervals where every lane holds at least three ready codewords of the carrier in every cycle. No carrier met that condition with skipping on in any interval of the slot-counting cases run on the design of this list (carrier 1 of rx-reconfig was owed 3 intervals while its SKIP_OFF applied, and met them), so for carriers with skipping on the rule asks nothing and the ready-codeword bound of Ranking is what they are checked against. The bound holds on every carrier of every slot-counting case. The longest wait is 641 counted cycles of the 768 (carrier 0 of test-top-isolation-saturated, skipping off), and carriers with skipping off beside saturated carriers all wait more than 600. A carrier that kept skipping on waits at most 165 (carrier 1 of test-top-contention).
 * Verilator 5.052 can evaluate ``$past``, ``$stable``, ``$rose``, ``$fell``, ``$changed`` and the antecedent of ``|=>`` with the first iteration's value when the operand is a wire or register declared inside a generate loop, and such a property can then miss a fault on any other iteration. Port bits indexed by the genvar and ``##N`` delays are evaluated correctly. Every bound checker was read for this pattern when it was written, and loop properties compare registered copies of each iteration under ``|->``. kb_supd_chk and kb_sched_chk were read again when the judged release ports were added, and no property of that form was found in them. The sampled-value functions and ``|=>`` of kb_sched_lane_chk and kb_supd_chk act on ports and module-level signals of a checker bound to each instance, not on signals declared in a generate loop.
 * The waiver of m11 rests on reasoning rather than a proof.
 * The supd window-edge case runs only at 64 rows with one carrier.

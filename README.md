@@ -47,13 +47,17 @@ The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP 
 | the same beside three random-payload carriers | clean blocks, fewest slots in an interval 10,228 | make test-top-isolation-random |
 | carrier 0 at 4.0e-3 with skipping on and weight 0 beside three saturated random-payload carriers of weight 255 | 65 clean blocks with exact CORR_ONES and CORR_ZEROS, 0 to 2,024 slots per interval, longest wait of a ready codeword 157 cycles against the bound of 768 | make test-top-isolation-saturated-skip |
 | spare slots of four saturated carriers, weights 1, 2, 5 and 8, over 64 intervals | -0.04%, +0.06%, -0.01% and -0.03% of 5,400 W_c / (W_0 + W_1 + W_2 + W_3) | make test-top-sharing |
-| the same with weights 0, 255, 8 and 32 | 1 spare slot to the weight-0 carrier in 64 intervals, the others within -0.04% to +0.06% | make test-top-sharing-extreme |
+| the same with weights 0, 255, 8 and 32 | 1 spare slot to the weight-0 carrier in 64 intervals, where it is owed none (fails), the others within -0.04% to +0.06% | make test-top-sharing-extreme |
 | the same with weights 1, 255, 1 and 255 | weight 1: 728 and 678 spare slots against 675 (+7.85%, misses 5%, and +0.44%), weight 255 within 0.3% | make test-top-sharing-weights-1-255 |
 | carrier 0 with light work at 4.0e-3 and skipping on for 34 blocks, then saturated, weights all 255 | banked deficit 1,020 (the cap), spare slots of the next 64 intervals within 0.03% | make test-top-sharing-after-light |
 | the same after a weight changes in service (1, 16, 5, 8), over 24 intervals | within 0.25% | make test-top-weights-in-service |
 | one carrier at 4.0e-3 with skipping off, 70 intervals | 0.545 judged results per cycle on average, at most 4 in a cycle, credit_ok low in 9,467 cycles, fewest slots in an interval 12,016 (8,752 with release turns of a shared port, 9,488 before the release turns and the result RAM), no floor slot lost | make test-top-rate |
 | marker word to first client word | 5,860 cycles (K_OUT = 10) for every delivered block on four carriers, clean and at 4.0e-3, and on carrier 0 in the isolation case | make test-top-latency4 |
 | syndromes against H times the stored bits, 12 window boundaries on each of four carriers | 50 active sets and 7 leaving sets per carrier, no row differs | make test-top-syndrome-invariant4 |
+| syndromes against H times the stored bits at every window boundary of a 65-block run on four carriers | 73 boundaries per carrier (355 active sets, 68 leaving sets), no row differs, 0.09 to 0.13 s of harness time per boundary and carrier | make test-top-correct4 |
+| longest wait of a ready codeword, in cycles with credit_ok at least 32 slots below the floor, against the bound of 768 | 641 (skipping off, beside saturated carriers), 165 with skipping on | make test-top-isolation-saturated, make test-top-contention |
+| cycles without a complete row before a line stop | 63 give none, 64 give one, and the epoch of kb_wmem changes 4 cycles after the 64th | make test-top-line-stop |
+| loss of lock at the fourth bad marker, marker word in cycle T | epoch of kb_wmem changes in cycle T + 7 and LOCK_LOSS counts it by T + 15, before the boundary at T + 16 | make test-top-relock-lol |
 | 4 x 4 stall at the top | stays uncorrected, NONZERO = UNCORR = 8, no hang | make test-top-stall |
 | relock of one carrier while three run at 4.0e-3, two with skipping on and one with skipping off | three priming blocks and latency unchanged; the two with skipping on clean with exact corrected-bit counts, the one with skipping off at least 7,804 slots in every interval | make test-top-relock |
 | seeds whose first delivered block keeps errors at 4.0e-3 with skipping off, at 2,550, 3,900, 4,232 and 5,200 slots per interval and with 16 per cycle, of 200 | 200, 47, 35, 2 and 0 | make ber |
