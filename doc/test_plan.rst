@@ -204,7 +204,7 @@ Every carrier has its own judged release port in each lane (Issue and results), 
 Last run
 ~~~~~~~~
 
-Every top-level case was run once on the current design with ``make test-top-<case>``, four at a time beside other builds on the shared eight-core machine, so the wall times are only a guide. The case correct4 and the slot-counting cases were run again after the last changes to the testbench, which touched only them. The failing cases are the five listed in ``dv/known_failures.txt``.
+Every top-level case was run once with ``make test-top-<case>`` on the design before the deficit clears of kb_sched, four at a time beside other builds on the shared eight-core machine, so the wall times are only a guide. The case correct4 and the slot-counting cases were run again after the last changes to the testbench, which touched only them. The cases isolation-saturated, isolation-saturated-skip, sharing, sharing-extreme, sharing-weights-1-255, weights-in-service and sharing-after-light were run again, three at a time, on the design with the deficit clears of kb_sched (design review findings 40 and 42), and their rows give that run. The other cases have not been run on that design. The failing top-level cases are the four listed in ``dv/known_failures.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -273,23 +273,26 @@ Every top-level case was run once on the current design with ``make test-top-<ca
      - 25 passed
      - 250
    * - isolation-saturated
-     - 23 passed, 2 failed
-     - 357
+     - 22 passed, 2 failed
+     - 44
    * - isolation-saturated-skip
-     - 26 passed
-     - 236
+     - 25 passed
+     - 80
    * - sharing
-     - 22 passed
-     - 242
+     - 24 passed
+     - 146
    * - sharing-extreme
-     - 21 passed, 1 failed
-     - 247
+     - 23 passed, 1 failed
+     - 151
    * - sharing-weights-1-255
-     - 21 passed, 1 failed
-     - 247
+     - 23 passed, 1 failed
+     - 142
    * - weights-in-service
      - 26 passed
-     - 202
+     - 68
+   * - sharing-after-light
+     - 23 passed
+     - 97
    * - contention
      - 59 passed
      - 78
