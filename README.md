@@ -21,7 +21,7 @@ The specification is doc/interface.rst. The window memory, the scheduler, the pr
 
 All units are written and wired into kb_top (rtl/top) with its final ports for four carriers. The update network (kb_supd) judges up to four corrected results per carrier and cycle against credits and a changed-since-issue bit per codeword, with per-bank write queues, a flip credit per carrier, a result queue in a RAM macro with a two-entry skid FIFO, and a judged release port of its own per carrier and lane in kb_sched. The scheduler (kb_sched) is pipelined, with a two-stage scan per carrier and lane, candidates stamped with epoch and generation, and floor grants that stop exactly at the floor. The retirement guard is stated in cycles and runs across block boundaries and read gaps. The RAM wrappers map every array over 4,096 bits to the ASAP7 fakeram7 and fakeregfile macros, with simulation models in rtl/ram/models, and every test runs on them. The arrays that stay in flops are listed with their reasons in doc/interface.rst.
 
-The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP and client model, and an APB host. Four carriers at the recorded input error rate deliver clean blocks with exact corrected-bit counts, a carrier at that rate keeps its floor beside three aggressor carriers, spare slots divide by weight within 5% for the weight sets of the sharing cases, every block on every carrier sees the same latency, and the register map, alarms, snapshots, resets and client backpressure are exercised at the top. Two top-level cases and one case of the kb_sched test at its middle size fail and are listed in doc/known_issues.rst. kb_sched meets 2.5 ns at a reduced size only, the timing of kb_supd and the full design are not measured, and only kb_regs has been laid out (see doc/known_issues.rst).
+The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP and client model, and an APB host. Four carriers at the recorded input error rate deliver clean blocks with exact corrected-bit counts, a carrier at that rate keeps its floor beside three aggressor carriers, spare slots divide by weight within 5% for the weight sets of the sharing cases, every block on every carrier sees the same latency, and the register map, alarms, snapshots, resets and client backpressure are exercised at the top. Four top-level cases and two kb_sched targets (the sharing cases after a change at the middle size, and the checked heads at a set leave) fail and are listed in doc/known_issues.rst. kb_sched meets 2.5 ns at a reduced size only, the timing of kb_supd and the full design are not measured, and only kb_regs has been laid out (see doc/known_issues.rst).
 
 | unit | own test | what the test covers |
 | --- | --- | --- |
