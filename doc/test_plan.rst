@@ -45,6 +45,12 @@ Unit tests
    * - test-sched-sharing-mid
      - the sharing check of test-sched with weights 10:255:60:31 at the middle size, run alone
      - passing
+   * - test-sched-transition-mid
+     - the four sharing checks of test-sched that follow a change (weights 255:1:255:1 changed to 1:255:1:255, weight 0 then 1:255:255:255, carrier 0 in two lanes then saturated, carrier 1 credited one cycle in 8) at the middle size, run alone
+     - fails, listed in ``dv/known_failures.txt``
+   * - test-sched-leave
+     - four saturated carriers with weights 1, 255, 1 and 255 whose oldest sets leave once per interval in the same cycle, at the middle and full size. Every carrier must hold a checked head in every lane in every cycle, and the case counts the lane-cycles without one and those within four cycles of a leave
+     - fails, listed in ``dv/known_failures.txt``
    * - test-supd-credit
      - the four-carrier case of test-supd in which a carrier held by its flip credit, beside three carriers streaming 3-flip miscorrections, runs out of result credits and recovers, run alone
      - passing
@@ -198,7 +204,7 @@ Every carrier has its own judged release port in each lane (Issue and results), 
 Last run
 ~~~~~~~~
 
-Every top-level case was run once on the current design with ``make test-top-<case>``, four at a time beside other builds on the shared eight-core machine, so the wall times are only a guide. The case correct4 and the slot-counting cases were run again after the last changes to the testbench, which touched only them. The failing cases are the five listed in ``dv/known_failures.txt``.
+Every top-level case was run once with ``make test-top-<case>`` on the design before the deficit clears of kb_sched, four at a time beside other builds on the shared eight-core machine, so the wall times are only a guide. The case correct4 and the slot-counting cases were run again after the last changes to the testbench, which touched only them. The cases isolation-saturated, isolation-saturated-skip, sharing, sharing-extreme, sharing-weights-1-255, weights-in-service and sharing-after-light were run again, three at a time, on the design with the deficit clears of kb_sched (design review findings 40 and 42), and their rows give that run. The other cases have not been run on that design. The failing top-level cases are the four listed in ``dv/known_failures.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -267,23 +273,26 @@ Every top-level case was run once on the current design with ``make test-top-<ca
      - 25 passed
      - 250
    * - isolation-saturated
-     - 23 passed, 2 failed
-     - 357
+     - 22 passed, 2 failed
+     - 44
    * - isolation-saturated-skip
-     - 26 passed
-     - 236
+     - 25 passed
+     - 80
    * - sharing
-     - 22 passed
-     - 242
+     - 24 passed
+     - 146
    * - sharing-extreme
-     - 21 passed, 1 failed
-     - 247
+     - 23 passed, 1 failed
+     - 151
    * - sharing-weights-1-255
-     - 21 passed, 1 failed
-     - 247
+     - 23 passed, 1 failed
+     - 142
    * - weights-in-service
      - 26 passed
-     - 202
+     - 68
+   * - sharing-after-light
+     - 23 passed
+     - 97
    * - contention
      - 59 passed
      - 78
