@@ -1,7 +1,7 @@
 Update network (kb_supd)
 ========================
 
-kb_supd applies the engine results of all carriers to their windows. Each carrier has its own apply path (``kb_supd_carrier``), and the paths share nothing except the flip budget (``kb_supd_flip``). An apply path holds the carrier's corrected results in a result queue, judges up to four of them per cycle in the serial order, and puts every write of an applied result into a per-bank write queue in kb_supd, from which the writes leave for kb_wmem one per bank and cycle. Results without a correction release their codeword on port 0 two cycles after res_valid.
+kb_supd applies the engine results of all carriers to their windows. Each carrier has its own apply path (``kb_supd_carrier``), and the paths share nothing except the flip budget (``kb_supd_flip``). An apply path holds the carrier's corrected results in a result queue, judges up to four of them per cycle in the serial order, and puts every write of an applied result into a per-bank write queue in kb_supd, from which the writes leave for kb_wmem one per bank and cycle. Results without a correction release their codeword on port 0 two cycles after res_valid, and the release marks the codeword dirty when its carrier has skip_off set in the cycle after res_valid.
 
 Parameters and constants
 ------------------------
@@ -47,6 +47,7 @@ res_pos0..2         in     LANES x POS_W                  corrected positions
 res_side            in     LANES x SIDE_W                 {carrier, epoch, slot, generation, q} of the issue
 iss_valid           in     LANES                          issue of kb_sched, with iss_carrier and iss_addr
 win_*               in     per carrier                    window state of every carrier (see the specification)
+skip_off            in     CARRIERS                       applied RX_CFG.SKIP_OFF
 sd_valid            out    CARRIERS x LANES               syndrome delta, with sd_addr, sd_gen and sd_delta
 sd_credit           in     CARRIERS x LANES               one credit per delta that left a kb_wmem queue
 ft_valid            out    CARRIERS x 24                  flip toggle, with ft_row, ft_col and ft_gen
@@ -54,7 +55,7 @@ ft_credit           in     CARRIERS x 24                  one credit per toggle 
 rel_valid           out    LANES                          release of a result without a correction (port 0)
 rel_carrier         out    LANES x CARRIER_W              carrier of the release
 rel_addr            out    LANES x ADDR_W                 codeword of the release
-rel_dirty           out    LANES                          the release also marks the codeword dirty, low on port 0
+rel_dirty           out    LANES                          the release also marks the codeword dirty (skip_off of its carrier)
 judged_rel_valid    out    CARRIERS x LANES               release of a judged result (port 1), carrier c lane l in slice c LANES + l
 judged_rel_addr     out    CARRIERS x LANES x ADDR_W      codeword of the judged release
 judged_rel_dirty    out    CARRIERS x LANES               the judged result was discarded while its set was in the window
@@ -89,7 +90,7 @@ Otherwise it is discarded, and its release sets dirty while its set is still in 
 Releases
 --------
 
-Every carrier has its own judged release port in every lane, and kb_sched takes each of them into the bitmaps of that carrier and lane beside port 0. A judged result is written into the release register of its carrier and lane at the end of its judging cycle and is on the port in the next cycle, for one cycle. The judged candidates of a cycle lie in strictly increasing lanes, so a release register never holds two results, and judging never waits for a release. The judging, release and next issue of a carrier therefore never depend on the state of another carrier, and the flip budget is the only resource the carriers share.
+Every carrier has its own judged release port in every lane, and kb_sched takes each of them into the bitmaps of that carrier and lane beside port 0. A judged result is written into the release register of its carrier and lane at the end of its judging cycle and is on the port in the next cycle, for one cycle. The judged candidates of a cycle lie in strictly increasing lanes, so a release register never holds two results, and judging never waits for a release. A judged result therefore leaves in the cycle after its judgment whatever the other carriers do. The other carriers still reach a carrier through the flip budget, which holds its head for at most two cycles (see Flip credit), and through the ranking of kb_sched, which decides its next issue in a lane.
 
 judged_rel_dirty is set when the result was discarded while its set was active, with the generation of its issue, and not leaving in the judging cycle. kb_sched sets dirty only for a slot that is still active in the release cycle, so a set that leaves between the judgment and the release takes the mark with it. A flush drops the release of the cycle in which the carrier sees the new epoch.
 
@@ -108,7 +109,7 @@ Apply stage and write queues
 
 The cycle after judging, the apply stage holds the applied results of the carrier: up to four own deltas and up to four flip lanes, each with its toggle and its crossing. Each flip lane looks up h(j) and h(j') in ``kb_rom_h``. The own delta of a result is the XOR of the columns of its flip lanes, and it is sent as one write. At the end of the cycle every write enters the queue of its bank.
 
-A bank queue holds at most 4 writes and offers its head to kb_wmem in every cycle. A write is judged only with room in its bank: the writes held in the queue and the apply stage, plus those of the cycle, must not exceed 4 or the credits left toward kb_wmem. Every held write therefore has its kb_wmem credit, and a queue never waits. The last write of a result applied in cycle t leaves at t + 5 at the latest, within S_LAT. A credit is taken when a write leaves and returned by kb_wmem. Counted from the judgment, a write holds bank room for five cycles when nothing delays it (the judging cycle, the apply stage, the queue, the kb_wmem queue and the credit register of kb_wmem), so the six credits of a bank let it take a write in every cycle, with one credit to spare for a cycle in which kb_wmem gives the bank to other work. A carrier can therefore apply a corrected result of one lane in every cycle. A flush empties the apply stage and the queues of the carrier without taking credits.
+A bank queue holds at most 4 writes and offers its head to kb_wmem in every cycle. A write is judged only with room in its bank: the writes held in the queue and the apply stage, plus those of the cycle, must not exceed 4 or the credits left toward kb_wmem. Every held write therefore has its kb_wmem credit, and a queue never waits. The last write of a result applied in cycle t leaves at t + 5 at the latest, within S_LAT. A credit is taken when a write leaves and returned by kb_wmem. Counted from the judgment, a write holds bank room for five cycles when nothing delays it (the judging cycle, the apply stage, the queue, the kb_wmem queue and the credit register of kb_wmem), At one write per cycle five of the six credits of a bank are in use. The sixth absorbs one cycle in which kb_wmem gives the bank to a kb_syn delta, a retirement read or an arrival clear. After that the kb_wmem queue keeps one more entry, so each further such cycle leaves the next write without room and stops the judging of the carrier for a cycle. A bank therefore takes one kb_supd write in each cycle that kb_wmem leaves it free, and a carrier whose results all fall in one lane is judged at one per cycle less one cycle per kb_syn delta of that lane (about 0.967 per cycle while a block arrives at the nominal rate). The right-half flips of a result lie in its own row, so they all go to one flip bank, one toggle and one credit each. Results of one lane that each flip two bits of their row are judged at one per two cycles. A flush empties the apply stage and the queues of the carrier without taking credits.
 
 Toggles carry ft_gen, the generation of the block that holds the bit: win_gen of the block slot, or win_gen - 1 when the block slot is the forming slot, taken in the judging cycle.
 

@@ -27,7 +27,7 @@ L_FT        13      most cycles from ft_valid to the cycle in which the toggle i
 CLEAR       6 RPL   cycles of the syndrome store clear (192 at full size)
 ==========  ======  ==================================================================================
 
-L_FT is 2 FT_CREDITS + 1 for an even FT_CREDITS and 2 FT_CREDITS + 2 for an odd one. The specification allows at most 19 cycles (see Guard below), so FT_CREDITS may be raised to 8 without a change to G. Both queues hold six entries because a write holds its credit for five cycles from its judgment in kb_supd when nothing delays it, and one more entry keeps a bank taking one write per cycle across a single cycle taken by kb_syn, a retirement read or an arrival clear. A flip bank of the block being read or written still loses up to two cycles of four to those users, as counted in L_FT below. kb_wmem_chk checks that L_FT stays within the 19 cycles.
+L_FT is 2 FT_CREDITS + 1 for an even FT_CREDITS and 2 FT_CREDITS + 2 for an odd one. The specification allows at most 19 cycles (see Guard below), so FT_CREDITS may be raised to 8 without a change to G. Both queues hold six entries because a write holds its credit for five cycles from its judgment in kb_supd when nothing delays it, and one more entry keeps a bank taking one write per cycle across a single cycle taken by kb_syn, a retirement read or an arrival clear. That entry stays in use afterwards, so while kb_supd writes a bank in every cycle each later cycle taken by those users costs kb_supd one write. A flip bank of the block being read or written still loses up to two cycles of four to those users, as counted in L_FT below. kb_wmem_chk checks that L_FT stays within the 19 cycles.
 
 Ports
 -----
