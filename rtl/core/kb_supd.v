@@ -41,6 +41,9 @@ module kb_supd #(
     input wire [          CARRIERS*(`KB_ROW_W+1)-1:0] win_retire_ng,
     input wire [                        CARRIERS-1:0] win_leave,
 
+    // applied RX_CFG.SKIP_OFF of every carrier
+    input wire [CARRIERS-1:0] skip_off,
+
     // syndrome deltas and flip toggles to kb_wmem
     output wire [                 CARRIERS*LANES-1:0] sd_valid,
     output wire [          CARRIERS*LANES*ADDR_W-1:0] sd_addr,
@@ -93,12 +96,13 @@ module kb_supd #(
   reg [           LANES-1:0] rel_valid_reg;
   reg [ LANES*CARRIER_W-1:0] rel_carrier_reg;
   reg [    LANES*ADDR_W-1:0] rel_addr_reg;
+  reg [           LANES-1:0] rel_dirty_reg;
   reg [CARRIERS*COUNT_W-1:0] rejected_reg;
 
   assign rel_valid = rel_valid_reg;
   assign rel_carrier = rel_carrier_reg;
   assign rel_addr = rel_addr_reg;
-  assign rel_dirty = {LANES{1'b0}};
+  assign rel_dirty = rel_dirty_reg;
   assign rejected = rejected_reg;
 
   // result stage
@@ -168,6 +172,13 @@ module kb_supd #(
   always @(posedge clk) begin
     rel_carrier_reg <= in_carrier;
     rel_addr_reg    <= in_addr;
+  end
+
+  // under SKIP_OFF a port 0 release also marks its codeword dirty
+  always @(posedge clk) begin : release_dirty
+    integer lane;
+    for (lane = 0; lane < LANES; lane = lane + 1)
+      rel_dirty_reg[lane] <= skip_off[in_carrier[lane*CARRIER_W+:CARRIER_W]];
   end
 
   // per-carrier fan-out

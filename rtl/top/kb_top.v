@@ -500,6 +500,7 @@ module kb_top #(
       .win_retire_slot (win_retire_slot),
       .win_retire_ng   (win_retire_ng),
       .win_leave       (win_leave),
+      .skip_off        (skip_off),
       .sd_valid        (sd_valid),
       .sd_addr         (sd_addr),
       .sd_gen          (sd_gen),

@@ -42,6 +42,7 @@ CARRIERS
 
     // window memories
     input  wire [                                                CARRIERS-1:0] flush,
+    input  wire [                                                CARRIERS-1:0] skip_off,
     input  wire [                                                CARRIERS-1:0] row_valid,
     output wire [                                                CARRIERS-1:0] row_ready,
     input  wire [                                           CARRIERS*ROWS-1:0] row_data,
@@ -128,6 +129,7 @@ CARRIERS
       .win_retire_slot (win_retire_slot),
       .win_retire_ng   (win_retire_ng),
       .win_leave       (win_leave),
+      .skip_off        (skip_off),
       .sd_valid        (sd_valid),
       .sd_addr         (sd_addr),
       .sd_gen          (sd_gen),
