@@ -150,7 +150,7 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - 28
      - The second release port of a lane was shared by the carriers in rotation. A judged result waits in its lane's release register until the port is free, so the releases of other carriers delayed a carrier's judging, release and next issue by up to three cycles, depending on their traffic.
      - medium
-     - Every carrier has its own judged release port (port 1) in every lane of kb_sched. A judged result leaves on it in the cycle after its judgment, so judging never waits for a release and no state of another carrier reaches a carrier's judging, release or next issue. This replaced a fixed rotation of a shared port 1, which still made a release wait up to three cycles for its carrier's turn.
+     - Every carrier has its own judged release port (port 1) in every lane of kb_sched. A judged result leaves on it in the cycle after its judgment whatever the other carriers do, so judging never waits for a release. The other carriers still reach a carrier through the flip budget, which holds its head for at most two cycles, and through the ranking of kb_sched, which decides its next issue in a lane. This replaced a fixed rotation of a shared port 1, which still made a release wait up to three cycles for its carrier's turn.
      - make test-supd (judged releases of one carrier leave at the same offsets from their issue beside idle carriers and beside three carriers streaming corrections, and in the guard carry cases at full size every release leaves in the cycle after its judgment), kb_supd_chk assertions a_release_next_cycle, a_release_fields and a_release_one_per_lane, and the assertion that the flip budget, the one resource the carriers share, holds a head for at most two cycles, kb_supd_top_chk (one release per decode over port 0 and the judged ports of every carrier)
    * - 29
      - Carrier A has ready work in every lane while B, C and D have none in lane 15. A takes lane 15 in every cycle, its result RAM fills with one-result entries of lane 15, and each needs a release turn that comes once in 4 cycles. Judging is serial, so A judges about 1.66 results per cycle with 70% single-flip corrections, its credits run out, and it gets 2,237 to 2,467 slots per interval with its flips inside its share. Sparse entries in every cycle give the same 1.66 judged per cycle against the 3 the architecture requires.
@@ -212,3 +212,23 @@ The architecture was reviewed before design work by reviewers who had no part in
      - high
      - SD_CREDITS and FT_CREDITS are 6, so a lane bank and a flip bank take one kb_supd write in every cycle, with one credit to spare for a cycle that kb_syn, a retirement read or an arrival clear takes. The queues of kb_wmem hold six entries, L_FT becomes 13 cycles, within the 19 of the guard, and kb_wmem_chk checks both. The two extra entries of every queue add about 2,600 flops per carrier at full size (two delta entries of 44 bits in each of 16 lane bank queues and two toggle entries of 20 bits in each of 24 flip bank queues, with their valid, live and pointer bits), and the issue read of a lane bank compares six queued addresses instead of four. Neither the area nor the timing of this change has been measured.
      - make test-supd-one-lane (eight results of lane 15 in eight cycles, all released 16 cycles after their issue), kb_wmem_chk configuration checks of L_FT and the credits, kb_supd_chk bank room assertions. The case of sparse entries in make test-supd (three results per cycle, judged at 3 per cycle) does not cover this finding: its writes load no bank above 0.75 per cycle, and it also gave 3.00 per cycle with 4 credits in a probe on a copy of the design.
+   * - 46
+     - Carrier A is granted lane 15 in every cycle at full size, and every result is corrected with one left-half flip whose crossing lies outside lane 15, so lane bank 15 takes one own delta per cycle. A's next block arrives at the nominal rate, and kb_syn writes lane bank 15 once in about 31 cycles. At one write per cycle five of the six credits are in use, the first kb_syn cycle takes the spare, and each later one leaves a write without room and stops A's judging for a cycle in every lane. A is judged at about 0.967 per cycle, its result RAM gains an entry about every 30 cycles, passes its backlog of 10 after about 340 cycles, and from then on credit_ok drops about once in 30 cycles. The specification claimed one per cycle in one lane.
+     - medium
+     - The specification now states the rate as the design gives it: a bank takes one kb_supd write in each cycle that kb_wmem leaves it free, the sixth credit absorbs one such cycle, and the average load of a bank counts kb_syn deltas, retirement reads and arrival clears. The design is unchanged, and the shortfall is listed as a known issue. The carrier still issues at most one codeword per cycle in that lane, so the lost cycles cost it about one grant cycle in 30 and not its floor, which is an argument and was not run.
+     - make test-supd-one-lane-full (93 corrected results of lane 15 with a block arriving, judged in 95 cycles, 0.979 per cycle, while three rows of lane 15 arrived, credit_ok high throughout), make test-supd-one-lane (eight results at 64 rows). Not run: the 1,000-cycle stream, because the testbench decodes real syndromes and lane 15 holds 31 codewords per set, so the case runs out of corrections after about 100 cycles and credit_ok never dropped in it.
+   * - 47
+     - Carrier A's results of lane 15 each correct two bits of their own row c in the right half. Row c = 16 q + 15 gives c mod 4 = 3, so both toggles go to flip bank (s, 3) of the set, one toggle and one credit each, and the bank takes one toggle per cycle. A is judged at most one result per two cycles whatever the credit count, and lanes 3, 7 and 11 load the same bank when their pointers are in slot s.
+     - low
+     - Not fixed. Merging the right-half flips of one result into one toggle entry of up to three columns (about 40 bits instead of 20) would take one credit and one read-modify-write, but it changes kb_supd, kb_wmem and both checkers and did not fit in the time with its tests. The specification now states that the right-half flips of a result take one cycle each in its flip bank, and the rate is listed as a known issue.
+     - make test-supd-one-lane-full (31 two-flip results of lane 15 in one set, judged in 61 cycles, 0.508 per cycle)
+   * - 48
+     - Carrier A's head is a 3-flip result and its flip credit is 2, while B, C and D have flips waiting. They take their shares and the rest of the budget, so A's head waits a cycle, and with B, C and D idle it is judged at once. A's next issue after a release also depends on where the others rank in that lane. The specification said that no state of another carrier can delay the judging, the release or the next issue of a carrier, and a test written from it would fail.
+     - low
+     - The specification, the kb_supd page and row 28 now claim only that a judged result leaves in the cycle after its judgment whatever the other carriers do, and name the flip budget (a head held at most two cycles) and the ranking of kb_sched as the effects of the other carriers.
+     - make test-supd (judged releases of one carrier keep their timing beside three loaded carriers, the flip budget case of three carriers streaming 3-flip results beside a 3-flip head), kb_supd_chk assertions of the release in the next cycle and of the two-cycle hold
+   * - 49
+     - With SKIP_OFF set, codeword X returns clean or rejected, and SKIP_OFF is cleared at the next block boundary. The architecture, the specification and the reference model mark X dirty on its port 0 release, so it is decoded once more, while kb_supd drove rel_dirty low on port 0 and had no skip_off input, so X stayed clean and the slot counts of the design and of the model differ.
+     - low
+     - One rule, the one of the architecture: a port 0 release sets dirty when its carrier has SKIP_OFF applied in the cycle after the result. kb_supd takes the applied skip_off of every carrier and registers rel_dirty from it. The reference model already follows the rule, and the cycle-level model of kb_sched takes rel_dirty from its port, so neither changed.
+     - make test-supd (every port 0 release checked against the skip_off driven in the cycle before it, and the case of a clean result released with skip_off set and clear), make test-supd-reduced

@@ -37,7 +37,7 @@ Unit tests
      - kb_sched against a cycle-level C++ model, floor in every interval, sharing by weight
      - fails at the middle size in the case with carrier 3 idle for an interval, listed in ``dv/known_failures.txt``
    * - test-supd
-     - kb_supd with kb_wmem, syndromes against H times the bits, design review and protocol model cases, results of every set around a set boundary, sparse entries of three corrected results in every cycle, which must be judged at 3 per cycle at 64 rows and at full size, and at full size results for rows 0 to 25 of the next block validated in every cycle of read gaps of 0, 20 and 200 cycles
+     - kb_supd with kb_wmem, syndromes against H times the bits, design review and protocol model cases, results of every set around a set boundary, sparse entries of three corrected results in every cycle, which must be judged at 3 per cycle at 64 rows and at full size, every port 0 release marking dirty exactly when skip_off of its carrier was set in the cycle before it, and at full size results for rows 0 to 25 of the next block validated in every cycle of read gaps of 0, 20 and 200 cycles
      - passing
    * - test-ram
      - the RAM wrappers and the macro simulation models at every size the units use, against a behavioural array
@@ -50,6 +50,9 @@ Unit tests
      - passing
    * - test-supd-one-lane
      - the 64-row case of test-supd in which one carrier returns one corrected result per cycle, all in lane 15, for every row of that lane in two sets. Every result must leave on the carrier's judged release port of lane 15 at the same offset from its issue, and credit_ok must stay high, run alone
+     - passing
+   * - test-supd-one-lane-full
+     - the full-size lane cases of test-supd, run alone. One carrier returns corrected results in lane 15, issued one per cycle while credit_ok is high. With one left-half flip each and the next block arriving at about the nominal row rate, the results must be judged within one cycle per result plus one per kb_syn row of lane 15 that arrives meanwhile. With two flips in the right half of their own row, all in one set, they must take at least two cycles each in their flip bank
      - passing
    * - test-wmem-guard-carry
      - toggles for rows 0 to 25 of the next block chosen in every cycle from the last rows of a block's reads through read gaps of 0, 20 and 200 cycles, each offered 7 cycles later, which must land before their retirement reads

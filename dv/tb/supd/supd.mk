@@ -45,6 +45,12 @@ test-supd-credit: $(SUPD_DIR)/four/Vtb_supd_top
 test-supd-one-lane: $(SUPD_DIR)/reduced/Vtb_supd_top
 	$(SUPD_DIR)/reduced/Vtb_supd_top "+case=$(SUPD_ONE_LANE_CASE)"
 
+# the lane cases of the full-size build, one flip per result with a block arriving and two flips
+# of one row per result, also part of test-supd
+.PHONY: test-supd-one-lane-full
+test-supd-one-lane-full: $(SUPD_DIR)/full/Vtb_supd_top
+	$(SUPD_DIR)/full/Vtb_supd_top "+case=corrected results in one lane"
+
 # the mutants of kb_supd run against the two-carrier build of 64 rows alone
 .PHONY: test-supd-reduced
 test-supd-reduced: $(SUPD_DIR)/reduced/Vtb_supd_top

@@ -419,6 +419,8 @@ class Bench {
   std::vector<ReadBack> decided;
   std::deque<Result> results;
   std::vector<Issue> forced;
+  // skip_off driven in the previous cycle, which port 0 releases show as rel_dirty
+  bool skip_driven[CARRIERS] = {};
   std::vector<std::pair<int, int>> probes;  // (carrier, slot*ROWS+row) waiting for a read slot
   std::map<uint64_t, uint32_t> probe_data;
   int probe_pending = 0;
@@ -615,6 +617,9 @@ class Bench {
           c = static_cast<int>(get(top->rel_carrier, lane * CARRIER_W, CARRIER_W));
           addr = static_cast<int>(get(top->rel_addr, lane * ADDR_W, ADDR_W));
           dirty = get(top->rel_dirty, lane, 1);
+          if (c < CARRIERS && dirty != skip_driven[c])
+            fail("port 0 release of carrier %d with dirty %d under skip_off %d", c, dirty,
+                 skip_driven[c]);
         } else {
           c = port - 1;
           int index = c * LANES + lane;
@@ -957,6 +962,9 @@ class Bench {
     if (on_cycle) on_cycle(*this);
     for (int c = 0; c < CARRIERS; c++) {
       if (flush_now[c]) put(top->flush, c, 1, 1);
+      Carrier& k = carriers[c];
+      skip_driven[c] = k.skip_off || (k.skip_off_busy && (k.arriving >= 0 || k.retiring >= 0));
+      put(top->skip_off, c, 1, skip_driven[c]);
     }
     drive_issues();
     // credit_ok counts the issue events on the inputs of this cycle
@@ -2026,6 +2034,111 @@ void case_one_lane() {
   d.finish();
 }
 
+// a clean result released on port 0 marks its codeword dirty exactly when skipping is off
+void case_release_skip_off() {
+  Directed d(137, 4);
+  const int row = LANES + 3;
+  d.blocks(4);
+  for (int skip = 1; skip >= 0; skip--) {
+    d.k().skip_off = skip;
+    d.steps(2);
+    int seen = -1;
+    d.bench.on_cycle = [&](Bench& bench) {
+      int lane = lane_of(row);
+      if (get(bench.top->rel_valid, lane, 1) &&
+          static_cast<int>(get(bench.top->rel_addr, lane * ADDR_W, ADDR_W)) ==
+              Bench::addr_of(d.slot(2), row))
+        seen = static_cast<int>(get(bench.top->rel_dirty, lane, 1));
+    };
+    d.force(2, row);
+    d.steps(ENGINE_LAT + 8);
+    d.bench.on_cycle = nullptr;
+    if (seen < 0) fail("clean result of row %d never released on port 0", row);
+    else if (seen != skip) fail("port 0 release with dirty %d under skip_off %d", seen, skip);
+  }
+  d.k().skip_off = false;
+  d.finish();
+}
+
+bool last_done(const std::vector<uint64_t>& done) {
+  for (uint64_t cycle : done)
+    if (!cycle) return false;
+  return true;
+}
+
+// corrected results of one lane issued one per cycle while credit_ok allows, each flipping
+// "flips" bits of its own row in the right half, so all toggles of a result land in one flip bank
+void case_one_lane_rate(int flips, int count, bool arriving) {
+  Directed d(133, 5);
+  const int lane = LANES - 1;
+  std::vector<std::pair<int, int>> targets;
+  // two-flip results stay in one set, so that their toggles share one flip bank
+  const int last_set = flips > 1 ? 1 : 3;
+  for (int n = 1; n <= last_set && static_cast<int>(targets.size()) < count; n++) {
+    for (int row = lane; row < ROWS && static_cast<int>(targets.size()) < count; row += LANES) {
+      // columns away from lane 15, so that only the own deltas load lane bank 15
+      for (int f = 0; f < flips; f++) {
+        int col = (row * 7 + n + 5 * f) % ROWS;
+        while (col % LANES == lane) col = (col + 1) % ROWS;
+        d.error(n, row, col);
+      }
+      targets.push_back({n, row});
+    }
+  }
+  d.blocks(4);
+  // the next block arrives at about the nominal row rate, one row per 1.9 cycles
+  if (arriving) {
+    d.k().gap_percent = 48;
+    d.runner.start_next(d.c);
+  }
+  std::vector<uint64_t> done(targets.size(), 0);
+  uint64_t first = 0, last = 0, low_cycles = 0, wait_cycles = 0, syn_writes = 0;
+  int last_row = 0;
+  d.bench.on_cycle = [&](Bench& bench) {
+    if (!get(bench.top->credit_ok, d.c, 1)) low_cycles++;
+    Carrier& k = bench.carriers[d.c];
+    if (k.arriving >= 0 && k.next_row != last_row) {
+      if (first && !last_done(done) && (k.next_row - 1) % LANES == lane) syn_writes++;
+      last_row = k.next_row;
+    }
+    for (size_t i = 0; i < targets.size(); i++) {
+      if (done[i] || !released(bench, d.c, d.slot(targets[i].first), targets[i].second)) continue;
+      done[i] = bench.cycle;
+      if (!first) first = bench.cycle;
+      last = bench.cycle;
+    }
+  };
+  for (size_t i = 0; i < targets.size(); i++) {
+    while (!get(d.bench.top->credit_ok, d.c, 1)) {
+      wait_cycles++;
+      d.steps(1);
+    }
+    d.force(targets[i].first, targets[i].second);
+    d.steps(1);
+  }
+  d.runner.settle(d.c);
+  d.bench.on_cycle = nullptr;
+  for (size_t i = 0; i < targets.size(); i++)
+    if (!done[i]) fail("result %zu in lane %d never released", i, lane);
+  const uint64_t span = last - first + 1;
+  std::printf("  %zu results of %d flips in lane %d judged in %llu cycles (%.3f per cycle), "
+              "credit_ok low in %llu cycles, issue held %llu cycles, %llu rows of the lane arrived\n",
+              targets.size(), flips, lane, static_cast<unsigned long long>(span),
+              double(targets.size()) / double(span), static_cast<unsigned long long>(low_cycles),
+              static_cast<unsigned long long>(wait_cycles),
+              static_cast<unsigned long long>(syn_writes));
+  // one toggle per flip and one toggle per cycle in the flip bank of the lane
+  const uint64_t bound = static_cast<uint64_t>(flips) * (targets.size() - 1) + 1;
+  if (flips > 1 && span < bound)
+    fail("%zu results judged in %llu cycles, faster than one flip bank allows", targets.size(),
+         static_cast<unsigned long long>(span));
+  // one judged result per cycle, less at most one cycle for every kb_syn delta of the lane
+  if (flips == 1 && span > targets.size() + syn_writes)
+    fail("%zu results judged in %llu cycles with %llu kb_syn rows of the lane", targets.size(),
+         static_cast<unsigned long long>(span), static_cast<unsigned long long>(syn_writes));
+  d.finish();
+}
+
 // row 22 of the review: three carriers stream 3-flip corrections with skipping off while the
 // fourth has one 3-flip result at its head. The fourth must be applied within a few cycles and
 // must keep its credit.
@@ -2512,6 +2625,7 @@ int main(int argc, char** argv) {
                  [=] { case_left_set(offset); });
     if (LANES >= 16) run_case("validation rate of one carrier", [] { case_rate(); });
     run_case("corrected results of one carrier in one lane, one per cycle", [] { case_one_lane(); });
+    run_case("port 0 release marks dirty under skip_off", [] { case_release_skip_off(); });
     if (LANES >= 16)
       run_case("sparse entries of three results in every cycle", [] { case_sparse_rate(); });
     run_case("murphi-zz-top-credit-pool: clean results on every lane keep credit_ok",
@@ -2536,6 +2650,10 @@ int main(int argc, char** argv) {
              [] { case_release_isolation(24); });
   } else {
     run_case("full size smoke", [] { case_random(21, 4, ROWS / 4, 10, 100, 2); });
+    run_case("corrected results in one lane, one flip each, full size, a block arriving",
+             [] { case_one_lane_rate(1, 93, true); });
+    run_case("corrected results in one lane, two flips in one flip bank, full size",
+             [] { case_one_lane_rate(2, 31, false); });
     run_case("full size same bit", [] { case_same_bit(true, 0); });
     run_case("sparse entries of three results in every cycle, full size", [] { case_sparse_rate(); });
     for (int gap : {0, 20, 200})

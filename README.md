@@ -60,6 +60,7 @@ The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP 
 | spare slots against weights over 64 intervals, 1:2:3:4, 10:255:60:31 and 0:255:255:255, full and middle size | within 0.05% at full size, within 0.9% at the middle size, no spare slot to weight 0 | make test-sched, make test-sched-sharing-mid |
 | refill cases: weight 255 below its floor beside 1:2:4, a carrier light for 32 intervals then saturated, a carrier idle for an interval | within 0.01%, 0.06% and 2.99% at full size, within 1.10%, 1.56% and 5.08% at the middle size (the idle case misses 5% there) | make test-sched |
 | corrected results of one carrier in entries of three per return cycle, and one per cycle in one lane | judged at 3.00 per cycle at 64 rows (63 results in 21 cycles) and at full size (510 in 170 cycles); the eight results of lane 15 released in 8 cycles, each 16 cycles after its issue | make test-supd, make test-supd-one-lane |
+| corrected results of one carrier in lane 15 at full size, one flip each with a block arriving, and two flips in their own row | 93 results judged in 95 cycles (0.979 per cycle) while three rows of the lane arrived; 31 results in 61 cycles (0.508 per cycle) | make test-supd-one-lane-full |
 | floor at the proof size (two carriers, four lanes, 8 rows, interval 24, floor 40) | proved, bounded at depth 28 | make formal-sched |
 | no flip or syndrome delta lost or duplicated by kb_supd and its write queues, proof size | proved, bounded at depth 6 | make formal-supd |
 | Murphi models of the update protocol with queued writes, several results judged per cycle and the flip credit | 3,835,506 and 149,632 states, no error | make model |
