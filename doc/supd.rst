@@ -109,7 +109,7 @@ Apply stage and write queues
 
 The cycle after judging, the apply stage holds the applied results of the carrier: up to four own deltas and up to four flip lanes, each with its toggle and its crossing. Each flip lane looks up h(j) and h(j') in ``kb_rom_h``. The own delta of a result is the XOR of the columns of its flip lanes, and it is sent as one write. At the end of the cycle every write enters the queue of its bank.
 
-A bank queue holds at most 4 writes and offers its head to kb_wmem in every cycle. A write is judged only with room in its bank: the writes held in the queue and the apply stage, plus those of the cycle, must not exceed 4 or the credits left toward kb_wmem. Every held write therefore has its kb_wmem credit, and a queue never waits. The last write of a result applied in cycle t leaves at t + 5 at the latest, within S_LAT. A credit is taken when a write leaves and returned by kb_wmem. Counted from the judgment, a write holds bank room for five cycles when nothing delays it (the judging cycle, the apply stage, the queue, the kb_wmem queue and the credit register of kb_wmem), At one write per cycle five of the six credits of a bank are in use. The sixth absorbs one cycle in which kb_wmem gives the bank to a kb_syn delta, a retirement read or an arrival clear. After that the kb_wmem queue keeps one more entry, so each further such cycle leaves the next write without room and stops the judging of the carrier for a cycle. A bank therefore takes one kb_supd write in each cycle that kb_wmem leaves it free, and a carrier whose results all fall in one lane is judged at one per cycle less one cycle per kb_syn delta of that lane (about 0.967 per cycle while a block arrives at the nominal rate). The right-half flips of a result lie in its own row, so they all go to one flip bank, one toggle and one credit each. Results of one lane that each flip two bits of their row are judged at one per two cycles. A flush empties the apply stage and the queues of the carrier without taking credits.
+A bank queue holds at most 4 writes and offers its head to kb_wmem in every cycle. A write is judged only with room in its bank: the writes held in the queue and the apply stage, plus those of the cycle, must not exceed 4 or the credits left toward kb_wmem. Every held write therefore has its kb_wmem credit, and a queue never waits. The last write of a result applied in cycle t leaves at t + 5 at the latest, within S_LAT. A credit is taken when a write leaves and returned by kb_wmem. Counted from the judgment, a write holds bank room for five cycles when nothing delays it (the judging cycle, the apply stage, the queue, the kb_wmem queue and the credit register of kb_wmem). At one write per cycle five of the six credits of a bank are in use. The sixth absorbs one cycle in which kb_wmem gives the bank to a kb_syn delta, a retirement read or an arrival clear. After that the kb_wmem queue keeps one more entry, so each further such cycle leaves the next write without room and stops the judging of the carrier for a cycle. A bank therefore takes one kb_supd write in each cycle that kb_wmem leaves it free, and a carrier whose results all fall in one lane is judged at one per cycle less one cycle per kb_syn delta of that lane (about 0.967 per cycle while a block arrives at the nominal rate). The right-half flips of a result lie in its own row, so they all go to one flip bank, one toggle and one credit each. Results of one lane that each flip two bits of their row are judged at one per two cycles. A flush empties the apply stage and the queues of the carrier without taking credits.
 
 Toggles carry ft_gen, the generation of the block that holds the bit: win_gen of the block slot, or win_gen - 1 when the block slot is the forming slot, taken in the judging cycle.
 
