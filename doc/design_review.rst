@@ -155,7 +155,7 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - 29
      - Carrier A has ready work in every lane while B, C and D have none in lane 15. A takes lane 15 in every cycle, its result RAM fills with one-result entries of lane 15, and each needs a release turn that comes once in 4 cycles. Judging is serial, so A judges about 1.66 results per cycle with 70% single-flip corrections, its credits run out, and it gets 2,237 to 2,467 slots per interval with its flips inside its share. Sparse entries in every cycle give the same 1.66 judged per cycle against the 3 the architecture requires.
      - high
-     - The judged release port per carrier and lane of row 28, so a release leaves in the cycle after its judgment and no longer holds back judging, and six credits per lane bank and flip bank (row 45), so one lane takes a corrected result of a carrier in every cycle.
+     - The judged release port per carrier and lane of row 28, so a release leaves in the cycle after its judgment and no longer holds back judging, and six credits per lane bank and flip bank (row 45), so one lane takes a corrected result of a carrier in every cycle that kb_wmem leaves its banks free (rows 47 and 48 give the limits that remain).
      - make test-supd-one-lane (one corrected result per cycle in lane 15, each released at the same offset from its issue with credit_ok high), the case of sparse entries in make test-supd (three corrected results per return cycle, judged at 3 per cycle at 64 rows and at full size). Not yet written: the lane-15 case at the top with the floor rule.
    * - 30
      - Carrier 0 has light work (about 1,000 slots per interval) beside three saturated carriers of equal weight. It takes every refill but spends none, because all its grants are floor grants, and its deficit reaches 32,767 after about 20 intervals. When it becomes saturated it takes all 5,400 spare slots of the next six intervals, and over 64 intervals it gets +28.7% of its share and the others -9.6%.
@@ -235,7 +235,7 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - 45
      - Carrier A returns one corrected result per cycle, all in lane 15. The own delta of each result holds one of the 4 credits of the lane-15 bank from its judgment until kb_supd sees the credit again, five cycles in all (judgment, apply stage, write queue of kb_supd, queue of kb_wmem, credit register). The bank therefore takes at most 0.8 writes per cycle, the fifth result of every five waits a cycle, A fills its result RAM and loses credit_ok. The toggles of the rows of one lane meet in one flip bank per block slot and have the same limit.
      - high
-     - SD_CREDITS and FT_CREDITS are 6, so a lane bank and a flip bank take one kb_supd write in every cycle, with one credit to spare for a cycle that kb_syn, a retirement read or an arrival clear takes. The queues of kb_wmem hold six entries, L_FT becomes 13 cycles, within the 19 of the guard, and kb_wmem_chk checks both. The two extra entries of every queue add about 2,600 flops per carrier at full size (two delta entries of 44 bits in each of 16 lane bank queues and two toggle entries of 20 bits in each of 24 flip bank queues, with their valid, live and pointer bits), and the issue read of a lane bank compares six queued addresses instead of four. Neither the area nor the timing of this change has been measured.
+     - SD_CREDITS and FT_CREDITS are 6, so a lane bank and a flip bank take one kb_supd write in every cycle that kb_wmem leaves them free, with one credit to spare for the first cycle that kb_syn, a retirement read or an arrival clear takes (row 47 gives what follows a second one). The queues of kb_wmem hold six entries, L_FT becomes 13 cycles, within the 19 of the guard, and kb_wmem_chk checks both. The two extra entries of every queue add about 2,600 flops per carrier at full size (two delta entries of 44 bits in each of 16 lane bank queues and two toggle entries of 20 bits in each of 24 flip bank queues, with their valid, live and pointer bits), and the issue read of a lane bank compares six queued addresses instead of four. Neither the area nor the timing of this change has been measured.
      - make test-supd-one-lane (eight results of lane 15 in eight cycles, all released 16 cycles after their issue), kb_wmem_chk configuration checks of L_FT and the credits, kb_supd_chk bank room assertions. The case of sparse entries in make test-supd (three results per cycle, judged at 3 per cycle) does not cover this finding: its writes load no bank above 0.75 per cycle, and it also gave 3.00 per cycle with 4 credits in a probe on a copy of the design.
    * - 46
      - Four saturated carriers with skipping off and weights 1, 255, 1 and 255, whose oldest sets leave once per block. Blocks of 974.8 cycles against intervals of 975 keep the leaves within a few cycles of the same interval cycle (about 970 in test-top-sharing-weights-1-255). After a leave the scan resumes at the first position of the new oldest set, and a saturated carrier sweeps close to a whole number of windows per block, so at the next leave the pointer and both held candidates of every lane are in the leaving set again. The head check drops one of them per cycle, and the take of the cycle after the strobe comes from a search over the window before the leave, so the carrier has no checked head in any lane for three cycles. Whichever carrier still holds a current head takes those lanes as spare slots charged to its deficit. In test-top-sharing-weights-1-255 the leaves of the 64 intervals fall between interval cycles 962 and 2, and a trace of win_leave of each kb_wmem beside the head checks of kb_sched_arb shows carriers 1 and 3 without a checked head in any lane in the cycle of each of their leaves and the two after it. 439 of the 728 spare slots of carrier 0 (weight 1) are taken in lanes where no other ranked carrier holds a checked head, and carrier 0 ends the 64 intervals at +7.85% with a deficit of -49. The statement of doc/sched.rst that DEPTH + 1 ready codewords per lane keep a checked head in every cycle does not hold in those cycles.

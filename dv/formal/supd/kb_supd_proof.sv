@@ -38,6 +38,7 @@ module kb_supd_proof #(
     input wire [             CARRIERS*`KB_SLOT_W-1:0] win_retire_slot,
     input wire [          CARRIERS*(`KB_ROW_W+1)-1:0] win_retire_ng,
     input wire [                        CARRIERS-1:0] win_leave,
+    input wire [                        CARRIERS-1:0] skip_off,
 
     input wire [   CARRIERS*LANES-1:0] sd_credit,
     input wire [CARRIERS*FT_BANKS-1:0] ft_credit
@@ -94,6 +95,7 @@ module kb_supd_proof #(
       .win_retire_slot (win_retire_slot),
       .win_retire_ng   (win_retire_ng),
       .win_leave       (win_leave),
+      .skip_off        (skip_off),
       .sd_valid        (sd_valid),
       .sd_addr         (sd_addr),
       .sd_gen          (sd_gen),
