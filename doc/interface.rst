@@ -377,6 +377,22 @@ The receive block boundary is confirmed a fixed MARK_LAT = 16 cycles after the m
 
 A setting that applies at a transmit block start or at the start of a scheduling interval follows the same rule. It applies at the end of that cycle (the cycle of the block start, or the first cycle of the interval) and acts from the next cycle, and its PENDING bit reads 1 in an access in that cycle and 0 in an access in the next. The first scheduling interval begins in the first cycle after rst_n rises, and every later one 975 cycles after the one before. An enable written to TX_CFG while the transmitter is disabled therefore acts from the second cycle of the next interval. s_axis_tready rises in that cycle, the first block starts 16 cycles later, and the first line word of that block is sent 12 cycles after the block start, 29 cycles after the first cycle of the interval.
 
+A loss of lock does not wait for the block boundary. The marker compare ends in the line word that holds the last marker bit, and the fourth bad compare flushes the carrier a fixed number of cycles after that word. Let E be the cycle in which the line word holding bit 47 of the fourth bad marker is taken. E equals T when the marker lies in one line word, and otherwise it is the cycle of the next line word. Every effect of the loss of lock falls in a fixed cycle after E:
+
+=====================================  ==================================================================================================
+effect                                 cycle
+=====================================  ==================================================================================================
+flush at the ports of kb_rxsync        ``flush`` high with ``flush_cause`` LOL in E + 6
+receive state in STATUS, ALARM.LOL     HUNT and set in an access in E + 6, LOCK and clear in an access in E + 5
+LOCK_LOSS                              counts the flush in E + 6, so a snapshot of E + 6 includes it and one of E + 5 does not
+IRQ_STATUS.LOL, irq if LOL is enabled  set from E + 7, so an access in E + 7 reads LOL and one in E + 6 does not
+win_epoch of kb_wmem                   incremented at the end of E + 6, new value from E + 7
+block in delivery at the client        closed as for any flush in E + 6 (see Client output)
+marker search                          in HUNT from E + 6, covering every offset whose marker ends in a line word taken in E + 1 or later
+=====================================  ==================================================================================================
+
+The loss of lock therefore comes before the boundary T + 16 when E is at most T + 10, which always holds at the transmit pacing of this document. The block of the fourth bad marker is never confirmed then, so no receive setting applies at its boundary, and a setting still pending applies at the start of the next scheduling interval. When the DSP holds valid low after a split marker for so long that E is later than T + 10, the boundary is confirmed at T + 16 first, and the flush still follows in E + 6.
+
 Registers
 ---------
 
