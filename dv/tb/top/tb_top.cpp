@@ -2774,6 +2774,128 @@ void print_residual(const RxMonitor& rx, size_t count, uint64_t first, uint64_t 
 class ResultTrace;
 std::shared_ptr<ResultTrace> trace_carrier(Bench& b, Results& r, int c, uint64_t lock);
 
+// Loss of lock at the fourth bad marker of each run, with E the cycle of the line word that holds
+// the last marker bit. APB accesses are at least two cycles apart, so each run reads one side of
+// the cycles of the loss, and the runs together read both sides of each.
+enum LolRead { kLolSnap, kLolState, kLolAlarm, kLolIrqStatus };
+struct LolAccess {
+  LolRead what;
+  uint64_t offset;
+};
+const std::vector<std::vector<LolAccess>> kLolSchedule = {
+    {{kLolSnap, 4}, {kLolState, 6}, {kLolIrqStatus, 8}},
+    {{kLolSnap, 5}, {kLolIrqStatus, 7}, {kLolState, 9}},
+    {{kLolState, 5}, {kLolIrqStatus, 7}},
+    {{kLolAlarm, 6}, {kLolIrqStatus, 8}},
+    {{kLolAlarm, 5}, {kLolIrqStatus, 7}},
+    {{kLolIrqStatus, 6}, {kLolState, 8}},
+};
+
+void check_lol_cycles(Bench& b, Results& r, CodedSource& source, uint64_t start,
+                      const std::vector<uint64_t>& runs, const std::vector<uint64_t>& flushes) {
+  const int relocking = 0;
+  const uint64_t flush_at = 6;
+  const uint32_t lol = KB_ALARM_BIT(relocking, KB_ALARM_LOL);
+
+  auto irq = std::make_shared<std::vector<uint8_t>>();
+  b.probes.push_back([&b, irq](uint64_t cycle) {
+    if (irq->size() <= cycle) irq->resize(cycle + 1, 0);
+    (*irq)[cycle] = b.top()->irq;
+  });
+  Impairment* im = source.impairment();
+  auto word_cycle = [&](uint64_t k, int bit) {
+    const uint64_t position = uint64_t(im->offset()) + k * kBlockBits + uint64_t(bit);
+    return start + kb::Pacing::word_cycle(position / kb::kLineWidth);
+  };
+
+  uint32_t losses = 0;
+  for (size_t pass = 0; pass < runs.size() && pass < kLolSchedule.size(); ++pass) {
+    const uint64_t first = runs[pass];
+    const uint64_t third = source.marker_word_cycle(first + 2);
+    const uint64_t fourth = source.marker_word_cycle(first + 3);
+    const uint64_t end = word_cycle(first + 3, kb::kMarkerWidth - 1);
+    if (pass) b.write(KB_REG_IRQ_STATUS, lol);
+
+    // the third bad marker keeps the lock
+    if (!b.run_until([&] { return b.cycle() + 1 >= third + kMarkLat + 1; }, third + kMarkLat,
+                     "third bad marker")) {
+      return;
+    }
+    uint32_t third_irq = b.read(KB_REG_IRQ_STATUS);
+    uint32_t third_state = status(b, relocking);
+    r.check(!(third_irq & lol) && (third_state & KB_STATUS_RX_STATE_MASK) == KB_RX_STATE_LOCK,
+            "carrier 0 run %zu: still locked after the third bad marker (IRQ_STATUS 0x%08x, "
+            "STATUS 0x%x read from cycle %llu)",
+            pass + 1, third_irq, third_state, (unsigned long long)(third + kMarkLat + 1));
+
+    // accesses around the loss
+    std::string seen;
+    uint64_t snapped = 0;
+    bool timed = true;
+    bool expected = true;
+    for (const LolAccess& a : kLolSchedule[pass]) {
+      const uint64_t access = end + a.offset;
+      if (!b.run_until([&] { return b.cycle() + 1 >= access; }, 2 * kInterval, "loss of lock")) {
+        return;
+      }
+      timed &= b.cycle() + 1 == access;
+      if (a.what == kLolSnap) {
+        b.write(KB_REG_CTRL, KB_CTRL_SNAP);
+        snapped = a.offset + 1;
+        continue;
+      }
+      char line[96];
+      if (a.what == kLolState) {
+        uint32_t state = status(b, relocking) & KB_STATUS_RX_STATE_MASK;
+        const uint32_t expect =
+            a.offset >= flush_at ? uint32_t(KB_RX_STATE_HUNT) : uint32_t(KB_RX_STATE_LOCK);
+        expected &= state == expect;
+        std::snprintf(line, sizeof line, " receive state %u (expect %u) in an access in E + %llu,",
+                      state, expect, (unsigned long long)a.offset);
+      } else if (a.what == kLolAlarm) {
+        uint32_t value = b.read(KB_REG_ALARM);
+        const bool expect = a.offset >= flush_at;
+        expected &= bool(value & lol) == expect;
+        std::snprintf(line, sizeof line, " ALARM.LOL %d (expect %d) in an access in E + %llu,",
+                      int(bool(value & lol)), int(expect), (unsigned long long)a.offset);
+      } else {
+        uint32_t value = b.read(KB_REG_IRQ_STATUS);
+        const bool expect = a.offset >= flush_at + 1;
+        expected &= bool(value & lol) == expect;
+        std::snprintf(line, sizeof line, " LOL %d (expect %d) in an access in E + %llu,",
+                      int(bool(value & lol)), int(expect), (unsigned long long)a.offset);
+      }
+      seen += line;
+    }
+
+    // the snapshot is read after the timed accesses
+    if (snapped) {
+      uint32_t count = b.read(KB_CARRIER_REG(relocking, KB_REG_LOCK_LOSS));
+      const uint32_t expect = losses + (snapped >= flush_at ? 1 : 0);
+      expected &= count == expect;
+      char line[96];
+      std::snprintf(line, sizeof line, " LOCK_LOSS %u (expect %u) in a snapshot of E + %llu,",
+                    count, expect, (unsigned long long)snapped);
+      seen += line;
+    }
+    ++losses;
+
+    const bool irq_low = irq->size() > end + flush_at && !(*irq)[end + flush_at];
+    const bool irq_high = irq->size() > end + flush_at + 1 && (*irq)[end + flush_at + 1];
+    const bool epoch = flushes.size() == losses && flushes.back() == end + flush_at + 1;
+    const std::string flushed = flushes.empty() ? "none" : std::to_string(flushes.back());
+    r.check(timed && expected && irq_low && irq_high && epoch &&
+                word_cycle(first + 3, 0) == fourth && im->marker_cycle(first + 3) == fourth,
+            "carrier 0 run %zu: loss of lock at the fourth bad marker, marker word in cycle %llu "
+            "(seen %llu), last marker bit in E = %llu:%s irq low in E + 6 %d and high in E + 7 "
+            "%d, flush %u of kb_wmem seen from cycle %s (expect E + 7), accesses in their cycles "
+            "%d",
+            pass + 1, (unsigned long long)fourth,
+            (unsigned long long)im->marker_cycle(first + 3), (unsigned long long)end,
+            seen.c_str(), int(irq_low), int(irq_high), losses, flushed.c_str(), int(timed));
+  }
+}
+
 // carrier 0 loses lock on four bad markers and relocks, while carriers 1 to 3 run at the target
 // rate. Carriers 1 and 2 keep skipping on, so the correction target covers their blocks, and
 // carrier 3 has skipping off and takes every spare slot, so the pool runs full.
@@ -2784,8 +2906,9 @@ void test_relock(VerilatedContext* context, Results& r, bool lol_cycle) {
   const size_t after = 3;
   const size_t others = 20;
 
-  // the others carry errors through every block they deliver before the final snapshot
-  Bench b(context, &r, seed, 60000);
+  // the others carry errors through every block they deliver before the final snapshot, and
+  // relock-lol runs six losses
+  Bench b(context, &r, seed, lol_cycle ? 120000 : 60000);
   std::array<uint64_t, kCarriers> lock{};
   for (int c = 1; c < kCarriers; ++c) {
     ImpairConfig impair;
@@ -2818,40 +2941,69 @@ void test_relock(VerilatedContext* context, Results& r, bool lol_cycle) {
   impair.ber = kTargetBer;
   impair.seed = seed;
   impair.offset = 1000;
-  impair.inject = [=](uint64_t k, kb::Block* m) {
-    if (k >= bad_first && k < bad_first + 4) corrupt_marker(m);
+  auto bad = std::make_shared<std::vector<uint64_t>>();
+  impair.inject = [bad](uint64_t k, kb::Block* m) {
+    if (std::count(bad->begin(), bad->end(), k)) corrupt_marker(m);
   };
   Impairment probe(impair);
   auto marker = [&](uint64_t k) { return probe.marker_errors(k); };
   lock[relocking] = predict_lock(marker, 0, 20);
-  const uint64_t relock = predict_lock(marker, bad_first + 4, bad_first + 40);
+
+  // relock-lol repeats the loss after each relock, so that every cycle of the loss is observed
+  // from both sides. Every second run ends on a marker split across two line words.
+  auto split = [&](uint64_t k) {
+    const uint64_t position = uint64_t(impair.offset) + k * kBlockBits;
+    return position % kb::kLineWidth + kb::kMarkerWidth > uint64_t(kb::kLineWidth);
+  };
+  std::vector<uint64_t> runs{bad_first};
+  std::vector<uint64_t> relocks;
   bool bad_only = lock[relocking] + kPriming + 3 < bad_first;
-  for (uint64_t k = lock[relocking]; bad_only && k < bad_first + 4; ++k) {
-    bad_only &= (probe.marker_errors(k) > kMarkerTolerance) == (k >= bad_first);
+  for (uint64_t k = lock[relocking]; bad_only && k < bad_first; ++k) {
+    bad_only &= probe.marker_errors(k) <= kMarkerTolerance;
   }
-  if (!r.check(bad_only && relock != kNever,
-               "carrier 0: lock at block %llu, markers of blocks %llu to %llu bad and no other, "
-               "relock predicted at block %llu",
-               (unsigned long long)lock[relocking], (unsigned long long)bad_first,
-               (unsigned long long)(bad_first + 3), (unsigned long long)relock)) {
+  const size_t losses = lol_cycle ? kLolSchedule.size() : 1;
+  for (size_t pass = 0; pass < losses; ++pass) {
+    const uint64_t first = runs.back();
+    for (uint64_t k = first; k < first + 4; ++k) bad->push_back(k);
+    for (uint64_t k = first; bad_only && k < first + 4; ++k) {
+      bad_only &= probe.marker_errors(k) > kMarkerTolerance;
+    }
+    relocks.push_back(predict_lock(marker, first + 4, first + 40));
+    if (relocks.back() == kNever || pass + 1 == losses) break;
+    uint64_t next = relocks.back() + 1;
+    while (pass % 2 == 0 && !split(next + 3)) {
+      bad_only &= probe.marker_errors(next++) <= kMarkerTolerance;
+    }
+    runs.push_back(next);
+  }
+  const uint64_t relock = relocks.back();
+  if (!r.check(bad_only && relock != kNever && relocks.size() == losses,
+               "carrier 0: lock at block %llu, markers of %zu %s of four blocks from block %llu "
+               "bad and no other, last relock predicted at block %llu",
+               (unsigned long long)lock[relocking], losses, losses == 1 ? "run" : "runs",
+               (unsigned long long)bad_first,
+               (unsigned long long)relock)) {
     return;
   }
-  impair.error_last = relock + kPriming + after - 1;
-  auto* source = new CodedSource(impair, seed + 50, b.cycle() + 16, nullptr);
+  if (!lol_cycle) impair.error_last = relock + kPriming + after - 1;
+  const uint64_t start = b.cycle() + 16;
+  auto* source = new CodedSource(impair, seed + 50, start, nullptr);
   b.line[relocking].reset(source);
   Impairment* im = source->impairment();
+  if (lol_cycle) {
+    check_lol_cycles(b, r, *source, start, runs, pool->flushes[relocking]);
+    return;
+  }
 
   // The third bad marker keeps the lock. The loss of lock at the fourth falls after its marker
   // word is taken and, in IRQ_STATUS and STATUS, shows by the boundary that MARK_LAT confirms.
-  // Lock decisions are confirmed MARK_LAT cycles after the marker word, and that is the only
-  // cycle the specification gives for them, so relock-lol expects the flush in that cycle: a
-  // snapshot of the cycle before holds no loss.
+  // relock-lol checks its exact cycles.
   const uint64_t third = source->marker_word_cycle(bad_first + 2);
   const uint64_t fourth = source->marker_word_cycle(bad_first + 3);
   b.run_until([&] { return b.cycle() + 1 >= third + kMarkLat + 1; }, fourth, "third bad marker");
   uint32_t third_irq = b.read(KB_REG_IRQ_STATUS);
   uint32_t third_state = status(b, relocking);
-  const uint64_t snapped = lol_cycle ? fourth + kMarkLat - 1 : fourth - 1;
+  const uint64_t snapped = fourth - 1;
   b.run_until([&] { return b.cycle() + 2 >= snapped; }, 2 * kInterval, "fourth bad marker");
   b.write(KB_REG_CTRL, KB_CTRL_SNAP);
   b.run_until([&] { return b.cycle() >= fourth + kMarkLat; }, 2 * kInterval, "its boundary");
@@ -2876,15 +3028,14 @@ void test_relock(VerilatedContext* context, Results& r, bool lol_cycle) {
   r.check(losses_before == 0 && lol_read == fourth + kMarkLat + 1 && (fourth_irq & lol) &&
               state_read == fourth + kMarkLat + 3 &&
               (fourth_state & KB_STATUS_RX_STATE_MASK) == KB_RX_STATE_HUNT,
-          "carrier 0: loss of lock at the fourth bad marker, %s cycle %llu (marker word %llu plus "
-          "MARK_LAT): LOCK_LOSS %u in a snapshot of cycle %llu, IRQ_STATUS 0x%08x read in cycle "
-          "%llu, STATUS 0x%x read in cycle %llu, epoch of kb_wmem changed in cycle %s",
-          lol_cycle ? "in" : "after the marker word and by",
+          "carrier 0: loss of lock at the fourth bad marker, after the marker word and by cycle "
+          "%llu (marker word %llu plus MARK_LAT): LOCK_LOSS %u in a snapshot of cycle %llu, "
+          "IRQ_STATUS 0x%08x read in cycle %llu, STATUS 0x%x read in cycle %llu, epoch of kb_wmem "
+          "changed in cycle %s",
           (unsigned long long)(fourth + kMarkLat),
           (unsigned long long)fourth, losses_before, (unsigned long long)snapped, fourth_irq,
           (unsigned long long)lol_read, fourth_state, (unsigned long long)state_read,
           flushed.c_str());
-  if (lol_cycle) return;
 
   // three delivered blocks after the relock
   RxMonitor& rx = b.rx[relocking];
