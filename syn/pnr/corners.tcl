@@ -1,10 +1,13 @@
 # Sourced by the flow at the end of its final report, with the routed parasitics loaded.
-# Writes the worst setup and hold path of each corner and the count of routed nets.
+# Writes the worst setup and hold path of each corner and the count of routed nets. The
+# paths are sorted by slack, because without it the first path is that of the first path
+# group and not the worst one.
 set report [open $::env(REPORTS_DIR)/6_corners.rpt w]
 
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
-    set paths [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1]
+    set paths [find_timing_paths -path_delay $delay -corner $corner \
+      -group_path_count 1 -sort_by_slack]
     if {[llength $paths] == 0} {
       puts $report "corner $corner $check none"
       continue
