@@ -21,7 +21,7 @@ The specification is doc/interface.rst. The window memory, the scheduler, the pr
 
 All units are written and wired into kb_top (rtl/top) with its final ports for four carriers. The update network (kb_supd) judges up to four corrected results per carrier and cycle against credits and a changed-since-issue bit per codeword, with per-bank write queues, a flip credit per carrier, a result queue in a RAM macro with a two-entry skid FIFO, and judged releases in a fixed rotation of the carriers. The scheduler (kb_sched) is pipelined, with a two-stage scan per carrier and lane, candidates stamped with epoch and generation, and floor grants that stop exactly at the floor. The retirement guard is stated in cycles and runs across block boundaries and read gaps. The RAM wrappers map every array over 4,096 bits to the ASAP7 fakeram7 and fakeregfile macros, with simulation models in rtl/ram/models, and every test runs on them. The arrays that stay in flops are listed with their reasons in doc/interface.rst.
 
-The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP and client model, and an APB host. Four carriers at the recorded input error rate deliver clean blocks with exact corrected-bit counts, a carrier at that rate keeps its floor beside three aggressor carriers, spare slots divide by weight within 5% for the weight sets of the sharing cases, every block on every carrier sees the same latency, and the register map, alarms, snapshots, resets and client backpressure are exercised at the top. Four top-level cases fail and are listed in doc/known_issues.rst. kb_sched meets 2.5 ns at a reduced size only, the timing of kb_supd and the full design are not measured, and only kb_regs has been laid out (see doc/known_issues.rst).
+The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP and client model, and an APB host. Four carriers at the recorded input error rate deliver clean blocks with exact corrected-bit counts, a carrier at that rate keeps its floor beside three aggressor carriers, spare slots divide by weight within 5% for the weight sets of the sharing cases, every block on every carrier sees the same latency, and the register map, alarms, snapshots, resets and client backpressure are exercised at the top. Four top-level cases fail and are listed in doc/known_issues.rst. kb_sched meets 2.5 ns at a reduced size only, the timing of kb_supd and the full design are not measured, and most units have not been laid out yet (see Layout).
 
 | unit | own test | what the test covers |
 | --- | --- | --- |
@@ -112,9 +112,11 @@ The first full run of this script, on the RTL of commit c1e3d4b, has no figure y
 | kb_wmem | 256 rows, 4 lanes | the smallest size at which every array is still a macro (48 fakeram7_128x64, 24 fakeregfile_128x64 and 96 fakeregfile_64x64). At 64 and 128 rows the arrays fall below the macro limit and go to flops. |
 | kb_sched, kb_supd | not laid out | both are being pipelined for timing |
 
-`make pnr-report` (syn/pnr/report.py) reads the flow's reports of each unit and prints its cells, area, utilization, worst setup and hold slack at each corner, routed nets and router DRC count. The corner figures come from syn/pnr/corners.tcl, which the flow runs after its final report with the extracted parasitics. The report fails on a missing report or field, an unparsed line or a unit that is not clean.
+`make pnr-report` (syn/pnr/report.py) reads the flow's reports of each unit and prints its cells, area, utilization, worst setup and hold slack at each corner, routed nets and router DRC count. The corner figures come from syn/pnr/corners.tcl, which the flow runs after its final report with the extracted parasitics, and are the worst path over all path groups. The report fails on a missing report or field, a metric that is not a number, an unparsed line, a corner without a constrained path, a router report whose violations disagree with the router's own count, a report older than the step before it (left from an earlier run after a failed resume) or a unit that is not clean.
 
-kb_regs is laid out clean. Its detailed route was twice stopped by the out-of-memory killer while other builds held the machine, and was resumed from the global route with two threads (`RESUME=1 NUM_CORES=2`). The router took 44 minutes and 2.7 GB, and reached no violation in its fifth pass. A layout of kb_stat reached detailed routing with a worst slack of +768 ps (setup) and +20 ps (hold) after clock tree synthesis, and was stopped there unfinished. The other units have not been laid out.
+kb_regs was laid out before commit 0d3f90d, and its RTL has not changed since. Its detailed route was twice stopped by the out-of-memory killer while other builds held the machine, and was resumed from the global route with two threads (`RESUME=1 NUM_CORES=2`). The router took 44 minutes and 2.7 GB, and reached no violation in its fifth pass.
+
+The other units are laid out from commit 6d89158 one after the other with two threads (`make pnr PNR_UNITS="kb_stat kb_txfrm kb_bch kb_out kb_rxsync" NUM_CORES=2`), beside the tests and synthesis runs of the shared machine. kb_stat took 20 minutes in global routing and over an hour in detailed routing there, with the router at 5.9 GB. kb_stat was still in detailed routing when this was written, and kb_txfrm, kb_bch, kb_out, kb_rxsync, kb_wmem, kb_syn and kb_enc have not been laid out.
 
 | unit | instances | area um2 | utilization | WC setup | WC hold | BC setup | BC hold | nets routed | DRC | measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
