@@ -116,10 +116,11 @@ The first full run of this script, on the RTL of commit c1e3d4b, has no figure y
 
 kb_regs was laid out before commit 0d3f90d, and its RTL has not changed since. Its detailed route was twice stopped by the out-of-memory killer while other builds held the machine, and was resumed from the global route with two threads (`RESUME=1 NUM_CORES=2`). The router took 44 minutes and 2.7 GB, and reached no violation in its fifth pass.
 
-The other units are laid out from commit 6d89158 one after the other with two threads (`make pnr PNR_UNITS="kb_stat kb_txfrm kb_bch kb_out kb_rxsync" NUM_CORES=2`), beside the tests and synthesis runs of the shared machine. kb_stat took 20 minutes in global routing and over an hour in detailed routing there, with the router at 5.9 GB. kb_stat was still in detailed routing when this was written, and kb_txfrm, kb_bch, kb_out, kb_rxsync, kb_wmem, kb_syn and kb_enc have not been laid out.
+The other units are laid out from commit 6d89158, one after the other with two threads (`make pnr PNR_UNITS="kb_stat kb_txfrm kb_bch kb_out kb_rxsync" NUM_CORES=2`), beside the tests and synthesis runs of the shared machine. kb_stat is laid out clean in 88 minutes, of which global routing took 20 and detailed routing 60, with the router at a peak of 6.3 GB. kb_txfrm was in the flow when this was written, kb_bch, kb_out and kb_rxsync are queued behind it, and kb_wmem, kb_syn and kb_enc have not been laid out.
 
-| unit | instances | area um2 | utilization | WC setup | WC hold | BC setup | BC hold | nets routed | DRC | measured by |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| kb_regs | 5,963 | 638 | 27.0% | +634.9 ps | +32.9 ps | +843.2 ps | +31.1 ps | 7,317 of 7,317 | 0 | make pnr PNR_UNITS=kb_regs, make pnr-report |
+| unit | instances | area um2 | utilization | WC setup | WC hold | BC setup | BC hold | nets routed | DRC | commit | measured by |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| kb_regs | 5,963 | 638 | 27.0% | +634.9 ps | +32.9 ps | +843.2 ps | +31.1 ps | 7,317 of 7,317 | 0 | before 0d3f90d | make pnr PNR_UNITS=kb_regs, make pnr-report |
+| kb_stat | 21,463 | 2,924 | 45.7% | +709.3 ps | +88.3 ps | +1,336.2 ps | +51.6 ps | 20,511 of 20,511 | 0 | 6d89158 | make pnr PNR_UNITS=kb_stat, make pnr-report |
 
-The instance count includes the tap cells and the 174 hold buffers of the clock tree step. The worst setup path at the slow corner runs from the APB address register to PRDATA, and the worst hold path at both corners from an alarm input into the interrupt status register.
+The instance counts include the tap cells and the hold buffers of the clock tree step (174 in kb_regs, 2,128 in kb_stat). In kb_regs the worst setup path at the slow corner runs from the APB address register to PRDATA, and the worst hold path at both corners from an alarm input into the interrupt status register. In kb_stat 1,174 of the hold buffers sit behind the count inputs (interval_slots, corr_ones, corr_zeros and the others), whose 50 ps minimum input delay is shorter than the insertion delay of the clock tree. The 4,171 buffers of timing repair, the hold buffers among them, raise its utilization from the 40% of the floorplan to 45.7%. Its worst setup path at both corners runs from the snap input into the transmit underrun counter of carrier 0, and its worst hold path at the fast corner from the low half of a split slot counter into its value register.
