@@ -16,7 +16,7 @@ Each target below runs in CI, is listed in ``dv/known_failures.txt`` and does no
 Features not yet built
 ----------------------
 
-* ``make pnr`` has laid out kb_regs and kb_stat, both clean at both corners. kb_txfrm was in the flow from commit 6d89158 when this was written, with kb_bch, kb_out and kb_rxsync queued behind it, and kb_wmem, kb_syn and kb_enc have not been laid out. Only one layout runs at a time on the shared machine, and kb_stat alone (21,463 instances) took 88 minutes there with two threads. kb_sched and kb_supd are left out of the layouts while they are pipelined for timing.
+* ``make pnr`` has laid out kb_regs and kb_stat, both clean at both corners. kb_txfrm was in detailed routing from commit 6d89158 when this was written, with kb_bch, kb_out and kb_rxsync queued behind it, and kb_wmem, kb_syn and kb_enc have not been laid out. Only one layout runs at a time on the shared machine, and kb_stat alone (21,463 instances) took 88 minutes there with two threads. kb_sched and kb_supd are left out of the layouts while they are pipelined for timing.
 * The full-design figures of ``make synth``. Two runs through the flow's own synthesis step produced no figure. The first was stopped by the out-of-memory killer after 63 minutes at a peak of 5.6 GB while other jobs held the rest of the machine, and the second spent more than 20 minutes in Yosys's SAT-based resource sharing (share) at 3.4 GB and was stopped unfinished. ``make synth`` now maps each unit in its own Yosys process without share. Its first full run, on the RTL of commit c1e3d4b, mapped nine of the eleven units at up to 1.2 GB per process and had not finished kb_sched and kb_supd when this list was written, so there is no full-design figure yet. The best figures are those of single units through the flow (in the README).
 * The gate-level checks of the synthesized netlist (one top-level test, and leaving reset from X in Icarus with every control output known) have not run, because there is no full-design netlist yet. The top-level testbench runs at full size only.
 * kb_rxsync, kb_out and kb_txfrm do not build at the proof size (8 rows), and kb_txfrm not at 64 rows either. The gearbox completes at most one row per line word, a frame must hold whole client words, and a row needs 32 parity bits. The proof size is needed only for kb_sched and kb_supd.

@@ -116,7 +116,7 @@ The first full run of this script, on the RTL of commit c1e3d4b, has no figure y
 
 kb_regs was laid out before commit 0d3f90d, and its RTL has not changed since. Its detailed route was twice stopped by the out-of-memory killer while other builds held the machine, and was resumed from the global route with two threads (`RESUME=1 NUM_CORES=2`). The router took 44 minutes and 2.7 GB, and reached no violation in its fifth pass.
 
-The other units are laid out from commit 6d89158, one after the other with two threads (`make pnr PNR_UNITS="kb_stat kb_txfrm kb_bch kb_out kb_rxsync" NUM_CORES=2`), beside the tests and synthesis runs of the shared machine. kb_stat is laid out clean in 88 minutes, of which global routing took 20 and detailed routing 60, with the router at a peak of 6.3 GB. kb_txfrm was in the flow when this was written, kb_bch, kb_out and kb_rxsync are queued behind it, and kb_wmem, kb_syn and kb_enc have not been laid out.
+The other units are laid out from commit 6d89158, one after the other with two threads (`make pnr PNR_UNITS="kb_stat kb_txfrm kb_bch kb_out kb_rxsync" NUM_CORES=2`), beside the tests and synthesis runs of the shared machine. kb_stat is laid out clean in 88 minutes, of which global routing took 20 and detailed routing 60, with the router at a peak of 6.3 GB. kb_txfrm (33,475 cells from synthesis) was in detailed routing when this was written. Its clock tree step inserted 3,877 hold buffers, and its global route gave a worst slack of +487.6 ps (setup) and +44.3 ps (hold) in the flow's own estimate, with no overflow. kb_bch, kb_out and kb_rxsync are queued behind it, and kb_wmem, kb_syn and kb_enc have not been laid out.
 
 | unit | instances | area um2 | utilization | WC setup | WC hold | BC setup | BC hold | nets routed | DRC | commit | measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
