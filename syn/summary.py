@@ -101,6 +101,15 @@ def totals(modules, name):
     return figures
 
 
+def below(modules, name):
+    """The module and every module under it."""
+    found = [name]
+    for sub in modules[name]["submodules"]:
+        if sub in modules:
+            found.extend(below(modules, sub))
+    return found
+
+
 def time_figures(path):
     text = "\n".join(read(path))
     elapsed = re.search(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): (\S+)", text)
@@ -121,8 +130,9 @@ def timing(lines):
                     "worst output groups", "worst endpoints", "totals"):
         if "== " + section not in lines:
             fail("timing report section '%s' is missing" % section)
+    totals = lines.index("== totals")
     slack = None
-    for line in lines:
+    for line in lines[totals:]:
         found = re.match(r"^worst slack max (-?[0-9.]+)$", line)
         if found:
             slack = float(found.group(1))
@@ -144,11 +154,54 @@ def timing(lines):
     return slack, group.group(4), failing
 
 
+def unit_slacks(lines):
+    """Rows of the per-unit section: slack, levels, endpoints and path."""
+    if "== worst slack per unit" not in lines or "== end" not in lines:
+        fail("timing report section 'worst slack per unit' is missing")
+    start = lines.index("== worst slack per unit") + 2
+    rows = []
+    for line in lines[start:lines.index("== end")]:
+        row = re.match(r"^\s*(-?[0-9.]+)\s+(\d+)\s+(\d+)\s+(\d+)\s+(\S.*)$", line)
+        if not row:
+            fail("unit slack line does not parse: %r" % line)
+        rows.append((float(row.group(1)), int(row.group(2)), int(row.group(3)), int(row.group(4)),
+                     row.group(5)))
+    if not rows:
+        fail("the unit slack section is empty")
+    return rows
+
+
 def file_name(module):
     return re.sub(r"[$.\[\]]", "_", module)
 
 
+def netlist_files(out, modules, name):
+    """Netlist files of a module and of every module under it."""
+    files = []
+    for module in dict.fromkeys(below(modules, name)):
+        path = out / "netlist" / (file_name(module) + ".v")
+        if not path.is_file():
+            fail("no netlist file %s for %s" % (path, module))
+        files.append(str(path))
+    return files
+
+
 def main():
+    # helper modes of syn/synth.sh: the modules under the top, and the netlist files of one
+    if len(sys.argv) == 4 and sys.argv[1] in ("--children", "--files"):
+        out, name = Path(sys.argv[2]), sys.argv[3]
+        modules = module_stats(read(out / "synth_stat.txt"))
+        if name not in modules:
+            fail("no statistics for %s" % name)
+        if sys.argv[1] == "--children":
+            children = [sub for sub in modules[name]["submodules"] if sub in modules]
+            if not children:
+                fail("%s has no mapped module under it" % name)
+            print("\n".join(children))
+        else:
+            print(" ".join(netlist_files(out, modules, name)))
+        return
+
     if len(sys.argv) != 3:
         fail("usage: summary.py output-folder design")
     out, design = Path(sys.argv[1]), sys.argv[2]
@@ -159,6 +212,7 @@ def main():
     if design not in modules:
         fail("no statistics for %s" % design)
     units = [line for line in read(out / "units.txt") if line]
+    timed = [line for line in read(out / "timed.txt") if line]
     top = modules[design]
 
     print("commit %s%s" % (commit[0], ", with changes in rtl/" if len(commit) > 1 else ""))
@@ -166,14 +220,17 @@ def main():
                                                   "macros", "yosys min", "peak GB"))
     rows = defaultdict(lambda: [0, 0, 0.0, 0, 0, 0.0, 0.0])
     for name, (count, _) in top["submodules"].items():
+        if name not in modules:
+            continue
         figures = totals(modules, name)
         row = rows[name.split("$", 1)[0]]
         row[0] += count
         for index in range(4):
             row[index + 1] += count * figures[index]
-        if name in units:
-            seconds, memory = time_figures(out / "time" / file_name(name))
-            row[5] = max(row[5], seconds / 60)
+        # mapping time of the unit and of every kept unit below it
+        for unit in set(below(modules, name)) & set(units):
+            seconds, memory = time_figures(out / "time" / file_name(unit))
+            row[5] += seconds / 60
             row[6] = max(row[6], memory)
     glue = totals(modules, design)
     for name in sorted(rows):
@@ -189,14 +246,27 @@ def main():
     print("macros %d, macro area %.0f um2, standard cells %d, standard cell area %.0f um2"
           % (macros, macro_area, cells - macros, area - macro_area))
 
-    slack, group, failing = timing(read(out / "timing.log"))
-    print("worst setup slack %.1f ps (2.5 ns, slow corner, no wire load, ideal clock)" % slack)
-    print("worst register group %s" % group)
-    print("failing register groups %d" % len(failing))
-    for line in failing:
-        print("  " + line.strip())
+    # each timed module: 2.5 ns, slow corner, no wire load, ideal clock, no buffering, and
+    # the port budgets of syn/constraints.sdc
+    worst = None
+    for name in timed:
+        lines = read(out / "timing" / (file_name(name) + ".log"))
+        slack, group, failing = timing(lines)
+        seconds, memory = time_figures(out / "time" / ("timing_" + file_name(name)))
+        print("timed %s: worst setup slack %.1f ps, %.0f min, peak memory %.1f GB"
+              % (name, slack, seconds / 60, memory))
+        print("  worst register group %s" % group)
+        print("  failing register groups %d" % len(failing))
+        for line in failing:
+            print("    " + line.strip())
+        print("  worst setup slack per instance (ps, logic levels, widest fanout, endpoints, path):")
+        for unit_slack, levels, fanout, count, path in unit_slacks(lines):
+            print("    %9.1f %4d %6d %8d  %s" % (unit_slack, levels, fanout, count, path))
+        if worst is None or slack < worst[0]:
+            worst = (slack, name)
+    print("worst setup slack %.1f ps in %s" % worst)
 
-    for step in ("elaboration", "statistics", "timing"):
+    for step in ("elaboration", "statistics"):
         seconds, memory = time_figures(out / "time" / step)
         print("%s %.0f min, peak memory %.1f GB" % (step, seconds / 60, memory))
 

@@ -1,4 +1,5 @@
-# setup timing of the make synth netlist at the slow corner; syn/synth.sh sets the environment
+# setup timing of one module of the make synth netlist with everything below it, at the
+# slow corner; syn/synth.sh sets the environment
 set out $::env(SYN_OUT)
 set platform $::env(FLOW_HOME)/platforms/asap7
 
@@ -11,11 +12,61 @@ foreach macro $::env(SYN_MACROS) {
 foreach file $::env(SYN_LIBS) {
   read_liberty $file
 }
-foreach file [lsort [glob $out/netlist/*.v]] {
+foreach file $::env(SYN_TIME_FILES) {
   read_verilog $file
 }
-link_design $::env(DESIGN_NAME)
+link_design $::env(SYN_TIME_TOP)
 read_sdc syn/constraints.sdc
 
-# no placement yet, so nets have no wire load and the clock is ideal
+# No placement yet, so nets have no wire load, the clock is ideal and high-fanout nets
+# are unbuffered. repair_design inserts no buffer without placement, so none is run.
 source [file join [file dirname [info script]] report.tcl]
+
+# Worst setup path that ends in each top-level instance, copies of one instance name taken
+# together. Endpoints are the register data pins and the macro inputs, grouped by the first
+# name of their hierarchy. The levels are the cell outputs after the launch, and the
+# fanout is that of the widest net on the path, which no buffer splits before placement.
+set units [dict create]
+set endpoints [all_registers -data_pins]
+foreach macro [get_cells -quiet -filter "ref_name =~ fake*" *] {
+  lappend endpoints {*}[get_pins -of_objects $macro -filter "direction == input"]
+}
+foreach pin $endpoints {
+  set parts [split [get_full_name $pin] /]
+  set unit [expr {[llength $parts] > 2 ? [group_name [lindex $parts 0]] : "(top)"}]
+  dict lappend units $unit $pin
+}
+puts "== worst slack per unit"
+puts [format "%10s %7s %7s %8s  %s" slack levels fanout endpoints "unit: start -> end"]
+foreach unit [lsort [dict keys $units]] {
+  set pins [dict get $units $unit]
+  set path [lindex [find_timing_paths -path_delay max -to $pins -group_path_count 1] 0]
+  if {$path eq ""} {
+    puts [format "%10s %7s %7s %8d  %s: no constrained path" - - - [llength $pins] $unit]
+    continue
+  }
+  set start [get_property $path startpoint]
+  set levels [expr {[$start is_top_level_port] ? 0 : -1}]
+  set fanout 0
+  foreach point [get_property $path points] {
+    set pin [get_property $point pin]
+    if {[get_property $pin direction] eq "output" || [$pin is_top_level_port]} {
+      if {[$pin is_top_level_port]} {
+        set net [get_nets -quiet [get_full_name $pin]]
+      } else {
+        set net [get_nets -quiet -of_objects $pin]
+      }
+      if {$net ne ""} {
+        set loads [expr {[llength [get_pins -quiet -of_objects $net]] - 1}]
+        set fanout [expr {max($fanout, $loads)}]
+      }
+    }
+    if {[get_property $pin direction] eq "output" && ![$pin is_top_level_port]} {
+      incr levels
+    }
+  }
+  puts [format "%10.1f %7d %7d %8d  %s: %s -> %s" [get_property $path slack] $levels $fanout \
+          [llength $pins] $unit \
+          [group_name [end_name $start]] [group_name [end_name [get_property $path endpoint]]]]
+}
+puts "== end"

@@ -18,7 +18,7 @@ foreach lib $libs {
 }
 read_rtlil $out/canonical.rtlil
 hierarchy -check -top $module
-foreach kept [split [string trim $::env(SYN_BLACKBOXES)]] {
+foreach kept [regexp -all -inline {\S+} $::env(SYN_BLACKBOXES)] {
   blackbox $kept
 }
 
