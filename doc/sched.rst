@@ -258,7 +258,7 @@ weights within 5%                                at four carriers, each carrier'
 Synthesis
 ~~~~~~~~~
 
-``make syn-sched`` (``syn/sched/run.sh``) synthesizes kb_sched at full size with Yosys and ABC against the ASAP7 RVT slow-corner libraries and times it in OpenROAD at 2.5 ns after global placement and buffering, with an ideal clock. Every address of a lane (the head, the take, the write report and the two releases) is decoded once, by a kb_sched_decode instance that crosses a slot one-hot with a row one-hot, and every use shares the decoded vector. The thresholds of the pointer are formed the same way, from the slot and the row of the pointer. Until it has a full-size figure, its timing at a reduced size is kept in doc/known_issues.rst.
+``make syn-sched`` (``syn/sched/run.sh``) synthesizes kb_sched at full size through ``syn/synth.sh``, with each distinct lane and the ranking (kb_sched_arb) mapped as units of their own, and times it in OpenROAD at 2.5 ns before placement, with high-fanout nets buffered by gain, no wire load and an ideal clock. Every address of a lane (the head, the take, the write report and the two releases) is decoded once, by a kb_sched_decode instance that crosses a slot one-hot with a row one-hot, and every use shares the decoded vector. The thresholds of the pointer are formed the same way, from the slot and the row of the pointer. Its figures are in the README, and the paths that miss 2.5 ns are listed in doc/known_issues.rst.
 
 
 Syndrome calculator (kb_syn)

@@ -82,11 +82,11 @@ def module_stats(lines):
 
 def totals(modules, name):
     """Cells, area, flops, macros and macro area of one module with everything below it.
-    The size column of a cell type is the area of all its cells."""
+    The macro area comes from the size column, the area of all cells of a type."""
     module = modules[name]
-    figures = [module["cells"], 0.0, 0, 0, 0.0]
+    # the chip area line is exact, while the size column has three significant digits
+    figures = [module["cells"], module["area"], 0, 0, 0.0]
     for kind, (count, size) in module["types"].items():
-        figures[1] += size
         if FLOP.match(kind):
             figures[2] += count
         if MACRO.match(kind):
@@ -130,6 +130,13 @@ def timing(lines):
                     "worst output groups", "worst endpoints", "totals"):
         if "== " + section not in lines:
             fail("timing report section '%s' is missing" % section)
+    if "== before buffering" not in lines:
+        fail("timing report section 'before buffering' is missing")
+    before = lines.index("== before buffering")
+    found = re.match(r"^worst slack max (-?[0-9.]+)$", lines[before + 1]) if before + 1 < len(lines) else None
+    if not found:
+        fail("the slack before buffering does not parse")
+    unbuffered = float(found.group(1))
     totals = lines.index("== totals")
     slack = None
     for line in lines[totals:]:
@@ -151,7 +158,7 @@ def timing(lines):
             fail("register group line does not parse: %r" % line)
         if line.strip().startswith("-"):
             failing.append(line)
-    return slack, group.group(4), failing
+    return unbuffered, slack, group.group(4), failing
 
 
 def unit_slacks(lines):
@@ -246,15 +253,15 @@ def main():
     print("macros %d, macro area %.0f um2, standard cells %d, standard cell area %.0f um2"
           % (macros, macro_area, cells - macros, area - macro_area))
 
-    # each timed module: 2.5 ns, slow corner, no wire load, ideal clock, no buffering, and
-    # the port budgets of syn/constraints.sdc
+    # each timed module: 2.5 ns, slow corner, no wire load, ideal clock, nets buffered by
+    # gain, and the port budgets of syn/constraints.sdc
     worst = None
     for name in timed:
         lines = read(out / "timing" / (file_name(name) + ".log"))
-        slack, group, failing = timing(lines)
+        unbuffered, slack, group, failing = timing(lines)
         seconds, memory = time_figures(out / "time" / ("timing_" + file_name(name)))
-        print("timed %s: worst setup slack %.1f ps, %.0f min, peak memory %.1f GB"
-              % (name, slack, seconds / 60, memory))
+        print("timed %s: worst setup slack %.1f ps (%.1f ps before buffering), %.0f min, peak memory %.1f GB"
+              % (name, slack, unbuffered, seconds / 60, memory))
         print("  worst register group %s" % group)
         print("  failing register groups %d" % len(failing))
         for line in failing:

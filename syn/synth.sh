@@ -2,7 +2,8 @@
 # synthesis of kb_top (or of DESIGN_NAME with KB_PARAMS) on ASAP7, one Yosys process per
 # kept unit, then timing at the slow corner with syn/constraints.sdc and the summary
 # usage: syn/synth.sh output-folder (from the repository root)
-# SYNTH_FROM=timing times and summarizes the netlist of an earlier run again.
+# SYNTH_FROM=top maps the top glue and goes on, with the unit netlists of an earlier run
+# in the output folder, and SYNTH_FROM=timing times and summarizes its netlist again.
 set -e
 : "${FLOW_HOME:?FLOW_HOME must name the OpenROAD flow scripts}"
 out=$(mkdir -p "${1:?usage: syn/synth.sh output-folder}" && cd "$1" && pwd)
@@ -20,6 +21,15 @@ case $from in
     rm -f "$out"/*.rtlil "$out/synth_stat.txt" "$out/timed.txt" "$out/summary.txt"
     mkdir -p "$out/netlist" "$out/time" "$out/lib" "$out/timing"
     ;;
+  top)
+    test -s "$out/units.txt" || {
+      echo "synth: no unit netlists in $out" >&2
+      exit 1
+    }
+    rm -rf "$out/timing" "$out"/time/timing_*
+    rm -f "$out/synth_stat.txt" "$out/timed.txt" "$out/summary.txt"
+    mkdir -p "$out/timing"
+    ;;
   timing)
     test -s "$out/synth_stat.txt" || {
       echo "synth: no finished netlist in $out to time" >&2
@@ -30,7 +40,7 @@ case $from in
     mkdir -p "$out/timing"
     ;;
   *)
-    echo "synth: SYNTH_FROM must be elaboration or timing" >&2
+    echo "synth: SYNTH_FROM must be elaboration, top or timing" >&2
     exit 2
     ;;
 esac
@@ -77,6 +87,14 @@ wait_slot() {
     sleep 5
   done
 }
+unit() {
+  file=$(echo "$1" | tr '$.[]' '____')
+  SYN_MODULE=$1 SYN_BLACKBOXES="$2" /usr/bin/time -v -o "$out/time/$file" \
+    yosys -q -l "$out/$file.log" -c syn/synth_unit.tcl >/dev/null || {
+    tail -20 "$out/$file.log" >&2
+    return 1
+  }
+}
 if [ "$from" = elaboration ]; then
   /usr/bin/time -v -o "$out/time/elaboration" yosys -q -l "$out/elaboration.log" -c syn/synth_elab.tcl >/dev/null
 
@@ -89,34 +107,32 @@ if [ "$from" = elaboration ]; then
     done
   done >"$out/units.txt"
   test -s "$out/units.txt" || echo "$design" >"$out/units.txt"
+fi
 
-  # each unit alone, with the kept units below it as black boxes, then the top glue
-  units=$(tr '\n' ' ' <"$out/units.txt")
-  unit() {
-    file=$(echo "$1" | tr '$.[]' '____')
-    SYN_MODULE=$1 SYN_BLACKBOXES="$2" /usr/bin/time -v -o "$out/time/$file" \
-      yosys -q -l "$out/$file.log" -c syn/synth_unit.tcl >/dev/null || {
-      tail -20 "$out/$file.log" >&2
-      return 1
-    }
-  }
+# each unit alone, with the kept units below it as black boxes, then the top glue
+units=$(tr '\n' ' ' <"$out/units.txt")
+if [ "$from" != timing ]; then
   failed=0
   if [ "$(cat "$out/units.txt")" = "$design" ]; then
-    unit "$design" "" || failed=1
+    if [ "$from" = elaboration ]; then
+      unit "$design" "" || failed=1
+    fi
   else
-    while read -r module; do
-      wait_slot
-      others=""
-      for name in $units; do
-        [ "$name" = "$module" ] || others="$others $name"
+    if [ "$from" = elaboration ]; then
+      while read -r module; do
+        wait_slot
+        others=""
+        for name in $units; do
+          [ "$name" = "$module" ] || others="$others $name"
+        done
+        unit "$module" "$others" &
+        pids="$pids $!"
+      done <"$out/units.txt"
+      for pid in $pids; do
+        wait "$pid" || failed=1
       done
-      unit "$module" "$others" &
-      pids="$pids $!"
-    done <"$out/units.txt"
-    for pid in $pids; do
-      wait "$pid" || failed=1
-    done
-    pids=""
+      pids=""
+    fi
     unit "$design" "$units" || failed=1
   fi
   if [ $failed = 1 ]; then

@@ -18,14 +18,18 @@ foreach file $::env(SYN_TIME_FILES) {
 link_design $::env(SYN_TIME_TOP)
 read_sdc syn/constraints.sdc
 
-# No placement yet, so nets have no wire load, the clock is ideal and high-fanout nets
-# are unbuffered. repair_design inserts no buffer without placement, so none is run.
+# No placement yet, so nets have no wire load and the clock is ideal. abc leaves
+# high-fanout nets unbuffered (one register of kb_sched drives over 3,000 pins), so
+# repair_design buffers them by gain before the reports, as it would before placement.
+puts "== before buffering"
+report_worst_slack -max -digits 1
+repair_design -pre_placement
 source [file join [file dirname [info script]] report.tcl]
 
 # Worst setup path that ends in each top-level instance, copies of one instance name taken
 # together. Endpoints are the register data pins and the macro inputs, grouped by the first
 # name of their hierarchy. The levels are the cell outputs after the launch, and the
-# fanout is that of the widest net on the path, which no buffer splits before placement.
+# fanout is that of the widest net on the path.
 set units [dict create]
 set endpoints [all_registers -data_pins]
 foreach macro [get_cells -quiet -filter "ref_name =~ fake*" *] {
