@@ -947,6 +947,7 @@ class PoolProbe {
       }
     }
     mirror_ready();
+    time_ready(cycle);
 
     // slots decided in the last cycle of an interval arrive with its interval_start
     std::vector<uint64_t> used = slots_used_.read();
@@ -1075,6 +1076,40 @@ class PoolProbe {
     }
   }
 
+  // how long each ready codeword of one carrier waits for its issue, counting only the cycles in
+  // which the carrier is credited and at least 32 slots short of its floor. Slot increments arrive
+  // two cycles after their grants, so the count here allows two more cycles of grants.
+  void time_ready(uint64_t cycle) {
+    if (waits_for < 0) return;
+    const int c = waits_for;
+    const bool counted =
+        ((credit_ok_.value() >> c) & 1) && current.slots[c] + 4 * kLanes <= kFloor;
+    for (int l = 0; l < kLanes; ++l) {
+      const LaneMirror& m = mirror_[c][l];
+      std::array<uint64_t, 3> ready_now{};
+      for (int p = 0; p < kSlots * kRowsPerLane; ++p) {
+        const int w = p >> 6;
+        const uint64_t bit = uint64_t(1) << (p & 63);
+        const bool in_window = (window_[c] >> (p / kRowsPerLane)) & 1;
+        const bool ready = in_window && (exists_[l][w] & m.dirty[w] & ~m.flight[w] & bit);
+        uint64_t& waited = wait_[l][p];
+        if (!ready) {
+          if ((waiting_[l][w] & bit) && (m.flight[w] & bit)) ++timed_issues;
+          waited = 0;
+          continue;
+        }
+        ready_now[w] |= bit;
+        waited += counted;
+        if (waited > longest_wait) {
+          longest_wait = waited;
+          longest_wait_at = "lane " + std::to_string(l) + " position " + std::to_string(p) +
+                            " in cycle " + std::to_string(cycle);
+        }
+      }
+      waiting_[l] = ready_now;
+    }
+  }
+
   // the next cycle with interval_start at or after the given one
   uint64_t next_start(uint64_t cycle) const {
     uint64_t start = last_start;
@@ -1115,6 +1150,11 @@ class PoolProbe {
   bool count_results = false;
   std::array<uint64_t, kCarriers> corrected{};
   std::array<uint64_t, kCarriers> corrected_positions{};
+  // ready waits of one carrier (none when negative)
+  int waits_for = -1;
+  uint64_t longest_wait = 0;
+  std::string longest_wait_at = "none";
+  uint64_t timed_issues = 0;
 
   // ready codewords each lane must hold for the floor to be owed (DEPTH + 1)
   static constexpr uint64_t kReadyDepth = 3;
@@ -1164,6 +1204,8 @@ class PoolProbe {
   std::array<uint32_t, kCarriers> window_{};
   std::array<uint64_t, kCarriers> ready_now_{};
   std::array<uint64_t, kCarriers> ready_before_{};
+  std::array<std::array<uint64_t, kSlots * kRowsPerLane>, kLanes> wait_{};
+  std::array<std::array<uint64_t, 3>, kLanes> waiting_{};
 };
 
 std::unique_ptr<PoolProbe> attach_pool(Bench& b, Results& r) {
@@ -1242,6 +1284,25 @@ bool check_floor_rule(Results& r, const PoolProbe& pool, uint64_t to, const char
     }
   }
   return all;
+}
+
+// slots of a carrier per interval between two cycles, for the report
+void note_slots(Results& r, const PoolProbe& pool, int c, uint64_t from, uint64_t to,
+                const char* what) {
+  uint64_t fewest = kNever;
+  uint64_t most = 0;
+  uint64_t credit_low = 0;
+  uint64_t counted = 0;
+  for (const IntervalRecord& i : pool.intervals) {
+    if (!i.complete || i.start < from || i.end > to) continue;
+    ++counted;
+    fewest = std::min(fewest, i.slots[c]);
+    most = std::max(most, i.slots[c]);
+    credit_low += i.credit_low[c];
+  }
+  r.note("%s: %llu to %llu slots in each of %llu intervals, credit_ok low in %llu of their cycles",
+         what, (unsigned long long)(counted ? fewest : 0), (unsigned long long)most,
+         (unsigned long long)counted, (unsigned long long)credit_low);
 }
 
 // the snapshot is taken in the cycle after the APB access phase, so the write starts two cycles
@@ -1349,9 +1410,10 @@ bool take_delivered(Bench& b, int c, size_t blocks, uint64_t budget, Taken* take
 }
 
 // delivered blocks of a looped-back carrier against the words its client sent, with the
-// corrected-bit counters against the errors the channel drew
+// corrected-bit counters against the errors the channel drew. A carrier with skipping off has no
+// correction target, so with corrected false its residual errors and counters are only reported.
 uint64_t check_looped(Bench& b, Results& r, int c, uint64_t lock, const Taken& taken,
-                      size_t at_least) {
+                      size_t at_least, bool corrected = true) {
   std::string what = "carrier " + std::to_string(c);
   auto sent = [&](uint64_t k) { return sent_words(b.tx[c], k); };
   const Counters& n = taken.n;
@@ -1367,18 +1429,35 @@ uint64_t check_looped(Bench& b, Results& r, int c, uint64_t lock, const Taken& t
     noisy += im->injected(k) != 0;
   }
   Delivery d = compare_delivered(b.rx[c], 0, delivered, [&](size_t j) { return sent(first + j); });
-  report_delivery(r, d, delivered, what.c_str());
+  if (corrected) {
+    report_delivery(r, d, delivered, what.c_str());
+  } else {
+    r.check(d.blocks == delivered && d.size_errors == 0 && d.user == 0,
+            "%s: %llu of %zu blocks delivered whole (%llu with a wrong word count, %llu with "
+            "tuser)",
+            what.c_str(), (unsigned long long)d.blocks, delivered,
+            (unsigned long long)d.size_errors, (unsigned long long)d.user);
+    r.note("%s: skipping off, %llu delivered blocks keep %llu residual bits", what.c_str(),
+           (unsigned long long)d.bad_blocks, (unsigned long long)d.bad_bits);
+  }
   r.check(delivered >= at_least, "%s: %zu blocks delivered (at least %zu)", what.c_str(),
           delivered, at_least);
   r.note("%s: lock at transmit block %llu, %llu delivered blocks carry %llu channel errors",
          what.c_str(), (unsigned long long)lock, (unsigned long long)noisy,
          (unsigned long long)injected);
-  r.check(n.corr_ones + n.corr_zeros == injected && n.corr_ones == ones,
-          "%s: CORR_ONES %u and CORR_ZEROS %u equal the errors received as 1 and as 0 (%llu, "
-          "%llu)",
-          what.c_str(), n.corr_ones, n.corr_zeros, (unsigned long long)ones,
-          (unsigned long long)(injected - ones));
-  r.check(n.nonzero == 0 && n.blocks == delivered && n.priming == kPriming,
+  if (corrected) {
+    r.check(n.corr_ones + n.corr_zeros == injected && n.corr_ones == ones,
+            "%s: CORR_ONES %u and CORR_ZEROS %u equal the errors received as 1 and as 0 (%llu, "
+            "%llu)",
+            what.c_str(), n.corr_ones, n.corr_zeros, (unsigned long long)ones,
+            (unsigned long long)(injected - ones));
+  } else {
+    r.note("%s: CORR_ONES %u and CORR_ZEROS %u, errors received as 1 and as 0 %llu and %llu, "
+           "NONZERO %u",
+           what.c_str(), n.corr_ones, n.corr_zeros, (unsigned long long)ones,
+           (unsigned long long)(injected - ones), n.nonzero);
+  }
+  r.check((!corrected || n.nonzero == 0) && n.blocks == delivered && n.priming == kPriming,
           "%s: NONZERO %u, BLOCKS %u (expect %zu), PRIMING %u", what.c_str(), n.nonzero,
           n.blocks, delivered, n.priming);
   r.check(n.client_drop == 0 && n.lock_loss == 0 && n.tx_underrun == 0,
@@ -1442,12 +1521,19 @@ void test_correct4(VerilatedContext* context, Results& r) {
 }
 
 // aggressors of the isolation cases: a mix of failures, all on random payload, or all on random
-// payload with skipping off and weight 255 beside a carrier 0 of weight 0
-enum class Aggressors { kMixed, kRandom, kSaturated };
+// payload with skipping off and weight 255 beside a carrier 0 of weight 0, which has skipping off
+// or on
+enum class Aggressors { kMixed, kRandom, kSaturated, kSaturatedSkipping };
 
-// carrier 0 at the target rate with skipping off, beside three aggressors
+// a ready codeword waits at most for every other position of its lane, each granted within one
+// turn of the floor-group rotation
+constexpr uint64_t kReadyWait = uint64_t(kCarriers) * 6 * kRowsPerLane;
+
+// carrier 0 at the target rate beside three aggressors
 void run_isolation(VerilatedContext* context, Results& r, Aggressors kind) {
   const bool all_random = kind != Aggressors::kMixed;
+  const bool saturating = kind == Aggressors::kSaturated || kind == Aggressors::kSaturatedSkipping;
+  const bool skipping = kind == Aggressors::kSaturatedSkipping;
   const uint64_t seed = 801;
   ImpairConfig impair;
   impair.ber = kTargetBer;
@@ -1487,11 +1573,13 @@ void run_isolation(VerilatedContext* context, Results& r, Aggressors kind) {
   }
   std::unique_ptr<PoolProbe> pool = attach_pool(b, r);
   if (!pool) return;
+  if (skipping) pool->waits_for = 0;
   reset_and_identify(b, r);
   const uint32_t saturated = KB_RX_CFG_ENABLE | KB_RX_CFG_SKIP_OFF;
-  const uint32_t aggressor = kind == Aggressors::kSaturated ? saturated : KB_RX_CFG_ENABLE;
-  const std::array<uint32_t, kCarriers> rx_cfg = {saturated, aggressor, aggressor, aggressor};
-  if (kind == Aggressors::kSaturated) {
+  const uint32_t aggressor = saturating ? saturated : KB_RX_CFG_ENABLE;
+  const uint32_t victim = skipping ? KB_RX_CFG_ENABLE : saturated;
+  const std::array<uint32_t, kCarriers> rx_cfg = {victim, aggressor, aggressor, aggressor};
+  if (saturating) {
     b.write(KB_CARRIER_REG(0, KB_REG_WEIGHT), 0);
     for (int c = 1; c < kCarriers; ++c) b.write(KB_CARRIER_REG(c, KB_REG_WEIGHT), 255);
   }
@@ -1508,6 +1596,12 @@ void run_isolation(VerilatedContext* context, Results& r, Aggressors kind) {
   const uint64_t owed = im->marker_cycle(lock + 2) + kInterval;
   uint64_t cleared = pool->next_start(owed);
   snapshot_at(b, cleared, KB_CTRL_SNAP | KB_CTRL_SNAP_CLEAR);
+  // the line phase against the scheduling interval, as kb_replay --offset takes it
+  uint64_t phase = (im->marker_cycle(lock) + kInterval * kInterval - pool->last_start -
+                    kb::Pacing::bit_cycle(lock * uint64_t(kb::kBlockBits))) %
+                   kInterval;
+  r.note("carrier 0: lock at transmit block %llu, line phase %llu cycles", (unsigned long long)lock,
+         (unsigned long long)phase);
   if (stopping) stopping->stop_at(b.cycle() + 20 * kb::kPaceLong);
 
   Taken taken;
@@ -1530,14 +1624,38 @@ void run_isolation(VerilatedContext* context, Results& r, Aggressors kind) {
           n.lock_loss, n.nonzero, n.client_drop);
   check_latencies(r, latencies(b.rx[0], im, 0, first), "carrier 0 beside the aggressors");
 
-  // floor in every completed interval from the slot increments
+  // with skipping on, exact counts, and the floor through the floor rule and the ready waits
+  if (skipping) {
+    uint64_t injected = 0;
+    uint64_t ones = 0;
+    for (uint64_t k = first; k < first + delivered; ++k) {
+      injected += im->injected(k);
+      ones += im->ones(k);
+    }
+    r.check(n.corr_ones + n.corr_zeros == injected && n.corr_ones == ones,
+            "carrier 0: CORR_ONES %u and CORR_ZEROS %u equal the errors received as 1 and as 0 "
+            "(%llu, %llu)",
+            n.corr_ones, n.corr_zeros, (unsigned long long)ones,
+            (unsigned long long)(injected - ones));
+    r.check(n.blocks == delivered && n.priming == kPriming,
+            "carrier 0: BLOCKS %u (expect %zu), PRIMING %u", n.blocks, delivered, n.priming);
+    note_slots(r, *pool, 0, owed, end, "carrier 0 with skipping on");
+    r.note("carrier 0: SLOTS_MIN %u", slots_min);
+    r.check(pool->timed_issues > 0 && pool->longest_wait <= kReadyWait,
+            "carrier 0: every ready codeword issued within %llu credited cycles below its floor "
+            "(%llu issues timed, longest wait %llu at %s)",
+            (unsigned long long)kReadyWait, (unsigned long long)pool->timed_issues,
+            (unsigned long long)pool->longest_wait, pool->longest_wait_at.c_str());
+  }
+
+  // with skipping off, the floor in every completed interval from the slot increments
   uint64_t checked = 0;
   uint64_t short_intervals = 0;
   uint64_t fewest = kNever;
   uint64_t disagree = 0;
   std::string first_short = "none";
   for (const IntervalRecord& i : pool->intervals) {
-    if (!i.complete || i.start < owed || i.end > end) continue;
+    if (skipping || !i.complete || i.start < owed || i.end > end) continue;
     ++checked;
     fewest = std::min(fewest, i.slots[0]);
     disagree += i.slots[0] != i.reported[0];
@@ -1549,15 +1667,17 @@ void run_isolation(VerilatedContext* context, Results& r, Aggressors kind) {
       }
     }
   }
-  r.check(checked >= kDeliveredTarget && short_intervals == 0,
-          "carrier 0: at least 2550 slots in each of %llu completed intervals from the slot "
-          "increments (%llu short, fewest %llu, first %s)",
-          (unsigned long long)checked, (unsigned long long)short_intervals,
-          (unsigned long long)fewest, first_short.c_str());
-  r.note("carrier 0: interval_slots differs from the summed increments in %llu intervals",
-         (unsigned long long)disagree);
-  r.check(slots_min >= kFloor, "carrier 0: SLOTS_MIN %u over the same intervals (at least 2550)",
-          slots_min);
+  if (!skipping) {
+    r.check(checked >= kDeliveredTarget && short_intervals == 0,
+            "carrier 0: at least 2550 slots in each of %llu completed intervals from the slot "
+            "increments (%llu short, fewest %llu, first %s)",
+            (unsigned long long)checked, (unsigned long long)short_intervals,
+            (unsigned long long)fewest, first_short.c_str());
+    r.note("carrier 0: interval_slots differs from the summed increments in %llu intervals",
+           (unsigned long long)disagree);
+    r.check(slots_min >= kFloor,
+            "carrier 0: SLOTS_MIN %u over the same intervals (at least 2550)", slots_min);
+  }
 
   // the aggressors did what they were set up to do
   for (int c = 1; c < kCarriers; ++c) {
@@ -1675,7 +1795,7 @@ void test_latency4(VerilatedContext* context, Results& r) {
   const uint64_t seed = 1001;
   const uint64_t lock = 2;
   const uint64_t clean = 4;
-  const uint64_t noisy = 4;
+  const uint64_t noisy = 5;
   const int offsets[kCarriers] = {2 * kb::kLineWidth + 137, 0, 1000, 5 * kb::kLineWidth + 3};
   // the latency holds while the client takes every word, so the sinks never stall here
   Bench b(context, &r, seed, 40000);
@@ -2268,25 +2388,6 @@ uint64_t floor_check(Results& r, const PoolProbe& pool, int c, uint64_t from, ui
   return fewest;
 }
 
-// slots of a carrier per interval between two cycles, for the report
-void note_slots(Results& r, const PoolProbe& pool, int c, uint64_t from, uint64_t to,
-                const char* what) {
-  uint64_t fewest = kNever;
-  uint64_t most = 0;
-  uint64_t credit_low = 0;
-  uint64_t counted = 0;
-  for (const IntervalRecord& i : pool.intervals) {
-    if (!i.complete || i.start < from || i.end > to) continue;
-    ++counted;
-    fewest = std::min(fewest, i.slots[c]);
-    most = std::max(most, i.slots[c]);
-    credit_low += i.credit_low[c];
-  }
-  r.note("%s: %llu to %llu slots in each of %llu intervals, credit_ok low in %llu of their cycles",
-         what, (unsigned long long)(counted ? fewest : 0), (unsigned long long)most,
-         (unsigned long long)counted, (unsigned long long)credit_low);
-}
-
 // delivered blocks of a carrier from index on, named by transmit block from first on
 bool check_span(Results& r, const RxMonitor& rx, size_t index, size_t count, uint64_t first,
                 const std::function<std::vector<Word256>(uint64_t)>& words, const char* what) {
@@ -2295,13 +2396,50 @@ bool check_span(Results& r, const RxMonitor& rx, size_t index, size_t count, uin
   return d.bad_blocks == 0;
 }
 
+// a block cut by a flush: a clean prefix of its words, closed by one zero word with tlast and tuser
+bool check_cut(Results& r, const RxBlock& cut, const std::vector<Word256>& expect,
+               const char* what) {
+  size_t kept = cut.words.empty() ? 0 : cut.words.size() - 1;
+  std::vector<Word256> prefix(cut.words.begin(), cut.words.begin() + kept);
+  std::vector<Word256> want(expect.begin(), expect.begin() + std::min(kept, expect.size()));
+  bool zero = !cut.words.empty() && cut.words.back() == Word256();
+  return r.check(cut.user && zero && kept < expect.size() && bit_errors(prefix, want) == 0,
+                 "%s: the block cut by the flush has %zu clean words and a zero word with tlast "
+                 "and tuser (tuser %d, zero %d)",
+                 what, kept, cut.user, zero);
+}
+
 // four marker bits in twelve, so every compare of these markers sees 12 differing bits
 void corrupt_marker(kb::Block* m) {
   for (int b = 0; b < kb::kMarkerWidth; b += 4) m->flip(0, b);
 }
 
+// residual payload bits of delivered blocks as block after lock, row and column
+void print_residual(const RxMonitor& rx, size_t count, uint64_t first, uint64_t lock,
+                    const std::function<std::vector<Word256>(uint64_t)>& words, const char* label) {
+  const int first_row = kb::kInfo - kb::kOverhead;
+  for (size_t j = 0; j < count && j < rx.blocks().size(); ++j) {
+    std::vector<Word256> want = words(first + j);
+    const std::vector<Word256>& got = rx.blocks()[j].words;
+    for (size_t i = 0; i < std::min(got.size(), want.size()); ++i) {
+      for (int bit = 0; bit < kb::kClientWidth; ++bit) {
+        if (got[i].bit(bit) == want[i].bit(bit)) continue;
+        int n = int(i) * kb::kClientWidth + bit;
+        int row = n < first_row ? 0 : 1 + (n - first_row) / kb::kInfo;
+        int col = n < first_row ? kb::kOverhead + n : (n - first_row) % kb::kInfo;
+        std::printf("trace%s residual block %llu row %d col %d\n", label,
+                    (unsigned long long)(first + j - lock), row, col);
+      }
+    }
+  }
+}
+
+class ResultTrace;
+std::shared_ptr<ResultTrace> trace_carrier(Bench& b, Results& r, int c, uint64_t lock);
+
 // carrier 0 loses lock on four bad markers and relocks, while carriers 1 to 3 run at the target
-// rate with skipping off
+// rate. Carriers 1 and 2 keep skipping on, so the correction target covers their blocks, and
+// carrier 3 has skipping off and takes every spare slot, so the pool runs full.
 void test_relock(VerilatedContext* context, Results& r) {
   const uint64_t seed = 1601;
   const int relocking = 0;
@@ -2324,11 +2462,20 @@ void test_relock(VerilatedContext* context, Results& r) {
   always_ready(b, relocking, seed + 20);
   std::unique_ptr<PoolProbe> pool = attach_pool(b, r);
   if (!pool) return;
+  const char* trace_arg = context->commandArgsPlusMatch("trace");
+  const bool trace = trace_arg && *trace_arg;
+  std::vector<std::shared_ptr<ResultTrace>> tracers;
+  for (int c = 1; trace && c < kCarriers; ++c) {
+    tracers.push_back(trace_carrier(b, r, c, lock[c]));
+    if (!tracers.back()) return;
+  }
   reset_and_identify(b, r);
   b.write(KB_REG_IRQ_ENABLE, KB_ALARM_BIT(relocking, KB_ALARM_LOL));
-  const uint32_t saturated = KB_RX_CFG_ENABLE | KB_RX_CFG_SKIP_OFF;
-  if (!bring_up(b, {KB_RX_CFG_ENABLE, saturated, saturated, saturated}, 0xE)) return;
-  set_skip(pool.get(), {KB_RX_CFG_ENABLE, saturated, saturated, saturated});
+  const std::array<uint32_t, kCarriers> rx_cfg = {KB_RX_CFG_ENABLE, KB_RX_CFG_ENABLE,
+                                                  KB_RX_CFG_ENABLE,
+                                                  KB_RX_CFG_ENABLE | KB_RX_CFG_SKIP_OFF};
+  if (!bring_up(b, rx_cfg, 0xE)) return;
+  set_skip(pool.get(), rx_cfg);
 
   ImpairConfig impair;
   impair.ber = kTargetBer;
@@ -2396,6 +2543,7 @@ void test_relock(VerilatedContext* context, Results& r) {
           "carrier 0: %zu whole blocks delivered before the loss, then %zu cut by the flush",
           whole, cut);
   check_span(r, rx, 0, whole, first, words, "carrier 0 before the loss");
+  if (cut) check_cut(r, rx.blocks()[whole], words(first + whole), "carrier 0");
   std::vector<int64_t> lat = latencies(rx, im, 0, first);
   lat.resize(std::min(lat.size(), whole));
 
@@ -2417,18 +2565,25 @@ void test_relock(VerilatedContext* context, Results& r) {
   r.note("carrier 0: loss of lock at cycle %llu, relock marker at cycle %llu",
          (unsigned long long)lost_cycle, (unsigned long long)relock_cycle);
 
-  // the others: clean, one latency, floor in every interval
+  // the others: clean with skipping on, one latency, and the floor in every interval for the
+  // saturated carrier
   std::array<Taken, kCarriers> taken;
   for (int c = 1; c < kCarriers; ++c) {
     if (!take_delivered(b, c, others, 8 * kb::kPaceLong, &taken[c])) return;
   }
   for (int c = 1; c < kCarriers; ++c) {
     std::string what = "carrier " + std::to_string(c);
-    uint64_t head = check_looped(b, r, c, lock[c], taken[c], others);
+    const bool saturated = (rx_cfg[c] & KB_RX_CFG_SKIP_OFF) != 0;
+    uint64_t head = check_looped(b, r, c, lock[c], taken[c], others, !saturated);
+    if (trace) {
+      std::string label = " c" + std::to_string(c);
+      print_residual(b.rx[c], taken[c].delivered, head, lock[c],
+                     [&](uint64_t k) { return sent_words(b.tx[c], k); }, label.c_str());
+    }
     Impairment* own = b.line[c]->impairment();
     check_latencies(r, latencies(b.rx[c], own, 0, head), what.c_str());
     uint64_t owed = own->marker_cycle(lock[c] + 2) + kInterval;
-    floor_check(r, *pool, c, owed, b.cycle(), what.c_str());
+    if (saturated) floor_check(r, *pool, c, owed, b.cycle(), what.c_str());
   }
   check_floor_rule(r, *pool, b.cycle(), "relock");
   check_protocol(b, r);
@@ -2726,6 +2881,7 @@ void test_rx_reconfig(VerilatedContext* context, Results& r) {
           "%s: %zu whole blocks before the disable, %zu cut by the flush as the last", what.c_str(),
           whole, cut);
   check_span(r, rx, 0, whole, first, words, (what + " before the disable").c_str());
+  if (cut) check_cut(r, rx.blocks()[before - 1], words(first + whole), what.c_str());
 
   // the enable applies at the next interval start, and the carrier locks again
   b.write(KB_CARRIER_REG(moved, KB_REG_RX_CFG), KB_RX_CFG_ENABLE);
@@ -2786,10 +2942,20 @@ void test_reset_relock(VerilatedContext* context, Results& r) {
   Bench b(context, &r, seed, 60000);
   std::string missing;
   Signal leave(std::string(b.top()->name()) + ".kb_top.g_carrier[0].u_wmem.win_leave", &missing);
-  if (!r.check(missing.empty(), "win_leave of carrier 0 bound through VPI (missing: %s)",
+  Signal interval(std::string(b.top()->name()) + ".kb_top.u_sched.interval_start", &missing);
+  if (!r.check(missing.empty(), "win_leave and interval_start bound through VPI (missing: %s)",
                missing.empty() ? "none" : missing.c_str())) {
     return;
   }
+  // the first interval start from a given cycle on
+  uint64_t watch_from = kNever;
+  uint64_t next_start = kNever;
+  Vkb_top* top = b.top();
+  b.probes.push_back([&, top](uint64_t cycle) {
+    if (top->rst_n && next_start == kNever && cycle >= watch_from && interval.value()) {
+      next_start = cycle;
+    }
+  });
   std::array<ImpairConfig, kCarriers> impair;
   for (int c = 0; c < kCarriers; ++c) {
     impair[c].ber = kTargetBer;
@@ -2815,7 +2981,9 @@ void test_reset_relock(VerilatedContext* context, Results& r) {
   b.quiet = 0xF;
   b.reset(kResetCycles);
 
-  // an RX_CFG write in the first cycle after reset applies at the next interval start
+  // an RX_CFG write in the first cycle after reset applies at the next interval start after its
+  // access cycle
+  watch_from = b.cycle() + 2;
   b.write(KB_CARRIER_REG(0, KB_REG_RX_CFG), KB_RX_CFG_ENABLE);
   bool error = b.apb.slverr;
   uint32_t readback = b.read(KB_CARRIER_REG(0, KB_REG_RX_CFG));
@@ -2841,6 +3009,13 @@ void test_reset_relock(VerilatedContext* context, Results& r) {
   }
   b.quiet = 0;
   for (int c = 1; c < kCarriers; ++c) b.write(KB_CARRIER_REG(c, KB_REG_RX_CFG), all[c]);
+  Apply first = poll_pending(b, 0, KB_PENDING_RX_CFG, 2 * kInterval);
+  r.check(first.pending && next_start != kNever && first.last_pending + 8 >= next_start &&
+              first.cleared >= next_start && first.cleared <= next_start + 8,
+          "RX_CFG of carrier 0 pending until the first interval start after reset at cycle %llu "
+          "(last seen pending at %llu, clear at %llu)",
+          (unsigned long long)next_start, (unsigned long long)first.last_pending,
+          (unsigned long long)first.cleared);
   for (int c = 0; c < kCarriers; ++c) {
     if (!b.wait_applied(c, KB_PENDING_RX_CFG, kApplyBudget)) return;
   }
@@ -2998,6 +3173,8 @@ class ResultTrace {
   std::function<int64_t(int, uint64_t)> block_of;
   // cycle from which times are printed
   uint64_t origin = 0;
+  // printed after "trace" on every line, to tell carriers apart
+  std::string label;
   // retirement reads of these blocks after lock are printed for rows below the given count
   std::map<int64_t, int> reads;
 
@@ -3015,7 +3192,8 @@ class ResultTrace {
         if (int(Signal::field(carriers, l * carrier_w_, carrier_w_)) != carrier_) continue;
         uint32_t addr = uint32_t(Signal::field(addrs, l * addr_w_, addr_w_));
         int slot = int(addr / kRowsPerLane);
-        std::printf("trace t=%lld issue set %lld row %d (slot %d gen %llu)\n", (long long)t,
+        std::printf("trace%s t=%lld issue set %lld row %d (slot %d gen %llu)\n", label.c_str(),
+                    (long long)t,
                     (long long)block_of(slot, cycle), int(addr % kRowsPerLane) * kLanes + l,
                     slot, (unsigned long long)Signal::field(gens, slot * 4, 4));
       }
@@ -3038,7 +3216,8 @@ class ResultTrace {
         int st = int(Signal::field(status, 2 * l, 2));
         if (c != carrier_ || st == 0) continue;
         int n = int(Signal::field(count, 2 * l, 2));
-        std::printf("trace t=%lld result set %lld row %d (slot %d gen %d) %s", (long long)t,
+        std::printf("trace%s t=%lld result set %lld row %d (slot %d gen %d) %s", label.c_str(),
+                    (long long)t,
                     (long long)block_of(slot, cycle), q * kLanes + l, slot, gen,
                     st == 1 ? "corrected at" : "rejected");
         for (int k = 0; k < n && st == 1; ++k) {
@@ -3062,9 +3241,10 @@ class ResultTrace {
         int slot = int((e >> 9) & 7);
         int gen = int((e >> 12) & 15);
         int n = int((e >> 16) & 3);
-        std::printf("trace t=%lld judge set %lld row %d (slot %d gen %d) %s%s%s, retiring slot "
+        std::printf("trace%s t=%lld judge set %lld row %d (slot %d gen %d) %s%s%s, retiring slot "
                     "%llu ng %llu, positions",
-                    (long long)t, (long long)block_of(slot, cycle), q * kLanes + lane, slot, gen,
+                    label.c_str(), (long long)t, (long long)block_of(slot, cycle),
+                    q * kLanes + lane, slot, gen,
                     ((applied >> i) & 1) ? "applied" : "discarded",
                     ((stale >> i) & 1) ? " stale" : "", ((window >> i) & 1) ? "" : " out",
                     (unsigned long long)win_retire_slot_.value(),
@@ -3086,8 +3266,8 @@ class ResultTrace {
         int64_t block = block_of(slot, cycle);
         // the forming slot still holds the retiring block until its rows are rewritten
         if (uint64_t(slot) == forming && g != Signal::field(gens, slot * 4, 4)) block -= 6;
-        std::printf("trace t=%lld toggle block %lld row %llu col %llu (slot %d gen %llu)\n",
-                    (long long)t, (long long)block,
+        std::printf("trace%s t=%lld toggle block %lld row %llu col %llu (slot %d gen %llu)\n",
+                    label.c_str(), (long long)t, (long long)block,
                     (unsigned long long)Signal::field(rows, 9 * k, 9),
                     (unsigned long long)Signal::field(cols, 9 * k, 9), slot, (unsigned long long)g);
       }
@@ -3099,7 +3279,8 @@ class ResultTrace {
       int64_t block = block_of(slot, cycle) - 6;
       auto found = reads.find(block);
       if (found != reads.end() && row < found->second) {
-        std::printf("trace t=%lld read block %lld row %d\n", (long long)t, (long long)block, row);
+        std::printf("trace%s t=%lld read block %lld row %d\n", label.c_str(), (long long)t,
+                    (long long)block, row);
       }
     }
   }
@@ -3119,6 +3300,33 @@ class ResultTrace {
   int addr_w_ = 1;
   int entry_w_ = 1;
 };
+
+// results, judgments, toggles and early retirement reads of a looped carrier, printed with +trace
+std::shared_ptr<ResultTrace> trace_carrier(Bench& b, Results& r, int c, uint64_t lock) {
+  std::string missing;
+  std::shared_ptr<ResultTrace> tracer(new ResultTrace(b.top(), c, &missing));
+  if (!r.check(missing.empty(), "trace signals of carrier %d bound through VPI (missing: %s)", c,
+               missing.empty() ? "none" : missing.c_str())) {
+    return nullptr;
+  }
+  Impairment* im = b.line[c]->impairment();
+  tracer->label = " c" + std::to_string(c);
+  tracer->block_of = [im, lock](int slot, uint64_t cycle) {
+    int64_t block = -1;
+    for (uint64_t k = uint64_t(slot); k < 64; k += 6) {
+      if (im->marker_cycle(lock + k) <= cycle) block = int64_t(k);
+    }
+    return block;
+  };
+  for (int64_t k = 3; k <= 5; ++k) tracer->reads[k] = kb::kRows;
+  ResultTrace* t = tracer.get();
+  Vkb_top* top = b.top();
+  b.probes.push_back([t, top, im, lock](uint64_t cycle) {
+    if (im->marker_cycle(lock) <= cycle) t->origin = im->marker_cycle(lock);
+    if (top->rst_n) t->sample(cycle);
+  });
+  return tracer;
+}
 
 // the miscorrection of a row of set 5 after lock into the retired rows of block 4, a delivered block
 void test_miscorrection_retired(VerilatedContext* context, Results& r) {
@@ -3574,6 +3782,7 @@ const Test kTests[] = {
     {"rate-100g", test_rate_100g},
     {"reset-traffic", test_reset_traffic},
     {"carrier-disable", test_carrier_disable},
+    {"flush-full", test_flush_full},
     {"latency", test_latency},
     {"correct4", test_correct4},
     {"isolation", [](VerilatedContext* c, Results& r) { run_isolation(c, r, Aggressors::kMixed); }},
@@ -3581,6 +3790,10 @@ const Test kTests[] = {
      [](VerilatedContext* c, Results& r) { run_isolation(c, r, Aggressors::kRandom); }},
     {"isolation-saturated",
      [](VerilatedContext* c, Results& r) { run_isolation(c, r, Aggressors::kSaturated); }},
+    {"isolation-saturated-skip",
+     [](VerilatedContext* c, Results& r) {
+       run_isolation(c, r, Aggressors::kSaturatedSkipping);
+     }},
     {"sharing", [](VerilatedContext* c, Results& r) { run_sharing(c, r, {1, 2, 5, 8}, 901); }},
     {"sharing-extreme",
      [](VerilatedContext* c, Results& r) { run_sharing(c, r, {0, 255, 8, 32}, 951); }},
