@@ -146,13 +146,18 @@ ASAP7_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GL_NETLIST ?= $(BUILD)/synth/netlist
 GL_MACROS := $(sort $(wildcard rtl/ram/models/*.v))
+# Icarus memory is capped, so a netlist too large for the machine fails the run at once
+# instead of starving the other jobs
+GL_MEMORY_KB ?= 8000000
 .PHONY: gl-reset gl-reset-rtl
 gl-reset:
 	@test -n "$(FLOW_HOME)" || { echo "gl-reset: FLOW_HOME is not set"; exit 1; }
 	@ls $(GL_NETLIST)/*.v > /dev/null || { echo "gl-reset: no netlist in $(GL_NETLIST), run make synth"; exit 1; }
 	@mkdir -p $(BUILD)/gl
-	iverilog -g2005 -I rtl/include -o $(BUILD)/gl/reset dv/gl/tb_gl_reset.v $(GL_NETLIST)/*.v $(ASAP7_CELLS) $(GL_MACROS)
-	vvp -n $(BUILD)/gl/reset | tee $(BUILD)/gl/reset.log
+	ulimit -v $(GL_MEMORY_KB) && iverilog -g2005 -I rtl/include -o $(BUILD)/gl/reset dv/gl/tb_gl_reset.v \
+	  $(GL_NETLIST)/*.v $(ASAP7_CELLS) $(GL_MACROS)
+	ulimit -v $(GL_MEMORY_KB) && vvp -n $(BUILD)/gl/reset > $(BUILD)/gl/reset.log; status=$$?; \
+	  cat $(BUILD)/gl/reset.log; test $$status = 0
 	@grep -q "^gl-reset: pass" $(BUILD)/gl/reset.log
 
 gl-reset-rtl:

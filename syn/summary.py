@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Summary of syn/synth.sh: cells, area, flops and macros per unit, worst setup slack and
-its path, run time and peak memory per Yosys process, and the commit measured. Any missing
-report, section or unparsed line fails the run."""
+its path, run time and peak memory per Yosys process, the flop arrays above 4,096 bits and
+the commit measured. Any missing report, section or unparsed line fails the run."""
 
 import re
 import sys
@@ -17,6 +17,9 @@ SKIPPED = re.compile(
 )
 MACRO = re.compile(r"^fake(ram|regfile)")
 FLOP = re.compile(r"^(DFF|SDF|ASYNC_DFF|DHL|DLL)")
+FLOP_INSTANCE = re.compile(r"^\s+((?:DFF|SDF|ASYNC_DFF|DHL|DLL)\S*)\s+\S+\s+\($")
+FLOP_OUTPUT = re.compile(r"^\s+\.QN?\((.*?)\s*\),?$")
+ARRAY_BITS = 4096
 NUMBERS = ("wires", "wire bits", "public wires", "public wire bits", "ports", "port bits",
            "memories", "memory bits", "processes")
 
@@ -193,6 +196,38 @@ def netlist_files(out, modules, name):
     return files
 
 
+def flop_arrays(out, modules, name):
+    """Flop bits per array of one mapped module, the array being the net name of each flop
+    output with the indices of its last part removed. A flop whose output net has a
+    generated name counts under "(unnamed)". The count must match the statistics."""
+    arrays = defaultdict(int)
+    lines = read(out / "netlist" / (file_name(name) + ".v"))
+    kind = None
+    for line in lines:
+        if kind is None:
+            found = FLOP_INSTANCE.match(line)
+            if found:
+                kind = found.group(1)
+            continue
+        found = FLOP_OUTPUT.match(line)
+        if found:
+            net = found.group(1).lstrip("\\")
+            head, _, last = net.rpartition(".")
+            last = re.sub(r"(\s*\[[0-9]+\])+$", "", last.strip()) or "(unconnected)"
+            group = (head + "." if head else "") + last
+            if re.match(r"^_[0-9]+_$", group):
+                group = "(unnamed)"
+            arrays[group] += 1
+            kind = None
+        elif line.strip() == ");":
+            fail("flop in %s without a Q or QN connection" % name)
+    stated = sum(count for kind, (count, _) in modules[name]["types"].items() if FLOP.match(kind))
+    if sum(arrays.values()) != stated:
+        fail("%s: %d flops in the netlist against %d in the statistics"
+             % (name, sum(arrays.values()), stated))
+    return arrays
+
+
 def main():
     # helper modes of syn/synth.sh: the modules under the top, and the netlist files of one
     if len(sys.argv) == 4 and sys.argv[1] in ("--children", "--files"):
@@ -272,6 +307,17 @@ def main():
         if worst is None or slack < worst[0]:
             worst = (slack, name)
     print("worst setup slack %.1f ps in %s" % worst)
+
+    # arrays in flops above the macro limit, one line per mapped module that holds them
+    print("flop arrays above %d bits (module: array bits):" % ARRAY_BITS)
+    large = 0
+    for name in dict.fromkeys(below(modules, design)):
+        for group, bits in sorted(flop_arrays(out, modules, name).items()):
+            if bits > ARRAY_BITS:
+                print("  %s: %s %d" % (name, group, bits))
+                large += 1
+    if large == 0:
+        print("  none")
 
     for step in ("elaboration", "statistics"):
         seconds, memory = time_figures(out / "time" / step)
