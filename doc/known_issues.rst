@@ -25,7 +25,7 @@ Missed targets and weaknesses
 -----------------------------
 
 * ``make synth`` maps each unit with abc and no buffering and times the netlist before any repair, so nets of high fanout set its slack. kb_out alone reports -1,774 ps there (the select of the packer's fine shift drives 1,104 pins), against +878 ps for the same RTL through the flow's synthesis (README). The full-design figure of ``make synth`` can carry the same pessimism.
-* kb_sched has no full-size timing figure. ``make syn-sched`` at full size was tried twice on the pipelined design before the scan was split and stopped both times (a SAT pass of Yosys that did not finish, then the out-of-memory killer during technology mapping), and it has not been run since. At 4 carriers, 4 lanes and 128 rows (interval 975, floor 960), which keeps the 192 positions of a lane and the four-carrier ranking, ``syn/unit.sh -nordff -place`` with Yosys's synth run with -noshare (a change made to a copy of the script for the run, because the share pass had stalled on kb_sched) gives 130,686 cells and a worst setup slack of +130 ps at 2.5 ns after placement and buffering. The worst path runs from the SKIP_OFF input to the refill register of kb_sched_arb, and the worst register-to-register path (+182 ps) from the registered SKIP_OFF through the search stage of a lane into its row register. Before the scan was split the same size missed by 1,930 ps.
+* kb_sched misses 2.5 ns at full size by 28.2 ps (``make syn-sched``, RTL of commit 622c364, slow corner, no wire load, ideal clock, high-fanout nets buffered by gain). The failing path starts at the ``win_active`` input with its 750 ps port budget, runs through the window check of a lane into its ``head_ok``, the grant of kb_sched_arb and the add and compare chain of the deficit accounting, and ends in ``u_arb/g_account[*].remaining`` (41 logic levels, 5 failing endpoints, total negative slack 69.3 ps). The worst register-to-register path, from ``head_valid`` along the same chain into ``remaining``, has +282.6 ps, so the miss comes from the port budget of ``win_active``. Registering ``win_active`` inside kb_sched, or moving the account update of kb_sched_arb one stage after the grant, is expected to remove it. Before buffering the worst slack is -3,048.5 ps.
 * The timing of the redesigned kb_supd is not known. ``make syn-supd`` was started twice on the redesigned RTL, and both ended in Yosys (the first was killed after 40 minutes, the second was stopped after 35 minutes to free the shared machine), so there is no slack or cell count. The longest path expected is the judging cycle, from the candidate registers through the window checks, the bank room and the flip credit of four serial candidates to the apply stage, the release registers and the change bits. The design it replaced missed by 1,315 ps with 515,524 cells.
 * The judged release port of a lane is shared by the carriers in a fixed rotation (port 1 of lane l belongs to carrier (t + l) mod 4 in cycle t). No carrier's state delays another, but a judged result can wait up to three cycles for its carrier's turn even when the other carriers are idle. A port per carrier and lane, which needs a wider release interface in kb_sched, tb_sched and the formal-sched harness, is not built.
 * Design review finding 29: a carrier whose corrected results fall in one lane, one per return cycle, waits for a release turn every 4 cycles and judges about 1.66 results per cycle, so its result credits run out and it can fall below its floor with its flips inside its share. The fix is a judged release port per carrier and lane at kb_sched.

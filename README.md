@@ -96,7 +96,8 @@ OpenSTA times the whole netlist at the slow corner against the 2.5 ns clock of s
 | figure | value | measured by |
 | --- | --- | --- |
 | kb_top at full size | not measured (see below) | make synth |
-| kb_sched and kb_supd alone at full size | not measured | make syn-sched, make syn-supd |
+| kb_sched alone at full size, RTL of commit 622c364 | 492,633 cells, 65,142 um2, 62,013 flops, no macro, worst setup slack -28.2 ps (+282.6 ps from register to register), timing 48 minutes at 2.8 GB | make syn-sched |
+| kb_supd alone at full size | not measured | make syn-supd |
 
 The first full run of this script, on the RTL of commit c1e3d4b, has no figure yet. Elaboration and merging took 4 minutes at a peak of 1.3 GB, and nine of the eleven units were mapped in 0.5 to 6.5 minutes each, at most 1.2 GB per process (kb_wmem), while a layout ran beside them. kb_sched and kb_supd were still in Yosys's technology mapping, about 9 minutes after they started, when the run was stopped, so the cells, area, flops and slack of kb_top are not measured. Two earlier attempts through the flow's own synthesis step produced no figure (see doc/known_issues.rst).
 
