@@ -65,9 +65,9 @@ The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP 
 | kb_sched at 4 carriers, 4 lanes and 128 rows, same conditions | 130,686 cells, worst slack +130 ps | syn/unit.sh -nordff -place, with -noshare given to synth |
 | kb_bch, kb_syn, kb_enc, kb_rxsync, kb_txfrm, kb_regs and kb_stat, each alone through the flow's synthesis, ASAP7 slow corner, 2.5 ns, no wire load, ideal clock, 750 ps outside the block on each port | 15,202, 337,442, 276,122, 45,391, 33,147, 3,616 and 17,148 cells, worst slack +1,155, +949, +778, +982, +837, +808 and +1,371 ps | syn/synth.sh with DESIGN_NAME set to the unit, while that script still ran the flow's synthesis |
 | kb_out alone at full size through the flow's synthesis, same conditions, RTL of commit 23da997 | 35,810 cells (12 macros), worst slack +878 ps (rst_n to m_axis_tvalid), +1,791 ps from register to register | the flow's synth target with syn/config.mk (`make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk DESIGN_NAME=kb_out synth`, the first step of make pnr), its 1_synth.odb timed by OpenSTA with syn/report.tcl and syn/constraints.sdc |
-| kb_out alone at full size through the mapping of make synth, same timing conditions and RTL | 31,136 cells (12 macros), worst slack -1,774 ps on the unbuffered select nets of the packer's fine shift and of the client buffer's hold stage | make synth DESIGN_NAME=kb_out |
+| kb_out at full size through the mapping of make synth, same timing conditions with nets of high fanout buffered by gain, RTL of commit 622c364 | 31,475 cells (12 macros), worst slack +943.8 ps (rst_n to m_axis_tlast), -1,487.8 ps before buffering | make synth, its kb_out netlist timed with syn/synth_timing.tcl |
 | macros of one carrier's window memory | 24 fakeram7_256x256 (data plane), 256 fakeregfile_128x64 (flip plane and two syndrome copies) | rtl/ram wrappers, make test-ram |
-| kb_top at full size through the flow's synthesis | not measured | make synth |
+| kb_top at full size, RTL of commit 622c364 | 4,165,207 cells, 526,406 flops, 1,232 macros; every timed unit meets 2.5 ns except kb_sched (-28.2 ps), kb_supd not timed (see Synthesis) | make synth, stopped in its timing step |
 | mutants | 27 killed, 1 proved equivalent with eqy, 1 waived, of 29 | make mutants |
 | line and branch coverage of the shipped RTL over the unit tests (test-supd at its 64-row size only), and the 14 cover points over the unit and top-level tests | 93.9% of lines, 98.3% of branches, every cover point hit (cov_flush_in_flight only in the top-level cases) | scripts/coverage.py of make coverage, on the data of an instrumented test run |
 
@@ -89,17 +89,38 @@ Other targets, outside CI: `make model` (Murphi, needs the rumur package), `make
 
 ## Synthesis
 
-`make synth` synthesizes the whole kb_top at full size (four carriers, sixteen engines, 510 rows) on ASAP7 with Yosys and the RVT slow-corner Liberty of the OpenROAD flow scripts in `$FLOW_HOME`, then times it with OpenSTA (syn/synth.sh). read_slang elaborates the design once, and syn/dedupe.py merges the identical copies of each module. Every distinct copy of a unit is then mapped alone by its own Yosys process (syn/synth_unit.tcl), two at a time (`SYNTH_JOBS`), and the top glue is mapped with the units as black boxes. Each process runs `synth -noshare`, so Yosys's SAT-based resource sharing (share), in which an earlier full run stalled for over 20 minutes, is skipped. A single process holds one unit, which keeps the peak memory near that of the largest unit instead of the whole design. The RAM wrappers map every array over 4,096 bits to the fakeram7 and fakeregfile macros of syn/config.mk, which the wrappers list in rtl/ram/macros.txt.
+`make synth` synthesizes the whole kb_top at full size (four carriers, sixteen engines, 510 rows) on ASAP7 with Yosys and the RVT slow-corner Liberty of the OpenROAD flow scripts in `$FLOW_HOME`, then times it with OpenROAD (syn/synth.sh). read_slang elaborates the design once, and syn/dedupe.py merges the identical copies of each module. Every distinct copy of a kept unit is then mapped alone by its own Yosys process (syn/synth_unit.tcl), `SYNTH_JOBS` at a time (two unless set), with the kept units below it as black boxes, and the top glue is mapped last. The kept units are the eleven units under kb_top and, inside kb_sched and kb_supd, each distinct lane (kb_sched_lane), the ranking (kb_sched_arb) and the carrier slice (kb_supd_carrier). Each process runs `synth -noshare`, so Yosys's SAT-based resource sharing (share), in which an earlier full run stalled for over 20 minutes, is skipped. A process holds one unit, so the peak memory is that of the largest unit rather than of the whole design. The RAM wrappers map every array over 4,096 bits to the fakeram7 and fakeregfile macros of syn/config.mk, which the wrappers list in rtl/ram/macros.txt.
 
-OpenSTA times the whole netlist at the slow corner against the 2.5 ns clock of syn/constraints.sdc, with no wire load and an ideal clock, and syn/summary.py writes build/synth/summary.txt: cells, area, flops and macros per unit, the macro count and area, the worst setup slack with its register group, the run time and peak memory of each Yosys process, and the commit measured. The summary fails when a report, a section or a line of it is missing or does not parse. `make syn-sched` and `make syn-supd` run the same script on kb_sched and kb_supd alone at full size. `make syn-bch` and `make syn-syn` keep the single-unit flow of syn/unit.sh.
+The whole netlist is too large to time in one process on this machine, so each unit under kb_top is timed alone with everything below it, at the slow corner against the 2.5 ns clock and the port budgets of syn/constraints.sdc (750 ps outside the unit on each port), with no wire load and an ideal clock (`SYNTH_TIME_UNITS=0` times the design whole). abc leaves nets of high fanout unbuffered, so `repair_design -pre_placement` buffers them by gain before the reports, and the slack before that step is given as well. syn/summary.py then writes build/synth/summary.txt: cells, area, flops and macros per unit, the macro count and area, the worst setup slack of each timed unit with its register groups and its worst path per instance, the flop arrays above 4,096 bits, the run time and peak memory of each process, and the commit measured. The summary fails when a report, a section or a line of it is missing or does not parse, or when the flops it finds in a netlist differ from the statistics. `SYNTH_FROM=top` maps the top glue again from the unit netlists of an earlier run, and `SYNTH_FROM=timing` times and summarizes an earlier netlist again. `make syn-sched` and `make syn-supd` run the same script on kb_sched and kb_supd alone at full size and time each unit whole. `make syn-bch` and `make syn-syn` keep the single-unit flow of syn/unit.sh.
 
 | figure | value | measured by |
 | --- | --- | --- |
-| kb_top at full size | not measured (see below) | make synth |
+| kb_top at full size, RTL of commit 622c364 | 4,165,207 cells, 1,120,579 um2, 526,406 flops, 1,232 macros (554,836 um2) and 565,744 um2 of standard cells; no worst slack, because the timing step did not finish | make synth, stopped in its timing step |
 | kb_sched alone at full size, RTL of commit 622c364 | 492,633 cells, 65,142 um2, 62,013 flops, no macro, worst setup slack -28.2 ps (+282.6 ps from register to register), timing 48 minutes at 2.8 GB | make syn-sched |
 | kb_supd alone at full size | not measured | make syn-supd |
 
-The first full run of this script, on the RTL of commit c1e3d4b, has no figure yet. Elaboration and merging took 4 minutes at a peak of 1.3 GB, and nine of the eleven units were mapped in 0.5 to 6.5 minutes each, at most 1.2 GB per process (kb_wmem), while a layout ran beside them. kb_sched and kb_supd were still in Yosys's technology mapping, about 9 minutes after they started, when the run was stopped, so the cells, area, flops and slack of kb_top are not measured. Two earlier attempts through the flow's own synthesis step produced no figure (see doc/known_issues.rst).
+The units of that `make synth` run are below, with every copy counted. The slack is that of one copy timed alone after buffering by gain, and the worst path is given by its start and end groups. `make synth` timed kb_bch and kb_regs itself before it was stopped. The other unit netlists of the run were timed one at a time with syn/synth_timing.tcl and the environment syn/synth.sh sets, and kb_sched comes from `make syn-sched`, whose own elaboration gives 616 fewer cells. kb_supd was not timed.
+
+| unit | copies | cells | area um2 | flops | macros | worst setup slack | worst path |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| kb_txfrm | 4 | 113,080 | 16,674 | 21,952 | 0 | +891.7 ps | tx_enable to s_axis_tready |
+| kb_enc | 4 | 813,704 | 127,592 | 153,984 | 0 | +972.9 ps | tx_enable to m_line_valid |
+| kb_rxsync | 4 | 150,084 | 23,065 | 31,652 | 0 | +977.0 ps | win_clearing to row_valid |
+| kb_syn | 4 | 908,192 | 124,368 | 137,168 | 0 | +957.5 ps | flush to syn_last |
+| kb_wmem | 4 | 599,448 | 619,375 | 39,004 | 1,120 | +386.9 ps | row_index to row_ready |
+| kb_out | 4 | 125,900 | 23,326 | 23,188 | 48 | +943.8 ps | rst_n to m_axis_tlast |
+| kb_sched | 1 | 493,249 | 65,199 | 62,013 | 0 | -28.2 ps | win_active to u_arb/g_account[*].remaining |
+| kb_bch | 16 | 194,416 | 21,534 | 7,600 | 0 | +1,252.3 ps | s_syndrome to u_locator.stage1_lin_reg |
+| kb_supd | 1 | 752,923 | 97,021 | 46,338 | 64 | not timed | |
+| kb_regs | 1 | 2,432 | 371 | 343 | 0 | +654.0 ps | rx_state to s_apb_prdata |
+| kb_stat | 1 | 11,715 | 2,048 | 3,160 | 0 | +612.4 ps | slots_used to u_slots.g_split.high_plus_reg |
+| top glue | | 64 | 6 | 4 | 0 | | |
+
+The run mapped every unit in 1 to 25 minutes at up to 1.2 GB per Yosys process, except kb_supd_carrier, which took 73 minutes at 2.4 GB, most of it in abc, while other builds loaded the machine. Elaboration took 2 minutes at 1.3 GB and the statistics 3 minutes at 5.5 GB, the peak of the run. The arrays above 4,096 bits in flops are the three of doc/interface.rst (the two column-parity banks of kb_enc and the two accumulator banks of kb_syn, 16,320 bits each, and the 4,160-bit ingress buffer of kb_rxsync). The timing step started three units at a time and was stopped to finish within the time there was, because kb_sched alone takes 48 minutes to time.
+
+### Gate level
+
+`make gl-reset` runs kb_top from X in Icarus on the netlist of `make synth`, with the flow's ASAP7 cell models and the macro models of rtl/ram/models. Every input is held at a known value, reset is held for 32 cycles, and every control output (m_line_valid, s_axis_tready, m_axis_tvalid, m_axis_tlast, m_axis_tuser, pready, pslverr and irq) must be known in each of the 256 cycles after it. `make gl-reset-rtl` runs the same bench on the RTL, and passes (4 minutes, 0.5 GB). On the netlist of kb_top the Icarus compiler runs out of the 8 GB it is given (`GL_MEMORY_KB`), so `make gl-reset` fails, and no gate-level run of a top-level test has been made (doc/known_issues.rst).
 
 ## Layout
 
