@@ -67,7 +67,7 @@ The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP 
 | kb_out alone at full size through the flow's synthesis, same conditions, RTL of commit 23da997 | 35,810 cells (12 macros), worst slack +878 ps (rst_n to m_axis_tvalid), +1,791 ps from register to register | the flow's synth target with syn/config.mk (`make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk DESIGN_NAME=kb_out synth`, the first step of make pnr), its 1_synth.odb timed by OpenSTA with syn/report.tcl and syn/constraints.sdc |
 | kb_out at full size through the mapping of make synth, same timing conditions with nets of high fanout buffered by gain, RTL of commit 622c364 | 31,475 cells (12 macros), worst slack +943.8 ps (rst_n to m_axis_tlast), -1,487.8 ps before buffering | make synth, its kb_out netlist timed with syn/synth_timing.tcl |
 | macros of one carrier's window memory | 24 fakeram7_256x256 (data plane), 256 fakeregfile_128x64 (flip plane and two syndrome copies) | rtl/ram wrappers, make test-ram |
-| kb_top at full size, RTL of commit 622c364 | 4,165,207 cells, 526,406 flops, 1,232 macros; every timed unit meets 2.5 ns except kb_sched (-28.2 ps), kb_supd not timed (see Synthesis) | make synth, stopped in its timing step |
+| kb_top at full size, RTL of commit 622c364 | 4,165,207 cells, 526,406 flops, 1,232 macros; every unit meets 2.5 ns except kb_sched (-28.2 ps) and kb_supd (-832.9 ps), see Synthesis | make synth, stopped in its timing step |
 | mutants | 27 killed, 1 proved equivalent with eqy, 1 waived, of 29 | make mutants |
 | line and branch coverage of the shipped RTL over the unit tests (test-supd at its 64-row size only), and the 14 cover points over the unit and top-level tests | 93.9% of lines, 98.3% of branches, every cover point hit (cov_flush_in_flight only in the top-level cases) | scripts/coverage.py of make coverage, on the data of an instrumented test run |
 
@@ -97,9 +97,9 @@ The whole netlist is too large to time in one process on this machine, so each u
 | --- | --- | --- |
 | kb_top at full size, RTL of commit 622c364 | 4,165,207 cells, 1,120,579 um2, 526,406 flops, 1,232 macros (554,836 um2) and 565,744 um2 of standard cells; no worst slack, because the timing step did not finish | make synth, stopped in its timing step |
 | kb_sched alone at full size, RTL of commit 622c364 | 492,633 cells, 65,142 um2, 62,013 flops, no macro, worst setup slack -28.2 ps (+282.6 ps from register to register), timing 48 minutes at 2.8 GB | make syn-sched |
-| kb_supd alone at full size | not measured | make syn-supd |
+| kb_supd alone at full size | no figure, stopped after 45 minutes in abc's mapping of kb_supd_carrier (the kb_supd netlist of make synth is timed below) | make syn-supd |
 
-The units of that `make synth` run are below, with every copy counted. The slack is that of one copy timed alone after buffering by gain, and the worst path is given by its start and end groups. `make synth` timed kb_bch and kb_regs itself before it was stopped. The other unit netlists of the run were timed one at a time with syn/synth_timing.tcl and the environment syn/synth.sh sets, and kb_sched comes from `make syn-sched`, whose own elaboration gives 616 fewer cells. kb_supd was not timed.
+The units of that `make synth` run are below, with every copy counted. The slack is that of one copy timed alone after buffering by gain, and the worst path is given by its start and end groups. `make synth` timed kb_bch and kb_regs itself before it was stopped. The other unit netlists of the run were timed one at a time with syn/synth_timing.tcl and the environment syn/synth.sh sets, and kb_sched comes from `make syn-sched`, whose own elaboration gives 616 fewer cells.
 
 | unit | copies | cells | area um2 | flops | macros | worst setup slack | worst path |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -111,7 +111,7 @@ The units of that `make synth` run are below, with every copy counted. The slack
 | kb_out | 4 | 125,900 | 23,326 | 23,188 | 48 | +943.8 ps | rst_n to m_axis_tlast |
 | kb_sched | 1 | 493,249 | 65,199 | 62,013 | 0 | -28.2 ps | win_active to u_arb/g_account[*].remaining |
 | kb_bch | 16 | 194,416 | 21,534 | 7,600 | 0 | +1,252.3 ps | s_syndrome to u_locator.stage1_lin_reg |
-| kb_supd | 1 | 752,923 | 97,021 | 46,338 | 64 | not timed | |
+| kb_supd | 1 | 752,923 | 97,021 | 46,338 | 64 | -832.9 ps | win_oldest to u_results.skid_data_reg of a carrier |
 | kb_regs | 1 | 2,432 | 371 | 343 | 0 | +654.0 ps | rx_state to s_apb_prdata |
 | kb_stat | 1 | 11,715 | 2,048 | 3,160 | 0 | +612.4 ps | slots_used to u_slots.g_split.high_plus_reg |
 | top glue | | 64 | 6 | 4 | 0 | | |
