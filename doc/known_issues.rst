@@ -26,7 +26,7 @@ Missed targets and weaknesses
 
 * ``make synth`` times its netlist before placement, with no wire load and an ideal clock. abc leaves nets of high fanout unbuffered, so ``repair_design -pre_placement`` buffers them by gain before the reports. Without it the slack is far worse (kb_out -1,487.8 ps before and +943.8 ps after, kb_sched -3,048.5 ps and -28.2 ps), and the figures after buffering are an estimate of the slack after placement, not a sign-off.
 * kb_sched misses 2.5 ns at full size by 28.2 ps (``make syn-sched``, RTL of commit 622c364, slow corner, no wire load, ideal clock, high-fanout nets buffered by gain). The failing path starts at the ``win_active`` input with its 750 ps port budget, runs through the window check of a lane into its ``head_ok``, the grant of kb_sched_arb and the add and compare chain of the deficit accounting, and ends in ``u_arb/g_account[*].remaining`` (41 logic levels, 5 failing endpoints, total negative slack 69.3 ps). The worst register-to-register path, from ``head_valid`` along the same chain into ``remaining``, has +282.6 ps, so the miss comes from the port budget of ``win_active``. Registering ``win_active`` inside kb_sched, or moving the account update of kb_sched_arb one stage after the grant, is expected to remove it. Before buffering the worst slack is -3,048.5 ps.
-* kb_supd misses 2.5 ns at full size by 832.9 ps. Its netlist from ``make synth`` (RTL of commit 622c364, 752,923 cells, 46,338 flops, 64 macros) was timed alone with syn/synth_timing.tcl under the same conditions as kb_sched (above), and each of the 10,000 worst endpoints of the report fails. The worst path starts at the ``win_oldest`` input with its 750 ps port budget and ends in ``u_results.skid_data_reg`` of a carrier slice (5,760 failing endpoints in that group, with ``taken_reg`` at -818.1 ps and ``skid_count_reg`` at -777.0 ps). From the ``win_epoch`` input, ``flip_credit`` fails by 595.8 ps, ``cand_stale_reg`` by 521.8 ps and ``change_reg`` by 453.0 ps. The worst register-to-register path runs from ``epoch_reg`` of a carrier through its ``flush`` into ``u_results.skid_data_reg`` at -130.0 ps, and ``taken_reg`` and ``skid_count_reg`` fail the same way by 115.2 and 74.1 ps, so the result queue's skid stage is the first to pipeline, and the window inputs need a register at the port. Before buffering the worst slack is -40,569.0 ps. ``make syn-supd`` on the same RTL was stopped after 45 minutes in abc's mapping of kb_supd_carrier, to free memory for ``make synth``, which maps the same slice, so it has no figure of its own.
+* kb_supd misses 2.5 ns at full size by 832.9 ps. Its netlist from ``make synth`` (RTL of commit 622c364, 752,923 cells, 46,338 flops, 64 macros) was timed alone with syn/synth_timing.tcl under the same conditions as kb_sched (above), and each of the 10,000 worst endpoints of the report fails. The worst path starts at the ``win_oldest`` input with its 750 ps port budget and ends in ``u_results.skid_data_reg`` of a carrier slice after 58 logic levels (5,760 failing endpoints in that group, with ``taken_reg`` at -818.1 ps and ``skid_count_reg`` at -777.0 ps). From the ``win_epoch`` input, ``flip_credit`` fails by 595.8 ps, ``cand_stale_reg`` by 521.8 ps and ``change_reg`` by 453.0 ps. The worst register-to-register path runs from ``epoch_reg`` of a carrier through its ``flush`` into ``u_results.skid_data_reg`` at -130.0 ps, and ``taken_reg`` and ``skid_count_reg`` fail the same way by 115.2 and 74.1 ps, so the result queue's skid stage is the first to pipeline, and the window inputs need a register at the port. The total negative slack is 11,323 ns, and before buffering the worst slack is -40,569.0 ps. ``make syn-supd`` on the same RTL was stopped after 45 minutes in abc's mapping of kb_supd_carrier, to free memory for ``make synth``, which maps the same slice, so it has no figure of its own.
 * The judged release port of a lane is shared by the carriers in a fixed rotation (port 1 of lane l belongs to carrier (t + l) mod 4 in cycle t). No carrier's state delays another, but a judged result can wait up to three cycles for its carrier's turn even when the other carriers are idle. A port per carrier and lane, which needs a wider release interface in kb_sched, tb_sched and the formal-sched harness, is not built.
 * Design review finding 29: a carrier whose corrected results fall in one lane, one per return cycle, waits for a release turn every 4 cycles and judges about 1.66 results per cycle, so its result credits run out and it can fall below its floor with its flips inside its share. The fix is a judged release port per carrier and lane at kb_sched.
 * Design review finding 30: a carrier that stays below its floor with ready work takes every deficit refill without spending it, reaches a deficit of 32,767 and then takes all spare slots for about six intervals, breaking the 5% sharing target and isolation. The fix is a cap on the refills of a carrier in the floor group.
