@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Summary of syn/synth.sh: cells, area, flops and macros per unit, worst setup slack and
-its path, run time and peak memory per Yosys process, and the commit measured. Any missing
-report, section or unparsed line fails the run."""
+its path, run time and peak memory per Yosys process, the flop arrays above 4,096 bits and
+the commit measured. Any missing report, section or unparsed line fails the run."""
 
 import re
 import sys
@@ -17,6 +17,9 @@ SKIPPED = re.compile(
 )
 MACRO = re.compile(r"^fake(ram|regfile)")
 FLOP = re.compile(r"^(DFF|SDF|ASYNC_DFF|DHL|DLL)")
+FLOP_INSTANCE = re.compile(r"^\s+((?:DFF|SDF|ASYNC_DFF|DHL|DLL)\S*)\s+\S+\s+\($")
+FLOP_OUTPUT = re.compile(r"^\s+\.QN?\((.*?)\s*\),?$")
+ARRAY_BITS = 4096
 NUMBERS = ("wires", "wire bits", "public wires", "public wire bits", "ports", "port bits",
            "memories", "memory bits", "processes")
 
@@ -82,11 +85,11 @@ def module_stats(lines):
 
 def totals(modules, name):
     """Cells, area, flops, macros and macro area of one module with everything below it.
-    The size column of a cell type is the area of all its cells."""
+    The macro area comes from the size column, the area of all cells of a type."""
     module = modules[name]
-    figures = [module["cells"], 0.0, 0, 0, 0.0]
+    # the chip area line is exact, while the size column has three significant digits
+    figures = [module["cells"], module["area"], 0, 0, 0.0]
     for kind, (count, size) in module["types"].items():
-        figures[1] += size
         if FLOP.match(kind):
             figures[2] += count
         if MACRO.match(kind):
@@ -99,6 +102,15 @@ def totals(modules, name):
         for index in range(5):
             figures[index] += count * below[index]
     return figures
+
+
+def below(modules, name):
+    """The module and every module under it."""
+    found = [name]
+    for sub in modules[name]["submodules"]:
+        if sub in modules:
+            found.extend(below(modules, sub))
+    return found
 
 
 def time_figures(path):
@@ -121,8 +133,16 @@ def timing(lines):
                     "worst output groups", "worst endpoints", "totals"):
         if "== " + section not in lines:
             fail("timing report section '%s' is missing" % section)
+    if "== before buffering" not in lines:
+        fail("timing report section 'before buffering' is missing")
+    before = lines.index("== before buffering")
+    found = re.match(r"^worst slack max (-?[0-9.]+)$", lines[before + 1]) if before + 1 < len(lines) else None
+    if not found:
+        fail("the slack before buffering does not parse")
+    unbuffered = float(found.group(1))
+    totals = lines.index("== totals")
     slack = None
-    for line in lines:
+    for line in lines[totals:]:
         found = re.match(r"^worst slack max (-?[0-9.]+)$", line)
         if found:
             slack = float(found.group(1))
@@ -141,14 +161,89 @@ def timing(lines):
             fail("register group line does not parse: %r" % line)
         if line.strip().startswith("-"):
             failing.append(line)
-    return slack, group.group(4), failing
+    return unbuffered, slack, group.group(4), failing
+
+
+def unit_slacks(lines):
+    """Rows of the per-unit section: slack, levels, endpoints and path."""
+    if "== worst slack per unit" not in lines or "== end" not in lines:
+        fail("timing report section 'worst slack per unit' is missing")
+    start = lines.index("== worst slack per unit") + 2
+    rows = []
+    for line in lines[start:lines.index("== end")]:
+        row = re.match(r"^\s*(-?[0-9.]+)\s+(\d+)\s+(\d+)\s+(\d+)\s+(\S.*)$", line)
+        if not row:
+            fail("unit slack line does not parse: %r" % line)
+        rows.append((float(row.group(1)), int(row.group(2)), int(row.group(3)), int(row.group(4)),
+                     row.group(5)))
+    if not rows:
+        fail("the unit slack section is empty")
+    return rows
 
 
 def file_name(module):
     return re.sub(r"[$.\[\]]", "_", module)
 
 
+def netlist_files(out, modules, name):
+    """Netlist files of a module and of every module under it."""
+    files = []
+    for module in dict.fromkeys(below(modules, name)):
+        path = out / "netlist" / (file_name(module) + ".v")
+        if not path.is_file():
+            fail("no netlist file %s for %s" % (path, module))
+        files.append(str(path))
+    return files
+
+
+def flop_arrays(out, modules, name):
+    """Flop bits per array of one mapped module, the array being the net name of each flop
+    output with the indices of its last part removed. A flop whose output net has a
+    generated name counts under "(unnamed)". The count must match the statistics."""
+    arrays = defaultdict(int)
+    lines = read(out / "netlist" / (file_name(name) + ".v"))
+    kind = None
+    for line in lines:
+        if kind is None:
+            found = FLOP_INSTANCE.match(line)
+            if found:
+                kind = found.group(1)
+            continue
+        found = FLOP_OUTPUT.match(line)
+        if found:
+            net = found.group(1).lstrip("\\")
+            head, _, last = net.rpartition(".")
+            last = re.sub(r"(\s*\[[0-9]+\])+$", "", last.strip()) or "(unconnected)"
+            group = (head + "." if head else "") + last
+            if re.match(r"^_[0-9]+_$", group):
+                group = "(unnamed)"
+            arrays[group] += 1
+            kind = None
+        elif line.strip() == ");":
+            fail("flop in %s without a Q or QN connection" % name)
+    stated = sum(count for kind, (count, _) in modules[name]["types"].items() if FLOP.match(kind))
+    if sum(arrays.values()) != stated:
+        fail("%s: %d flops in the netlist against %d in the statistics"
+             % (name, sum(arrays.values()), stated))
+    return arrays
+
+
 def main():
+    # helper modes of syn/synth.sh: the modules under the top, and the netlist files of one
+    if len(sys.argv) == 4 and sys.argv[1] in ("--children", "--files"):
+        out, name = Path(sys.argv[2]), sys.argv[3]
+        modules = module_stats(read(out / "synth_stat.txt"))
+        if name not in modules:
+            fail("no statistics for %s" % name)
+        if sys.argv[1] == "--children":
+            children = [sub for sub in modules[name]["submodules"] if sub in modules]
+            if not children:
+                fail("%s has no mapped module under it" % name)
+            print("\n".join(children))
+        else:
+            print(" ".join(netlist_files(out, modules, name)))
+        return
+
     if len(sys.argv) != 3:
         fail("usage: summary.py output-folder design")
     out, design = Path(sys.argv[1]), sys.argv[2]
@@ -159,6 +254,7 @@ def main():
     if design not in modules:
         fail("no statistics for %s" % design)
     units = [line for line in read(out / "units.txt") if line]
+    timed = [line for line in read(out / "timed.txt") if line]
     top = modules[design]
 
     print("commit %s%s" % (commit[0], ", with changes in rtl/" if len(commit) > 1 else ""))
@@ -166,14 +262,17 @@ def main():
                                                   "macros", "yosys min", "peak GB"))
     rows = defaultdict(lambda: [0, 0, 0.0, 0, 0, 0.0, 0.0])
     for name, (count, _) in top["submodules"].items():
+        if name not in modules:
+            continue
         figures = totals(modules, name)
         row = rows[name.split("$", 1)[0]]
         row[0] += count
         for index in range(4):
             row[index + 1] += count * figures[index]
-        if name in units:
-            seconds, memory = time_figures(out / "time" / file_name(name))
-            row[5] = max(row[5], seconds / 60)
+        # mapping time of the unit and of every kept unit below it
+        for unit in set(below(modules, name)) & set(units):
+            seconds, memory = time_figures(out / "time" / file_name(unit))
+            row[5] += seconds / 60
             row[6] = max(row[6], memory)
     glue = totals(modules, design)
     for name in sorted(rows):
@@ -189,14 +288,38 @@ def main():
     print("macros %d, macro area %.0f um2, standard cells %d, standard cell area %.0f um2"
           % (macros, macro_area, cells - macros, area - macro_area))
 
-    slack, group, failing = timing(read(out / "timing.log"))
-    print("worst setup slack %.1f ps (2.5 ns, slow corner, no wire load, ideal clock)" % slack)
-    print("worst register group %s" % group)
-    print("failing register groups %d" % len(failing))
-    for line in failing:
-        print("  " + line.strip())
+    # each timed module: 2.5 ns, slow corner, no wire load, ideal clock, nets buffered by
+    # gain, and the port budgets of syn/constraints.sdc
+    worst = None
+    for name in timed:
+        lines = read(out / "timing" / (file_name(name) + ".log"))
+        unbuffered, slack, group, failing = timing(lines)
+        seconds, memory = time_figures(out / "time" / ("timing_" + file_name(name)))
+        print("timed %s: worst setup slack %.1f ps (%.1f ps before buffering), %.0f min, peak memory %.1f GB"
+              % (name, slack, unbuffered, seconds / 60, memory))
+        print("  worst register group %s" % group)
+        print("  failing register groups %d" % len(failing))
+        for line in failing:
+            print("    " + line.strip())
+        print("  worst setup slack per instance (ps, logic levels, widest fanout, endpoints, path):")
+        for unit_slack, levels, fanout, count, path in unit_slacks(lines):
+            print("    %9.1f %4d %6d %8d  %s" % (unit_slack, levels, fanout, count, path))
+        if worst is None or slack < worst[0]:
+            worst = (slack, name)
+    print("worst setup slack %.1f ps in %s" % worst)
 
-    for step in ("elaboration", "statistics", "timing"):
+    # arrays in flops above the macro limit, one line per mapped module that holds them
+    print("flop arrays above %d bits (module: array bits):" % ARRAY_BITS)
+    large = 0
+    for name in dict.fromkeys(below(modules, design)):
+        for group, bits in sorted(flop_arrays(out, modules, name).items()):
+            if bits > ARRAY_BITS:
+                print("  %s: %s %d" % (name, group, bits))
+                large += 1
+    if large == 0:
+        print("  none")
+
+    for step in ("elaboration", "statistics"):
         seconds, memory = time_figures(out / "time" / step)
         print("%s %.0f min, peak memory %.1f GB" % (step, seconds / 60, memory))
 
