@@ -207,7 +207,7 @@ Every carrier has its own judged release port in each lane (Issue and results), 
 Last run
 ~~~~~~~~
 
-Every top-level case was run once with ``make test-top-<case>`` on the design before the deficit clears of kb_sched, four at a time beside other builds on the shared eight-core machine, so the wall times are only a guide. The case correct4 and the slot-counting cases were run again after the last changes to the testbench, which touched only them. The cases isolation-saturated, isolation-saturated-skip, sharing, sharing-extreme, sharing-weights-1-255, weights-in-service and sharing-after-light were run again, three at a time, on the design with the deficit clears of kb_sched (design review findings 40 and 42), and their rows give that run. The cases relock and relock-lol were run again, one at a time, after the loss-of-lock cycles were added to the specification and to relock-lol, on the design with the deficit clears, and their rows give that run. The other cases have not been run on that design. The failing top-level cases are the three listed in ``dv/known_failures.txt``.
+Every top-level case was run once on the RTL and testbench of commit 79de85f, with the binary of ``make test-top-<case>``, six at a time beside other builds on the shared eight-core machine, so the wall times are only a guide. The failing top-level cases are the three listed in ``dv/known_failures.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -217,121 +217,121 @@ Every top-level case was run once with ``make test-top-<case>`` on the design be
      - wall time (s)
    * - tx-match
      - 15 passed
-     - 97
+     - 21
    * - correct
      - 23 passed
-     - 215
+     - 49
    * - correct-202
      - 23 passed
-     - 199
+     - 50
    * - correct-203
      - 23 passed
-     - 210
+     - 51
    * - stall
      - 15 passed
-     - 49
+     - 12
    * - syndrome-invariant
      - 8 passed
-     - 54
+     - 12
    * - reset
      - 37 passed
-     - 84
+     - 18
    * - latency
      - 12 passed
-     - 61
+     - 14
    * - bp-limit
      - 52 passed
-     - 132
+     - 25
    * - tx-underrun
      - 42 passed
-     - 112
+     - 22
    * - uncorr-irq
      - 44 passed
-     - 93
+     - 20
    * - snapshot
      - 77 passed
-     - 91
+     - 20
    * - tx-disable
      - 51 passed
-     - 152
+     - 28
    * - rate-100g
      - 50 passed
-     - 215
+     - 33
    * - reset-traffic
      - 38 passed
-     - 143
+     - 25
    * - carrier-disable
      - 50 passed
-     - 194
+     - 36
    * - flush-full
      - 39 passed
-     - 162
+     - 30
    * - correct4
      - 72 passed
-     - 87
+     - 85
    * - isolation
-     - 25 passed
-     - 327
+     - 24 passed
+     - 120
    * - isolation-random
-     - 25 passed
-     - 250
+     - 24 passed
+     - 117
    * - isolation-saturated
      - 22 passed, 2 failed
-     - 44
+     - 116
    * - isolation-saturated-skip
      - 25 passed
-     - 80
+     - 70
    * - sharing
      - 24 passed
-     - 146
+     - 111
    * - sharing-extreme
      - 23 passed, 1 failed
-     - 151
+     - 109
    * - sharing-weights-1-255
      - 23 passed, 1 failed
-     - 142
+     - 121
    * - weights-in-service
      - 26 passed
-     - 68
+     - 71
    * - sharing-after-light
      - 23 passed
-     - 97
+     - 90
    * - contention
-     - 59 passed
-     - 78
+     - 58 passed
+     - 37
    * - syndrome-invariant4
      - 20 passed
-     - 72
+     - 18
    * - latency4
      - 32 passed
-     - 50
+     - 16
    * - line-stop
-     - 57 passed
-     - 58
+     - 56 passed
+     - 18
    * - rate
-     - 22 passed
-     - 214
+     - 21 passed
+     - 86
    * - relock
      - 60 passed
-     - 29
+     - 50
    * - relock-lol
      - 16 passed
-     - 45
+     - 74
    * - rx-reconfig
-     - 62 passed
-     - 88
+     - 61 passed
+     - 38
    * - reset-relock
      - 52 passed
-     - 46
+     - 20
    * - miscorrection-retired
      - 15 passed
-     - 41
+     - 18
    * - three-flip-victim
-     - 22 passed, 2 failed
-     - 106
+     - 23 passed
+     - 46
    * - guard-boundary
-     - 46 passed
-     - 82
+     - 45 passed
+     - 21
 
 Coverage
 --------
