@@ -46,6 +46,11 @@ for id in "$@"; do
   mkdir -p "$dir/gold" "$dir/gate"
   cp -r "$root/rtl" "$dir/gold/rtl"
   cp -r "$root/rtl" "$dir/gate/rtl"
+  # proof wrappers and the formal stubs, read by both designs
+  cp -r "$root/dv/formal" "$dir/formal"
+  for wrapper in "$root"/dv/mutants/eqy/*.v; do
+    [ -f "$wrapper" ] && cp "$wrapper" "$dir/"
+  done
 
   # compare with whitespace removed, then keep the indentation of the line
   target="$dir/gate/$file"
@@ -66,7 +71,7 @@ for id in "$@"; do
 
   cp "$config" "$dir/$id.eqy"
   start=$(date +%s)
-  (cd "$dir" && eqy -f -j "$(nproc)" -d work "$id.eqy") > "$dir/eqy.log" 2>&1
+  (cd "$dir" && eqy -f -j "${EQY_JOBS:-$(nproc)}" -d work "$id.eqy") > "$dir/eqy.log" 2>&1
   rc=$?
   seconds=$(( $(date +%s) - start ))
   result=$(grep -E 'DONE \(' "$dir/eqy.log" | tail -1)

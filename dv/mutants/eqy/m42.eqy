@@ -1,0 +1,34 @@
+[gold]
+read_verilog -sv -I gold/rtl/include formal/supd/kb_rom_h_stub.v gold/rtl/core/kb_supd_apply.v kb_supd_apply_seen.v
+prep -top kb_supd_apply_seen
+flatten
+opt_dff
+dffinit -ff $sdff Q SRST_VALUE -ff $sdffe Q SRST_VALUE -ff $sdffce Q SRST_VALUE kb_supd_apply_seen
+
+[gate]
+read_verilog -sv -I gate/rtl/include formal/supd/kb_rom_h_stub.v gate/rtl/core/kb_supd_apply.v kb_supd_apply_seen.v
+prep -top kb_supd_apply_seen
+flatten
+opt_dff
+dffinit -ff $sdff Q SRST_VALUE -ff $sdffe Q SRST_VALUE -ff $sdffce Q SRST_VALUE kb_supd_apply_seen
+
+[match kb_supd_apply_seen]
+gold-nomatch u_apply.lane_valid
+gold-nomatch u_apply.lane_cross
+gold-nomatch u_apply.lane_cross_pos
+gold-nomatch u_apply.flip_cross_pos_reg
+gold-nomatch u_apply.cross_column
+gold-nomatch u_apply.g_flip*u_rom_cross*
+gold-nomatch sd_data
+gold-nomatch u_apply.sd_src_data
+
+[collect kb_supd_apply_seen]
+group sd_src_data,sd_src_valid,u_apply.sd_src_valid,u_apply.flip_valid_reg,u_apply.flip_cross_reg
+
+[strategy sat]
+use sat
+depth 5
+
+[strategy pdr]
+use sby
+engine abc pdr
