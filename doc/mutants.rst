@@ -105,21 +105,29 @@ The table is committed before any run. A row leaves it only when the mutant does
 Equivalent mutants
 ------------------
 
-One mutant survives its unit tests because it cannot change any output, and it is proved equivalent with eqy. ``dv/mutants/eqy/prove.sh <id>`` copies ``rtl`` twice into ``$BUILD/mutants-eqy/<id>``, checks the old text of the row and writes the new text into the gate copy, and runs ``dv/mutants/eqy/<id>.eqy`` there with the shipped copy as gold. It exits non-zero unless eqy ends with PASS, so a proof that fails, stops or stays undecided never counts.
+Three mutants survive their unit tests because they cannot change any output, and they are proved equivalent with eqy. ``dv/mutants/eqy/prove.sh <id>`` copies ``rtl`` twice into ``$BUILD/mutants-eqy/<id>``, checks the old text of the row and writes the new text into the gate copy, and runs ``dv/mutants/eqy/<id>.eqy`` there with the shipped copy as gold. The proof wrappers of ``dv/mutants/eqy`` (``*.v``) and ``dv/formal`` are copied beside the two trees, where both designs read them. It exits non-zero unless eqy ends with PASS, so a proof that fails, stops or stays undecided never counts. eqy runs ``nproc`` jobs unless ``EQY_JOBS`` sets another number.
 
 =====  ===========  ============================================================================  ==========
 id     module       proof                                                                         wall time
 =====  ===========  ============================================================================  ==========
 m32    kb_rxsync    sequential, one partition holding the receive state, sby strategy with        4 to 6 min
                     ``abc pdr``
+m42    kb_supd      kb_supd_apply behind a valid mask, sequential, one partition holding the      74 s
+                    crossing outputs, sby strategy with ``abc pdr``
+m43    kb_supd      kb_supd_apply behind a valid mask, sequential, one partition holding the      67 s
+                    toggle outputs, sby strategy with ``abc pdr``
 =====  ===========  ============================================================================  ==========
 
 In m32 the good count is cleared on the entry into CONFIRM and read only in CONFIRM, so its reset value is never observed. The proof is at ROWS 510. The good count, the receive state and their next-state nets are left unmatched, and the matched nets that depend on them (``rx_state``, ``speculating_reg``, ``gear_start_reg``, ``leave``, ``lock_now``, ``mark_count_reg``, ``mark_now``, ``bad_next`` and ``abort``) are grouped into one partition. A combinational proof of that partition fails, because the good counts differ right after reset. Every synchronous-reset register of kb_rxsync is given its own reset value as initial value, so the sequential proof starts from the reset state of each design. PDR then proves the partition for unbounded depth, with no induction depth to choose. The other partitions pass with the sat strategy.
 
+In m42 and m43 a flip lane that no applied result fills takes all ones in place of zeros for its crossing position (m42) or its toggle column (m43). The lane keeps its valid low, so the field reaches the apply registers and the syndrome delta or toggle data of a source whose valid is low. The write queues of kb_supd_carrier store the data of a source only in a cycle where its valid is high, and nothing else in kb_supd reads these fields, so nothing that kb_supd stores or presents with a valid can change. The proofs take kb_supd_apply at the parameters of the kb_supd proof (four lanes, 8 rows, so a lane number of 2 bits and an address of 4 bits, with the four judges and four flip lanes of every build) inside the wrapper ``kb_supd_apply_seen``, which masks the data of each syndrome and toggle source with its valid as the queues do. They leave out the queues themselves, so the statement that a queue writes only valid data rests on reading kb_supd_wqueue and the routing of kb_supd_carrier, not on the proof. The column table is replaced by the stub of the kb_supd proof, which passes the position through as its column. The table is a function of the position, so equal positions under a valid give equal columns with the real table too.
+
+The lane map, the apply register of the changed field and the unmasked data are left unmatched, and the masked data, its valid, the flip valid register and, in m42, the crossing flag register are grouped into one partition. As in m32, the synchronous-reset registers start from their reset values and PDR proves the partition for unbounded depth, so the proof holds from reset onward. ``opt_dff`` also takes the constant branch of some data registers without a reset (bits of ``flip_owner_reg``) for a synchronous reset, so these start from that constant in both designs as well. They are read only under a flip valid, which starts low. The other partitions pass with the sat strategy. The wall times of m42 and m43 in the table are those of eqy with ``EQY_JOBS=4`` on a shared machine.
+
 Results
 -------
 
-Five rows of the first draw (m05, m07, m08, m09 and m27) left the table because their lines were gone: they were drawn while kb_supd and kb_enc were still being written. Five rows were added by ``draw --add 5`` (m31 to m35). The redesign of kb_supd removed the lines of m06 and m31, and the pipelined kb_sched those of m04 and m23, so those four rows left the table and ``draw --add 4`` added m36 to m39. The hold stage added in front of the client buffer of kb_out removed the line of m13, so that row left the table, and no row has been drawn in its place yet. The table holds 13 control and 16 data mutants. Rows whose lines moved keep their text and follow the new line number.
+Five rows of the first draw (m05, m07, m08, m09 and m27) left the table because their lines were gone: they were drawn while kb_supd and kb_enc were still being written. Five rows were added by ``draw --add 5`` (m31 to m35). The redesign of kb_supd removed the lines of m06 and m31, and the pipelined kb_sched those of m04 and m23, so those four rows left the table and ``draw --add 4`` added m36 to m39. The hold stage added in front of the client buffer of kb_out removed the line of m13, so that row left the table, and no row has been drawn in its place yet. ``draw --add 4 --units kb_supd`` then added m40 to m43 in kb_supd. The table holds 15 control and 18 data mutants. Rows whose lines moved keep their text and follow the new line number.
 
 Each row was run once with ``python3 scripts/mutants.py run``, and ``make mutants`` runs them all in CI.
 
@@ -130,7 +138,7 @@ kb_bch      m01 m16 m17 m18 m34 m38                all killed
 kb_syn      m19 m20 m35                            all killed
 kb_wmem     m02 m03 m21 m22 m39                    all killed
 kb_sched    none
-kb_supd     none
+kb_supd     m40 m41 m42 m43                        m40 and m41 killed, m42 and m43 proved equivalent
 kb_txfrm    m24                                    killed
 kb_enc      m25 m26                                all killed
 kb_rxsync   m10 m11 m32 m36                        m10 and m36 killed, m11 waived, m32 proved equivalent
@@ -139,4 +147,4 @@ kb_regs     m30                                    killed
 kb_stat     none
 ==========  =====================================  ===================================================
 
-A row that has a proof in ``dv/mutants/eqy`` runs only that proof in ``make mutants``, since no test can kill an equivalent mutant, and it counts as survived unless eqy proves it again. In all, 27 mutants are killed, 1 is proved equivalent and 1 is waived (``dv/mutants/waivers.tsv``). The draw is random over the candidate lines of all units, and none of the four new rows fell in kb_sched or kb_supd, so the rebuilt units carry no mutant at present. The waiver of m11 rests on reasoning and not on a proof: the marker countdown restarts from all ones instead of zero after a loss of lock, reaches its due value 30 cycles later, and a mark needs the LOCK state, which takes at least two block intervals to regain. The eqy configuration of m32 rejects a real fault of the same partition. ``dv/mutants/eqy/prove.sh --reject m32`` applies the deliberate test bug of ``dv/mutants/eqy/m32.reject`` (the good count starts from all ones instead of zero on the entry into CONFIRM, so lock takes more good compares) to the gate copy instead of the mutant and passes only when PDR finds the partition not equivalent. It did so for the partition of ``speculating_reg`` in about 10 minutes on a loaded machine, while every other partition was still proved equivalent. This check runs outside ``make mutants``.
+A row that has a proof in ``dv/mutants/eqy`` runs only that proof in ``make mutants``, since no test can kill an equivalent mutant, and it counts as survived unless eqy proves it again. In all, 29 mutants are killed, 3 are proved equivalent and 1 is waived (``dv/mutants/waivers.tsv``). test-supd-reduced killed m40 in 163 s and m41 in 740 s. The four rows of kb_supd were drawn from its own candidate lines after the redesign, and all four are either killed or proved equivalent. The waiver of m11 rests on reasoning and not on a proof: the marker countdown restarts from all ones instead of zero after a loss of lock, reaches its due value 30 cycles later, and a mark needs the LOCK state, which takes at least two block intervals to regain. The eqy configuration of m32 rejects a real fault of the same partition. ``dv/mutants/eqy/prove.sh --reject m32`` applies the deliberate test bug of ``dv/mutants/eqy/m32.reject`` (the good count starts from all ones instead of zero on the entry into CONFIRM, so lock takes more good compares) to the gate copy instead of the mutant and passes only when PDR finds the partition not equivalent. It did so for the partition of ``speculating_reg`` in about 10 minutes on a loaded machine, while every other partition was still proved equivalent. The configurations of m42 and m43 are checked the same way. The deliberate test bug of ``dv/mutants/eqy/m42.reject`` makes a crossing take the column of the flip's own position instead of its crossing position, and PDR found the crossing partition not equivalent in 28 s. That of ``dv/mutants/eqy/m43.reject`` makes a toggle carry its row in place of its column, and PDR found the toggle partition not equivalent in 69 s. These checks run outside ``make mutants``.
