@@ -1,7 +1,7 @@
 `include "kb_defs.vh"
 
-// kb_supd_apply as the write queues of kb_supd_carrier see it: a queue stores the data of a
-// source only in a cycle where that source is valid, so the data of an idle source is masked
+// the write queues of kb_supd_carrier store the data of a source only in a cycle where it is
+// valid, so the data of an idle source is masked here as the queues would ignore it
 module kb_supd_apply_seen #(
     parameter LANE_W = 2,
     parameter ADDR_W = `KB_SLOT_W + 1,
