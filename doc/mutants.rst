@@ -112,9 +112,9 @@ id     module       proof                                                       
 =====  ===========  ============================================================================  ==========
 m32    kb_rxsync    sequential, one partition holding the receive state, sby strategy with        4 to 6 min
                     ``abc pdr``
-m42    kb_supd      kb_supd_apply behind a valid mask, sequential, one partition holding the      74 s
+m42    kb_supd      kb_supd_apply behind a valid mask, sequential, one partition holding the      1 to 2 min
                     crossing outputs, sby strategy with ``abc pdr``
-m43    kb_supd      kb_supd_apply behind a valid mask, sequential, one partition holding the      67 s
+m43    kb_supd      kb_supd_apply behind a valid mask, sequential, one partition holding the      1 to 2 min
                     toggle outputs, sby strategy with ``abc pdr``
 =====  ===========  ============================================================================  ==========
 
@@ -122,7 +122,7 @@ In m32 the good count is cleared on the entry into CONFIRM and read only in CONF
 
 In m42 and m43 a flip lane that no applied result fills takes all ones in place of zeros for its crossing position (m42) or its toggle column (m43). The lane keeps its valid low, so the field reaches the apply registers and the syndrome delta or toggle data of a source whose valid is low. The write queues of kb_supd_carrier store the data of a source only in a cycle where its valid is high, and nothing else in kb_supd reads these fields, so nothing that kb_supd stores or presents with a valid can change. The proofs take kb_supd_apply at the parameters of the kb_supd proof (four lanes, 8 rows, so a lane number of 2 bits and an address of 4 bits, with the four judges and four flip lanes of every build) inside the wrapper ``kb_supd_apply_seen``, which masks the data of each syndrome and toggle source with its valid as the queues do. They leave out the queues themselves, so the statement that a queue writes only valid data rests on reading kb_supd_wqueue and the routing of kb_supd_carrier, not on the proof. The column table is replaced by the stub of the kb_supd proof, which passes the position through as its column. The table is a function of the position, so equal positions under a valid give equal columns with the real table too.
 
-The lane map, the apply register of the changed field and the unmasked data are left unmatched, and the masked data, its valid, the flip valid register and, in m42, the crossing flag register are grouped into one partition. As in m32, the synchronous-reset registers start from their reset values and PDR proves the partition for unbounded depth, so the proof holds from reset onward. ``opt_dff`` also takes the constant branch of some data registers without a reset (bits of ``flip_owner_reg``) for a synchronous reset, so these start from that constant in both designs as well. They are read only under a flip valid, which starts low. The other partitions pass with the sat strategy. The wall times of m42 and m43 in the table are those of eqy with ``EQY_JOBS=4`` on a shared machine.
+The lane map, the apply register of the changed field and the unmasked data are left unmatched, and the masked data, its valid, the flip valid register and, in m42, the crossing flag register are grouped into one partition. As in m32, the synchronous-reset registers start from their reset values and PDR proves the partition for unbounded depth, so the proof holds from reset onward. ``opt_dff`` also takes the constant branch of some data registers without a reset (bits of ``flip_owner_reg``) for a synchronous reset, so these start from that constant in both designs as well. They are read only under a flip valid, which starts low. The other partitions pass with the sat strategy. The wall times of m42 and m43 in the table are those of ``prove.sh`` and of ``python3 scripts/mutants.py run m42 m43`` with ``EQY_JOBS=4`` on a shared machine (53 s to 133 s).
 
 Results
 -------
