@@ -34,7 +34,7 @@ kb_rxsync, kb_out             test-rx
 kb_regs, kb_stat              test-regs
 ============================  ============
 
-test-sched-mid runs every case of test-sched at the middle size (4 carriers, 16 lanes, 64 rows), and test-supd-reduced every case of test-supd's two-carrier build of 64 rows except the credit exhaustion case, which has its own target. Each builds one model, where test-sched and test-supd build three and four, so a mutant of these units costs about a quarter of the CI time it would take against the whole test.
+test-sched-mid runs the cases of test-sched at the middle size (4 carriers, 16 lanes, 64 rows) except the cases after a change of weight, work or credit and the set-leave case, which have targets of their own (test-sched-transition-mid and test-sched-leave) and fail as doc/known_issues.rst lists, and test-supd-reduced every case of test-supd's two-carrier build of 64 rows except the credit exhaustion case, which has its own target. Each builds one model, where test-sched and test-supd build three and four, so a mutant of these units costs about a quarter of the CI time it would take against the whole test.
 
 Drawing lines
 -------------
@@ -83,7 +83,7 @@ Running
    python3 scripts/mutants.py run m03 m17
    python3 scripts/mutants.py run --units kb_bch,kb_syn
 
-For each selected row the script copies ``Makefile``, ``rtl``, ``dv``, ``scripts`` and ``sw`` into ``$BUILD/mutants/<id>`` (``BUILD`` defaults to ``build``), checks that the line at the given number still holds the old text (whitespace aside), writes the new text and runs ``make -s <target> BUILD=$BUILD/mutants/<id>/build`` in the copy. The output goes to ``run.log`` in the copy. The real tree is never written. ``--timeout`` sets the wall-clock limit per mutant (1200 s by default), and ``--jobs`` runs several mutants at once.
+For each selected row the script copies ``Makefile``, ``rtl``, ``dv``, ``scripts`` and ``sw`` into ``$BUILD/mutants/<id>`` (``BUILD`` defaults to ``build``), checks that the line at the given number still holds the old text (whitespace aside), writes the new text and runs ``make -s <target> BUILD=$BUILD/mutants/<id>/build`` in the copy. The output goes to ``run.log`` in the copy. The real tree is never written. ``--timeout`` sets the wall-clock limit per mutant (2400 s by default), and ``--jobs`` runs several mutants at once.
 
 =========  =========================================================================================
 outcome    meaning
@@ -127,7 +127,7 @@ The lane map, the apply register of the changed field and the unmasked data are 
 Results
 -------
 
-Five rows of the first draw (m05, m07, m08, m09 and m27) left the table because their lines were gone: they were drawn while kb_supd and kb_enc were still being written. Five rows were added by ``draw --add 5`` (m31 to m35). The redesign of kb_supd removed the lines of m06 and m31, and the pipelined kb_sched those of m04 and m23, so those four rows left the table and ``draw --add 4`` added m36 to m39. The hold stage added in front of the client buffer of kb_out removed the line of m13, so that row left the table, and no row has been drawn in its place yet. ``draw --add 4 --units kb_supd`` then added m40 to m43 in kb_supd. The table holds 15 control and 18 data mutants. Rows whose lines moved keep their text and follow the new line number.
+Five rows of the first draw (m05, m07, m08, m09 and m27) left the table because their lines were gone: they were drawn while kb_supd and kb_enc were still being written. Five rows were added by ``draw --add 5`` (m31 to m35). The redesign of kb_supd removed the lines of m06 and m31, and the pipelined kb_sched those of m04 and m23, so those four rows left the table and ``draw --add 4`` added m36 to m39. The hold stage added in front of the client buffer of kb_out removed the line of m13, so that row left the table, and no row has been drawn in its place yet. ``draw --add 4 --units kb_supd`` then added m40 to m43 in kb_supd, and ``draw --add 4 --units kb_sched`` m44 to m47 in kb_sched, each committed before its run. The table holds 17 control and 20 data mutants. Rows whose lines moved keep their text and follow the new line number.
 
 Each row was run once with ``python3 scripts/mutants.py run``, and ``make mutants`` runs them all in CI.
 
@@ -137,7 +137,7 @@ unit        rows                                   outcome
 kb_bch      m01 m16 m17 m18 m34 m38                all killed
 kb_syn      m19 m20 m35                            all killed
 kb_wmem     m02 m03 m21 m22 m39                    all killed
-kb_sched    none
+kb_sched    m44 m45 m46 m47                        all killed
 kb_supd     m40 m41 m42 m43                        m40 and m41 killed, m42 and m43 proved equivalent
 kb_txfrm    m24                                    killed
 kb_enc      m25 m26                                all killed
@@ -147,4 +147,4 @@ kb_regs     m30                                    killed
 kb_stat     none
 ==========  =====================================  ===================================================
 
-A row that has a proof in ``dv/mutants/eqy`` runs only that proof in ``make mutants``, since no test can kill an equivalent mutant, and it counts as survived unless eqy proves it again. In all, 29 mutants are killed, 3 are proved equivalent and 1 is waived (``dv/mutants/waivers.tsv``). test-supd-reduced killed m40 in 163 s and m41 in 740 s. The four rows of kb_supd were drawn from its own candidate lines after the redesign, and all four are either killed or proved equivalent. The waiver of m11 rests on reasoning and not on a proof: the marker countdown restarts from all ones instead of zero after a loss of lock, reaches its due value 30 cycles later, and a mark needs the LOCK state, which takes at least two block intervals to regain. The eqy configuration of m32 rejects a real fault of the same partition. ``dv/mutants/eqy/prove.sh --reject m32`` applies the deliberate test bug of ``dv/mutants/eqy/m32.reject`` (the good count starts from all ones instead of zero on the entry into CONFIRM, so lock takes more good compares) to the gate copy instead of the mutant and passes only when PDR finds the partition not equivalent. It did so for the partition of ``speculating_reg`` in about 10 minutes on a loaded machine, while every other partition was still proved equivalent. The configurations of m42 and m43 are checked the same way. The deliberate test bug of ``dv/mutants/eqy/m42.reject`` makes a crossing take the column of the flip's own position instead of its crossing position, and PDR found the crossing partition not equivalent in 28 s. That of ``dv/mutants/eqy/m43.reject`` makes a toggle carry its row in place of its column, and PDR found the toggle partition not equivalent in 69 s. These checks run outside ``make mutants``.
+A row that has a proof in ``dv/mutants/eqy`` runs only that proof in ``make mutants``, since no test can kill an equivalent mutant, and it counts as survived unless eqy proves it again. In all, 33 mutants are killed, 3 are proved equivalent and 1 is waived (``dv/mutants/waivers.tsv``). test-supd-reduced killed m40 in 163 s and m41 in 740 s, and test-sched-mid killed m44 to m47 in 90 to 104 s each, on a loaded machine. The rows of kb_supd and kb_sched were drawn from their own candidate lines after their redesigns. The proofs of m42 and m43 stand on kb_supd_apply alone, and that nothing outside it reads the data of a source whose valid is low rests on reading kb_supd_wqueue and kb_supd_carrier, not on a proof. The waiver of m11 rests on reasoning and not on a proof: the marker countdown restarts from all ones instead of zero after a loss of lock, reaches its due value 30 cycles later, and a mark needs the LOCK state, which takes at least two block intervals to regain. The eqy configuration of m32 rejects a real fault of the same partition. ``dv/mutants/eqy/prove.sh --reject m32`` applies the deliberate test bug of ``dv/mutants/eqy/m32.reject`` (the good count starts from all ones instead of zero on the entry into CONFIRM, so lock takes more good compares) to the gate copy instead of the mutant and passes only when PDR finds the partition not equivalent. It did so for the partition of ``speculating_reg`` in about 10 minutes on a loaded machine, while every other partition was still proved equivalent. The configurations of m42 and m43 are checked the same way. The deliberate test bug of ``dv/mutants/eqy/m42.reject`` makes a crossing take the column of the flip's own position instead of its crossing position, and PDR found the crossing partition not equivalent in 28 s. That of ``dv/mutants/eqy/m43.reject`` makes a toggle carry its row in place of its column, and PDR found the toggle partition not equivalent in 69 s. These checks run outside ``make mutants``.
