@@ -41,7 +41,6 @@ Missed targets and weaknesses
 * The ingress buffer of kb_rxsync (8 rows of 520 bits, 4,160 bits) is an array above 4,096 bits that stays in flops. No 1R1W macro of 8 words exists, so ``syn/config.mk`` raises the flow's memory limit (``SYNTH_MEMORY_MAX_BITS``) to exactly that size.
 * The first delivered block is the weakest block after lock. The model itself leaves residual errors in it at 4.0e-3 for 10 of 600 seeds with two priming blocks, and for seed 210 at some line offsets, through a miscorrection that ping-pongs with the crossing codewords until the row retires. With three priming blocks it leaves none of 600 seeds (``make ber``).
 * Mutants m42 and m43 of kb_supd are proved equivalent with eqy on kb_supd_apply alone, behind a mask of the data of every source whose valid is low and with the column table replaced by a stub. That the rest of kb_supd never reads such data rests on reading kb_supd_wqueue and kb_supd_carrier, not on a proof (doc/mutants.rst).
-* CI time misses its thirty-minute aim. ``bash .ci/run`` on a clean clone with an empty HOME took 45 minutes 8 seconds of wall time on this machine's eight cores, while a review process and, in its first minutes, a synthesis run shared it. The pool kept only about four cores busy for its first half hour, because it reserves 2 GB per compile job for each Verilator build and let the top-level model (28 minutes to build with four compile jobs), the four kb_supd models and the first mutants hold its memory budget, so no test could start beside them. The full-size kb_supd model (15 minutes with one compile job) started only after 28 minutes and ended the run. CI on two cores has not been measured. From the total CPU time of about 300 minutes it is expected to take about 2 hours 30 minutes there, above the 120-minute limit. The next cuts are a smaller memory reservation for the builds, the full-size kb_supd build started first, and cheaper builds of the large models.
 
 Verification notes
 ------------------

@@ -78,7 +78,7 @@ The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP 
 | macros of one carrier's window memory | 24 fakeram7_256x256 (data plane), 256 fakeregfile_128x64 (flip plane and two syndrome copies) | rtl/ram wrappers, make test-ram |
 | kb_top at full size, RTL of commit 622c364 | 4,165,207 cells, 526,406 flops, 1,232 macros; every unit meets 2.5 ns except kb_sched (-28.2 ps) and kb_supd (-832.9 ps), see Synthesis | make synth, stopped in its timing step |
 | mutants | 33 killed, 3 proved equivalent with eqy, 1 waived, of 37 | make mutants, python3 scripts/mutants.py run |
-| line and branch coverage of the shipped RTL over the unit tests (test-supd at its 64-row size only), and the 14 cover points over the unit and top-level tests | 93.9% of lines, 98.3% of branches, every cover point hit (cov_flush_in_flight only in the top-level cases) | scripts/coverage.py of make coverage, on the data of an instrumented test run |
+| line and branch coverage of the shipped RTL over the unit tests (test-supd at its 64-row size only), and the 18 cover points over the unit and top-level tests | 94.0% of lines, 98.0% of branches, every cover point hit (commit f8baa0b) | scripts/coverage.py of make coverage, on the data of an instrumented test run (make ci) |
 
 ## Test
 
@@ -92,7 +92,7 @@ The mutants target applies each of the 37 deliberate one-line faults (deliberate
 
 The checks need Verilator 5 with verilator_coverage, slang, Yosys with read_slang, SymbiYosys with yices, bitwuzla, btormc (Boolector's model checker) and yosys-abc, g++ and Python 3 with the packages in dv/model/requirements.txt. The test part ends with a line of the form `N passed, N failed`. Tests listed in dv/known_failures.txt run and are reported but do not fail the run, and so does a coverage miss listed there.
 
-`bash .ci/run` took 45 minutes of wall time on a clean clone with an empty HOME on eight cores (measured here, with the machine not otherwise idle), above the thirty-minute aim. CI on two cores has not been measured and is expected to exceed its 120-minute limit (doc/known_issues.rst).
+`bash .ci/run` on a clean clone with an empty HOME took 27 minutes 24 seconds of wall time on this machine's eight cores (commit f8baa0b, 153 jobs, with a two-thread layout running beside it). Under `taskset -c 0,1`, on two cores, it took 57 minutes 39 seconds on commit 6d89158, which had 29 mutants instead of 37 and the bounded kb_sched proof, while other builds shared the machine (load about 20 on its eight cores). The pool starts the longest chains first, so on eight cores the run ends with the slowest single mutant of kb_supd (m41, about 13 minutes against test-supd-reduced).
 
 Other targets, outside CI: `make model` (Murphi, needs the rumur package), `make ber`, `make synth`, `make syn-bch`, `make syn-syn`, `make syn-sched`, `make syn-supd`, `make pnr` and `make pnr-report` (need the OpenROAD flow scripts in `$FLOW_HOME`).
 
