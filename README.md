@@ -92,7 +92,7 @@ The mutants target applies each of the 37 deliberate one-line faults (deliberate
 
 The checks need Verilator 5 with verilator_coverage, slang, Yosys with read_slang, SymbiYosys with yices, bitwuzla, btormc (Boolector's model checker) and yosys-abc, g++ and Python 3 with the packages in dv/model/requirements.txt. The test part ends with a line of the form `N passed, N failed`. Tests listed in dv/known_failures.txt run and are reported but do not fail the run, and so does a coverage miss listed there.
 
-`bash .ci/run` on a clean clone with an empty HOME took 27 minutes 24 seconds of wall time on this machine's eight cores (commit f8baa0b, 153 jobs, with a two-thread layout running beside it). Under `taskset -c 0,1`, on two cores, it took 57 minutes 39 seconds on commit 6d89158, which had 29 mutants instead of 37 and the bounded kb_sched proof, while other builds shared the machine (load about 20 on its eight cores). The pool starts the longest chains first, so on eight cores the run ends with the slowest single mutant of kb_supd (m41, about 13 minutes against test-supd-reduced).
+`bash .ci/run` on a clean clone with an empty HOME took 27 minutes 24 seconds of wall time on this machine's eight cores (commit f8baa0b, 153 jobs, with a two-thread layout running beside it). Under `taskset -c 0,1`, on two cores, it took 57 minutes 39 seconds on commit 6d89158, which had 29 mutants instead of 37, the bounded kb_sched proof and fewer top-level checks, while other builds shared the machine (load about 20 on its eight cores). The same run on commit f8baa0b, beside the same layout, had finished 95 of its 153 jobs after 65 minutes with no failure beyond the known ones and had not ended when this was written, so the two-core time of the current tree is not measured (doc/known_issues.rst). The pool starts the longest chains first, so on eight cores the run ends with the slowest single mutant of kb_supd (m41, about 13 minutes against test-supd-reduced).
 
 Other targets, outside CI: `make model` (Murphi, needs the rumur package), `make ber`, `make synth`, `make syn-bch`, `make syn-syn`, `make syn-sched`, `make syn-supd`, `make pnr` and `make pnr-report` (need the OpenROAD flow scripts in `$FLOW_HOME`).
 
