@@ -509,6 +509,10 @@ def run_logged(command, cwd, log_path, timeout, environment=None):
         return code, log.read()
 
 
+def has_proof(row):
+    return os.path.exists(os.path.join(ROOT, EQUIVALENCE, row["id"] + ".eqy"))
+
+
 def run_one(row, build, timeout, jobs=1, environment=None):
     folder = os.path.join(build, "mutants", row["id"])
     if os.path.exists(folder):
@@ -523,7 +527,7 @@ def run_one(row, build, timeout, jobs=1, environment=None):
 
     # a row with an equivalence proof cannot be killed by any test, so only the proof runs;
     # prove.sh makes copies of its own
-    if os.path.exists(os.path.join(ROOT, EQUIVALENCE, row["id"] + ".eqy")):
+    if has_proof(row):
         start = time.time()
         return prove(row, folder, timeout), time.time() - start
 

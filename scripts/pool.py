@@ -160,7 +160,7 @@ def mutant_jobs(arguments):
         job = Job("mutant " + row["target"], run, build=True)
         job.row = row
         # an equivalence proof runs eqy for minutes instead of a unit test
-        if os.path.exists(os.path.join(ROOT, mutants.EQUIVALENCE, row["id"] + ".eqy")):
+        if mutants.has_proof(row):
             job.cost = 450
         jobs.append(job)
     return jobs, rows, waivers
