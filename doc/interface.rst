@@ -231,6 +231,8 @@ Each carrier and lane keeps a pointer. A position is open in cycle t when it exi
 
 The head of a queue is granted only if, in the cycle of the grant, its epoch and generation still match the window, its set is active and it is still ready. In every cycle where its carrier is ranked, a head that fails this check is dropped from the queue and its position is open again from the next cycle. The result of a granted codeword carries the epoch and generation of the candidate.
 
+When the oldest set leaves (the strobe of Window, in cycle L), every held candidate of its slot is removed from the queue at the end of L, whether or not the carrier is ranked, together with the head that is granted or dropped in L, and the slot's positions stop being held. The candidates that stay keep their order. In L the scan takes a position when fewer than two candidates outside the leaving slot are held at the start of the cycle, and the position taken goes behind them. Neither the take of L nor that of L + 1 comes from the leaving slot: each is the first position at or after the pointer, wrapping, among the positions it would otherwise choose from, less those of the leaving slot. The held candidates of the leaving slot still count for the floor and deficit groups in L (see Ranking). A carrier whose head lies in the leaving slot therefore has no checked head in that lane in L, and from L + 1 its head is the first candidate that stayed, or else the position taken in L.
+
 Ranking
 ~~~~~~~
 
