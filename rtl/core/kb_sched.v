@@ -104,6 +104,31 @@ module kb_sched #(
   localparam [SLOT_W-1:0] LAST_SLOT = SLOTS - 1;
   localparam [NG_W-1:0] LANE_COUNT = LANES[NG_W-1:0];
 
+  // Window patterns with a given number of active sets among the first
+  // slots. The window checks look the active bits up in these tables instead
+  // of counting them, because the bits reach the head check of every lane in
+  // the same cycle.
+  function [(1 << SLOTS)-1:0] window_patterns;
+    input integer width;
+    input integer sets;
+    integer pattern;
+    integer bit_index;
+    integer count;
+    begin
+      window_patterns = {(1 << SLOTS) {1'b0}};
+      for (pattern = 0; pattern < (1 << width); pattern = pattern + 1) begin
+        count = 0;
+        for (bit_index = 0; bit_index < width; bit_index = bit_index + 1) begin
+          count = count + ((pattern >> bit_index) & 1);
+        end
+        window_patterns[pattern] = (count == sets);
+      end
+    end
+  endfunction
+
+  localparam [(1 << SLOTS)-1:0] FULL_WINDOWS = window_patterns(SLOTS, `KB_ACTIVE_SETS);
+  localparam [(1 << SLOTS)-1:0] FULL_OTHERS = window_patterns(SLOTS - 1, `KB_ACTIVE_SETS - 1);
+
   // carrier state
   wire [CARRIERS-1:0] active = rx_enable & rx_lock;
   wire [CARRIERS-1:0] ranked = active & credit_ok & ~flush;
@@ -154,25 +179,29 @@ module kb_sched #(
       wire    [ SLOTS-1:0] window = win_active[c*SLOTS+:SLOTS];
       wire    [SLOT_W-1:0] oldest = win_oldest[c*SLOT_W+:SLOT_W];
 
-      reg     [       2:0] window_count;
-      integer              slot;
-
-      always @(*) begin
-        window_count = 3'd0;
-        for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-          window_count = window_count + {2'd0, window[slot]};
-        end
-      end
-
       // the oldest set leaves only from a full window, and it stops being
       // ready in the cycle of the strobe
-      assign leaving[c] = win_leave[c] & ~flush[c] & (window_count == `KB_ACTIVE_SETS);
+      wire                 leave_strobe = win_leave[c] & ~flush[c];
+      reg     [ SLOTS-1:0] leave_mask;
+      reg     [ SLOTS-2:0] others;
+      integer              slot;
+      integer              other;
 
-      reg [SLOTS-1:0] leave_mask;
+      assign leaving[c] = leave_strobe & FULL_WINDOWS[window];
 
+      // The mask of a slot looks up the other slots alone, one set short of
+      // a full window, since the slot's own bit gates the result anyway. This
+      // keeps one level off the path from the active bits to the head checks.
       always @(*) begin
         for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-          leave_mask[slot] = leaving[c] && oldest == slot[SLOT_W-1:0];
+          for (other = 0; other < SLOTS - 1; other = other + 1) begin
+            if (other < slot) begin
+              others[other] = window[other];
+            end else begin
+              others[other] = window[other+1];
+            end
+          end
+          leave_mask[slot] = leave_strobe && oldest == slot[SLOT_W-1:0] && FULL_OTHERS[{1'b0, others}];
         end
       end
 
