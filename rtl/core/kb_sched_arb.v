@@ -39,6 +39,7 @@ module kb_sched_arb #(
   localparam SUM_W = DEFICIT_W + 2;
   localparam MAX_SHIFT = $clog2(LANES);
   localparam SHIFT_W = $clog2(MAX_SHIFT + 1);
+  localparam PATTERNS = 1 << CARRIERS;
 
   // a refill raises a deficit to at most this many refills
   localparam [SUM_W-1:0] CAP_REFILLS = CARRIERS[SUM_W-1:0];
@@ -157,29 +158,46 @@ module kb_sched_arb #(
   reg [CARRIERS-1:0] backlog;
   reg [CARRIERS-1:0] eligible;
   reg [WEIGHT_W+1:0] weight_sum;
+  reg [PATTERNS*SHIFT_W-1:0] pattern_shift;
   reg [SHIFT_W-1:0] refill_shift;
   integer summand;
-  integer shift;
+  integer pattern;
 
   // A refill adds the weights times the smallest power of two that makes the
   // eligible carriers' share at least one cycle of slots. A smaller refill
   // would let every deficit fall by the shortfall each cycle, and the spare
   // slots would go round evenly instead of by weight.
+  function [SHIFT_W-1:0] shift_for;
+    input [WEIGHT_W+1:0] sum;
+    integer shift;
+    begin
+      shift_for = {SHIFT_W{1'b0}};
+      for (shift = MAX_SHIFT; shift >= 0; shift = shift - 1) begin
+        if (({{(32 - WEIGHT_W - 2) {1'b0}}, sum} << shift) >= LANES) begin
+          shift_for = shift[SHIFT_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // The shift is formed for every set of eligible carriers from the weights
+  // alone. The eligible set follows the work of the lanes late in the cycle,
+  // so it only selects one of them.
   always @(*) begin
-    weight_sum = {(WEIGHT_W + 2) {1'b0}};
     for (summand = 0; summand < CARRIERS; summand = summand + 1) begin
       backlog[summand]  = ranked[summand] & (|work[summand*LANES+:LANES]);
       eligible[summand] = backlog[summand] & spent[summand];
-      if (eligible[summand]) begin
-        weight_sum = weight_sum + {2'b00, weight[summand*WEIGHT_W+:WEIGHT_W]};
-      end
     end
-    refill_shift = {SHIFT_W{1'b0}};
-    for (shift = MAX_SHIFT; shift >= 0; shift = shift - 1) begin
-      if (({{(32 - WEIGHT_W - 2) {1'b0}}, weight_sum} << shift) >= LANES) begin
-        refill_shift = shift[SHIFT_W-1:0];
+    for (pattern = 0; pattern < PATTERNS; pattern = pattern + 1) begin
+      weight_sum = {(WEIGHT_W + 2) {1'b0}};
+      for (summand = 0; summand < CARRIERS; summand = summand + 1) begin
+        if (pattern[summand]) begin
+          weight_sum = weight_sum + {2'b00, weight[summand*WEIGHT_W+:WEIGHT_W]};
+        end
       end
+      pattern_shift[pattern*SHIFT_W+:SHIFT_W] = shift_for(weight_sum);
     end
+    refill_shift = pattern_shift[eligible*SHIFT_W+:SHIFT_W];
   end
 
   always @(posedge clk) begin
@@ -204,7 +222,13 @@ module kb_sched_arb #(
   // one refill
   generate
     for (c = 0; c < CARRIERS; c = c + 1) begin : g_refill
-      wire [SUM_W-1:0] refill = {{(SUM_W - WEIGHT_W) {1'b0}}, weight[c*WEIGHT_W+:WEIGHT_W]} << refill_shift;
+      wire [SUM_W-1:0] weight_value = {{(SUM_W - WEIGHT_W) {1'b0}}, weight[c*WEIGHT_W+:WEIGHT_W]};
+      wire [SUM_W-1:0] refill = weight_value << refill_shift;
+
+      // the cap multiples are taken of the weight before the shift, so no
+      // adder follows the shift
+      wire [SUM_W-1:0] cap_weight = CAP_REFILLS * weight_value;
+      wire [SUM_W-1:0] margin_weight = (CAP_REFILLS - 1) * weight_value;
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -213,8 +237,8 @@ module kb_sched_arb #(
           cap_margin_reg[c*SUM_W+:SUM_W] <= {SUM_W{1'b0}};
         end else begin
           refill_reg[c*SUM_W+:SUM_W]     <= refill;
-          cap_reg[c*SUM_W+:SUM_W]        <= CAP_REFILLS * refill;
-          cap_margin_reg[c*SUM_W+:SUM_W] <= (CAP_REFILLS - 1) * refill;
+          cap_reg[c*SUM_W+:SUM_W]        <= cap_weight << refill_shift;
+          cap_margin_reg[c*SUM_W+:SUM_W] <= margin_weight << refill_shift;
         end
       end
     end
@@ -255,6 +279,46 @@ module kb_sched_arb #(
     end
   endgenerate
 
+  wire [CARRIERS*LANES-1:0] floor_grant;
+
+  // One-hot count of the set bits, [k] when k are set, merged pairwise in a
+  // tree of AND and OR terms, since a binary count would put a carry chain
+  // behind the grants.
+  localparam SPAN = 1 << $clog2(LANES);
+  localparam GROUP_W = SPAN + 1;
+
+  function [LANES:0] ones_one_hot;
+    input [LANES-1:0] bits;
+    reg [SPAN-1:0] padded;
+    reg [SPAN*GROUP_W-1:0] group;
+    reg [SPAN*GROUP_W-1:0] merged;
+    integer size;
+    integer index;
+    integer low;
+    integer high;
+    begin
+      padded = {SPAN{1'b0}};
+      padded[LANES-1:0] = bits;
+      group = {(SPAN * GROUP_W) {1'b0}};
+      for (index = 0; index < SPAN; index = index + 1) begin
+        group[index*GROUP_W+:2] = {padded[index], ~padded[index]};
+      end
+      for (size = 1; size < SPAN; size = size * 2) begin
+        merged = {(SPAN * GROUP_W) {1'b0}};
+        for (index = 0; index < SPAN / (2 * size); index = index + 1) begin
+          for (low = 0; low <= size; low = low + 1) begin
+            for (high = 0; high <= size; high = high + 1) begin
+              merged[index*GROUP_W+low+high] = merged[index*GROUP_W+low+high]
+                  | (group[2*index*GROUP_W+low] & group[(2*index+1)*GROUP_W+high]);
+            end
+          end
+        end
+        group = merged;
+      end
+      ones_one_hot = group[LANES:0];
+    end
+  endfunction
+
   // each lane takes the highest-ranked carrier with a checked candidate in it:
   // floor lanes in rotation first, then deficit lanes and then the others,
   // each by weight and deficit
@@ -282,6 +346,22 @@ module kb_sched_arb #(
         end
 
         assign grant[c*LANES+l] = head_ok[c*LANES+l] & ranked[c] & ~passed;
+
+        // The floor grants, which the floor count takes, are formed again
+        // from the floor rivals alone, to keep the late head checks a few
+        // gates from the count.
+        reg floor_passed;
+        integer floor_rival;
+
+        always @(*) begin
+          floor_passed = 1'b0;
+          for (floor_rival = 0; floor_rival < CARRIERS; floor_rival = floor_rival + 1) begin
+            floor_passed = floor_passed | (head_ok[floor_rival*LANES+l] & ranked[floor_rival]
+                & floor_lane[floor_rival*LANES+l] & rotation_reg[floor_rival*CARRIERS+c]);
+          end
+        end
+
+        assign floor_grant[c*LANES+l] = head_ok[c*LANES+l] & ranked[c] & self_floor & ~floor_passed;
       end
     end
   endgenerate
@@ -305,15 +385,32 @@ module kb_sched_arb #(
         floor_used = {USED_W{1'b0}};
         for (lane = 0; lane < LANES; lane = lane + 1) begin
           issued = issued + {{(USED_W - 1) {1'b0}}, grant_reg[c*LANES+lane]};
-          floor_used = floor_used + {{(USED_W - 1) {1'b0}}, grant[c*LANES+lane] & floor_lane[c*LANES+lane]};
+          floor_used = floor_used + {{(USED_W - 1) {1'b0}}, floor_grant[c*LANES+lane]};
+        end
+      end
+
+      // The remaining floor less every count the floor grants can reach is
+      // formed from the register alone. The count of this cycle, one-hot,
+      // only selects one of them, and likewise the check for a floor met.
+      wire [LANES:0] floor_taken = ones_one_hot(floor_grant[c*LANES+:LANES]);
+      reg [COUNT_W-1:0] remaining_less;
+      reg floor_met;
+      integer taken;
+
+      always @(*) begin
+        remaining_less = {COUNT_W{1'b0}};
+        floor_met = 1'b0;
+        for (taken = 0; taken <= LANES; taken = taken + 1) begin
+          remaining_less = remaining_less
+              | ({COUNT_W{floor_taken[taken]}} & (remaining - taken[COUNT_W-1:0]));
+          floor_met = floor_met | (floor_taken[taken] & (remaining == taken[COUNT_W-1:0]));
         end
       end
 
       wire [COUNT_W-1:0] issued_count = {{(COUNT_W - USED_W) {1'b0}}, issued};
       wire [COUNT_W-1:0] count_total = count + issued_count;
       wire [COUNT_W-1:0] count_next = interval_end ? {COUNT_W{1'b0}} : count_total;
-      wire [COUNT_W-1:0] remaining_next = interval_last ? FLOOR_COUNT
-          : remaining - {{(COUNT_W - USED_W) {1'b0}}, floor_used};
+      wire [COUNT_W-1:0] remaining_next = interval_last ? FLOOR_COUNT : remaining_less;
 
       // every slot outside a floor lane is spare
       wire [USED_W-1:0] spare_count = issued - floor_used_reg[c*USED_W+:USED_W];
@@ -349,7 +446,7 @@ module kb_sched_arb #(
       // group would otherwise be spent ahead of the others once it has work.
       // The floor grants never exceed the remaining floor, so an equality
       // stands in for the subtraction.
-      wire short_of_floor = interval_last & (remaining != {{(COUNT_W - USED_W) {1'b0}}, floor_used});
+      wire short_of_floor = interval_last & ~floor_met;
       wire positive = ~deficit_next[DEFICIT_W-1] & (|deficit_next);
       wire clear = ~active[c] | restart | (short_of_floor & positive);
 
