@@ -21,6 +21,7 @@ module kb_sched_arb_chk #(
     input wire [       CARRIERS*LANES-1:0] grant,
     input wire [       CARRIERS*LANES-1:0] floor_lane,
     input wire [       CARRIERS*LANES-1:0] deficit_lane,
+    input wire [       CARRIERS*LANES-1:0] floor_grant,
 
     input wire [           CYCLE_W-1:0] cycle_reg,
     input wire                          interval_start_reg,
@@ -313,6 +314,11 @@ module kb_sched_arb_chk #(
       a_remaining_range :
       assert property (@(posedge clk) !rst_n || remaining <= floor_value);
 
+      // the floor grants formed apart for the floor count are the granted floor lanes
+      a_floor_grant_formed :
+      assert property (@(posedge clk) !rst_n
+          || floor_grant[c*LANES+:LANES] == (grant[c*LANES+:LANES] & floor_lane[c*LANES+:LANES]));
+
       a_floor_grants_left :
       assert property (@(posedge clk) !rst_n || floor_granted <= remaining_reg[c*COUNT_W+:COUNT_W]);
 
@@ -348,6 +354,7 @@ bind kb_sched_arb kb_sched_arb_chk #(
     .grant             (grant),
     .floor_lane        (floor_lane),
     .deficit_lane      (deficit_lane),
+    .floor_grant       (floor_grant),
     .cycle_reg         (cycle_reg),
     .interval_start_reg(interval_start_reg),
     .rotate_reg        (rotate_reg),
