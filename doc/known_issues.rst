@@ -19,7 +19,7 @@ Features not yet built
 ----------------------
 
 * ``make pnr`` has laid out kb_regs and kb_stat, both clean at both corners. kb_txfrm was in detailed routing from commit 6d89158 when this was written, with kb_bch, kb_out and kb_rxsync queued behind it, and kb_wmem, kb_syn and kb_enc have not been laid out. Only one layout runs at a time on the shared machine, and kb_stat alone (21,463 instances) took 88 minutes there with two threads. kb_sched and kb_supd are left out of the layouts while they are pipelined for timing.
-* ``make synth`` has not finished on kb_top, so kb_top has no worst setup slack. Its run on the RTL of commit 622c364 mapped every unit, the top glue and the statistics (4,165,207 cells, README), and was stopped in its timing step, which starts three units at a time and would need about 48 minutes for kb_sched alone on the loaded machine. The unit netlists of that run were timed one at a time with syn/synth_timing.tcl instead, and every unit meets 2.5 ns except kb_sched (-28.2 ps) and kb_supd (-832.9 ps), both below. Two earlier attempts through the flow's own synthesis step produced no figure (the out-of-memory killer after 63 minutes at 5.6 GB, then more than 20 minutes in Yosys's share pass at 3.4 GB).
+* ``make synth`` has not finished on kb_top, so kb_top has no worst setup slack. Its run on the RTL of commit 622c364 mapped every unit, the top glue and the statistics (4,165,207 cells, README), and was stopped in its timing step, which starts three units at a time and would need about 48 minutes for kb_sched alone on the loaded machine. The unit netlists of that run were timed one at a time with syn/synth_timing.tcl instead, and every unit meets 2.5 ns except kb_sched (-28.2 ps) and kb_supd (-832.9 ps, below). kb_sched meets 2.5 ns since commit 26f8720 (+230.4 ps in ``make syn-sched``, README). Two earlier attempts through the flow's own synthesis step produced no figure (the out-of-memory killer after 63 minutes at 5.6 GB, then more than 20 minutes in Yosys's share pass at 3.4 GB).
 * The gate-level checks of the synthesized netlist do not run on this machine. ``make gl-reset`` caps Icarus at 8 GB (``GL_MEMORY_KB``) so that it fails instead of starving the other jobs, and on the 4,165,207-cell netlist of ``make synth`` (RTL of commit 622c364) the Icarus compiler ran out of that memory after 32 seconds. Icarus needs about 10 kB per cell to compile a netlist on the flow's ASAP7 cell models and about 4 kB per cell to run it (measured on the kb_txfrm and kb_rxsync netlists of the same run, 28,270 and 37,521 cells), so kb_top would need about 40 GB to compile and 15 GB to run, beyond the 23 GB of this machine, which other jobs share. The same bench passes on the RTL (``make gl-reset-rtl``). A gate-level run of tx-match or correct was not tried. The top-level testbench is a Verilator harness at full size only, it reads the window memories and other internal registers through VPI by their RTL names, which the flattened unit netlists do not keep, and a model of the 4.2-million-cell netlist with it was not attempted in the time there was.
 * kb_rxsync, kb_out and kb_txfrm do not build at the proof size (8 rows), and kb_txfrm not at 64 rows either. The gearbox completes at most one row per line word, a frame must hold whole client words, and a row needs 32 parity bits. The proof size is needed only for kb_sched and kb_supd.
 
@@ -27,8 +27,7 @@ Missed targets and weaknesses
 -----------------------------
 
 * ``make synth`` times its netlist before placement, with no wire load and an ideal clock. abc leaves nets of high fanout unbuffered, so ``repair_design -pre_placement`` buffers them by gain before the reports. Without it the slack is far worse (kb_out -1,487.8 ps before and +943.8 ps after, kb_sched -3,048.5 ps and -28.2 ps), and the figures after buffering are an estimate of the slack after placement, not a sign-off.
-* kb_sched misses 2.5 ns at full size by 28.2 ps (``make syn-sched``, RTL of commit 622c364, slow corner, no wire load, ideal clock, high-fanout nets buffered by gain). The failing path starts at the ``win_active`` input with its 750 ps port budget, runs through the window check of a lane into its ``head_ok``, the grant of kb_sched_arb and the add and compare chain of the deficit accounting, and ends in ``u_arb/g_account[*].remaining`` (41 logic levels, 5 failing endpoints, total negative slack 69.3 ps). The worst register-to-register path, from ``head_valid`` along the same chain into ``remaining``, has +282.6 ps, so the miss comes from the port budget of ``win_active``. Registering ``win_active`` inside kb_sched, or moving the account update of kb_sched_arb one stage after the grant, is expected to remove it. Before buffering the worst slack is -3,048.5 ps.
-* kb_supd misses 2.5 ns at full size by 832.9 ps. Its netlist from ``make synth`` (RTL of commit 622c364, 752,923 cells, 46,338 flops, 64 macros) was timed alone with syn/synth_timing.tcl under the same conditions as kb_sched (above), and each of the 10,000 worst endpoints of the report fails. The worst path starts at the ``win_oldest`` input with its 750 ps port budget and ends in ``u_results.skid_data_reg`` of a carrier slice after 58 logic levels (5,760 failing endpoints in that group, with ``taken_reg`` at -818.1 ps and ``skid_count_reg`` at -777.0 ps). From the ``win_epoch`` input, ``flip_credit`` fails by 595.8 ps, ``cand_stale_reg`` by 521.8 ps and ``change_reg`` by 453.0 ps. The worst register-to-register path runs from ``epoch_reg`` of a carrier through its ``flush`` into ``u_results.skid_data_reg`` at -130.0 ps, and ``taken_reg`` and ``skid_count_reg`` fail the same way by 115.2 and 74.1 ps, so the result queue's skid stage is the first to pipeline, and the window inputs need a register at the port. The total negative slack is 11,323 ns, and before buffering the worst slack is -40,569.0 ps. ``make syn-supd`` on the same RTL was stopped after 45 minutes in abc's mapping of kb_supd_carrier, to free memory for ``make synth``, which maps the same slice, so it has no figure of its own.
+* kb_supd misses 2.5 ns at full size by 832.9 ps. Its netlist from ``make synth`` (RTL of commit 622c364, 752,923 cells, 46,338 flops, 64 macros) was timed alone with syn/synth_timing.tcl under the same conditions as ``make syn-sched`` (slow corner, no wire load, ideal clock, high-fanout nets buffered by gain), and each of the 10,000 worst endpoints of the report fails. The worst path starts at the ``win_oldest`` input with its 750 ps port budget and ends in ``u_results.skid_data_reg`` of a carrier slice after 58 logic levels (5,760 failing endpoints in that group, with ``taken_reg`` at -818.1 ps and ``skid_count_reg`` at -777.0 ps). From the ``win_epoch`` input, ``flip_credit`` fails by 595.8 ps, ``cand_stale_reg`` by 521.8 ps and ``change_reg`` by 453.0 ps. The worst register-to-register path runs from ``epoch_reg`` of a carrier through its ``flush`` into ``u_results.skid_data_reg`` at -130.0 ps, and ``taken_reg`` and ``skid_count_reg`` fail the same way by 115.2 and 74.1 ps, so the result queue's skid stage is the first to pipeline, and the window inputs need a register at the port. The total negative slack is 11,323 ns, and before buffering the worst slack is -40,569.0 ps. ``make syn-supd`` on the same RTL was stopped after 45 minutes in abc's mapping of kb_supd_carrier, to free memory for ``make synth``, which maps the same slice, so it has no figure of its own.
 * Design review finding 46: a saturated carrier loses its checked head in every lane for three cycles at nearly every set leave, because its held candidates are then in the leaving set. The lanes go to whichever carrier still has a current head, as spare slots charged to it, or stay idle. The fix belongs to the scan and queue of kb_sched_lane and is not built.
 * Design review finding 41: spare slots taken by light carriers in lanes that a heavier carrier cannot use are charged to their deficits, and that debt is repaid for tens of intervals once the heavier carrier uses every lane. With weights 1, 255, 1 and 1 and carrier 1 in lanes 0 to 7 for 16 intervals, then saturated, the cycle-level model gives each weight-1 carrier -44.8% of its share over the next 64 intervals (-31.6% with lanes 0 to 11), against the 5% sharing target. No bound tried in the model (a lower clamp at a refill, no charge in uncontested lanes, a clamp at the end of an interval) fixes it without breaking plain saturation, and no test covers it.
 * Design review finding 47: a carrier whose corrected results all fall in one lane is judged below one per cycle while a block arrives, because every kb_syn delta of that lane bank after the first takes a cycle that no spare credit covers. ``make test-supd-one-lane-full`` judged 93 one-flip results of lane 15 in 95 cycles (0.979 per cycle) at full size while three rows of the lane arrived, and credit_ok stayed high. The sustained rate, about 0.967 per cycle at the nominal row rate, and the loss of credit_ok about once in 30 cycles after the backlog of 10 fills were worked out by hand and have not been run, because the testbench runs out of corrections in one lane after about 100 cycles. The architecture asks for one judged result per cycle in one lane, and the design is unchanged.

@@ -21,7 +21,7 @@ The specification is doc/interface.rst. The window memory, the scheduler, the pr
 
 All units are written and wired into kb_top (rtl/top) with its final ports for four carriers. The update network (kb_supd) judges up to four corrected results per carrier and cycle against credits and a changed-since-issue bit per codeword, with per-bank write queues, a flip credit per carrier, a result queue in a RAM macro with a two-entry skid FIFO, and a judged release port of its own per carrier and lane in kb_sched. The scheduler (kb_sched) is pipelined, with a two-stage scan per carrier and lane, candidates stamped with epoch and generation, and floor grants that stop exactly at the floor. The retirement guard is stated in cycles and runs across block boundaries and read gaps. The RAM wrappers map every array over 4,096 bits to the ASAP7 fakeram7 and fakeregfile macros, with simulation models in rtl/ram/models, and every test runs on them. The arrays that stay in flops are listed with their reasons in doc/interface.rst.
 
-The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP and client model, and an APB host. Four carriers at the recorded input error rate deliver clean blocks with exact corrected-bit counts, a carrier at that rate keeps its floor beside three aggressor carriers, every block on every carrier sees the same latency, and the register map, alarms, snapshots, resets, loss of lock and client backpressure are exercised at the top. Spare slots divide by weight within 5% for weights 1, 2, 5 and 8, after a weight change in service and after a light carrier becomes saturated, but not for weights 1, 255, 1 and 255, and a weight-0 carrier beside saturated carriers takes one spare slot in 64 intervals where it is owed none. Three top-level cases and two kb_sched targets fail and are listed in doc/known_issues.rst. In synthesis at full size every unit meets 2.5 ns except kb_sched (-28 ps) and kb_supd (-833 ps), make synth has no slack for kb_top as a whole, the gate-level checks do not run on this machine, and kb_regs and kb_stat have been laid out (see Synthesis, Layout and doc/known_issues.rst).
+The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP and client model, and an APB host. Four carriers at the recorded input error rate deliver clean blocks with exact corrected-bit counts, a carrier at that rate keeps its floor beside three aggressor carriers, every block on every carrier sees the same latency, and the register map, alarms, snapshots, resets, loss of lock and client backpressure are exercised at the top. Spare slots divide by weight within 5% for weights 1, 2, 5 and 8, after a weight change in service and after a light carrier becomes saturated, but not for weights 1, 255, 1 and 255, and a weight-0 carrier beside saturated carriers takes one spare slot in 64 intervals where it is owed none. Three top-level cases and two kb_sched targets fail and are listed in doc/known_issues.rst. In synthesis at full size every unit meets 2.5 ns except kb_supd (-833 ps), with kb_sched at +230 ps on a later commit than the others, make synth has no slack for kb_top as a whole, the gate-level checks do not run on this machine, and kb_regs and kb_stat have been laid out (see Synthesis, Layout and doc/known_issues.rst).
 
 | unit | own test | what the test covers |
 | --- | --- | --- |
@@ -117,9 +117,10 @@ The whole netlist is too large to time in one process on this machine, so each u
 | --- | --- | --- |
 | kb_top at full size, RTL of commit 622c364 | 4,165,207 cells, 1,120,579 um2, 526,406 flops, 1,232 macros (554,836 um2) and 565,744 um2 of standard cells; no worst slack, because the timing step did not finish | make synth, stopped in its timing step |
 | kb_sched alone at full size, RTL of commit 622c364 | 492,633 cells, 65,142 um2, 62,013 flops, no macro, worst setup slack -28.2 ps (+282.6 ps from register to register), timing 48 minutes at 2.8 GB | make syn-sched |
+| kb_sched alone at full size, RTL of commit 26f8720 | 499,500 cells, 65,910 um2, 62,109 flops, no macro, worst setup slack +230.4 ps (win_active to u_arb/deficit_reg, 36 logic levels), +481.6 ps from register to register (head_valid to u_arb/deficit_reg), timing 18 minutes at 2.8 GB | make syn-sched |
 | kb_supd alone at full size | no figure, stopped after 45 minutes in abc's mapping of kb_supd_carrier (the kb_supd netlist of make synth is timed below) | make syn-supd |
 
-The units of that `make synth` run are below, with every copy counted. The slack is that of one copy timed alone after buffering by gain, and the worst path is given by its start and end groups. `make synth` timed kb_bch and kb_regs itself before it was stopped. The other unit netlists of the run were timed one at a time with syn/synth_timing.tcl and the environment syn/synth.sh sets, and kb_sched comes from `make syn-sched`, whose own elaboration gives 616 fewer cells.
+The units of that `make synth` run are below, with every copy counted. The slack is that of one copy timed alone after buffering by gain, and the worst path is given by its start and end groups. `make synth` timed kb_bch and kb_regs itself before it was stopped. The other unit netlists of the run were timed one at a time with syn/synth_timing.tcl and the environment syn/synth.sh sets, and kb_sched comes from `make syn-sched` on the same RTL, whose own elaboration gives 616 fewer cells.
 
 | unit | copies | cells | area um2 | flops | macros | worst setup slack | worst path |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -136,7 +137,7 @@ The units of that `make synth` run are below, with every copy counted. The slack
 | kb_stat | 1 | 11,715 | 2,048 | 3,160 | 0 | +612.4 ps | slots_used to u_slots.g_split.high_plus_reg |
 | top glue | | 64 | 6 | 4 | 0 | | |
 
-The run mapped every unit in 1 to 25 minutes at up to 1.2 GB per Yosys process, except kb_supd_carrier, which took 73 minutes at 2.4 GB, most of it in abc, while other builds loaded the machine. Elaboration took 2 minutes at 1.3 GB and the statistics 3 minutes at 5.5 GB, the peak of the run. The arrays above 4,096 bits in flops are the three of doc/interface.rst (the two column-parity banks of kb_enc and the two accumulator banks of kb_syn, 16,320 bits each, and the 4,160-bit ingress buffer of kb_rxsync). The timing step started three units at a time and was stopped to finish within the time there was, because kb_sched alone takes 48 minutes to time.
+The run mapped every unit in 1 to 25 minutes at up to 1.2 GB per Yosys process, except kb_supd_carrier, which took 73 minutes at 2.4 GB, most of it in abc, while other builds loaded the machine. Elaboration took 2 minutes at 1.3 GB and the statistics 3 minutes at 5.5 GB, the peak of the run. The arrays above 4,096 bits in flops are the three of doc/interface.rst (the two column-parity banks of kb_enc and the two accumulator banks of kb_syn, 16,320 bits each, and the 4,160-bit ingress buffer of kb_rxsync). The timing step started three units at a time and was stopped to finish within the time there was, because kb_sched alone took 48 minutes to time on the loaded machine.
 
 ### Gate level
 
