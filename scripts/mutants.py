@@ -550,6 +550,10 @@ def run_one(row, build, timeout, jobs=1, environment=None):
     if environment is None:
         environment = {key: value for key, value in os.environ.items()
                        if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    # every copy compiles through one object cache, so the files that its line leaves
+    # alone are taken from the copies before it
+    environment = dict(environment)
+    environment.setdefault("CCACHE_DIR", os.path.join(build, "ccache"))
     code, log = run_logged(command, folder, os.path.join(folder, "run.log"), timeout, environment)
     if code is None:
         return "timeout", time.time() - start

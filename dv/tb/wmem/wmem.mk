@@ -27,10 +27,18 @@ $(eval $(call wmem_build,proof,8,4,2))
 .PHONY: test-wmem
 TESTS += test-wmem
 
-test-wmem: $(WMEM_BUILD)/rows64/Vkb_wmem $(WMEM_BUILD)/rows510/Vkb_wmem $(WMEM_BUILD)/proof/Vkb_wmem
+# one target per size, in this order, so that a mutant needs one build only
+.PHONY: test-wmem-proof test-wmem-rows64 test-wmem-rows510
+test-wmem: test-wmem-proof test-wmem-rows64 test-wmem-rows510
+
+test-wmem-proof: $(WMEM_BUILD)/proof/Vkb_wmem
 	$(WMEM_BUILD)/proof/Vkb_wmem $(WMEM_RUN)
+
+test-wmem-rows64: $(WMEM_BUILD)/rows64/Vkb_wmem
 	$(WMEM_BUILD)/rows64/Vkb_wmem $(WMEM_RUN)
 	$(WMEM_BUILD)/rows64/Vkb_wmem $(WMEM_RUN) +test=stale_toggle +stale_toggles
+
+test-wmem-rows510: $(WMEM_BUILD)/rows510/Vkb_wmem
 	$(WMEM_BUILD)/rows510/Vkb_wmem $(WMEM_RUN) +test=flush,toggle_run,guard_edge,issue_drain
 
 # toggles for the first rows of the next block while the retiring block is still read
