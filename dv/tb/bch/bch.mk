@@ -29,7 +29,7 @@ BCH_FLAGS := --cc --exe --build -O2 $(VERILATOR_CFLAGS) --assert -Wall \
 
 TESTS += test-bch
 
-.PHONY: test-bch lint-bch
+.PHONY: test-bch test-bch-full test-bch-small lint-bch
 
 $(BCH_BUILD)/full/Vkb_bch: $(BCH_RTL) $(BCH_CHK) $(BCH_TB) rtl/include/kb_defs.vh | $(BCH_BUILD)
 	$(VERILATOR) $(BCH_FLAGS) $(call coverage_exe,kb_bch) -GROWS=510 -CFLAGS -DKB_TB_ROWS=510 \
@@ -42,14 +42,19 @@ $(BCH_BUILD)/small/Vkb_bch: $(BCH_RTL) $(BCH_CHK) $(BCH_TB) rtl/include/kb_defs.
 $(BCH_BUILD):
 	mkdir -p $@
 
-test-bch: $(BCH_BUILD)/full/Vkb_bch $(BCH_BUILD)/small/Vkb_bch
+# one target per size, so that a mutant needs one build only
+test-bch: test-bch-full test-bch-small
+
+test-bch-full: $(BCH_BUILD)/full/Vkb_bch
 	$(BCH_BUILD)/full/Vkb_bch +latency=$(BCH_LATENCY) +seed=$(BCH_SEED) +random=$(BCH_RANDOM) \
 	  +verilator+seed+$(BCH_SEED) +verilator+rand+reset+2
 	$(BCH_BUILD)/full/Vkb_bch +latency=$(BCH_LATENCY) +seed=$(BCH_SEED) +pairs \
 	  +verilator+seed+$(BCH_SEED) +verilator+rand+reset+2
-	$(BCH_BUILD)/small/Vkb_bch +latency=$(BCH_LATENCY) +seed=$(BCH_SEED) +random=$(BCH_RANDOM) \
-	  +verilator+seed+$(BCH_SEED) +verilator+rand+reset+2
 	$(BCH_BUILD)/full/Vkb_bch +latency=$(BCH_LATENCY) +seed=$(BCH_SEED) +vectors=$(BCH_VECTORS) \
+	  +verilator+seed+$(BCH_SEED) +verilator+rand+reset+2
+
+test-bch-small: $(BCH_BUILD)/small/Vkb_bch
+	$(BCH_BUILD)/small/Vkb_bch +latency=$(BCH_LATENCY) +seed=$(BCH_SEED) +random=$(BCH_RANDOM) \
 	  +verilator+seed+$(BCH_SEED) +verilator+rand+reset+2
 
 lint-bch:

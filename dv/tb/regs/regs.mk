@@ -50,6 +50,11 @@ endef
 
 TESTS += test-regs
 
-.PHONY: test-regs
-test-regs: $(foreach size,$(REGS_SIZES),$(REGS_BUILD)/$(size)/Vkb_regs_tb)
-	$(foreach size,$(REGS_SIZES),$(call regs_run,$(size)))
+# one target per size, so that a mutant needs one build only
+REGS_SIZE_TESTS := $(addprefix test-regs-,$(REGS_SIZES))
+
+.PHONY: test-regs $(REGS_SIZE_TESTS)
+test-regs: $(REGS_SIZE_TESTS)
+
+$(REGS_SIZE_TESTS): test-regs-%: $(REGS_BUILD)/%/Vkb_regs_tb
+	$(call regs_run,$*)

@@ -55,9 +55,12 @@ test-sched-sharing-mid: $(SCHED_BUILD)/mid/Vkb_sched
 test-sched-transition-mid: $(SCHED_BUILD)/mid/Vkb_sched
 	$(SCHED_BUILD)/mid/Vkb_sched +verilator+seed+1 +verilator+rand+reset+2 "+case=$(SCHED_MID_TRANSITION)"
 
-# the mutants of kb_sched run against the middle size alone, every case of it
-# but those of test-sched-transition-mid and test-sched-leave
-.PHONY: test-sched-mid
+# the mutants of kb_sched run against one size alone, every case of it but those
+# of test-sched-transition-mid and test-sched-leave
+.PHONY: test-sched-proof test-sched-mid
+test-sched-proof: $(SCHED_BUILD)/proof/Vkb_sched
+	$(SCHED_BUILD)/proof/Vkb_sched +verilator+seed+1 +verilator+rand+reset+2 "+skip=$(SCHED_LEAVE)"
+
 test-sched-mid: $(SCHED_BUILD)/mid/Vkb_sched
 	$(SCHED_BUILD)/mid/Vkb_sched +verilator+seed+1 +verilator+rand+reset+2 "+skip=$(SCHED_MID_TRANSITION)|$(SCHED_LEAVE)"
 

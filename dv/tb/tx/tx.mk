@@ -29,9 +29,15 @@ $(TX_BUILD)/enc$(TX_ENC_ROWS)/Vkb_enc: $(TX_ENC_RTL) rtl/common/kb_fifo_chk.sv r
 
 TESTS += test-tx
 
-.PHONY: test-tx test-tx-long
-test-tx: $(TX_BUILD)/full/Vkb_tx_tb $(TX_BUILD)/enc$(TX_ENC_ROWS)/Vkb_enc
+# framer and encoder, and the encoder alone, as targets of their own so that a mutant
+# needs one build only
+.PHONY: test-tx test-tx-full test-tx-enc test-tx-long
+test-tx: test-tx-full test-tx-enc
+
+test-tx-full: $(TX_BUILD)/full/Vkb_tx_tb
 	$(TX_BUILD)/full/Vkb_tx_tb --cases=dv/tests/cases
+
+test-tx-enc: $(TX_BUILD)/enc$(TX_ENC_ROWS)/Vkb_enc
 	$(TX_BUILD)/enc$(TX_ENC_ROWS)/Vkb_enc
 
 # 240 and 100 blocks at full size, outside CI
