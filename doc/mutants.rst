@@ -18,23 +18,29 @@ line    line number in that file at the time of the draw
 class   control or data
 old     the line as drawn, without its indentation
 new     the line with the fault applied
-target  the unit's own test target
+target  the test target that the mutant runs against
 ======  ===========================================================================
 
-============================  ============
-units                         test target
-============================  ============
-kb_bch                        test-bch
-kb_syn                        test-syn
-kb_wmem                       test-wmem
-kb_sched                      test-sched-mid
-kb_supd                       test-supd-reduced
-kb_txfrm, kb_enc              test-tx
-kb_rxsync, kb_out             test-rx
-kb_regs, kb_stat              test-regs
-============================  ============
+A row is drawn with the target of its unit in ``scripts/mutants.py``, which is the unit test, or for kb_sched and kb_supd one size of it (test-sched-mid and test-supd-reduced). The target of a row may later be narrowed to a part of that test that the makefiles define, one size of the unit or one of its cases, when a run shows that the part kills the mutant. A mutant then builds one model instead of every size of its unit. A row that survives, or that has an equivalence proof, keeps the target it was drawn with.
 
-test-sched-mid runs the cases of test-sched at the middle size (4 carriers, 16 lanes, 64 rows) except the cases after a change of weight, work or credit and the set-leave case, which have targets of their own (test-sched-transition-mid and test-sched-leave) and fail as doc/known_issues.rst lists, and test-supd-reduced every case of test-supd's two-carrier build of 64 rows except the credit exhaustion case, which has its own target. Each builds one model, where test-sched and test-supd build three and four, so a mutant of these units costs about a quarter of the CI time it would take against the whole test.
+=========================  ==========================================================  ============
+unit test                  narrower target                                             rows
+=========================  ==========================================================  ============
+test-bch                   test-bch-small, the random run of the 8-row engine          m01 m16 m17 m18 m34 m38
+test-syn                   test-syn-rows8, the 8-row build                             m19 m20 m35
+test-wmem                  test-wmem-proof, the build of 8 rows and 4 lanes            m02 m03 m21 m22 m39
+test-sched                 test-sched-proof, the proof size (2 carriers, 4 lanes,      m44 m45 m46 m47
+                           8 rows) without the set-leave case
+test-supd                  test-supd-reduced-stale, the case ``stale discard sets      m40 m41
+                           dirty, offset 0`` of the two-carrier build of 64 rows
+test-tx                    test-tx-full, the framer and encoder                        m24
+test-tx                    test-tx-enc, the encoder alone at 64 rows                   m25 m26
+test-rx                    test-rx-rxsync, kb_rxsync alone                             m10 m36
+test-rx                    test-rx-out, kb_out alone                                   m12 m14 m15 m28 m29 m33 m37
+test-regs                  test-regs-proof, the proof size                             m30
+=========================  ==========================================================  ============
+
+m11 (waived) and m32 run against test-rx, and m42 and m43 against test-supd-reduced, the two-carrier build of 64 rows without the credit exhaustion and one-lane cases. Every narrower target is a prerequisite of its unit test, or runs a model that the unit test builds on cases that the unit test runs too, so every mutant runs against a part of the CI suite.
 
 Drawing lines
 -------------

@@ -30,9 +30,8 @@ COSTS = [
     ("test-supd", 300, 0.3),
     ("test-sched", 200, 0.3),
     ("test-*", 60, 0.3),
-    ("mutant test-rx", 50, 0.8),
-    ("mutant test-regs", 100, 0.8),
-    ("mutant *", 200, 1.0),
+    ("mutant test-supd*", 250, 1.0),
+    ("mutant *", 20, 0.8),
     ("formal-sched", 150, 1.0),
     ("formal-*", 70, 1.0),
     ("elab-kb_top", 400, 3.0),
@@ -48,6 +47,8 @@ class Job:
         self.name = name
         self.run = run
         self.after = list(after)
+        # jobs that must end first, whatever their result
+        self.waits = []
         self.width = width
         self.build = build
         self.cost, memory = next(((cost, memory) for pattern, cost, memory in COSTS
@@ -153,7 +154,7 @@ def mutant_jobs(arguments):
     environment = fresh_environment({"BUILD": build})
     for key in ("COVERAGE", "KB_COVERAGE_DIR"):
         environment.pop(key, None)
-    jobs = []
+    jobs, first = [], {}
     for row in rows:
         def run(row=row):
             return mutants.run_one(row, build, arguments.timeout, jobs=1, environment=environment)
@@ -162,6 +163,12 @@ def mutant_jobs(arguments):
         # an equivalence proof runs eqy for minutes instead of a unit test
         if mutants.has_proof(row):
             job.cost = 450
+        # The other mutants of a target start once the first has ended, so that they
+        # take every object that their own line leaves alone from the cache.
+        elif row["target"] in first:
+            job.waits.append(first[row["target"]])
+        else:
+            first[row["target"]] = job
         jobs.append(job)
     return jobs, rows, waivers
 
@@ -186,7 +193,7 @@ def rank(jobs, slots):
     cores, so the top-level build goes ahead of jobs as long as itself."""
     after = {id(job): [] for job in jobs}
     for job in jobs:
-        for before in job.after:
+        for before in job.after + job.waits:
             after[id(before)].append(job)
     done = {}
 
@@ -235,7 +242,7 @@ def schedule(jobs, slots, builds, memory):
 
     while waiting or running:
         for job in list(waiting):
-            if any(before.result is None for before in job.after):
+            if any(before.result is None for before in job.after + job.waits):
                 continue
             # a job whose builds failed does not run
             if any(not str(before.result).startswith("pass") for before in job.after):

@@ -55,8 +55,8 @@ test-sched-sharing-mid: $(SCHED_BUILD)/mid/Vkb_sched
 test-sched-transition-mid: $(SCHED_BUILD)/mid/Vkb_sched
 	$(SCHED_BUILD)/mid/Vkb_sched +verilator+seed+1 +verilator+rand+reset+2 "+case=$(SCHED_MID_TRANSITION)"
 
-# the mutants of kb_sched run against one size alone, every case of it but those
-# of test-sched-transition-mid and test-sched-leave
+# one size of test-sched without the cases that have targets of their own, for the
+# mutants of kb_sched
 .PHONY: test-sched-proof test-sched-mid
 test-sched-proof: $(SCHED_BUILD)/proof/Vkb_sched
 	$(SCHED_BUILD)/proof/Vkb_sched +verilator+seed+1 +verilator+rand+reset+2 "+skip=$(SCHED_LEAVE)"

@@ -52,7 +52,13 @@ test-supd-one-lane: $(SUPD_DIR)/reduced/Vtb_supd_top
 test-supd-one-lane-full: $(SUPD_DIR)/full/Vtb_supd_top
 	$(SUPD_DIR)/full/Vtb_supd_top "+case=corrected results in one lane"
 
-# the mutants of kb_supd run against the two-carrier build of 64 rows alone
-.PHONY: test-supd-reduced
+# the two-carrier build of 64 rows alone
+.PHONY: test-supd-reduced test-supd-reduced-stale
 test-supd-reduced: $(SUPD_DIR)/reduced/Vtb_supd_top
 	$(SUPD_DIR)/reduced/Vtb_supd_top "+skip=$(SUPD_CREDIT_CASE)" "+skip=$(SUPD_ONE_LANE_CASE)"
+
+# The mutants of kb_supd run against one directed case of that build. A result queue
+# that never drains stops it after 50,000 cycles, where test-supd-reduced would take
+# every random case to its 400,000-cycle watchdog first.
+test-supd-reduced-stale: $(SUPD_DIR)/reduced/Vtb_supd_top
+	$(SUPD_DIR)/reduced/Vtb_supd_top "+case=stale discard sets dirty, offset 0"
