@@ -23,7 +23,14 @@ POOL = $(PYTHON) scripts/pool.py --jobs $(JOBS)
 # verilated C++: the code run every cycle at -O1, which compiles in less than half the
 # time of -O2 for a few percent of run time, and the constructors and coverage tables,
 # which run once, unoptimized because they are about a third of the code
-VERILATOR_CFLAGS ?= -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+VERILATOR_CFLAGS ?= -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+  $(if $(VERILATOR_GROUPS),--output-groups $(VERILATOR_GROUPS))
+
+# Verilator joins the files of a build with -j N into N large ones, which takes about a
+# quarter less CPU time than compiling them one by one. Mutant copies set
+# VERILATOR_GROUPS=0 to compile every file alone, so that through ccache a copy
+# recompiles only the files that its line changes.
+VERILATOR_GROUPS ?=
 
 INCDIRS := +incdir+rtl/include
 export BUILD PYTHON

@@ -546,7 +546,7 @@ def run_one(row, build, timeout, jobs=1, environment=None):
     start = time.time()
     # a fresh make, so a caller's jobserver and level do not leak into the copy
     command = ["make", "-s", "-j%d" % jobs, row["target"], "BUILD=" + os.path.join(folder, "build"),
-               "VERILATOR_JOBS=%d" % jobs]
+               "VERILATOR_JOBS=%d" % jobs, "VERILATOR_GROUPS=0"]
     if environment is None:
         environment = {key: value for key, value in os.environ.items()
                        if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
