@@ -471,7 +471,7 @@ def draw(arguments):
 
 
 # relative cost of the test targets of the mutants, measured in cpu seconds of a plain build and run
-TARGET_COSTS = {"test-supd-reduced-stale": 10, "test-wmem-proof": 2, "test-rx-out": 2}
+TARGET_COSTS = {"test-supd-proof-stale": 10, "test-wmem-proof": 2, "test-rx-out": 2}
 
 # what a testbench prints once it runs: summaries, checks, assertions, the cycle watchdog
 TEST_OUTPUT = re.compile(r"\d+ passed, \d+ failed|\b(PASS|FAIL)\b|Assertion failed|[Ww]atchdog|\$stop|\$fatal")

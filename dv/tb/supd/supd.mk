@@ -53,12 +53,12 @@ test-supd-one-lane-full: $(SUPD_DIR)/full/Vtb_supd_top
 	$(SUPD_DIR)/full/Vtb_supd_top "+case=corrected results in one lane"
 
 # the two-carrier build of 64 rows alone
-.PHONY: test-supd-reduced test-supd-reduced-stale
+.PHONY: test-supd-reduced test-supd-proof-stale
 test-supd-reduced: $(SUPD_DIR)/reduced/Vtb_supd_top
 	$(SUPD_DIR)/reduced/Vtb_supd_top "+skip=$(SUPD_CREDIT_CASE)" "+skip=$(SUPD_ONE_LANE_CASE)"
 
-# The mutants of kb_supd run against one directed case of that build. A result queue
-# that never drains stops it after 50,000 cycles, where test-supd-reduced would take
-# every random case to its 400,000-cycle watchdog first.
-test-supd-reduced-stale: $(SUPD_DIR)/reduced/Vtb_supd_top
-	$(SUPD_DIR)/reduced/Vtb_supd_top "+case=stale discard sets dirty, offset 0"
+# The mutants of kb_supd run against one directed case of the proof-size build. A result
+# queue that never drains stops it after 50,000 cycles, where test-supd would take every
+# random case to its 400,000-cycle watchdog first.
+test-supd-proof-stale: $(SUPD_DIR)/proof/Vtb_supd_top
+	$(SUPD_DIR)/proof/Vtb_supd_top "+case=stale discard sets dirty, offset 0"

@@ -88,11 +88,11 @@ make ci
 
 This is the command CI runs. It runs lint and elab, the tests on instrumented builds, the mutants and the proofs as one pool of jobs, then checks coverage. The pool (scripts/pool.py) keeps as many jobs running as there are cores (nproc, or `JOBS=n`). The lint and the elab of each unit, each Verilator build, each test target, each top-level case, each mutant and each proof is a job of its own, and of the jobs that are ready, the one with the longest chain of work behind it starts first. The top-level model therefore builds first, with up to four compile jobs, and its cases then run side by side as processes of the one model. A build starts only while the memory it is expected to take is free. `make test`, `make mutants` and `make formal` run their part alone through the same pool, and `make -j lint elab` runs the checks alone.
 
-The mutants target applies each of the 37 deliberate one-line faults (deliberate test bugs) of dv/mutants/mutants.tsv to a copy of the tree and runs the unit test that must catch it, on a plain build. Verilated C++ goes through ccache when it is installed, so a mutant recompiles only the models that its line changes. The models compile the code that runs every cycle at -O2 and leave the constructors and coverage tables, which run once, unoptimized. The four-carrier and full-size kb_supd models and the top-level model count cover points only, so the line and branch figures come from the other unit models.
+The mutants target applies each of the 37 deliberate one-line faults (deliberate test bugs) of dv/mutants/mutants.tsv to a copy of the tree and runs the test target of its row, on a plain build. That target is the unit test or the one size or case of it that kills the mutant (doc/mutants.rst). Verilated C++ goes through ccache when it is installed, and a copy compiles every verilated file alone, so a mutant recompiles only the files that its line changes once another mutant of its target has built. The models compile the code that runs every cycle at -O1 and leave the constructors and coverage tables, which run once, unoptimized. The four-carrier and full-size kb_supd models and the top-level model count cover points only, so the line and branch figures come from the other unit models.
 
 The checks need Verilator 5 with verilator_coverage, slang, Yosys with read_slang, SymbiYosys with yices, bitwuzla, btormc (Boolector's model checker) and yosys-abc, g++ and Python 3 with the packages in dv/model/requirements.txt. The test part ends with a line of the form `N passed, N failed`. Tests listed in dv/known_failures.txt run and are reported but do not fail the run, and so does a coverage miss listed there.
 
-`bash .ci/run` on a clean clone with an empty HOME took 27 minutes 24 seconds of wall time on this machine's eight cores (commit f8baa0b, 153 jobs, with a two-thread layout running beside it). Under `taskset -c 0,1`, on two cores, it took 57 minutes 39 seconds on commit 6d89158, which had 29 mutants instead of 37, the bounded kb_sched proof and fewer top-level checks, while other builds shared the machine (load about 20 on its eight cores). The same run on commit f8baa0b, beside the same layout, had finished 95 of its 153 jobs after 65 minutes with no failure beyond the known ones and had not ended when this was written, so the two-core time of the current tree is not measured (doc/known_issues.rst). The pool starts the longest chains first, so on eight cores the run ends with the slowest single mutant of kb_supd (m41, about 13 minutes against test-supd-reduced).
+`bash .ci/run` on a clean clone with an empty HOME took 27 minutes 24 seconds of wall time and 8,703 s of CPU time (8,141 s user and 562 s system) on this machine's eight cores (commit f8baa0b, 153 jobs, with a two-thread layout running beside it). Its mutant jobs took 3,185 s of that, 2,674 s of them outside the three eqy proofs, because most mutants built every size of their unit test and m41 ran every case of test-supd-reduced to its cycle watchdog (802 s). Each mutant now runs against the one size or case of its unit test that kills it, and the copies after the first of a target take their unchanged objects from ccache. `make mutants JOBS=3` on commit 06d39ac took 1,580 s of CPU time, 795 s of job time outside the proofs (doc/mutants.rst), so `make ci` is expected to take about 6,800 s of CPU time (about 115 CPU-minutes) and about an hour on two cores. A run of `make ci` on the current tree has not measured either figure. Under `taskset -c 0,1`, on two cores, `bash .ci/run` took 57 minutes 39 seconds on commit 6d89158, which had 29 mutants instead of 37, the bounded kb_sched proof and fewer top-level checks, while other builds shared the machine (load about 20 on its eight cores). On commit f8baa0b it had finished 95 of its 153 jobs after 65 minutes and had not ended when this was written (doc/known_issues.rst). The longest single jobs are now the top-level model build, the eqy proof of m32 (5 to 10 minutes) and test-sched.
 
 Other targets, outside CI: `make model` (Murphi, needs the rumur package), `make ber`, `make synth`, `make syn-bch`, `make syn-syn`, `make syn-sched`, `make syn-supd`, `make pnr` and `make pnr-report` (need the OpenROAD flow scripts in `$FLOW_HOME`).
 
