@@ -136,7 +136,7 @@ Results
 
 Five rows of the first draw (m05, m07, m08, m09 and m27) left the table because their lines were gone: they were drawn while kb_supd and kb_enc were still being written. Five rows were added by ``draw --add 5`` (m31 to m35). The redesign of kb_supd removed the lines of m06 and m31, and the pipelined kb_sched those of m04 and m23, so those four rows left the table and ``draw --add 4`` added m36 to m39. The hold stage added in front of the client buffer of kb_out removed the line of m13, so that row left the table, and no row has been drawn in its place yet. ``draw --add 4 --units kb_supd`` then added m40 to m43 in kb_supd, and ``draw --add 4 --units kb_sched`` m44 to m47 in kb_sched, each committed before its run. The table holds 17 control and 20 data mutants. Rows whose lines moved keep their text and follow the new line number.
 
-Each row was run once with ``python3 scripts/mutants.py run``, and ``make mutants`` runs them all in CI. Every row whose target was later narrowed was run again against its new target with ``python3 scripts/mutants.py run`` and killed, on a loaded machine. The case ``stale discard sets dirty, offset 0`` on the two-carrier build of 64 rows killed m40 in 185 s, by an assertion of the bound checker in the first cycles, and m41 in 196 s, by the case's limit of 50,000 cycles without progress, both times mostly in the build of the model. The same case on the proof-size build, which compiles in about two thirds of the time, kills both in the same way, and test-supd-proof-stale killed m40 in 37 s and m41 in 19 s, with objects of an earlier build of the m41 copy in ccache. test-sched-proof killed m44 to m47 in 12 to 18 s each, test-wmem-proof killed m02, m03, m21, m22 and m39 in 21 to 40 s each, and the other narrower targets killed their rows in 4 to 21 s each. ``make mutants JOBS=3`` with ``EQY_JOBS=2`` and an empty ccache folder ran all 37 rows on commit 06d39ac, where m40 and m41 still ran against the 64-row build, in 10 minutes 57 seconds of wall time and 1,580 s of CPU time (1,279 s user and 301 s system), while other jobs loaded the machine (load 15 to 20 on its eight cores). It reported 33 killed, 3 proved equivalent and m11 surviving as waived. The three proofs took 242 s (m42), 307 s (m43) and 593 s (m32) of wall time, m40 took 297 s and m41, which started after it, 97 s.
+Each row was run once with ``python3 scripts/mutants.py run``, and ``make mutants`` runs them all in CI. Every row whose target was later narrowed was run again against its new target with ``python3 scripts/mutants.py run`` and killed, on a loaded machine. The case ``stale discard sets dirty, offset 0`` on the two-carrier build of 64 rows killed m40 in 185 s, by an assertion of the bound checker in the first cycles, and m41 in 196 s, by the case's limit of 50,000 cycles without progress, both times mostly in the build of the model. The same case on the proof-size build, which compiles in about two thirds of the time, kills both in the same way, and test-supd-proof-stale killed m40 in 37 s and m41 in 19 s, with objects of an earlier build of the m41 copy in ccache. test-sched-proof killed m44 to m47 in 12 to 18 s each, test-wmem-proof killed m02, m03, m21, m22 and m39 in 21 to 40 s each, and the other narrower targets killed their rows in 4 to 21 s each. ``make mutants JOBS=3`` with ``EQY_JOBS=2`` and an empty ccache folder ran all 37 rows on commit 06d39ac, where m40 and m41 still ran against the 64-row build, in 10 minutes 57 seconds of wall time and 1,580 s of CPU time (1,279 s user and 301 s system), while other jobs loaded the machine (load 15 to 20 on its eight cores). It reported 33 killed, 3 proved equivalent and m11 surviving as waived. The three proofs took 242 s (m42), 307 s (m43) and 593 s (m32) of wall time, m40 took 297 s and m41, which started after it, 97 s. In the run of ``make ci JOBS=4`` on commit 9be56d7 described in the README, m40 took 144 s against test-supd-proof-stale, m41 39 s, the other killed rows 4 to 46 s each and the proofs 138 s to 298 s, 1,370 s in all.
 
 ==========  =====================================  ===================================================
 unit        rows                                   outcome
