@@ -18,12 +18,15 @@ $(SYN_BUILD)/rows%/Vkb_syn: $(SYN_SOURCES)
 
 TESTS += test-syn
 
-# one target per size, so that a mutant needs one build only
-SYN_TESTS := $(addprefix test-syn-rows,$(SYN_SIZES))
+.PHONY: test-syn
+test-syn: $(foreach rows,$(SYN_SIZES),$(SYN_BUILD)/rows$(rows)/Vkb_syn)
+	@status=0; for rows in $(SYN_SIZES); do \
+		echo "kb_syn at ROWS $$rows"; \
+		$(SYN_BUILD)/rows$$rows/Vkb_syn +verilator+seed+1 +verilator+rand+reset+2 || status=1; \
+	done; exit $$status
 
-.PHONY: test-syn $(SYN_TESTS)
-test-syn: $(SYN_TESTS)
-
-$(SYN_TESTS): test-syn-rows%: $(SYN_BUILD)/rows%/Vkb_syn
-	@echo "kb_syn at ROWS $*"
+# one size alone, for the mutants
+SYN_SIZE_TESTS := $(addprefix test-syn-rows,$(SYN_SIZES))
+.PHONY: $(SYN_SIZE_TESTS)
+$(SYN_SIZE_TESTS): test-syn-rows%: $(SYN_BUILD)/rows%/Vkb_syn
 	$(SYN_BUILD)/rows$*/Vkb_syn +verilator+seed+1 +verilator+rand+reset+2
