@@ -471,7 +471,7 @@ def draw(arguments):
 
 
 # relative cost of the test targets of the mutants, measured in cpu seconds of a plain build and run
-TARGET_COSTS = {"test-wmem": 5, "test-tx": 3, "test-bch": 2, "test-rx": 2}
+TARGET_COSTS = {"test-supd-proof-stale": 10, "test-wmem-proof": 2, "test-rx-out": 2}
 
 # what a testbench prints once it runs: summaries, checks, assertions, the cycle watchdog
 TEST_OUTPUT = re.compile(r"\d+ passed, \d+ failed|\b(PASS|FAIL)\b|Assertion failed|[Ww]atchdog|\$stop|\$fatal")
@@ -546,10 +546,14 @@ def run_one(row, build, timeout, jobs=1, environment=None):
     start = time.time()
     # a fresh make, so a caller's jobserver and level do not leak into the copy
     command = ["make", "-s", "-j%d" % jobs, row["target"], "BUILD=" + os.path.join(folder, "build"),
-               "VERILATOR_JOBS=%d" % jobs]
+               "VERILATOR_JOBS=%d" % jobs, "VERILATOR_GROUPS=0"]
     if environment is None:
         environment = {key: value for key, value in os.environ.items()
                        if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    # every copy compiles through one object cache, so the files that its line leaves
+    # alone are taken from the copies before it
+    environment = dict(environment)
+    environment.setdefault("CCACHE_DIR", os.path.join(build, "ccache"))
     code, log = run_logged(command, folder, os.path.join(folder, "run.log"), timeout, environment)
     if code is None:
         return "timeout", time.time() - start
