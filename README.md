@@ -21,7 +21,7 @@ The specification is doc/interface.rst. The window memory, the scheduler, the pr
 
 All units are written and wired into kb_top (rtl/top) with its final ports for four carriers. The update network (kb_supd) judges up to four corrected results per carrier and cycle against credits and a changed-since-issue bit per codeword, with per-bank write queues, a flip credit per carrier, a result queue in a RAM macro with a two-entry skid FIFO, and a judged release port of its own per carrier and lane in kb_sched. The scheduler (kb_sched) is pipelined, with a two-stage scan per carrier and lane, candidates stamped with epoch and generation, and floor grants that stop exactly at the floor. The retirement guard is stated in cycles and runs across block boundaries and read gaps. The RAM wrappers map every array over 4,096 bits to the ASAP7 fakeram7 and fakeregfile macros, with simulation models in rtl/ram/models, and every test runs on them. The arrays that stay in flops are listed with their reasons in doc/interface.rst.
 
-The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP and client model, and an APB host. Four carriers at the recorded input error rate deliver clean blocks with exact corrected-bit counts, a carrier at that rate keeps its floor beside three aggressor carriers, every block on every carrier sees the same latency, and the register map, alarms, snapshots, resets, loss of lock and client backpressure are exercised at the top. Spare slots divide by weight within 5% for weights 1, 2, 5 and 8, after a weight change in service and after a light carrier becomes saturated, but not for weights 1, 255, 1 and 255, and a weight-0 carrier beside saturated carriers takes one spare slot in 64 intervals where it is owed none. Three top-level cases and two kb_sched targets fail and are listed in doc/known_issues.rst. In synthesis at full size every unit meets 2.5 ns except kb_supd (-833 ps), with kb_sched at +230 ps on a later commit than the others, make synth has no slack for kb_top as a whole, the gate-level checks do not run on this machine, and kb_regs, kb_stat and kb_txfrm have been laid out (see Synthesis, Layout and doc/known_issues.rst).
+The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP and client model, and an APB host. Four carriers at the recorded input error rate deliver clean blocks with exact corrected-bit counts, a carrier at that rate keeps its floor beside three aggressor carriers, every block on every carrier sees the same latency, and the register map, alarms, snapshots, resets, loss of lock and client backpressure are exercised at the top. Spare slots divide by weight within 5% for weights 1, 2, 5 and 8, after a weight change in service and after a light carrier becomes saturated, but not for weights 1, 255, 1 and 255, and a weight-0 carrier beside saturated carriers takes one spare slot in 64 intervals where it is owed none. Three top-level cases and two kb_sched targets fail and are listed in doc/known_issues.rst. In synthesis at full size every unit meets 2.5 ns except kb_supd (-833 ps), with kb_sched at +230 ps on a later commit than the others, make synth has no slack for kb_top as a whole, the gate-level checks do not run on this machine, and kb_regs, kb_stat, kb_txfrm and kb_bch have been laid out (see Synthesis, Layout and doc/known_issues.rst).
 
 | unit | own test | what the test covers |
 | --- | --- | --- |
@@ -151,7 +151,8 @@ The run mapped every unit in 1 to 25 minutes at up to 1.2 GB per Yosys process, 
 | --- | --- | --- |
 | kb_regs | full | 3,616 cells, at 20% utilization so that its 1,970 pins fit on the edge |
 | kb_stat, kb_out, kb_txfrm, kb_bch | full | below 40,000 cells |
-| kb_rxsync, kb_syn, kb_enc | 64 rows per block | 45,391, 337,442 and 276,122 cells at full size |
+| kb_rxsync | full | 45,391 cells, just past 40,000, and it does not elaborate below 320 rows |
+| kb_syn, kb_enc | 64 rows per block | 337,442 and 276,122 cells at full size |
 | kb_wmem | 256 rows, 4 lanes | the smallest size at which every array is still a macro (48 fakeram7_128x64, 24 fakeregfile_128x64 and 96 fakeregfile_64x64). At 64 and 128 rows the arrays fall below the macro limit and go to flops. |
 | kb_sched, kb_supd | not laid out | both are being pipelined for timing |
 
@@ -159,12 +160,13 @@ The run mapped every unit in 1 to 25 minutes at up to 1.2 GB per Yosys process, 
 
 kb_regs was laid out before commit 0d3f90d, and its RTL has not changed since. Its detailed route was twice stopped by the out-of-memory killer while other builds held the machine, and was resumed from the global route with two threads (`RESUME=1 NUM_CORES=2`). The router took 44 minutes and 2.7 GB, and reached no violation in its fifth pass.
 
-The other units are laid out from commit 6d89158, one after the other with two threads (`make pnr PNR_UNITS="kb_stat kb_txfrm kb_bch kb_out kb_rxsync" NUM_CORES=2`), beside the tests and synthesis runs of the shared machine. The RTL of kb_stat and kb_txfrm has not changed since. kb_stat is laid out clean in 88 minutes, of which global routing took 20 and detailed routing 60, with the router at a peak of 6.3 GB. kb_txfrm (33,475 cells from synthesis) is laid out clean in about 2 hours, of which global routing took 13 minutes and detailed routing 87, with the router at a peak of 11.0 GB. kb_bch, kb_out and kb_rxsync were queued behind it, and kb_wmem, kb_syn and kb_enc have not been laid out.
+The other units are laid out from commit 6d89158 or later, one after the other with two threads (`make pnr PNR_UNITS=... NUM_CORES=2`), beside the tests and synthesis runs of the shared machine. The RTL of kb_stat, kb_txfrm and kb_bch has not changed since 6d89158. kb_stat is laid out clean in 88 minutes, of which global routing took 20 and detailed routing 60, with the router at a peak of 6.3 GB. kb_txfrm (33,475 cells from synthesis) is laid out clean in about 2 hours, of which global routing took 13 minutes and detailed routing 87, with the router at a peak of 11.0 GB. kb_bch is laid out clean, its detailed route resumed from the global route of an earlier run (`RESUME=1`) and taking 90 minutes at a peak of 11.2 GB. kb_out (from commit b0395bc) stopped in the clock tree step: hold repair reached the resizer's buffer limit after 7,582 hold buffers with a worst hold slack of -162.5 ps at the fast corner into `corrected_reg`, whose inputs come from the retirement read ports with the 50 ps minimum input delay of the SDC, shorter than the insertion delay of the clock tree. kb_rxsync did not elaborate at 64 rows (the gearbox needs at least one line word of 320 bits per row), so it now runs at full size. kb_enc was in layout at 64 rows when this was written, and kb_rxsync, kb_wmem, kb_syn and kb_sched have not been laid out.
 
 | unit | instances | area um2 | utilization | WC setup | WC hold | BC setup | BC hold | nets routed | DRC | commit | measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | kb_regs | 5,963 | 638 | 27.0% | +634.9 ps | +32.9 ps | +843.2 ps | +31.1 ps | 7,317 of 7,317 | 0 | before 0d3f90d | make pnr PNR_UNITS=kb_regs, make pnr-report |
 | kb_stat | 21,463 | 2,924 | 45.7% | +709.3 ps | +88.3 ps | +1,336.2 ps | +51.6 ps | 20,511 of 20,511 | 0 | 6d89158 | make pnr PNR_UNITS=kb_stat, make pnr-report |
 | kb_txfrm | 38,271 | 5,083 | 43.7% | +503.9 ps | +89.9 ps | +770.9 ps | +45.1 ps | 36,665 of 36,665 | 0 | 6d89158 | make pnr PNR_UNITS=kb_txfrm, make pnr-report |
+| kb_bch | 16,038 | 1,692 | 41.9% | +994.8 ps | +61.5 ps | +1,425.7 ps | +29.4 ps | 15,396 of 15,396 | 0 | 6d89158 | make pnr PNR_UNITS=kb_bch, make pnr-report |
 
-The instance counts include the tap cells and the hold buffers of the clock tree step (174 in kb_regs, 2,128 in kb_stat, 3,877 in kb_txfrm). In kb_regs the worst setup path at the slow corner runs from the APB address register to PRDATA, and the worst hold path at both corners from an alarm input into the interrupt status register. In kb_stat 1,174 of the hold buffers sit behind the count inputs (interval_slots, corr_ones, corr_zeros and the others), whose 50 ps minimum input delay is shorter than the insertion delay of the clock tree. The 4,171 buffers of timing repair, the hold buffers among them, raise its utilization from the 40% of the floorplan to 45.7%. Its worst setup path at both corners runs from the snap input into the transmit underrun counter of carrier 0, and its worst hold path at the fast corner from the low half of a split slot counter into its value register. In kb_txfrm the worst setup path at both corners runs from the tx_enable input to the tx_block_start output, and the worst hold path from one stage of the header delay line into the next.
+The instance counts include the tap cells and the hold buffers of the clock tree step (174 in kb_regs, 2,128 in kb_stat, 3,877 in kb_txfrm, 747 in kb_bch). In kb_regs the worst setup path at the slow corner runs from the APB address register to PRDATA, and the worst hold path at both corners from an alarm input into the interrupt status register. In kb_stat 1,174 of the hold buffers sit behind the count inputs (interval_slots, corr_ones, corr_zeros and the others), whose 50 ps minimum input delay is shorter than the insertion delay of the clock tree. The 4,171 buffers of timing repair, the hold buffers among them, raise its utilization from the 40% of the floorplan to 45.7%. Its worst setup path at both corners runs from the snap input into the transmit underrun counter of carrier 0, and its worst hold path at the fast corner from the low half of a split slot counter into its value register. In kb_txfrm the worst setup path at both corners runs from the tx_enable input to the tx_block_start output, and the worst hold path from one stage of the header delay line into the next. In kb_bch the worst setup path at both corners runs from the syndrome input into the first stage of the error locator, and the worst hold paths run between stages of the pipeline.
