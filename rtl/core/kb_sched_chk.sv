@@ -324,17 +324,21 @@ module kb_sched_lane_chk #(
     input wire [ADDR_W-1:0] head_addr,
     input wire              work,
     input wire              push,
-    input wire [ADDR_W-1:0] found_addr,
+    input wire [ADDR_W-1:0] take_addr,
     input wire [ DEPTH-1:0] entry_valid_reg,
 
-    input wire [                                ADDR_W-1:0] pointer_reg,
+    input wire [DEPTH*(ADDR_W+`KB_EPOCH_W+`KB_GEN_W)-1:0] entry_reg,
+    input wire [ADDR_W-1:0] pointer_reg,
+    input wire [`KB_SLOT_W-1:0] oldest_reg,
     input wire [`KB_SET_SLOTS*(1<<(ADDR_W-`KB_SLOT_W))-1:0] dirty_reg
 );
 
   localparam SLOTS = `KB_SET_SLOTS;
-  localparam Q_W = ADDR_W - `KB_SLOT_W;
+  localparam SLOT_W = `KB_SLOT_W;
+  localparam Q_W = ADDR_W - SLOT_W;
   localparam RPL = 1 << Q_W;
   localparam POSITIONS = SLOTS * RPL;
+  localparam ENTRY_W = ADDR_W + `KB_EPOCH_W + `KB_GEN_W;
 
   localparam [POSITIONS-1:0] ONE = {{(POSITIONS - 1) {1'b0}}, 1'b1};
 
@@ -372,7 +376,7 @@ module kb_sched_lane_chk #(
   wire [POSITIONS-1:0] head_bits = head_valid ? ONE << head_addr : {POSITIONS{1'b0}};
   wire [POSITIONS-1:0] issue_bits = grant ? head_bits : {POSITIONS{1'b0}};
   wire [POSITIONS-1:0] pop_bits = pop ? head_bits : {POSITIONS{1'b0}};
-  wire [POSITIONS-1:0] push_bits = push ? ONE << found_addr : {POSITIONS{1'b0}};
+  wire [POSITIONS-1:0] push_bits = push ? ONE << take_addr : {POSITIONS{1'b0}};
   wire [POSITIONS-1:0] release0_bits = rel_valid[0] ? ONE << rel_addr[0+:ADDR_W] : {POSITIONS{1'b0}};
   wire [POSITIONS-1:0] release1_bits = rel_valid[1] ? ONE << rel_addr[ADDR_W+:ADDR_W] : {POSITIONS{1'b0}};
 
@@ -386,8 +390,11 @@ module kb_sched_lane_chk #(
       | (rel_dirty[1] ? release1_bits & active_bits : {POSITIONS{1'b0}});
   wire [POSITIONS-1:0] clear_bits = issue_bits | (wr_nonzero ? {POSITIONS{1'b0}} : write_bits);
 
-  // positions the scan may take in the next cycle
+  // positions the scan may take in the next cycle, unless their slot leaves
+  // then
   reg [POSITIONS-1:0] view_model_reg;
+  reg leave_reg;
+  reg [SLOT_W-1:0] leave_slot_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -396,18 +403,53 @@ module kb_sched_lane_chk #(
       held_model_reg     <= {POSITIONS{1'b0}};
       view_model_reg     <= {POSITIONS{1'b0}};
     end else begin
-      view_model_reg <= open_model & ~push_bits;
+      view_model_reg <= open_model & ~push_bits & ~leave_bits;
       dirty_model_reg <= ~drop_bits & (set_bits | (dirty_model_reg & ~clear_bits));
       inflight_model_reg <= (inflight_model_reg & ~release0_bits & ~release1_bits) | issue_bits;
-      held_model_reg <= (held_model_reg & ~pop_bits) | push_bits;
+      held_model_reg <= (held_model_reg & ~pop_bits & ~leave_bits) | push_bits;
     end
   end
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      leave_reg <= 1'b0;
+    end else begin
+      leave_reg <= leave;
+    end
+    leave_slot_reg <= leave_slot;
+  end
+
+  wire [POSITIONS-1:0] take_view = view_model_reg & ~leave_bits;
+  wire [SLOT_W-1:0] take_slot = take_addr[ADDR_W-1-:SLOT_W];
+
+  // candidates that stay past a leave now, those of the slot that left in
+  // the cycle before, and those queued behind the head in the slot that
+  // leaves now
+  reg [DEPTH-1:0] staying;
+  reg left_held;
+  reg leave_queued;
+  integer entry;
+
+  always @(*) begin
+    left_held = 1'b0;
+    leave_queued = 1'b0;
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      staying[entry] = entry_valid_reg[entry]
+          && !(leave && entry_reg[(entry+1)*ENTRY_W-1-:SLOT_W] == leave_slot);
+      left_held = left_held || entry_valid_reg[entry]
+          && entry_reg[(entry+1)*ENTRY_W-1-:SLOT_W] == leave_slot_reg;
+      leave_queued = leave_queued || entry > 0 && entry_valid_reg[entry]
+          && entry_reg[(entry+1)*ENTRY_W-1-:SLOT_W] == leave_slot;
+    end
+  end
+
+  wire room = $countones(staying) < DEPTH;
+
   // no position of the view between the pointer and the one taken
-  wire [2*POSITIONS-1:0] doubled = {view_model_reg, view_model_reg};
+  wire [2*POSITIONS-1:0] doubled = {take_view, take_view};
   wire [POSITIONS-1:0] rotated = doubled[{1'b0, pointer_reg}+:POSITIONS];
-  wire [ADDR_W-1:0] distance = (found_addr >= pointer_reg) ? found_addr - pointer_reg
-      : found_addr + POSITIONS[ADDR_W-1:0] - pointer_reg;
+  wire [ADDR_W-1:0] distance = (take_addr >= pointer_reg) ? take_addr - pointer_reg
+      : take_addr + POSITIONS[ADDR_W-1:0] - pointer_reg;
   wire skipped = |(rotated & ((ONE << distance) - 1'b1));
 
   a_ready_matches :
@@ -416,21 +458,37 @@ module kb_sched_lane_chk #(
   // a position is taken once, only when it was open in the previous cycle,
   // and never while it is held or in flight
   a_taken_was_open :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> view_model_reg[found_addr]
-      && !held_model_reg[found_addr] && !inflight_model_reg[found_addr]);
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> take_view[take_addr]
+      && !held_model_reg[take_addr] && !inflight_model_reg[take_addr]);
+
+  // no take from a leaving slot in the strobe cycle or the one after it
+  a_take_not_leaving :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> !(leave && take_slot == leave_slot)
+      && !(leave_reg && take_slot == leave_slot_reg));
+
+  // no held candidate of a leaving slot survives the strobe cycle
+  a_leave_removes :
+  assert property (@(posedge clk) disable iff (!rst_n) leave_reg |-> !left_held);
+
+  cov_leave_removes_queued :
+  cover property (@(posedge clk) disable iff (!rst_n) leave && leave_queued);
+
+  // the registered oldest slot names the leaving slot
+  a_oldest_steady :
+  assert property (@(posedge clk) disable iff (!rst_n) leave |-> oldest_reg == leave_slot);
 
   a_push_needs_room :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> !entry_valid_reg[DEPTH-1]);
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> room);
 
   a_scan_order :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> !skipped);
 
   a_scan_not_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) |view_model_reg && !entry_valid_reg[DEPTH-1] |-> push);
+  assert property (@(posedge clk) disable iff (!rst_n) |take_view && room |-> push);
 
   a_pointer_moves_past :
   assert property (@(posedge clk) disable iff (!rst_n || flush) push |=> pointer_reg == (($past(
-      found_addr
+      take_addr
   ) + 1) % POSITIONS));
 
   a_head_held :
@@ -522,8 +580,10 @@ bind kb_sched_lane kb_sched_lane_chk #(
     .head_addr(head_addr),
     .work(work),
     .push(push),
-    .found_addr(found_addr),
+    .take_addr(take_addr),
     .entry_valid_reg(entry_valid_reg),
+    .entry_reg(entry_reg),
     .pointer_reg(pointer_reg),
+    .oldest_reg(oldest_reg),
     .dirty_reg(dirty_reg)
 );

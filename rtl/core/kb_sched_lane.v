@@ -105,6 +105,101 @@ module kb_sched_lane #(
     end
   endfunction
 
+  localparam SEARCH_W = 2 * SLOTS * (Q_W + 1);
+  localparam [RPL-1:0] FIRST_ROW = 1;
+
+  // rows of one slot
+  function [RPL-1:0] slot_rows;
+    input [POSITIONS-1:0] bits;
+    input [SLOT_W-1:0] index;
+    integer select;
+    begin
+      slot_rows = {RPL{1'b0}};
+      for (select = 0; select < SLOTS; select = select + 1) begin
+        slot_rows = slot_rows | (index == select[SLOT_W-1:0] ? bits[select*RPL+:RPL] : {RPL{1'b0}});
+      end
+    end
+  endfunction
+
+  // rows past a row, or from it on
+  function [RPL-1:0] rows_after;
+    input [Q_W-1:0] start;
+    input inclusive;
+    integer row;
+    begin
+      for (row = 0; row < RPL; row = row + 1) begin
+        rows_after[row] = row[Q_W-1:0] > start || inclusive && row[Q_W-1:0] == start;
+      end
+    end
+  endfunction
+
+  // Search registers for one outcome of the take: {upper any, upper rows,
+  // wrap any, wrap rows}. The slot of the next pointer keeps its rows from
+  // the pointer on, the slots above it their first open row and the slot of
+  // a take its rows less the one taken. A take of the last position wraps
+  // the pointer, so every slot is then above it.
+  function [SEARCH_W-1:0] arrange;
+    input [SLOT_W-1:0] next_slot;
+    input taken;
+    input wrapped;
+    input from_any;
+    input [Q_W-1:0] from_row;
+    input rest_any;
+    input [Q_W-1:0] rest_row;
+    input [SLOTS-1:0] first_any;
+    input [SLOTS*Q_W-1:0] first_row;
+    reg [SLOTS-1:0] next_upper_any;
+    reg [SLOTS*Q_W-1:0] next_upper_row;
+    reg [SLOTS-1:0] next_wrap_any;
+    reg [SLOTS*Q_W-1:0] next_wrap_row;
+    integer index;
+    begin
+      for (index = 0; index < SLOTS; index = index + 1) begin
+        if (index[SLOT_W-1:0] == next_slot) begin
+          next_upper_any[index] = wrapped ? rest_any : from_any;
+          next_upper_row[index*Q_W+:Q_W] = wrapped ? rest_row : from_row;
+          next_wrap_any[index] = taken ? rest_any : first_any[index];
+          next_wrap_row[index*Q_W+:Q_W] = taken ? rest_row : first_row[index*Q_W+:Q_W];
+        end else begin
+          next_upper_any[index] = (wrapped || index[SLOT_W-1:0] > next_slot) && first_any[index];
+          next_upper_row[index*Q_W+:Q_W] = first_row[index*Q_W+:Q_W];
+          next_wrap_any[index] = first_any[index];
+          next_wrap_row[index*Q_W+:Q_W] = first_row[index*Q_W+:Q_W];
+        end
+      end
+      arrange = {next_upper_any, next_upper_row, next_wrap_any, next_wrap_row};
+    end
+  endfunction
+
+  // the kept entries in order, then the new candidate behind them
+  function [DEPTH+DEPTH*ENTRY_W-1:0] compact;
+    input [DEPTH-1:0] keep;
+    input [DEPTH*ENTRY_W-1:0] entries;
+    input append;
+    input [ENTRY_W-1:0] appended;
+    reg [DEPTH-1:0] queue_valid;
+    reg [DEPTH*ENTRY_W-1:0] queue_entries;
+    integer source;
+    integer filled;
+    begin
+      queue_valid = {DEPTH{1'b0}};
+      queue_entries = {(DEPTH * ENTRY_W) {1'b0}};
+      filled = 0;
+      for (source = 0; source < DEPTH; source = source + 1) begin
+        if (keep[source]) begin
+          queue_valid[filled] = 1'b1;
+          queue_entries[filled*ENTRY_W+:ENTRY_W] = entries[source*ENTRY_W+:ENTRY_W];
+          filled = filled + 1;
+        end
+      end
+      if (append && filled < DEPTH) begin
+        queue_valid[filled] = 1'b1;
+        queue_entries[filled*ENTRY_W+:ENTRY_W] = appended;
+      end
+      compact = {queue_valid, queue_entries};
+    end
+  endfunction
+
   localparam [POSITIONS-1:0] EXISTS = exists_mask(LANE);
 
   reg [POSITIONS-1:0] dirty_reg;
@@ -114,6 +209,16 @@ module kb_sched_lane #(
   reg [ADDR_W-1:0] pointer_reg;
   reg [DEPTH-1:0] entry_valid_reg;
   reg [DEPTH*ENTRY_W-1:0] entry_reg;
+
+  // The oldest slot is registered, so that the take of a leave cycle is
+  // formed from registers and the strobe only selects it. kb_wmem moves
+  // win_oldest only after a leave or a flush, so the copy equals it in every
+  // leave cycle (a_oldest_steady).
+  reg [SLOT_W-1:0] oldest_reg;
+
+  always @(posedge clk) begin
+    oldest_reg <= leave_slot;
+  end
 
   // scan stage registers per slot: the first open position at or after the
   // pointer, and the first open position of the slot for a wrapped scan
@@ -159,9 +264,54 @@ module kb_sched_lane #(
     end
   end
 
+  // the take of a leave cycle, with the oldest slot masked
+  reg [SLOTS-1:0] oldest_slots;
+
+  always @(*) begin
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      oldest_slots[slot] = oldest_reg == slot[SLOT_W-1:0];
+    end
+  end
+
+  wire [SLOTS-1:0] spared_upper = upper_any_reg & ~oldest_slots;
+  wire [SLOTS-1:0] spared_wrap = wrap_any_reg & ~oldest_slots;
+  reg [SLOT_W-1:0] spared_slot;
+  reg [Q_W-1:0] spared_row;
+  reg spared_from_upper;
+
+  always @(*) begin
+    spared_slot = {SLOT_W{1'b0}};
+    spared_row = {Q_W{1'b0}};
+    spared_from_upper = |spared_upper;
+    for (pick = SLOTS - 1; pick >= 0; pick = pick - 1) begin
+      if (spared_from_upper ? spared_upper[pick] : spared_wrap[pick]) begin
+        spared_slot = pick[SLOT_W-1:0];
+        spared_row = spared_from_upper ? upper_row_reg[pick*Q_W+:Q_W] : wrap_row_reg[pick*Q_W+:Q_W];
+      end
+    end
+  end
+
+  // candidates of the oldest slot, removed at the end of a leave cycle
+  reg [DEPTH-1:0] entry_oldest;
+  integer entry;
+
+  always @(*) begin
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      entry_oldest[entry] = entry_reg[(entry+1)*ENTRY_W-1-:SLOT_W] == oldest_reg;
+    end
+  end
+
+  // A leave cycle takes when the candidates outside the leaving slot leave
+  // room. The strobe selects the take last.
   wire found_any = |wrap_any_reg;
+  wire spared_any = |spared_wrap;
+  wire push_steady = found_any & ~entry_valid_reg[DEPTH-1];
+  wire push_leave = spared_any & ~&(entry_valid_reg & ~entry_oldest);
+  wire push = leave ? push_leave : push_steady;
   wire [ADDR_W-1:0] found_addr = {found_slot, found_row};
-  wire push = found_any & ~entry_valid_reg[DEPTH-1];
+  wire [ADDR_W-1:0] spared_addr = {spared_slot, spared_row};
+  wire [ADDR_W-1:0] take_addr = leave ? spared_addr : found_addr;
+  wire [SLOT_W-1:0] take_slot = take_addr[ADDR_W-1-:SLOT_W];
   wire [POSITIONS-1:0] push_bits;
 
   kb_sched_decode #(
@@ -169,59 +319,88 @@ module kb_sched_lane #(
       .ADDR_W(ADDR_W)
   ) u_push_decode (
       .enable(push),
-      .addr  (found_addr),
+      .addr  (take_addr),
       .bits  (push_bits)
   );
 
-  // Search for the next cycle from the open positions of this one, less the
-  // position taken now. The positions at or after the next pointer are the
-  // slots above its slot, and in its slot the rows at or above its row.
-  wire last_taken = found_addr == LAST_POSITION;
-  wire [SLOT_W-1:0] next_slot = push ? found_slot : pointer_reg[ADDR_W-1-:SLOT_W];
-  wire [Q_W-1:0] next_row = push ? found_row : pointer_reg[Q_W-1:0];
-
-  reg [SLOTS-1:0] slot_above;
-  reg [SLOTS-1:0] slot_same;
-  reg [RPL-1:0] row_from;
-  integer row;
+  // Search for the next cycle from the open positions of this one, once for
+  // each outcome of the take: none, the steady take and the take of a leave
+  // cycle. The leave strobe and the push select one at the registers, so no
+  // input of the cycle reaches the search. A leaving slot is masked there.
+  reg [SLOTS-1:0] first_any;
+  reg [SLOTS*Q_W-1:0] first_row;
 
   always @(*) begin
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      slot_above[slot] = (push && last_taken) || slot[SLOT_W-1:0] > next_slot;
-      slot_same[slot]  = slot[SLOT_W-1:0] == next_slot;
-    end
-    for (row = 0; row < RPL; row = row + 1) begin
-      row_from[row] = push ? row[Q_W-1:0] > next_row : row[Q_W-1:0] >= next_row;
+      first_any[slot] = |open[slot*RPL+:RPL];
+      first_row[slot*Q_W+:Q_W] = encode(lowest(open[slot*RPL+:RPL]));
     end
   end
 
-  wire [POSITIONS-1:0] remaining_open = open & ~push_bits;
+  wire [SLOT_W-1:0] pointer_slot = pointer_reg[ADDR_W-1-:SLOT_W];
+  wire [Q_W-1:0] pointer_row = pointer_reg[Q_W-1:0];
+  wire [RPL-1:0] pointer_open = slot_rows(open, pointer_slot) & rows_after(pointer_row, 1'b1);
+  wire [RPL-1:0] found_open = slot_rows(open, found_slot);
+  wire [RPL-1:0] found_after = found_open & rows_after(found_row, 1'b0);
+  wire [RPL-1:0] found_rest = found_open & ~(FIRST_ROW << found_row);
+  wire [RPL-1:0] spared_open = slot_rows(open, spared_slot);
+  wire [RPL-1:0] spared_after = spared_open & rows_after(spared_row, 1'b0);
+  wire [RPL-1:0] spared_rest = spared_open & ~(FIRST_ROW << spared_row);
 
-  reg [SLOTS-1:0] upper_any;
-  reg [SLOTS*Q_W-1:0] upper_row;
-  reg [SLOTS-1:0] wrap_any;
-  reg [SLOTS*Q_W-1:0] wrap_row;
-  reg [RPL-1:0] slot_open;
-  reg [RPL-1:0] slot_upper;
+  wire [Q_W-1:0] pointer_open_row = encode(lowest(pointer_open));
+  wire [Q_W-1:0] found_after_row = encode(lowest(found_after));
+  wire [Q_W-1:0] found_rest_row = encode(lowest(found_rest));
+  wire [Q_W-1:0] spared_after_row = encode(lowest(spared_after));
+  wire [Q_W-1:0] spared_rest_row = encode(lowest(spared_rest));
 
-  always @(*) begin
-    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      slot_open = remaining_open[slot*RPL+:RPL];
-      slot_upper = slot_open & ({RPL{slot_above[slot]}} | ({RPL{slot_same[slot]}} & row_from));
-      upper_any[slot] = |slot_upper;
-      upper_row[slot*Q_W+:Q_W] = encode(lowest(slot_upper));
-      wrap_any[slot] = |slot_open;
-      wrap_row[slot*Q_W+:Q_W] = encode(lowest(slot_open));
-    end
-  end
+  wire [SEARCH_W-1:0] search_idle = arrange(
+      pointer_slot,
+      1'b0,
+      1'b0,
+      |pointer_open,
+      pointer_open_row,
+      1'b0,
+      {Q_W{1'b0}},
+      first_any,
+      first_row
+  );
+  wire [SEARCH_W-1:0] search_found = arrange(
+      found_slot,
+      1'b1,
+      found_addr == LAST_POSITION,
+      |found_after,
+      found_after_row,
+      |found_rest,
+      found_rest_row,
+      first_any,
+      first_row
+  );
+  wire [SEARCH_W-1:0] search_spared = arrange(
+      spared_slot,
+      1'b1,
+      spared_addr == LAST_POSITION,
+      |spared_after,
+      spared_after_row,
+      |spared_rest,
+      spared_rest_row,
+      first_any,
+      first_row
+  );
+  wire [SEARCH_W-1:0] search = leave ? (push_leave ? search_spared : search_idle)
+      : (push_steady ? search_found : search_idle);
+  wire [SLOTS-1:0] upper_any = search[SEARCH_W-1-:SLOTS];
+  wire [SLOTS*Q_W-1:0] upper_row = search[SLOTS*(Q_W+1)+:SLOTS*Q_W];
+  wire [SLOTS-1:0] wrap_any = search[SLOTS*Q_W+:SLOTS];
+  wire [SLOTS*Q_W-1:0] wrap_row = search[0+:SLOTS*Q_W];
+  wire [SLOTS-1:0] leave_slots = {SLOTS{leave}} & oldest_slots;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       upper_any_reg <= {SLOTS{1'b0}};
       wrap_any_reg  <= {SLOTS{1'b0}};
     end else begin
-      upper_any_reg <= upper_any;
-      wrap_any_reg  <= wrap_any;
+      upper_any_reg <= upper_any & ~leave_slots;
+      wrap_any_reg  <= wrap_any & ~leave_slots;
     end
   end
 
@@ -255,21 +434,21 @@ module kb_sched_lane #(
   // slot selects as plain multiplexers
   reg [GEN_W-1:0] head_window_gen;
   reg head_slot_active;
-  reg [GEN_W-1:0] found_gen;
+  reg [GEN_W-1:0] take_gen;
   reg [RPL-1:0] leave_column;
 
   always @(*) begin
     head_window_gen = {GEN_W{1'b0}};
     head_slot_active = 1'b0;
-    found_gen = {GEN_W{1'b0}};
+    take_gen = {GEN_W{1'b0}};
     leave_column = {RPL{1'b0}};
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       if (head_slot == slot[SLOT_W-1:0]) begin
         head_window_gen  = win_gen[slot*GEN_W+:GEN_W];
         head_slot_active = slot_active[slot];
       end
-      if (found_slot == slot[SLOT_W-1:0]) begin
-        found_gen = stamp_gen[slot*GEN_W+:GEN_W];
+      if (take_slot == slot[SLOT_W-1:0]) begin
+        take_gen = stamp_gen[slot*GEN_W+:GEN_W];
       end
       if (leave_slot == slot[SLOT_W-1:0]) begin
         leave_column = nonzero_reg[slot*RPL+:RPL];
@@ -285,34 +464,20 @@ module kb_sched_lane #(
 
   // candidate queue
   wire pop = grant | head_drop;
-  wire [ENTRY_W-1:0] stamp = {found_addr, stamp_epoch, found_gen};
+  wire [ENTRY_W-1:0] stamp = {take_addr, stamp_epoch, take_gen};
 
-  reg [DEPTH-1:0] shifted_valid;
-  reg [DEPTH*ENTRY_W-1:0] shifted;
-  reg [DEPTH-1:0] entry_valid_next;
-  reg [DEPTH*ENTRY_W-1:0] entry_next;
-  reg placed;
-  integer entry;
+  // Held candidates of a leaving slot leave the queue at the end of the
+  // strobe cycle, beside the pop of the head. The queue is formed for both
+  // outcomes of the pop, and the pop selects last, to keep the grant off
+  // the compaction.
+  wire [DEPTH-1:0] kept = entry_valid_reg & ~({DEPTH{leave}} & entry_oldest);
+  wire [DEPTH-1:0] kept_popped = kept & ~{{(DEPTH - 1) {1'b0}}, 1'b1};
+  wire [DEPTH+DEPTH*ENTRY_W-1:0] queue_stay = compact(kept, entry_reg, push, stamp);
+  wire [DEPTH+DEPTH*ENTRY_W-1:0] queue_popped = compact(kept_popped, entry_reg, push, stamp);
+  wire [DEPTH-1:0] entry_valid_next;
+  wire [DEPTH*ENTRY_W-1:0] entry_next;
 
-  always @(*) begin
-    if (pop) begin
-      shifted_valid = {1'b0, entry_valid_reg[DEPTH-1:1]};
-      shifted = {{ENTRY_W{1'b0}}, entry_reg[DEPTH*ENTRY_W-1:ENTRY_W]};
-    end else begin
-      shifted_valid = entry_valid_reg;
-      shifted = entry_reg;
-    end
-    entry_valid_next = shifted_valid;
-    entry_next = shifted;
-    placed = 1'b0;
-    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-      if (push && !placed && !shifted_valid[entry]) begin
-        entry_valid_next[entry] = 1'b1;
-        entry_next[entry*ENTRY_W+:ENTRY_W] = stamp;
-        placed = 1'b1;
-      end
-    end
-  end
+  assign {entry_valid_next, entry_next} = pop ? queue_popped : queue_stay;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -376,7 +541,7 @@ module kb_sched_lane #(
     end else begin
       dirty_reg <= ~leave_bits & (dirty_set | (dirty_reg & ~dirty_clear));
       inflight_reg <= issue_bits | (inflight_reg & ~release0_bits & ~release1_bits);
-      held_reg <= push_bits | (held_reg & ~pop_bits);
+      held_reg <= push_bits | (held_reg & ~pop_bits & ~leave_bits);
       nonzero_reg <= ~leave_bits & ((write_bits & {POSITIONS{wr_nonzero}}) | (nonzero_reg & ~write_bits));
     end
   end
@@ -386,7 +551,7 @@ module kb_sched_lane #(
     if (!rst_n || flush) begin
       pointer_reg <= {ADDR_W{1'b0}};
     end else if (push) begin
-      pointer_reg <= (found_addr == LAST_POSITION) ? {ADDR_W{1'b0}} : found_addr + 1'b1;
+      pointer_reg <= (take_addr == LAST_POSITION) ? {ADDR_W{1'b0}} : take_addr + 1'b1;
     end
   end
 
