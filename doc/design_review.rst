@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part in it. Each finding below was shown with a concrete failing case, and the architecture was changed to fix it. A second reading of the plan added findings 14 to 17. Findings 18 to 22 come from a review of the later change to the update network, the scheduler pipeline and the memory macros, made after the first build measured one carrier at about 0.7 validated results per cycle and both units short of 400 MHz. Findings 23 to 27 come from a review of the change to the guard, the floor grants, the result queue and the release paths, and finding 28 was found in the built four-carrier design. Findings 29 to 34 come from a review of the design as built after that change: the refill rule of kb_sched, the release turns and result credits of kb_supd and the hold stage of the client buffer. Findings 35 to 39 come from a review of the change to the refill rule and the ranking of kb_sched that fixes findings 30 and 31, worked through with the cycle-level model of kb_sched at full size (weights 1, 255, 1 and 255; 255, 1, 2 and 4 with carrier 0 below its floor; 0, 255, 255 and 255; one carrier idle for an interval and then saturated; one carrier with light work and then saturated). Findings 40 to 44 come from a review of the change to the refill rule and the ranking by a reviewer who had no part in it, worked with the cycle-level model of kb_sched at full size. The fixes of findings 40 and 42 were worked through the review's cases in the model and have had no review of their own. Finding 45 was found in the built design by a unit test of one lane. Findings 47 to 50 come from a review, by a reviewer who had no part in it, of the judged release port per carrier and lane and the six bank credits, worked with the credit round trip, the guard and the queue depths of the specification. Finding 46 was found in the built design, by tracing the spare grants of test-top-sharing-weights-1-255 that no other carrier contested and working the case through the cycle-level model of kb_sched. The last column names the test or run that covers each finding, or says that it is not yet written.
+The architecture was reviewed before design work by reviewers who had no part in it. Each finding below was shown with a concrete failing case, and the architecture was changed to fix it. A second reading of the plan added findings 14 to 17. Findings 18 to 22 come from a review of the later change to the update network, the scheduler pipeline and the memory macros, made after the first build measured one carrier at about 0.7 validated results per cycle and both units short of 400 MHz. Findings 23 to 27 come from a review of the change to the guard, the floor grants, the result queue and the release paths, and finding 28 was found in the built four-carrier design. Findings 29 to 34 come from a review of the design as built after that change: the refill rule of kb_sched, the release turns and result credits of kb_supd and the hold stage of the client buffer. Findings 35 to 39 come from a review of the change to the refill rule and the ranking of kb_sched that fixes findings 30 and 31, worked through with the cycle-level model of kb_sched at full size (weights 1, 255, 1 and 255; 255, 1, 2 and 4 with carrier 0 below its floor; 0, 255, 255 and 255; one carrier idle for an interval and then saturated; one carrier with light work and then saturated). Findings 40 to 44 come from a review of the change to the refill rule and the ranking by a reviewer who had no part in it, worked with the cycle-level model of kb_sched at full size. The fixes of findings 40 and 42 were worked through the review's cases in the model and have had no review of their own. Finding 45 was found in the built design by a unit test of one lane. Findings 47 to 50 come from a review, by a reviewer who had no part in it, of the judged release port per carrier and lane and the six bank credits, worked with the credit round trip, the guard and the queue depths of the specification. Finding 46 was found in the built design, by tracing the spare grants of test-top-sharing-weights-1-255 that no other carrier contested and working the case through the cycle-level model of kb_sched. Findings 51 and 52 come from a review of the fix of finding 46, by a reviewer who had no part in it, worked cycle by cycle and with a copy of the cycle-level model of kb_sched. The last column names the test or run that covers each finding, or says that it is not yet written.
 
 .. list-table::
    :header-rows: 1
@@ -240,8 +240,8 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - 46
      - Four saturated carriers with skipping off and weights 1, 255, 1 and 255, whose oldest sets leave once per block. Blocks of 974.8 cycles against intervals of 975 keep the leaves within a few cycles of the same interval cycle (about 970 in test-top-sharing-weights-1-255). After a leave the scan resumes at the first position of the new oldest set, and a saturated carrier sweeps close to a whole number of windows per block, so at the next leave the pointer and both held candidates of every lane are in the leaving set again. The head check drops one of them per cycle, and the take of the cycle after the strobe comes from a search over the window before the leave, so the carrier has no checked head in any lane for three cycles. Whichever carrier still holds a current head takes those lanes as spare slots charged to its deficit. In test-top-sharing-weights-1-255 the leaves of the 64 intervals fall between interval cycles 962 and 2, and a trace of win_leave of each kb_wmem beside the head checks of kb_sched_arb shows carriers 1 and 3 without a checked head in any lane in the cycle of each of their leaves and the two after it. 439 of the 728 spare slots of carrier 0 (weight 1) are taken in lanes where no other ranked carrier holds a checked head, and carrier 0 ends the 64 intervals at +7.85% with a deficit of -49. The statement of doc/sched.rst that DEPTH + 1 ready codewords per lane keep a checked head in every cycle does not hold in those cycles.
      - medium
-     - Not fixed. The fault lies in the scan and the candidate queue of kb_sched_lane, which this change did not touch, and doc/sched.rst now states the exception. The proposed fix is to drop every held candidate of the leaving slot in the strobe cycle and to keep that slot out of the takes of the strobe cycle and the next, which leaves the strobe cycle alone without a head. In a copy of the cycle-level model with that change and one leave per interval near interval cycle 970, the cycles in which a weight-255 carrier has no checked head in any lane fall from 176 and 170 to 79 and 60 over 64 intervals, and no spare slot of carrier 0 is taken uncontested (386 before). The change has not been made to the specification, the RTL or the model of the repository. A run of the cycle-level model with one leave per interval near interval cycle 970 gives the weight-1 carriers +0.3% to +4.0% and up to 505 such uncontested spare slots of carrier 0, so the leave alone does not account for the whole +7.85% of the top-level case.
-     - make test-sched-leave (four saturated carriers leaving once per interval in the same cycle, which counts the lane-cycles without a checked head and fails), make test-top-sharing-weights-1-255 (fails)
+     - Fixed. At the end of the strobe cycle every held candidate of the leaving slot leaves the queue, whether or not its carrier is ranked, and the slot's held bits are cleared. Neither the take of the strobe cycle nor that of the next cycle comes from the leaving slot, and the held candidates of the leaving slot still count for the floor and deficit groups in the strobe cycle (doc/interface.rst, Scan order). A carrier whose head lies in the leaving slot now has no checked head in that lane in the strobe cycle only, and doc/sched.rst states that exception. In kb_sched_lane the take of a leave cycle is formed from registers, with a registered copy of win_oldest, and the search stage runs for every outcome of the take, so the strobe only selects at the registers and stays off the head check, the grant and the search. Before the fix, a run of the cycle-level model with one leave per interval near interval cycle 970 gave the weight-1 carriers +0.3% to +4.0% and up to 505 uncontested spare slots of carrier 0, so the leave alone does not account for the whole +7.85% of the top-level case.
+     - make test-sched-leave (four saturated carriers leaving once per interval in the same cycle, lane-cycles without a checked head counted), make test-sched-mid (every output against the model, with leaves and flushes), kb_sched_lane_chk assertions a_leave_removes, a_take_not_leaving and a_oldest_steady. make test-top-sharing-weights-1-255 and test-top-sharing-extreme have not been run on the fix.
    * - 47
      - Carrier A is granted lane 15 in every cycle at full size, and every result is corrected with one left-half flip whose crossing lies outside lane 15, so lane bank 15 takes one own delta per cycle. A's next block arrives at the nominal rate, and kb_syn writes lane bank 15 once in about 31 cycles. At one write per cycle five of the six credits are in use, the first kb_syn cycle takes the spare, and each later one leaves a write without room and stops A's judging for a cycle in every lane. A is judged at about 0.967 per cycle, its result RAM gains an entry about every 30 cycles, passes its backlog of 10 after about 340 cycles, and from then on credit_ok drops about once in 30 cycles. The specification claimed one per cycle in one lane.
      - medium
@@ -262,3 +262,13 @@ The architecture was reviewed before design work by reviewers who had no part in
      - low
      - One rule, the one of the architecture: a port 0 release sets dirty when its carrier has SKIP_OFF applied in the cycle after the result. kb_supd takes the applied skip_off of every carrier and registers rel_dirty from it. The reference model already follows the rule, and the cycle-level model of kb_sched takes rel_dirty from its port, so neither changed.
      - make test-supd (every port 0 release checked against the skip_off driven in the cycle before it, and the case of a clean result released with skip_off set and clear), make test-supd-reduced
+   * - 51
+     - The fix of finding 46 as first planned let the strobe cycle take only when the queue held fewer than two candidates at its start, so a full queue took nothing there and the carrier also had no checked head in the cycle after the strobe. With slot 4 leaving and the queue [s4:11, s4:12] at the start of the strobe cycle, s4:11 is dropped, s4:12 is removed, nothing is taken and the queue is empty in the next cycle. With slot 3 leaving and [s1:31, s3:0], s1:31 is granted, s3:0 is removed and the queue is again empty. In a copy of the cycle-level model (weights 1, 255, 1 and 255, blocks of 974.8 cycles, 64 intervals) the weight-255 carriers lost 574 and 446 lane-cycles in the cycle after the strobe and had no checked head in any lane there at 32 and 26 of the 64 leaves.
+     - medium
+     - In the strobe cycle the scan takes when fewer than two candidates outside the leaving slot are held at the start of the cycle, and the position taken goes behind the candidates that stay (doc/interface.rst, Scan order). In the copy of the model the losses in the cycle after the strobe fell to 0 for every carrier. kb_sched_lane counts that room over the entries outside its registered oldest slot, from registers, beside the usual room.
+     - make test-sched-leave, kb_sched_lane_chk assertions a_push_needs_room and a_scan_not_idle, which count the room over the candidates that stay
+   * - 52
+     - The plan of the fix of finding 46 left out what it changes in the tests and the checks. The test-sched case "candidate held across a set leave is dropped" (a covering test of row 20) expects the held candidates to be dropped for a new generation once credit returns, but they are now removed at the strobe. a_scan_order and a_scan_not_idle of kb_sched_lane_chk would fire in the strobe cycle on the intended behaviour, and a_push_needs_room and the checker's record of held codewords lacked the removal. test-sched-leave expects a checked head in every cycle, which the specification no longer owes in the strobe cycle of a leave whose slot holds the head.
+     - low
+     - kb_sched_lane_chk is restated: its record of held codewords and its view of the scan drop the leaving slot, the take may choose only outside a slot that leaves in that cycle, and the room counts the candidates that stay. The test case is restated to the removal at the strobe in the testbench, with its check that no stale candidate is granted, and test-sched-leave stays in dv/known_failures.txt with its figures. The epoch and generation compare of the head check stays as a safety check. With candidates removed at the strobe and the queue emptied by a flush, no head can now fail it through a leave or a flush, so cov_candidate_dropped may no longer be hit. Coverage has not been run on the change.
+     - kb_sched_lane_chk assertions a_taken_was_open, a_push_needs_room, a_scan_order, a_scan_not_idle and a_head_held in make test-sched-mid

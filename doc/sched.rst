@@ -30,7 +30,7 @@ Ready codewords
 
 Position p of a carrier and lane is the bank address {s, q}, so p = RPL s + q, and positions run from 0 to 6 RPL - 1. At full size this is the numbering of the specification (p = 32 s + q, 192 positions). A position exists when its row LANES q + lane is below ROWS. Position p is ready when it exists, its slot is active, it is not in flight, and it is dirty or the carrier has SKIP_OFF set.
 
-A slot is active when its bit of win_active is set, except that the slot of win_oldest stops being active in the cycle of a leaving strobe. kb_wmem raises win_leave at every activation, so the oldest set leaves only when win_leave comes while five slots are active. In that cycle the leaving slot's dirty and nonzero bits are cleared.
+A slot is active when its bit of win_active is set, except that the slot of win_oldest stops being active in the cycle of a leaving strobe. kb_wmem raises win_leave at every activation, so the oldest set leaves only when win_leave comes while five slots are active. At the end of that cycle the leaving slot's dirty, nonzero and held bits are cleared, and its held candidates leave the queue (Grant).
 
 The bitmaps change at the end of each cycle as follows.
 
@@ -44,20 +44,22 @@ wr_valid for p, wr_nonzero high           set                    unchanged   unc
 wr_valid for p, wr_nonzero low            clear                  unchanged   unchanged   clear
 release of p                              unchanged              clear       unchanged   unchanged
 release of p marked dirty, slot active    set                    clear       unchanged   unchanged
-leaving strobe, p in the leaving slot     clear                  unchanged   unchanged   clear
+leaving strobe, p in the leaving slot     clear                  unchanged   clear       clear
 flush of the carrier                      clear                  clear       clear       clear
 ========================================  =====================  ==========  ==========  ==============
 
-A set of a dirty bit beats a clear of it in the same cycle. A leaving slot or a flush beats every other event on the dirty and nonzero bits, because any report or release for the leaving slot in the strobe cycle belongs to the old generation. A release marked dirty for a slot that is not active does not set dirty, because its set has left the window. In-flight bits of a leaving set are kept until their releases arrive, and held bits until their candidates leave the queue. A flush also empties the candidate queues and returns the scan pointers to 0. Write reports of the old epoch can still arrive in the two cycles after a flush. They mark codewords of slots that are not active, and kb_syn writes every row of a forming set, which rewrites those bits before the set becomes active.
+A set of a dirty bit beats a clear of it in the same cycle. A leaving slot or a flush beats every other event on the dirty and nonzero bits, because any report or release for the leaving slot in the strobe cycle belongs to the old generation. A release marked dirty for a slot that is not active does not set dirty, because its set has left the window. In-flight bits of a leaving set are kept until their releases arrive. A flush also empties the candidate queues and returns the scan pointers to 0. Write reports of the old epoch can still arrive in the two cycles after a flush. They mark codewords of slots that are not active, and kb_syn writes every row of a forming set, which rewrites those bits before the set becomes active.
 
 Scan
 ~~~~
 
-A position is open in cycle t when it exists, is neither in flight nor held, is dirty or had SKIP_OFF set in cycle t - 1, and its slot was active in cycle t - 1 (after the leaving strobe of t - 1). The window of the previous cycle is used so that no input of the cycle reaches the scan logic.
+A position is open in cycle t when it exists, is neither in flight nor held, is dirty or had SKIP_OFF set in cycle t - 1, its slot was active in cycle t - 1 (after the leaving strobe of t - 1), and its slot does not leave in cycle t. The window of the previous cycle is used so that the leaving strobe is the only input of the cycle that reaches the scan logic, and it reaches it only as a late select (below).
 
-The scan has two stages, so that no search runs across all 6 RPL positions in one cycle. In cycle t the search stage looks at the positions that are open in t, less the one taken in t. For every slot it registers the first of them at or after the pointer of cycle t + 1 (the pointer after the take of cycle t), and the first of them in the slot. In cycle t + 1, when the queue holds fewer than DEPTH candidates at the start of the cycle, the take stage picks the lowest slot with a position at or after the pointer, or else the lowest slot with any position, appends that position to the queue and moves the pointer to the position after it. Together the stages take the first position at or after the pointer, wrapping from 6 RPL - 1 to 0, among the positions that were open in the previous cycle and were not taken in it. The candidate is stamped with win_epoch and the win_gen of its slot of cycle t - 1, the window under which it was open.
+The scan has two stages, so that no search runs across all 6 RPL positions in one cycle. In cycle t the search stage looks at the positions that are open in t, less the one taken in t. For every slot it registers the first of them at or after the pointer of cycle t + 1 (the pointer after the take of cycle t), and the first of them in the slot. In cycle t + 1, when the queue holds fewer than DEPTH candidates at the start of the cycle, the take stage picks the lowest slot with a position at or after the pointer, or else the lowest slot with any position, appends that position to the queue and moves the pointer to the position after it. Together the stages take the first position at or after the pointer, wrapping from 6 RPL - 1 to 0, among the positions that were open in the previous cycle and were not taken in it. In the cycle of a leaving strobe the take skips the leaving slot, and it takes when fewer than DEPTH candidates outside the leaving slot are held at the start of the cycle, so a queue emptied by the leave is refilled in the same cycle. The take of the next cycle skips that slot as well, because its positions were not open in the strobe cycle. The candidate is stamped with win_epoch and the win_gen of its slot of cycle t - 1, the window under which it was open.
 
 A position taken in cycle t + 1 is held from cycle t + 2. Between the search and the take the only position that can become held is the one taken in cycle t, which the search leaves out, and a position can enter flight only from the queue, so no codeword is queued twice and none is queued while in flight. Positions that become open in cycle t + 1, by a release, a write report or a dropped candidate, are found by the search of t + 1 and taken from t + 2. Reset and flush clear the search registers, so nothing is taken in the first cycle after either.
+
+The leaving strobe comes from win_leave and win_active late in the cycle, so it only selects among results formed from registers. The take stage forms two takes, the usual one and the one of a leave cycle, which masks the slot of a registered copy of win_oldest and counts the room over the candidates outside that slot. kb_wmem moves win_oldest only after a leave or a flush, so the copy names the leaving slot in every strobe cycle (a_oldest_steady). The search stage runs once for each outcome of the take (no take, the usual take, the take of a leave cycle), with the first open row of every slot shared and a row search of its own only for the slot of the next pointer and the slot taken from. The strobe and the room then select one outcome at the search registers, and the registers of the leaving slot are cleared there.
 
 Grant
 ~~~~~
@@ -68,7 +70,9 @@ The head of a queue is checked in every cycle against the window of that cycle. 
 * its slot is active in this cycle;
 * it is dirty or SKIP_OFF is set in this cycle.
 
-A carrier is ranked in a cycle when rx_enable, rx_lock and credit_ok are high and flush is low. Each lane grants the head of the highest-ranked carrier whose head passes the check. The head of every other ranked carrier that fails the check is dropped in that cycle and leaves the queue, and its position becomes open again from the next cycle. A carrier that is not ranked keeps its queues unchanged. A head that is held while its carrier has no credit and whose set leaves and returns under a new generation is therefore dropped at the first cycle its carrier is ranked again, and never reaches an engine. Write reports, releases and leaving strobes of cycle t change the bitmaps at the end of t and never change the grants of t.
+A carrier is ranked in a cycle when rx_enable, rx_lock and credit_ok are high and flush is low. Each lane grants the head of the highest-ranked carrier whose head passes the check. The head of every other ranked carrier that fails the check is dropped in that cycle and leaves the queue, and its position becomes open again from the next cycle. A carrier that is not ranked keeps its queues unchanged, except at a leaving strobe.
+
+At the end of the cycle of a leaving strobe every held candidate of the leaving slot leaves the queue, whether or not its carrier is ranked, beside the head that is granted or dropped in that cycle. The candidates that stay keep their order, and the position taken in the cycle goes behind them. The head checked in the strobe cycle is the head before the removal, so a carrier whose head lies in the leaving slot has no checked head in that lane in that cycle. The held candidates of the leaving slot still count for the floor and deficit groups in the strobe cycle. No candidate outlives its set, so a candidate held while its carrier has no credit never reaches an engine after its set has left. Write reports, releases and leaving strobes of cycle t change the bitmaps at the end of t and never change the grants of t.
 
 Ranking
 ~~~~~~~
@@ -88,7 +92,7 @@ The factor M matters only for small weights. A lane gives one carrier up to LANE
 Floor
 ~~~~~
 
-An active carrier with ready work gets FLOOR slots in every interval. Ready work means here that in every cycle of the interval every lane holds a candidate of the carrier that passes the check. Ready codewords alone do not give that. When a set leaves while the held candidates of a lane belong to it, the lane has no checked head for up to DEPTH + 1 cycles (design review finding 46), and a saturated carrier is in that state at nearly every leave, because the scan resumes at the start of the new oldest set after each leave and sweeps close to a whole number of windows per block. The only condition that may hold such a carrier below its floor is credit: kb_supd withholds credit_ok when the carrier's own flips exceed its share of the flip budget, and the carrier then throttles only itself. Flushes, leaving sets, write traffic, weights and the behaviour of the other carriers never do. A carrier in the floor group is first in the rotation at least once in every CARRIERS cycles, and then takes every lane in which it holds a candidate, up to its remaining floor, so it reaches FLOOR within an interval whenever FLOOR <= LANES floor(INTERVAL / CARRIERS).
+An active carrier with ready work gets FLOOR slots in every interval. Ready work means here that in every cycle of the interval every lane holds a candidate of the carrier that passes the check. Ready codewords alone do not quite give that. A lane that keeps more than DEPTH ready codewords of a carrier holds a checked head of it in every cycle, because the scan adds one candidate per cycle, except in the strobe cycle of a leave whose slot holds the head (design review findings 46 and 51). From the next cycle the head is the first candidate that stayed, or else the position taken in the strobe cycle. A saturated carrier loses that one cycle in nearly every lane at nearly every leave, because the scan resumes at the start of the new oldest set after each leave and sweeps close to a whole number of windows per block. The only condition that may hold such a carrier below its floor is credit: kb_supd withholds credit_ok when the carrier's own flips exceed its share of the flip budget, and the carrier then throttles only itself. Flushes, leaving sets, write traffic, weights and the behaviour of the other carriers never do. A carrier in the floor group is first in the rotation at least once in every CARRIERS cycles, and then takes every lane in which it holds a candidate, up to its remaining floor, so it reaches FLOOR within an interval whenever FLOOR <= LANES floor(INTERVAL / CARRIERS).
 
 Slot counts and the interval
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -185,12 +189,12 @@ leave_nonzero       out    CARRIERS x NONZERO_W        nonzero codewords of a le
 Structure
 ~~~~~~~~~
 
-kb_sched_lane holds the bitmaps, the pointer and the candidate queue of one carrier and lane. Its search stage finds the first open row of each slot, at or above the pointer and overall, with a parallel-prefix OR over RPL positions and registers both, the take stage picks among the six slots, and it checks the queue head against the window. kb_sched_arb forms the rotation and the deficit order (registered pairwise orders of the carriers) one cycle ahead, works out the floor lanes and the deficit lanes from the remaining floor, the deficit and prefix counts of the queue valid bits, grants per lane from the checked heads, and keeps the interval counter, the slot counts and the deficits, updated from the registered grants of the previous cycle, and the remaining floor, updated from the grants of the same cycle. kb_sched registers the window state for the scan and the stamps, registers the reads, carries the sideband for RD_LAT cycles, picks the returned syndrome of the issuing carrier and counts the nonzero bits of a leaving set in two pipelined adder stages.
+kb_sched_lane holds the bitmaps, the pointer and the candidate queue of one carrier and lane. Its search stage finds the first open row of each slot, and for each outcome of the take the first open row at or after the next pointer, with parallel-prefix ORs over RPL positions, and registers the outcome that the leaving strobe and the room select. The take stage picks among the six slots, once as usual and once with the oldest slot masked, and it checks the queue head against the window. The queue is compacted for a leave with and without the pop of the head, and the pop selects last. kb_sched_arb forms the rotation and the deficit order (registered pairwise orders of the carriers) one cycle ahead, works out the floor lanes and the deficit lanes from the remaining floor, the deficit and prefix counts of the queue valid bits, grants per lane from the checked heads, and keeps the interval counter, the slot counts and the deficits, updated from the registered grants of the previous cycle, and the remaining floor, updated from the grants of the same cycle. kb_sched registers the window state for the scan and the stamps, registers the reads, carries the sideband for RD_LAT cycles, picks the returned syndrome of the issuing carrier and counts the nonzero bits of a leaving set in two pipelined adder stages.
 
 Checker
 ~~~~~~~
 
-kb_sched_chk is bound to kb_sched and kb_sched_lane_chk to every kb_sched_lane, and both live in ``kb_sched_chk.sv``. kb_sched_arb_chk (``kb_sched_arb_chk.sv``) is bound to kb_sched_arb and checks the refill rule against its own refill size and deficits. The checkers keep their own record of dirty, in-flight and held codewords, built from the ports and the grant, drop and scan events.
+kb_sched_chk is bound to kb_sched and kb_sched_lane_chk to every kb_sched_lane, and both live in ``kb_sched_chk.sv``. kb_sched_arb_chk (``kb_sched_arb_chk.sv``) is bound to kb_sched_arb and checks the refill rule against its own refill size and deficits. The checkers keep their own record of dirty, in-flight and held codewords, built from the ports and the grant, drop, scan and leave events.
 
 ============================  ===================================================================
 assertion                     property
@@ -211,10 +215,13 @@ a_read_of_candidate           rd_addr is the address of the granted head
 a_interval_aligned            the checker's own interval ends with interval_start
 a_floor_met                   a carrier ranked with a checked head in every lane in every cycle of an interval gets at least FLOOR slots in it
 a_ready_matches               the lane's ready flag equals the checker's own model of the bitmaps
-a_taken_was_open              the scan takes only a position that was open in the previous cycle and not taken then, and never one that is held or in flight
-a_push_needs_room             the scan adds a candidate only to a queue with room
-a_scan_order                  no position open in the previous cycle and not taken then lies between the pointer and the position taken
-a_scan_not_idle               the scan takes a position whenever one was open in the previous cycle and not taken then, and the queue has room
+a_taken_was_open              the scan takes only a position that was open in the previous cycle and not taken then, outside a slot that leaves now, and never one that is held or in flight
+a_push_needs_room             the scan adds a candidate only to a queue with room, counted over the candidates outside a slot that leaves now
+a_scan_order                  no position that the take may choose from lies between the pointer and the position taken
+a_scan_not_idle               the scan takes a position whenever the take may choose from one and the queue has room
+a_take_not_leaving            no take comes from a slot that leaves in the cycle of the take or in the cycle before
+a_leave_removes               no held candidate of a slot that left in the cycle before is in the queue
+a_oldest_steady               the registered oldest slot names the leaving slot in every strobe cycle
 a_pointer_moves_past          the pointer moves to the position after the one taken
 a_head_held                   the head is held and not in flight in the checker's model
 a_granted_was_ready           a granted head is ready in the checker's model
@@ -252,6 +259,7 @@ cov_floor_grant             a slot granted in the floor group of the lane
 cov_spare_grant             a slot granted outside the floor group of the lane, by deficit
 cov_unranked_credit         an active carrier with ready work left unranked for lack of credit
 cov_candidate_dropped       a head dropped at a ranked cycle because its epoch or generation changed
+cov_leave_removes_queued    a leaving strobe while a candidate of the leaving slot is queued behind the head (kb_sched_lane_chk)
 cov_refill_capped           a refill cut by the cap of CARRIERS refills (kb_sched_arb_chk)
 cov_deficit_grant           a slot granted in the deficit group of the lane (kb_sched_arb_chk)
 cov_deficit_clipped         a positive deficit cleared at the end of an interval ended short of the floor (kb_sched_arb_chk)
