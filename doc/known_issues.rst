@@ -12,7 +12,7 @@ Each target below runs in CI, is listed in ``dv/known_failures.txt`` and does no
 * ``test-top-isolation-saturated``: carrier 0 at 4.0e-3 (channel seed 801) with skipping off and weight 0, beside three aggressors on random payload with skipping off and weight 255. The case expects 65 delivered blocks clean at the latency 5,850 + K_OUT and at least 2,550 slots in every interval. The slots hold (at least 2,550 in each of 70 intervals), but 7 delivered blocks keep 24 residual bits and NONZERO is 39 (10 blocks, 28 bits and 48 with the shared release turns of kb_supd and the earlier refill rule of kb_sched). The reference model with the floor budget alone and skipping off leaves residual bits in 25 of 65 delivered blocks of the same channel at the line phase of the case (120 bits, NONZERO 176, ``kb_replay --seed 801 --skip-off --offset 30``) and in 26 to 55 over 39 phases 25 cycles apart, and none with skipping on at any of them. The specification (Correction target, Skipping and the targets) now owes the correction target and the error-free part of the isolation target only to a carrier with skipping on, and owes a carrier with skipping off and weight 0 its floor, the fixed latency and its counters, but not error-free blocks. The case therefore expects more than the specification owes. It stays as written, and ``test-top-isolation-saturated-skip`` is the case that the specification owes.
 * ``test-top-sharing-weights-1-255``: four saturated carriers with weights 1, 255, 1 and 255. The expected spare slots over 64 intervals are 675 for each weight-1 carrier and 172,125 for each weight-255 carrier, within 5%. With the refill cap, M from the eligible weights, the deficit group and the refill in the deficit order, carrier 2 receives 678 (+0.44%) and the weight-255 carriers are within 0.3%, but carrier 0 receives 728 (+7.85%). The case counts 439 of those 728 spare grants in lanes where no other ranked carrier had a head that passed the check (84 of carrier 2's 678), so they are the work-conserving leftovers of lanes in which both weight-255 carriers had no checked head, and carrier 0 ends the window at a deficit of -49 that the refills of 1 had not yet paid back. A trace of the first 40 of these grants puts every one of them in the last three cycles of an interval (interval cycles 971 to 973), where carriers 1 and 3 have no checked head in any lane. The sets of every carrier leave in those cycles, and a saturated carrier then has both held candidates of every lane in the leaving set and no checked head in the cycle of the leave and the two after it (design review finding 46, not fixed). The deficit clears of findings 40 and 42 leave the figures of the case unchanged. At 675 slots a deficit of 34 at either end of the window is enough to miss the target. Before the change the weight-1 carriers received 1,388 and 1,196.
 * ``test-top-sharing-extreme``: four saturated carriers with weights 0, 255, 8 and 32. The specification owes the weight-0 carrier exactly 2,550 slots in every interval and no spare slot under saturation (Ranking). It receives 1 spare slot over 64 intervals (one interval of 2,551), in a lane where no other ranked carrier had a head that passed the check, which is the kind of grant that the lost heads of design review finding 46 leave to a carrier of weight 0. The cycle of that grant was not traced. With the refill rule before the deficit clears of findings 40 and 42 and the shared release turns of kb_supd the carrier received 18. The case allowed up to 15 slots per interval before.
-* ``test-sched-leave``: four saturated carriers with skipping off and weights 1, 255, 1 and 255, whose oldest sets leave once per interval in the same cycle. Expected: every carrier holds a checked head in every lane in every cycle, since each lane keeps far more than DEPTH + 1 ready codewords. Seen: 1,712 lane-cycles without a checked head in 16 intervals at the middle size, 1,648 of them in the four cycles from a leave, and 2,423 at full size, 2,293 of them in those cycles (64 leaves at each size). This is design review finding 46.
+* ``test-sched-leave``: four saturated carriers with skipping off and weights 1, 255, 1 and 255, whose oldest sets leave once per interval in the same cycle. Expected by the case: every carrier holds a checked head in every lane in every cycle. The specification accepts the loss of the checked head in the strobe cycle of a leave whose slot holds the head (Scan order, design review findings 46 and 51), so the case fails by its own expectation. Seen: 544 lane-cycles without a checked head in 16 intervals at the middle size and 692 at full size, every one of them in a strobe cycle and none in the three cycles after it (64 leaves at each size).
 * ``test-sched-transition-mid``: the four sharing cases of test-sched that follow a change of weight, work or credit, at the middle size (4 carriers, 16 lanes, 64 rows, interval 100, floor 320). Expected: the spare slots of the next 64 intervals within 5% of the weights. Seen: weights 255:1:255:1 changed to 1:255:1:255 give the weight-1 carriers +20.00% each, weight 0 then 1:255:255:255 gives carrier 0 +60.83%, weights 255:1:2:4 with carrier 0 in two lanes then saturated give carriers 1 to 3 -38.59%, -38.59% and -11.73%, and weights 1:255:1:1 with carrier 1 credited one cycle in 8 give the weight-1 carriers -39.53%, -65.99% and -29.45%. An interval has 320 spare slots at this size, so a weight-1 carrier is owed 27 to 79 slots in 64 intervals, and one refill of it alone is 16. The same cases pass at full size in ``make test-sched``, and the steady weights 1:255:1:255 at the middle size give ±20% in the model of kb_sched as well, so the target is met at the product size only.
 
 Features not yet built
@@ -29,7 +29,6 @@ Missed targets and weaknesses
 * ``make synth`` times its netlist before placement, with no wire load and an ideal clock. abc leaves nets of high fanout unbuffered, so ``repair_design -pre_placement`` buffers them by gain before the reports. Without it the slack is far worse (kb_out -1,487.8 ps before and +943.8 ps after, kb_sched -3,048.5 ps and -28.2 ps), and the figures after buffering are an estimate of the slack after placement, not a sign-off.
 * kb_sched misses 2.5 ns at full size by 28.2 ps (``make syn-sched``, RTL of commit 622c364, slow corner, no wire load, ideal clock, high-fanout nets buffered by gain). The failing path starts at the ``win_active`` input with its 750 ps port budget, runs through the window check of a lane into its ``head_ok``, the grant of kb_sched_arb and the add and compare chain of the deficit accounting, and ends in ``u_arb/g_account[*].remaining`` (41 logic levels, 5 failing endpoints, total negative slack 69.3 ps). The worst register-to-register path, from ``head_valid`` along the same chain into ``remaining``, has +282.6 ps, so the miss comes from the port budget of ``win_active``. Registering ``win_active`` inside kb_sched, or moving the account update of kb_sched_arb one stage after the grant, is expected to remove it. Before buffering the worst slack is -3,048.5 ps.
 * kb_supd misses 2.5 ns at full size by 832.9 ps. Its netlist from ``make synth`` (RTL of commit 622c364, 752,923 cells, 46,338 flops, 64 macros) was timed alone with syn/synth_timing.tcl under the same conditions as kb_sched (above), and each of the 10,000 worst endpoints of the report fails. The worst path starts at the ``win_oldest`` input with its 750 ps port budget and ends in ``u_results.skid_data_reg`` of a carrier slice after 58 logic levels (5,760 failing endpoints in that group, with ``taken_reg`` at -818.1 ps and ``skid_count_reg`` at -777.0 ps). From the ``win_epoch`` input, ``flip_credit`` fails by 595.8 ps, ``cand_stale_reg`` by 521.8 ps and ``change_reg`` by 453.0 ps. The worst register-to-register path runs from ``epoch_reg`` of a carrier through its ``flush`` into ``u_results.skid_data_reg`` at -130.0 ps, and ``taken_reg`` and ``skid_count_reg`` fail the same way by 115.2 and 74.1 ps, so the result queue's skid stage is the first to pipeline, and the window inputs need a register at the port. The total negative slack is 11,323 ns, and before buffering the worst slack is -40,569.0 ps. ``make syn-supd`` on the same RTL was stopped after 45 minutes in abc's mapping of kb_supd_carrier, to free memory for ``make synth``, which maps the same slice, so it has no figure of its own.
-* Design review finding 46: a saturated carrier loses its checked head in every lane for three cycles at nearly every set leave, because its held candidates are then in the leaving set. The lanes go to whichever carrier still has a current head, as spare slots charged to it, or stay idle. The fix belongs to the scan and queue of kb_sched_lane and is not built.
 * Design review finding 41: spare slots taken by light carriers in lanes that a heavier carrier cannot use are charged to their deficits, and that debt is repaid for tens of intervals once the heavier carrier uses every lane. With weights 1, 255, 1 and 1 and carrier 1 in lanes 0 to 7 for 16 intervals, then saturated, the cycle-level model gives each weight-1 carrier -44.8% of its share over the next 64 intervals (-31.6% with lanes 0 to 11), against the 5% sharing target. No bound tried in the model (a lower clamp at a refill, no charge in uncontested lanes, a clamp at the end of an interval) fixes it without breaking plain saturation, and no test covers it.
 * Design review finding 47: a carrier whose corrected results all fall in one lane is judged below one per cycle while a block arrives, because every kb_syn delta of that lane bank after the first takes a cycle that no spare credit covers. ``make test-supd-one-lane-full`` judged 93 one-flip results of lane 15 in 95 cycles (0.979 per cycle) at full size while three rows of the lane arrived, and credit_ok stayed high. The sustained rate, about 0.967 per cycle at the nominal row rate, and the loss of credit_ok about once in 30 cycles after the backlog of 10 fills were worked out by hand and have not been run, because the testbench runs out of corrections in one lane after about 100 cycles. The architecture asks for one judged result per cycle in one lane, and the design is unchanged.
 * Design review finding 48: the right-half flips of one result all go to one flip bank, one toggle each, so results of one lane that flip two bits of their own row are judged at one per two cycles. ``make test-supd-one-lane-full`` judged 31 such results in 61 cycles (0.508 per cycle) at full size. Merging the flips of one result into one toggle entry would fix it and has not been built.

@@ -300,7 +300,7 @@ Verification
 
 ``make test-sched`` builds the unit at three sizes: the proof size (2 carriers, 4 lanes, ROWS 8, interval 24, floor 40), a middle size (4, 16, 64, 100, 320) and the full size. The testbench drives random write reports, releases after a random latency, credit drops, leaving strobes and flushes, and compares every output in every cycle with a cycle-level C++ model of this section written from the specification (``dv/tb/sched/sched_model.h``), including the scan, the candidate queues, the head check and the ranking formed one cycle ahead. Part of the traffic is aimed at the codewords granted in the same cycle to produce sets and clears that meet. The testbench also fails a grant whose stamps differ from the window of the grant cycle.
 
-The spare slots of a sharing case are counted over the intervals that end after its last change. At the middle size an interval has 320 spare slots, and a carrier of weight 1 beside carriers of weight 255 is owed 27 to 79 of them in 64 intervals, while one refill of such a carrier alone is 16 slots. The case with weights 10:255:60:31 therefore runs there as ``make test-sched-sharing-mid``, and the four cases that follow a change of weight, work or credit run there as ``make test-sched-transition-mid``, which misses 5% (doc/known_issues.rst). ``make test-sched`` runs the other cases at the middle size and every case but the last of the table at full size. The last case runs as ``make test-sched-leave`` at the middle and full size and fails (design review finding 46).
+The spare slots of a sharing case are counted over the intervals that end after its last change. At the middle size an interval has 320 spare slots, and a carrier of weight 1 beside carriers of weight 255 is owed 27 to 79 of them in 64 intervals, while one refill of such a carrier alone is 16 slots. The case with weights 10:255:60:31 therefore runs there as ``make test-sched-sharing-mid``, and the four cases that follow a change of weight, work or credit run there as ``make test-sched-transition-mid``, which misses 5% (doc/known_issues.rst). ``make test-sched`` runs the other cases at the middle size and every case but the last of the table at full size. The last case runs as ``make test-sched-leave`` at the middle and full size. It fails by its own expectation of a checked head in every cycle, which the design gives except in the strobe cycle of a leave whose slot holds the head (doc/known_issues.rst).
 
 ===============================================  ==========================================================================
 case                                             checks
@@ -310,7 +310,7 @@ set and clear in one cycle                       dense write reports and release
 floor met in every interval under contention     every carrier saturated with SKIP_OFF and moving windows, at least FLOOR in every whole interval
 floor within one interval of joining             a carrier that joins a saturated pool gets FLOOR in its first whole interval
 weight 0 gets only the floor under saturation    a weight-0 carrier gets exactly FLOOR slots in every interval
-candidate held across a set leave is dropped     candidates held without credit while their set leaves and returns under a new generation are dropped, never granted
+candidate held across a set leave is dropped     candidates held without credit while their set leaves are removed at its strobe, and none is granted when the slot is active again under a new generation and the credit returns
 candidate held across a flush is never granted   candidates held without credit across a flush and relock never reach an engine
 weights within 5%                                at four carriers, each carrier's spare slots (its slots past FLOOR in each interval) over 64 intervals within 5% of 64 (LANES INTERVAL - CARRIERS FLOOR) W_c / sum(W), for weights 1:2:3:4, 10:255:60:31 and 0:255:255:255, where the carrier of weight 0 takes no spare slot
 weights 255:1:2:4, carrier 0 below its floor     carrier 0 keeps work in lanes 0 and 1 only, below its floor in every interval, and the spare slots of carriers 1 to 3 over 64 intervals are within 5% of their own total times W_c / 7, with no deficit at either clamp
