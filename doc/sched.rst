@@ -291,7 +291,7 @@ a_floor_recorded            after the first interval, interval_slots of the carr
 
 With two carriers and an even interval the rotation puts the tested carrier first in every second decision cycle, and the harness counts those cycles from the cycle number alone (the function ``favoured``). The floor count is set in the second last cycle of an interval, so the last decision of an interval is counted in the next one. Each such cycle takes LANES of the floor, or all that is left of it, so carrier 1, whose favoured cycles start latest after reset, reaches its floor in the last decision of the first interval.
 
-Tasks floor0 and floor1 prove the floor for carrier 0 and carrier 1. The cover tasks reach0 and reach1 (depth 28) show that the assumptions admit a trace to the first interval_start, in step 26. A task that fails, times out or ends undecided fails the target, and each task has a time-out of 15 minutes (``SCHED_FORMAL_TIMEOUT``). On the design with the refill rule and the judged release port per carrier and lane, the four tasks ran one after another on one core in 7 minutes 6 seconds of wall time and 77 seconds of CPU time, with a load average near 30 on the machine's eight cores (floor0 and floor1 15 and 18 seconds, reach0 and reach1 3 minutes 27 seconds and 3 minutes 1 second). The proof reads only the interval part of ``kb_sched_arb_chk``. It defines KB_FLOOR_PROOF, which leaves out the part that checks the refill rule, because the read_slang front end of Yosys takes neither its loop nor its implications. That part runs in Verilator only. The invariants of both parts and the floor itself (a_floor_met of ``kb_sched_chk``) are concurrent assertions in every Verilator build of the unit, while the lemmas of the harness hold only under its assumptions and are checked in the proof alone.
+Tasks floor0 and floor1 prove the floor for carrier 0 and carrier 1. The cover tasks reach0 and reach1 (depth 28) show that the assumptions admit a trace to the first interval_start, in step 26. A task that fails, times out or ends undecided fails the target, and each task has a time-out of 15 minutes (``SCHED_FORMAL_TIMEOUT``). On the design with the refill rule and the judged release port per carrier and lane, the four tasks ran one after another on one core in 7 minutes 6 seconds of wall time and 77 seconds of CPU time, with a load average near 30 on the machine's eight cores (floor0 and floor1 15 and 18 seconds, reach0 and reach1 3 minutes 27 seconds and 3 minutes 1 second). On the design with the removal of the candidates of a leaving slot (design review finding 46), which leaves the harness unchanged because the tested carrier never sees a leave, the four tasks passed in 7 minutes 1 second of wall time on a loaded machine (floor0 and floor1 about 30 seconds each, reach0 and reach1 2 minutes 18 seconds and 3 minutes 45 seconds). The proof reads only the interval part of ``kb_sched_arb_chk``. It defines KB_FLOOR_PROOF, which leaves out the part that checks the refill rule, because the read_slang front end of Yosys takes neither its loop nor its implications. That part runs in Verilator only. The invariants of both parts and the floor itself (a_floor_met of ``kb_sched_chk``) are concurrent assertions in every Verilator build of the unit, while the lemmas of the harness hold only under its assumptions and are checked in the proof alone.
 
 Several invariants follow details of kb_sched_arb that can change: the rotation register and the cycle that forms the pairwise order from it (a_rotation_formed, a_rotate_phase and the harness function ``favoured``), the cycle in which the floor count is set (a_floor_counted and ``favoured``), and the issue register that the interval count adds one cycle later (a_floor_counted, a_floor_closed). The slot counts, the floor count and the interval counter themselves are stable structures.
 
