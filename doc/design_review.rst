@@ -240,7 +240,7 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - 46
      - Four saturated carriers with skipping off and weights 1, 255, 1 and 255, whose oldest sets leave once per block. Blocks of 974.8 cycles against intervals of 975 keep the leaves within a few cycles of the same interval cycle (about 970 in test-top-sharing-weights-1-255). After a leave the scan resumes at the first position of the new oldest set, and a saturated carrier sweeps close to a whole number of windows per block, so at the next leave the pointer and both held candidates of every lane are in the leaving set again. The head check drops one of them per cycle, and the take of the cycle after the strobe comes from a search over the window before the leave, so the carrier has no checked head in any lane for three cycles. Whichever carrier still holds a current head takes those lanes as spare slots charged to its deficit. In test-top-sharing-weights-1-255 the leaves of the 64 intervals fall between interval cycles 962 and 2, and a trace of win_leave of each kb_wmem beside the head checks of kb_sched_arb shows carriers 1 and 3 without a checked head in any lane in the cycle of each of their leaves and the two after it. 439 of the 728 spare slots of carrier 0 (weight 1) are taken in lanes where no other ranked carrier holds a checked head, and carrier 0 ends the 64 intervals at +7.85% with a deficit of -49. The statement of doc/sched.rst that DEPTH + 1 ready codewords per lane keep a checked head in every cycle does not hold in those cycles.
      - medium
-     - Fixed. At the end of the strobe cycle every held candidate of the leaving slot leaves the queue, whether or not its carrier is ranked, and the slot's held bits are cleared. Neither the take of the strobe cycle nor that of the next cycle comes from the leaving slot, and the held candidates of the leaving slot still count for the floor and deficit groups in the strobe cycle (doc/interface.rst, Scan order). A carrier whose head lies in the leaving slot now has no checked head in that lane in the strobe cycle only, and doc/sched.rst states that exception. In kb_sched_lane the take of a leave cycle is formed from registers, with a registered copy of win_oldest, and the search stage runs for every outcome of the take, so the strobe only selects at the registers and stays off the head check, the grant and the search. On the RTL of commit de1bfd9 ``make syn-sched`` gives 527,174 cells and a worst setup slack of +360.3 ps (win_active to u_arb/deficit_reg) and +465.2 ps from register to register, where the RTL of commit 26f8720 before the change gave 499,500 cells and +230.4 ps. The added cells are mostly the second take and the three searches of the scan in each of the 64 lanes. Before the fix, a run of the cycle-level model with one leave per interval near interval cycle 970 gave the weight-1 carriers +0.3% to +4.0% and up to 505 uncontested spare slots of carrier 0, so the leave alone does not account for the whole +7.85% of the top-level case.
+     - Fixed. At the end of the strobe cycle every held candidate of the leaving slot leaves the queue, whether or not its carrier is ranked, and the slot's held bits are cleared. Neither the take of the strobe cycle nor that of the next cycle comes from the leaving slot, and the held candidates of the leaving slot still count for the floor and deficit groups in the strobe cycle (doc/interface.rst, Scan order). A carrier whose head lies in the leaving slot now has no checked head in that lane in the strobe cycle only, and doc/sched.rst states that exception. In kb_sched_lane the take of a leave cycle is formed from registers, with a registered copy of win_oldest, and the search stage runs for every outcome of the take, so the strobe only selects at the registers and stays off the head check, the grant and the search. On the RTL of commit de1bfd9 ``make syn-sched`` gives 527,174 cells and a worst setup slack of +360.3 ps (win_active to u_arb/deficit_reg) and +465.2 ps from register to register, where the RTL of commit 26f8720 before the change gave 499,500 cells and +230.4 ps. The 64 lanes account for the added cells (467,848 before, 495,408 after). Before the fix, a run of the cycle-level model with one leave per interval near interval cycle 970 gave the weight-1 carriers +0.3% to +4.0% and up to 505 uncontested spare slots of carrier 0, so the leave alone does not account for the whole +7.85% of the top-level case.
      - make test-sched-leave (four saturated carriers leaving once per interval in the same cycle, lane-cycles without a checked head counted), make test-sched-mid (every output against the model, with leaves and flushes), kb_sched_lane_chk assertions a_leave_removes, a_take_not_leaving and a_oldest_steady. make test-top-sharing-weights-1-255 and test-top-sharing-extreme have not been run on the fix.
    * - 47
      - Carrier A is granted lane 15 in every cycle at full size, and every result is corrected with one left-half flip whose crossing lies outside lane 15, so lane bank 15 takes one own delta per cycle. A's next block arrives at the nominal rate, and kb_syn writes lane bank 15 once in about 31 cycles. At one write per cycle five of the six credits are in use, the first kb_syn cycle takes the spare, and each later one leaves a write without room and stops A's judging for a cycle in every lane. A is judged at about 0.967 per cycle, its result RAM gains an entry about every 30 cycles, passes its backlog of 10 after about 340 cycles, and from then on credit_ok drops about once in 30 cycles. The specification claimed one per cycle in one lane.
