@@ -28,10 +28,13 @@ $(SCHED_BUILD)/%/Vkb_sched: $(SCHED_SOURCES)
 		-CFLAGS -I$(abspath dv/tb/sched) -o Vkb_sched $(abspath dv/tb/sched/tb_sched.cpp) \
 		> $(SCHED_BUILD)/$*.log 2>&1 || { tail -30 $(SCHED_BUILD)/$*.log; exit 1; }
 
-TESTS += test-sched test-sched-sharing-mid test-sched-transition-mid test-sched-leave
+TESTS += test-sched test-sched-sharing-mid test-sched-transition-mid test-sched-leave test-sched-debt
 
 # the case of design review finding 46, which fails, runs as a target of its own
 SCHED_LEAVE := keep a checked head across a set leave
+
+# the case of design review finding 41, which fails, runs at full size as a target of its own
+SCHED_DEBT := carrier 1 in lanes 0 to 7
 
 # the sharing check with weights 10:255:60:31 at the middle size runs as a target of its own
 SCHED_MID_SHARING := weights 10:255:60:31
@@ -41,11 +44,11 @@ SCHED_MID_SHARING := weights 10:255:60:31
 # 60% of that. These cases run there as a target of their own.
 SCHED_MID_TRANSITION := changed to 1:255:1:255|then 1:255:255:255|carrier 0 in two lanes|credited one cycle in 8
 
-.PHONY: test-sched test-sched-sharing-mid test-sched-transition-mid test-sched-leave
+.PHONY: test-sched test-sched-sharing-mid test-sched-transition-mid test-sched-leave test-sched-debt
 test-sched: $(foreach size,$(SCHED_SIZES),$(SCHED_BUILD)/$(size)/Vkb_sched)
 	@status=0; for size in $(SCHED_SIZES); do \
 		echo "kb_sched at the $$size size"; \
-		skip="+skip=$(SCHED_LEAVE)"; [ $$size = mid ] && skip="$$skip|$(SCHED_MID_SHARING)|$(SCHED_MID_TRANSITION)"; \
+		skip="+skip=$(SCHED_LEAVE)|$(SCHED_DEBT)"; [ $$size = mid ] && skip="$$skip|$(SCHED_MID_SHARING)|$(SCHED_MID_TRANSITION)"; \
 		$(SCHED_BUILD)/$$size/Vkb_sched +verilator+seed+1 +verilator+rand+reset+2 "$$skip" || status=1; \
 	done; exit $$status
 
@@ -56,13 +59,16 @@ test-sched-transition-mid: $(SCHED_BUILD)/mid/Vkb_sched
 	$(SCHED_BUILD)/mid/Vkb_sched +verilator+seed+1 +verilator+rand+reset+2 "+case=$(SCHED_MID_TRANSITION)"
 
 # the mutants of kb_sched run against the middle size alone, every case of it
-# but those of test-sched-transition-mid and test-sched-leave
+# but those of test-sched-transition-mid, test-sched-leave and test-sched-debt
 .PHONY: test-sched-mid
 test-sched-mid: $(SCHED_BUILD)/mid/Vkb_sched
-	$(SCHED_BUILD)/mid/Vkb_sched +verilator+seed+1 +verilator+rand+reset+2 "+skip=$(SCHED_MID_TRANSITION)|$(SCHED_LEAVE)"
+	$(SCHED_BUILD)/mid/Vkb_sched +verilator+seed+1 +verilator+rand+reset+2 "+skip=$(SCHED_MID_TRANSITION)|$(SCHED_LEAVE)|$(SCHED_DEBT)"
 
 test-sched-leave: $(SCHED_BUILD)/mid/Vkb_sched $(SCHED_BUILD)/full/Vkb_sched
 	@status=0; for size in mid full; do \
 		echo "kb_sched at the $$size size"; \
 		$(SCHED_BUILD)/$$size/Vkb_sched +verilator+seed+1 +verilator+rand+reset+2 "+case=$(SCHED_LEAVE)" || status=1; \
 	done; exit $$status
+
+test-sched-debt: $(SCHED_BUILD)/full/Vkb_sched
+	$(SCHED_BUILD)/full/Vkb_sched +verilator+seed+1 +verilator+rand+reset+2 "+case=$(SCHED_DEBT)"

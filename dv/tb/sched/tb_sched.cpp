@@ -696,6 +696,51 @@ int main(int argc, char** argv) {
     (ok ? passed : failed)++;
   };
 
+  auto selected = [&](const std::string& name) {
+    return (only.empty() || matches(name, only)) && (skip.empty() || !matches(name, skip));
+  };
+
+  // Runs 64 intervals from cleared counts and checks the spare slots of the
+  // listed carriers (their slots past the floor) against their weights. A
+  // share is taken of the spare slots that the listed carriers took
+  // together, or with whole_pool of every spare slot of the 64 intervals,
+  // where a carrier of weight 0 must take none. extra adds the checks and
+  // figures of the case.
+  auto measure_shares = [&](Bench& bench, const Profile& profile, const std::string& name,
+                            const std::vector<int>& carriers, const std::vector<int>& weights, bool whole_pool,
+                            const std::function<bool(std::string&)>& extra) {
+    bench.clear_counts();
+    bench.run(64 * kInterval, profile);
+    std::vector<long> taken(kCarriers, 0);
+    long pool = 0;
+    int sum = 0;
+    for (int c : carriers) {
+      for (int slots : bench.completed(c)) taken[c] += slots - kFloor;
+      pool += taken[c];
+      sum += weights[c];
+    }
+    if (whole_pool) pool = 64L * (kLanes * kInterval - kCarriers * kFloor);
+    bool ok = bench.errors() == 0 && bench.completed(carriers.front()).size() == 64;
+    std::string note = "(";
+    for (int c : carriers) {
+      const char* space = c == carriers.front() ? "" : " ";
+      char part[64];
+      if (weights[c] == 0) {
+        ok = ok && taken[c] == 0;
+        std::snprintf(part, sizeof part, "%s%ld", space, taken[c]);
+      } else {
+        double expected = static_cast<double>(pool) * weights[c] / sum;
+        double error = (taken[c] - expected) / expected;
+        ok = ok && std::fabs(error) <= 0.05;
+        std::snprintf(part, sizeof part, "%s%+.2f%%", space, 100.0 * error);
+      }
+      note += part;
+    }
+    note += ")";
+    if (extra && !extra(note)) ok = false;
+    report(name, ok, note);
+  };
+
   const SchedConfig config = make_config();
   uint32_t seed = 20261220u + kCarriers * 1000 + kLanes * 100 + kRows;
   bool full = kRows > 100;
@@ -922,13 +967,12 @@ int main(int argc, char** argv) {
 sharing:
   if (kCarriers == 4) {
     int sets[3][4] = {{1, 2, 3, 4}, {10, 255, 60, 31}, {0, 255, 255, 255}};
-    for (auto& weights : sets) {
+    for (auto& set : sets) {
+      std::vector<int> weights(set, set + 4);
       std::string name = "weights " + std::to_string(weights[0]) + ":" + std::to_string(weights[1]) +
                          ":" + std::to_string(weights[2]) + ":" + std::to_string(weights[3]) +
                          " within 5%";
-      if ((!only.empty() && !matches(name, only)) || (!skip.empty() && matches(name, skip))) {
-        continue;
-      }
+      if (!selected(name)) continue;
       Bench bench(seed + 5 + weights[1], config);
       Profile profile;
       profile.saturate = true;
@@ -941,32 +985,7 @@ sharing:
         bench.fill_window(c);
       }
       bench.run(kInterval, profile);
-      bench.clear_counts();
-      bench.run(64 * kInterval, profile);
-      int sum = 0;
-      for (int c = 0; c < kCarriers; ++c) sum += weights[c];
-      double spare = static_cast<double>(kLanes * kInterval - kCarriers * kFloor);
-      bool ok = bench.errors() == 0;
-      std::string note = "(";
-      // spare slots alone, each carrier's slots past the floor
-      for (int c = 0; c < kCarriers; ++c) {
-        long taken = 0;
-        for (int slots : bench.completed(c)) taken += slots - kFloor;
-        double expected = 64.0 * spare * weights[c] / sum;
-        char part[64];
-        if (weights[c] == 0) {
-          // weight 0 takes no spare slot while weighted carriers are saturated
-          ok = ok && taken == 0 && bench.completed(c).size() == 64;
-          std::snprintf(part, sizeof part, "%s%ld", c ? " " : "", taken);
-        } else {
-          double error = (taken - expected) / expected;
-          ok = ok && std::fabs(error) <= 0.05 && bench.completed(c).size() == 64;
-          std::snprintf(part, sizeof part, "%s%+.2f%%", c ? " " : "", 100.0 * error);
-        }
-        note += part;
-      }
-      note += ")";
-      report(name, ok, note);
+      measure_shares(bench, profile, name, {0, 1, 2, 3}, weights, true, nullptr);
     }
   }
 
@@ -974,9 +993,6 @@ sharing:
   // through write reports aimed at it while the others are saturated.
   if (kCarriers == 4) {
     std::mt19937 aim(seed + 11);
-    auto selected = [&](const std::string& name) {
-      return (only.empty() || matches(name, only)) && (skip.empty() || !matches(name, skip));
-    };
     // one nonzero write report per listed lane and cycle, at a random row of an active set
     auto light_reports = [&](SchedInputs& in, int c, const std::vector<int>& lanes) {
       for (int l = 0; l < kLanes; ++l) in.wr_valid[c][l] = 0;
@@ -989,31 +1005,6 @@ sharing:
         in.wr_addr[c][l] = addr;
         in.wr_nonzero[c][l] = 1;
       }
-    };
-    // spare slots of the listed carriers over the completed intervals, against
-    // their weights and the spare slots they took together
-    auto shares = [&](Bench& bench, const std::vector<int>& carriers, const std::vector<int>& weights,
-                      std::string& note) {
-      long pool = 0;
-      int sum = 0;
-      std::vector<long> taken(kCarriers, 0);
-      for (int c : carriers) {
-        for (int slots : bench.completed(c)) taken[c] += slots - kFloor;
-        pool += taken[c];
-        sum += weights[c];
-      }
-      bool ok = true;
-      note = "(";
-      for (int c : carriers) {
-        double expected = static_cast<double>(pool) * weights[c] / sum;
-        double error = (taken[c] - expected) / expected;
-        ok = ok && std::fabs(error) <= 0.05;
-        char part[64];
-        std::snprintf(part, sizeof part, "%s%+.2f%%", c == carriers.front() ? "" : " ", 100.0 * error);
-        note += part;
-      }
-      note += ")";
-      return ok;
     };
     Profile profile;
     profile.saturate = true;
@@ -1043,17 +1034,13 @@ sharing:
         }
       });
       bench.run(kInterval, profile);
-      bench.clear_counts();
-      bench.run(64 * kInterval, profile);
-      std::string note;
-      bool ok = shares(bench, {1, 2, 3}, weights, note);
-      int most = 0;
-      for (int slots : bench.completed(0)) most = std::max(most, slots);
-      ok = ok && bench.errors() == 0 && bench.completed(0).size() == 64 && most < kFloor;
-      ok = ok && low > kDeficitMin && high < -kDeficitMin - 1;
-      report(name + " within 5%", ok,
-             note + " carrier 0 at most " + std::to_string(most) + ", deficits " + std::to_string(low) +
-                 " to " + std::to_string(high));
+      measure_shares(bench, profile, name + " within 5%", {1, 2, 3}, weights, false, [&](std::string& note) {
+        int most = 0;
+        for (int slots : bench.completed(0)) most = std::max(most, slots);
+        note += " carrier 0 at most " + std::to_string(most) + ", deficits " + std::to_string(low) + " to " +
+                std::to_string(high);
+        return most < kFloor && low > kDeficitMin && high < -kDeficitMin - 1;
+      });
     }
 
     // A carrier with light work below its floor for 32 intervals banks at
@@ -1082,17 +1069,14 @@ sharing:
       light = false;
       bench.bring_up(0, true, weights[0]);
       bench.run(kInterval, profile);
-      bench.clear_counts();
-      bench.run(64 * kInterval, profile);
-      std::string note;
-      bool ok = shares(bench, {0, 1, 2, 3}, weights, note);
       // M is 2 for the three saturated carriers of weight 4, and 4 in the
       // cycles where one of them alone has met its floor
       int cap = kCarriers * 4 * weights[0];
-      ok = ok && bench.errors() == 0 && bench.completed(0).size() == 64 && most < kFloor && banked <= cap;
-      report(name + " within 5%", ok,
-             note + " light at most " + std::to_string(most) + " slots, banked " + std::to_string(banked) +
-                 " of " + std::to_string(cap));
+      measure_shares(bench, profile, name + " within 5%", {0, 1, 2, 3}, weights, false, [&](std::string& note) {
+        note += " light at most " + std::to_string(most) + " slots, banked " + std::to_string(banked) + " of " +
+                std::to_string(cap);
+        return most < kFloor && banked <= cap;
+      });
     }
 
     // Carrier 3 is active without work for one interval and then saturated.
@@ -1109,12 +1093,7 @@ sharing:
       bench.bring_up(3, false, weights[3]);
       bench.run(kInterval, profile);
       bench.bring_up(3, true, weights[3]);
-      bench.clear_counts();
-      bench.run(64 * kInterval, profile);
-      std::string note;
-      bool ok = shares(bench, {0, 1, 2, 3}, weights, note);
-      ok = ok && bench.errors() == 0 && bench.completed(3).size() == 64;
-      report(name + " within 5%", ok, note);
+      measure_shares(bench, profile, name + " within 5%", {0, 1, 2, 3}, weights, false, nullptr);
     }
 
     // The weights change at an interval boundary after 8 intervals of
@@ -1132,12 +1111,7 @@ sharing:
       }
       bench.run(8 * kInterval, profile);
       for (int c = 0; c < kCarriers; ++c) bench.set_weight(c, weights[c]);
-      bench.clear_counts();
-      bench.run(64 * kInterval, profile);
-      std::string note;
-      bool ok = shares(bench, {0, 1, 2, 3}, weights, note);
-      ok = ok && bench.errors() == 0 && bench.completed(0).size() == 64;
-      report(name + " within 5%", ok, note);
+      measure_shares(bench, profile, name + " within 5%", {0, 1, 2, 3}, weights, false, nullptr);
     }
 
     // A saturated carrier of weight 0 takes the spare slots that the others,
@@ -1161,12 +1135,10 @@ sharing:
       bench.run(8 * kInterval, profile);
       light = false;
       for (int c = 0; c < kCarriers; ++c) bench.bring_up(c, true, weights[c]);
-      bench.clear_counts();
-      bench.run(64 * kInterval, profile);
-      std::string note;
-      bool ok = shares(bench, {0, 1, 2, 3}, weights, note);
-      ok = ok && bench.errors() == 0 && bench.completed(0).size() == 64 && lowest == 0;
-      report(name + " within 5%", ok, note + " weight-0 deficit at least " + std::to_string(lowest));
+      measure_shares(bench, profile, name + " within 5%", {0, 1, 2, 3}, weights, false, [&](std::string& note) {
+        note += " weight-0 deficit at least " + std::to_string(lowest);
+        return lowest == 0;
+      });
     }
 
     // Carrier 0 of weight 255 has work in lanes 0 and 1 for 8 intervals and
@@ -1188,12 +1160,7 @@ sharing:
       bench.run(8 * kInterval, profile);
       light = false;
       bench.bring_up(0, true, weights[0]);
-      bench.clear_counts();
-      bench.run(64 * kInterval, profile);
-      std::string note;
-      bool ok = shares(bench, {0, 1, 2, 3}, weights, note);
-      ok = ok && bench.errors() == 0 && bench.completed(0).size() == 64;
-      report(name + " within 5%", ok, note);
+      measure_shares(bench, profile, name + " within 5%", {0, 1, 2, 3}, weights, false, nullptr);
     }
 
     // Carrier 1 of weight 255 holds credit in one cycle of 8 for 8 intervals
@@ -1213,12 +1180,38 @@ sharing:
         in.credit_ok[1] = cycle >= kThrottled || cycle % 8 == 0;
       });
       bench.run(kThrottled, profile);
-      bench.clear_counts();
-      bench.run(64 * kInterval, profile);
-      std::string note;
-      bool ok = shares(bench, {0, 1, 2, 3}, weights, note);
-      ok = ok && bench.errors() == 0 && bench.completed(0).size() == 64;
-      report(name + " within 5%", ok, note);
+      measure_shares(bench, profile, name + " within 5%", {0, 1, 2, 3}, weights, false, nullptr);
+    }
+
+    // Carrier 1 of weight 255 has work in lanes 0 to 7 only for 16 intervals
+    // and is then saturated. The weight-1 carriers meanwhile take the spare
+    // slots of lanes 8 to 15 and are charged for them, and that debt must not
+    // hold them below their shares afterwards.
+    name = "weights 1:255:1:1, carrier 1 in lanes 0 to 7";
+    if (selected(name)) {
+      Bench bench(seed + 29, config);
+      bench.set_release(profile);
+      std::vector<int> weights = {1, 255, 1, 1};
+      for (int c = 0; c < kCarriers; ++c) {
+        bench.bring_up(c, c != 1, weights[c]);
+        bench.fill_window(c);
+      }
+      bool light = true;
+      int lowest = 0;
+      bench.set_traffic_hook([&](uint64_t, SchedInputs& in) {
+        if (!light) return;
+        light_reports(in, 1, {0, 1, 2, 3, 4, 5, 6, 7});
+        for (int c : {0, 2, 3}) lowest = std::min(lowest, bench.model().deficit(c));
+      });
+      bench.run(16 * kInterval, profile);
+      light = false;
+      std::string owed = std::to_string(bench.model().deficit(0)) + " " + std::to_string(bench.model().deficit(2)) +
+                         " " + std::to_string(bench.model().deficit(3));
+      bench.bring_up(1, true, weights[1]);
+      measure_shares(bench, profile, name + " within 5%", {0, 1, 2, 3}, weights, false, [&](std::string& note) {
+        note += " weight-1 deficits " + owed + " when saturated, lowest " + std::to_string(lowest);
+        return true;
+      });
     }
 
     // Four saturated carriers whose oldest set leaves once per interval, in
