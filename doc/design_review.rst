@@ -216,7 +216,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - Weights 1, 255, 1 and 1. Carrier 1 has work in lanes 0 to 7 only for 16 intervals and is then saturated. The weight-1 carriers take the spare slots of lanes 8 to 15, which carrier 1 cannot use, and their deficits fall to about -670. Once carrier 1 is saturated they repay that debt for tens of intervals, and over the next 64 intervals each gets -44.8% of its share (-31.6% when carrier 1 has lanes 0 to 11).
      - high
      - Not fixed. Three bounds tried in the model each broke another case: a lower clamp of -(4 M W_c + 3 LANES) at a refill (weights 1:2:3:4 saturated give carrier 0 +11%), no charge for a spare slot in a lane that no carrier with a positive deficit wanted (1:2:3:4 +154%, 1:1:1:2 +80%), and a clamp at -128 at the end of an interval (the case still gives -7.7%, because carrier 1 also reaches its floor late and banks 14,358). The fixes of findings 40 and 42 leave the case at -44.8%.
-     - Not yet written. The figures come from the cycle-level model of kb_sched.
+     - make test-sched-debt (the case at full size against the RTL, which fails with the weight-1 carriers at -45.13%, -45.43% and -44.83%). The other figures come from the cycle-level model of kb_sched.
    * - 42
      - A refill is capped at 4 M W_c, but M is 16 in the cycles in which a weight-1 carrier is the only eligible one, so a carrier held in the floor group banks up to 4 x 16 x 255 = 16,320. Weights 255, 1, 2 and 4 with carrier 0 in lanes 0 and 1 for 8 intervals, then saturated, give carriers 1 to 3 -4.6%, -5.2% and -5.4% over the next 64 intervals. Weights 1, 255, 1 and 1 with carrier 1 credited in one cycle of 8 for 8 intervals give carriers 2 and 3 -6.7% and -5.3%, so a carrier throttled by its own flips takes slots from the others once its credit returns.
      - medium

@@ -51,6 +51,9 @@ Unit tests
    * - test-sched-leave
      - four saturated carriers with weights 1, 255, 1 and 255 whose oldest sets leave once per interval in the same cycle, at the middle and full size. Every carrier must hold a checked head in every lane in every cycle, and the case counts the lane-cycles without one and those within four cycles of a leave
      - fails, listed in ``dv/known_failures.txt``
+   * - test-sched-debt
+     - four carriers at full size with weights 1, 255, 1 and 1, carrier 1 with work in lanes 0 to 7 only for 16 intervals and then saturated. The spare slots of the next 64 intervals must be within 5% of the weights (design review finding 41)
+     - fails, listed in ``dv/known_failures.txt``
    * - test-supd-credit
      - the four-carrier case of test-supd in which a carrier held by its flip credit, beside three carriers streaming 3-flip miscorrections, runs out of result credits and recovers, run alone
      - passing
