@@ -35,7 +35,7 @@ Unit tests
      - passing
    * - test-sched
      - kb_sched against a cycle-level C++ model, floor in every interval, sharing by weight
-     - fails at the middle size in the case with carrier 3 idle for an interval, listed in ``dv/known_failures.txt``
+     - passing
    * - test-supd
      - kb_supd with kb_wmem, syndromes against H times the bits, design review and protocol model cases, results of every set around a set boundary, sparse entries of three corrected results in every cycle, which must be judged at 3 per cycle at 64 rows and at full size, every port 0 release marking dirty exactly when skip_off of its carrier was set in the cycle before it, and at full size results for rows 0 to 25 of the next block validated in every cycle of read gaps of 0, 20 and 200 cycles
      - passing
