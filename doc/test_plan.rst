@@ -49,7 +49,7 @@ Unit tests
      - the four sharing checks of test-sched that follow a change (weights 255:1:255:1 changed to 1:255:1:255, weight 0 then 1:255:255:255, carrier 0 in two lanes then saturated, carrier 1 credited one cycle in 8) at the middle size, run alone
      - fails, listed in ``dv/known_failures.txt``
    * - test-sched-leave
-     - four saturated carriers with weights 1, 255, 1 and 255 whose oldest sets leave once per interval in the same cycle, at the middle and full size. Every carrier must hold a checked head in every lane in every cycle, and the case counts the lane-cycles without one and those within four cycles of a leave
+     - four saturated carriers with weights 1, 255, 1 and 255 whose oldest sets leave once per interval in the same cycle, at the middle and full size. Every carrier must hold a checked head in every lane in every cycle, and the case counts the lane-cycles without one, in all and in each of the four cycles from a leave
      - fails, listed in ``dv/known_failures.txt``
    * - test-sched-debt
      - four carriers at full size with weights 1, 255, 1 and 1, carrier 1 with work in lanes 0 to 7 only for 16 intervals and then saturated. The spare slots of the next 64 intervals must be within 5% of the weights (design review finding 41)

@@ -163,11 +163,12 @@ class SchedModel {
   }
 
   // first position at or after the pointer, or -1, of those open in the
-  // previous cycle and not taken in it
-  int scan(int c, int l) const {
+  // previous cycle and not taken in it, outside the slot that leaves (-1 for
+  // none)
+  int scan(int c, int l, int leave_slot) const {
     for (int step = 0; step < k_.positions; ++step) {
       int p = (pointer_[c][l] + step) % k_.positions;
-      if (view_[c][l][p]) return p;
+      if (view_[c][l][p] && p / k_.rpl != leave_slot) return p;
     }
     return -1;
   }
@@ -357,6 +358,7 @@ class SchedModel {
     // candidates, bitmaps and pointers
     for (int c = 0; c < C; ++c) {
       bool rank = ranked(in, c);
+      int leave_slot = leaving(in, c) ? in.win_oldest[c] : -1;
       std::vector<int> found(L, -1);
       std::vector<int> head(L, -1);
       std::vector<uint8_t> pop(L, 0);
@@ -371,9 +373,15 @@ class SchedModel {
           }
           pop[l] = granted || drop;
         }
-        if (static_cast<int>(queue_[c][l].size()) < k_.depth) found[l] = scan(c, l);
-        // what the scan may take in the next cycle
-        for (int p = 0; p < P; ++p) view_[c][l][p] = open(c, l, p) && p != found[l];
+        // in the strobe cycle of a leave only the candidates outside the
+        // leaving slot count for the room of the queue
+        int staying = 0;
+        for (const Candidate& held : queue_[c][l]) staying += held.addr / k_.rpl != leave_slot;
+        if (staying < k_.depth) found[l] = scan(c, l, leave_slot);
+        // what the scan may take in the next cycle; a position of a leaving
+        // set is not open in the strobe cycle
+        for (int p = 0; p < P; ++p)
+          view_[c][l][p] = open(c, l, p) && p != found[l] && p / k_.rpl != leave_slot;
       }
 
       if (in.flush[c]) {
@@ -433,6 +441,18 @@ class SchedModel {
         if (pop[l]) {
           held_[c][l][head[l]] = 0;
           queue_[c][l].pop_front();
+        }
+        // every other candidate of the leaving set goes too, whether or not
+        // the carrier is ranked
+        if (leave) {
+          std::deque<Candidate> kept;
+          for (const Candidate& held : queue_[c][l]) {
+            if (held.addr / k_.rpl == drop_slot)
+              held_[c][l][held.addr] = 0;
+            else
+              kept.push_back(held);
+          }
+          queue_[c][l].swap(kept);
         }
         if (found[l] >= 0) {
           int p = found[l];

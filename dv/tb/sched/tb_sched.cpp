@@ -867,9 +867,10 @@ int main(int argc, char** argv) {
            "(fewest " + std::to_string(fewest) + ", most " + std::to_string(most) + ")");
   }
 
-  // A candidate is held while its carrier has no credit and its set leaves,
-  // its slot forms and becomes active again under a new generation. When the
-  // credit returns the candidate must be dropped, never granted.
+  // Candidates are held while their carrier has no credit and their set
+  // leaves. They are removed at the strobe, so none is left to be dropped or
+  // granted once the slot is active again under a new generation and the
+  // credit returns.
   {
     Bench bench(seed + 6, config);
     Profile profile;
@@ -902,14 +903,24 @@ int main(int argc, char** argv) {
         }
       }
     });
-    bench.run(kCreditOn, profile);
-    long held = 0;
-    for (int l = 0; l < kLanes; ++l) held += bench.model().queued(0, l);
-    bench.run(40, profile);
-    bool ok = bench.errors() == 0 && held > 0 && bench.dropped_stale() >= held;
+    auto held_in_slot = [&](int slot) {
+      long count = 0;
+      for (int l = 0; l < kLanes; ++l)
+        for (int q = 0; q < kRpl; ++q) count += bench.model().held(0, l, slot * kRpl + q);
+      return count;
+    };
+    bench.run(kFirstLeave, profile);
+    long queued = 0;
+    for (int l = 0; l < kLanes; ++l) queued += bench.model().queued(0, l);
+    long held = held_in_slot(1);
+    bench.run(1, profile);
+    long left = held_in_slot(1);
+    for (int l = 0; l < kLanes; ++l) left += bench.model().queued(0, l);
+    bench.run(kCreditOn - kFirstLeave - 1 + 40, profile);
+    bool ok = bench.errors() == 0 && held > 0 && held == queued && left == 0 && bench.dropped_stale() == 0;
     report("candidate held across a set leave is dropped", ok,
-           "(" + std::to_string(held) + " held, " + std::to_string(bench.dropped_stale()) +
-               " dropped for a new generation)");
+           "(" + std::to_string(held) + " held in the leaving set, " + std::to_string(left) +
+               " left after its strobe, " + std::to_string(bench.dropped_stale()) + " dropped for a new generation)");
   }
 
   // candidates held across a flush and relock never reach an engine
@@ -1234,8 +1245,8 @@ sharing:
       }
       bench.run(2 * kInterval, leaving);
       long lost = 0;
-      long near = 0;
       long leaves = 0;
+      std::vector<long> near(4, 0);
       std::vector<uint64_t> left(kCarriers, 0);
       bench.set_traffic_hook([&](uint64_t cycle, SchedInputs& in) {
         for (int c = 0; c < kCarriers; ++c) {
@@ -1246,15 +1257,17 @@ sharing:
           for (int l = 0; l < kLanes; ++l) {
             if (bench.model().head_ok(in, c, l)) continue;
             ++lost;
-            if (left[c] && cycle - left[c] < 4) ++near;
+            if (left[c] && cycle - left[c] < 4) ++near[cycle - left[c]];
           }
         }
       });
       bench.run(16 * kInterval, leaving);
       bool ok = bench.errors() == 0 && lost == 0;
       report(name, ok,
-             "(" + std::to_string(lost) + " lane-cycles without a checked head, " + std::to_string(near) +
-                 " of them in the four cycles from a leave, " + std::to_string(leaves) + " leaves)");
+             "(" + std::to_string(lost) + " lane-cycles without a checked head, " +
+                 std::to_string(near[0] + near[1] + near[2] + near[3]) + " of them in the four cycles from a leave, " +
+                 std::to_string(near[0]) + " " + std::to_string(near[1]) + " " + std::to_string(near[2]) + " " +
+                 std::to_string(near[3]) + " from L to L + 3, " + std::to_string(leaves) + " leaves)");
     }
   }
 
