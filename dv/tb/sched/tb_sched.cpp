@@ -700,12 +700,9 @@ int main(int argc, char** argv) {
     return (only.empty() || matches(name, only)) && (skip.empty() || !matches(name, skip));
   };
 
-  // Runs 64 intervals from cleared counts and checks the spare slots of the
-  // listed carriers (their slots past the floor) against their weights. A
-  // share is taken of the spare slots that the listed carriers took
-  // together, or with whole_pool of every spare slot of the 64 intervals,
-  // where a carrier of weight 0 must take none. extra adds the checks and
-  // figures of the case.
+  // Spare slots over 64 intervals against the weights, as shares of what the
+  // listed carriers took together, or with whole_pool of every spare slot of
+  // the 64 intervals, of which a carrier of weight 0 must take none.
   auto measure_shares = [&](Bench& bench, const Profile& profile, const std::string& name,
                             const std::vector<int>& carriers, const std::vector<int>& weights, bool whole_pool,
                             const std::function<bool(std::string&)>& extra) {
