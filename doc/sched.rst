@@ -266,6 +266,8 @@ cov_deficit_clipped         a positive deficit cleared at the end of an interval
 cov_weight_restart          a nonzero deficit cleared by a new nonzero weight (kb_sched_arb_chk)
 ==========================  ====================================================================
 
+The tests reached cov_candidate_dropped through a head whose set had left, and the removal of a leaving slot's candidates at the strobe takes that way away (``make COVERAGE=1 test-sched`` hits it 0 times at all three sizes, where it hits cov_leave_removes_queued 3,095 times). Whether another way reaches it, such as a candidate taken with the stamps of the cycle of a flush, was not worked out, so it stays in the checker but is not one of the cover points that ``make coverage`` requires.
+
 Formal
 ~~~~~~
 

@@ -389,9 +389,9 @@ Each cover point is a ``cover property`` of the named bound checker, and ``dv/co
    * - cov_unranked_credit
      - kb_sched_chk
      - an active carrier with ready work left unranked for lack of credit
-   * - cov_candidate_dropped
-     - kb_sched_chk
-     - a held candidate dropped at grant for a changed epoch or generation
+   * - cov_leave_removes_queued
+     - kb_sched_lane_chk (kb_sched_chk.sv)
+     - a leave strobe while a candidate of the leaving slot is queued behind the head
    * - cov_flip_credit_hold
      - kb_supd_chk
      - a head result held by the flip credit
