@@ -64,6 +64,7 @@ The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP 
 | spare slots against weights over 64 intervals, 1:2:3:4, 10:255:60:31 and 0:255:255:255, full and middle size | within 0.02% at full size, within 1.75% at the middle size, no spare slot to weight 0 | make test-sched, make test-sched-sharing-mid |
 | refill cases: weight 255 below its floor beside 1:2:4, a carrier light for 32 intervals then saturated, a carrier idle for an interval | within 0.04%, 0.03% and 0.01% at full size, within 0.82%, 0.49% and 1.27% at the middle size | make test-sched |
 | spare slots over the 64 intervals after a change: weights 255:1:255:1 swapped, weight 0 then 1:255:255:255, weight 255 in two lanes then saturated beside 1:2:4, weight 255 credited one cycle in 8 beside three of weight 1 | at full size within 1.33%, 1.59%, 3.19% and 3.77%; at the middle size up to 20.00%, 60.83%, 38.59% and 65.99% off (misses 5%) | make test-sched, make test-sched-transition-mid |
+| spare slots over the 64 intervals after weight 255 had work in lanes 0 to 7 only for 16 intervals beside three saturated carriers of weight 1, full size | the weight-1 carriers at -45.13%, -45.43% and -44.83% of their shares (fails, design review finding 41) | make test-sched-debt |
 | lane-cycles without a checked head, four saturated carriers leaving once per interval in the same cycle, 16 intervals | 544 at the middle size and 692 at full size, every one in the strobe cycle of a leave whose slot held the head, which the specification accepts (the case fails by its own expectation; 1,712 and 2,423 before the fix of design review finding 46) | make test-sched-leave |
 | corrected results of one carrier in entries of three per return cycle, and one per cycle in one lane | judged at 3.00 per cycle at 64 rows (63 results in 21 cycles) and at full size (510 in 170 cycles); the eight results of lane 15 released in 8 cycles, each 16 cycles after its issue | make test-supd, make test-supd-one-lane |
 | corrected results of one carrier in lane 15 at full size, one flip each with a block arriving, and two flips in their own row | 93 results judged in 95 cycles (0.979 per cycle) while three rows of the lane arrived; 31 results in 61 cycles (0.508 per cycle) | make test-supd-one-lane-full |
