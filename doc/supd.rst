@@ -70,6 +70,8 @@ A return cycle with at least one corrected, current result of a carrier makes on
 
 A two-entry skid FIFO sits between the RAM and the judge. A read of the oldest RAM entry is issued in every cycle in which the skid entries plus the read in flight number fewer than two, so the read address never depends on what the judge takes in that cycle. The word read arrives one cycle later and joins the skid FIFO, and when the skid FIFO is empty it is the head entry in that cycle. A new entry goes straight into the skid FIFO, without a RAM write, when the RAM is empty and the skid FIFO and the read in flight leave room for it. The head entry hands its next four results in lane order to the candidate registers, and it leaves the skid FIFO once every slot has left it. The queue therefore delivers one entry per cycle while the judge takes one per cycle, whether or not new results arrive.
 
+The two skid entries stay in fixed slots behind a head pointer. A word is written into a slot only in the cycle it arrives, and the head entry leaving moves only the pointer, so no skid data waits on the judgment. The number of results that the candidate registers take from the head entry is worked out for every count of judged results and picked by the judged results, and the change bit of every slot of the head entry is looked up while its lanes are ranked.
+
 One result credit is one RAM entry. Each issue cycle of the carrier takes a credit, and the credit comes back when its return cycle writes nothing to the RAM (no corrected, current result, or an entry that bypassed the RAM), or when its entry is read out of the RAM. A flush empties the RAM and the skid FIFO and returns the credits of the dropped entries, and issue cycles still in flight return theirs as their results come back. The credits, the entries in the RAM and the issue cycles in flight always add up to ENTRIES, so no return cycle finds the RAM full.
 
 Issue events come one cycle after the grant decision that saw credit_ok, so credit_ok is asserted while the credit register, less the issue event of this cycle, holds at least one credit for the decision of this cycle. From a grant to the credit_ok that sees its credit again takes 13 cycles when the return cycle bypasses the RAM or has nothing to queue (the issue event, RD_LAT, the engine, the result stage and the credit register), and 14 cycles through the RAM. ENTRIES = 24 covers that round trip and leaves a backlog of 10 entries in the RAM before a carrier granted in every cycle loses credit_ok.
@@ -81,18 +83,20 @@ Judging
 
 The candidates are judged in the serial order (return cycle, then lane). Candidate i is judged when every earlier candidate of the cycle was judged, its lane is above the lane of candidate i - 1, and, if it would be applied, its writes fit the room of each bank and its flips fit the flip credit. Room and flip credit are counted against every earlier candidate of the cycle that would be applied. A judged result is applied when
 
-* its set is active with the generation of its issue and is not leaving in this cycle,
+* in the cycle before the judgment, its set was active with the generation of its issue and was not leaving,
 * its change bit is clear, after every delta validated before it, including those of earlier candidates of this cycle,
-* none of its bits is retired.
+* none of its bits was retired in the cycle before the judgment.
 
 Otherwise it is discarded, and its release sets dirty while its set is still in the window.
+
+The window state reaches the judgment through a register in ``kb_supd_judge``, which holds for every slot whether its set is in the window and not leaving, its generation, whether the block in it is retired whole, whether it is the guard block, and the generation of the block that owns its bits, together with NG. The judgment therefore sees the window of the cycle before it. This register keeps the window arithmetic and the port budget off the bank checks, and the guard covers the extra cycle (doc/interface.rst, Guard). The change bits and the flush act in the cycle of the judgment.
 
 Releases
 --------
 
 Every carrier has its own judged release port in every lane, and kb_sched takes each of them into the bitmaps of that carrier and lane beside port 0. A judged result is written into the release register of its carrier and lane at the end of its judging cycle and is on the port in the next cycle, for one cycle. The judged candidates of a cycle lie in strictly increasing lanes, so a release register never holds two results, and judging never waits for a release. A judged result therefore leaves in the cycle after its judgment whatever the other carriers do. The other carriers still reach a carrier through the flip budget, which holds its head for at most two cycles (see Flip credit), and through the ranking of kb_sched, which decides its next issue in a lane.
 
-judged_rel_dirty is set when the result was discarded while its set was active, with the generation of its issue, and not leaving in the judging cycle. kb_sched sets dirty only for a slot that is still active in the release cycle, so a set that leaves between the judgment and the release takes the mark with it. A flush drops the release of the cycle in which the carrier sees the new epoch.
+judged_rel_dirty is set when the result was discarded while its set was active, with the generation of its issue, and not leaving in the cycle before the judgment. kb_sched sets dirty only for a slot that is still active in the release cycle, so a set that leaves between the judgment and the release takes the mark with it. A flush drops the release of the cycle in which the carrier sees the new epoch.
 
 Change bits
 -----------
@@ -109,9 +113,9 @@ Apply stage and write queues
 
 The cycle after judging, the apply stage holds the applied results of the carrier: up to four own deltas and up to four flip lanes, each with its toggle and its crossing. Each flip lane looks up h(j) and h(j') in ``kb_rom_h``. The own delta of a result is the XOR of the columns of its flip lanes, and it is sent as one write. At the end of the cycle every write enters the queue of its bank.
 
-A bank queue holds at most 4 writes and offers its head to kb_wmem in every cycle. A write is judged only with room in its bank: the writes held in the queue and the apply stage, plus those of the cycle, must not exceed 4 or the credits left toward kb_wmem. Every held write therefore has its kb_wmem credit, and a queue never waits. The last write of a result applied in cycle t leaves at t + 5 at the latest, within S_LAT. A credit is taken when a write leaves and returned by kb_wmem. Counted from the judgment, a write holds bank room for five cycles when nothing delays it (the judging cycle, the apply stage, the queue, the kb_wmem queue and the credit register of kb_wmem). At one write per cycle five of the six credits of a bank are in use. The sixth absorbs one cycle in which kb_wmem gives the bank to a kb_syn delta, a retirement read or an arrival clear. After that the kb_wmem queue keeps one more entry, so each further such cycle leaves the next write without room and stops the judging of the carrier for a cycle. A bank therefore takes one kb_supd write in each cycle that kb_wmem leaves it free, and a carrier whose results all fall in one lane is judged at one per cycle less one cycle per kb_syn delta of that lane (about 0.967 per cycle while a block arrives at the nominal rate). The right-half flips of a result lie in its own row, so they all go to one flip bank, one toggle and one credit each. Results of one lane that each flip two bits of their row are judged at one per two cycles. A flush empties the apply stage and the queues of the carrier without taking credits.
+A bank queue holds at most 4 writes and offers its head to kb_wmem in every cycle. A write is judged only with room in its bank: the writes held in the queue and the apply stage, plus those of the cycle, must not exceed 4 or the credits left toward kb_wmem. Every held write therefore has its kb_wmem credit, and a queue never waits. The last write of a result applied in cycle t leaves at t + 5 at the latest, within S_LAT. A credit is taken when a write leaves and returned by kb_wmem. Counted from the judgment, a write holds bank room for five cycles when nothing delays it (the judging cycle, the apply stage, the queue, the kb_wmem queue and the credit register of kb_wmem). At one write per cycle five of the six credits of a bank are in use. The sixth absorbs one cycle in which kb_wmem gives the bank to a kb_syn delta, a retirement read or an arrival clear. After that the kb_wmem queue keeps one more entry, so each further such cycle leaves the next write without room and stops the judging of the carrier for a cycle. A bank therefore takes one kb_supd write in each cycle that kb_wmem leaves it free, and a carrier whose results all fall in one lane is judged at one per cycle less one cycle per kb_syn delta of that lane (about 0.967 per cycle while a block arrives at the nominal rate). The right-half flips of a result lie in its own row, so they all go to one flip bank, one toggle and one credit each. Results of one lane that each flip two bits of their row are judged at one per two cycles. A flush empties the apply stage and the queues of the carrier without taking credits. The room of a bank counts the writes of the apply stage also in a flush cycle, which judges nothing, so the flush stays off the bank checks.
 
-Toggles carry ft_gen, the generation of the block that holds the bit: win_gen of the block slot, or win_gen - 1 when the block slot is the forming slot, taken in the judging cycle.
+Toggles carry ft_gen, the generation of the block that holds the bit: win_gen of the block slot, or win_gen - 1 when the block slot is the forming slot, taken from the window of the cycle before the judgment.
 
 Testbench view
 --------------
@@ -146,9 +150,9 @@ The delta of an apply stage entry is h(j) of every flip lane of the result for a
 Checks
 ------
 
-``kb_supd_chk`` is bound to every apply path. It recomputes the writes of each applied result from its positions and the window state, with its own h(j), and follows each to its port. It asserts that every write offered to kb_wmem was sent by a result of the same carrier and leaves within S_LAT, that no write is lost, that the writes held per bank equal those validated and not yet offered, that no bank ever holds more writes than credits, that no flip lands on a retired bit or twice on one bit in a cycle, that every judged result leaves on its own port in the next cycle whatever the other carriers do and that nothing else leaves on it, that the flip credit is never overspent and holds a head for at most two cycles, that the result credits, the entries in the result RAM and the issue cycles in flight add up to ENTRIES, that no entry is written to a full RAM or read from an empty one, and that the carrier loses credit_ok only after its own head was held or a return cycle brought more results than one cycle judges. ``kb_supd_top_chk`` asserts one decode in flight per codeword and one release per decode, over port 0 and the judged ports of every carrier. The cover points of the specification (cov_flip_credit_hold, cov_stale_discard, cov_cross_forming, cov_cross_out, cov_same_bit, cov_flush_in_flight, cov_multi_validate) sit in ``kb_supd_chk``.
+``kb_supd_chk`` is bound to every apply path. It recomputes the writes of each applied result from its positions and the window state of the cycle before the judgment, which it registers itself, with its own h(j), and follows each to its port. It asserts that every judged result is counted in or out of the window as that state gives, that every write offered to kb_wmem was sent by a result of the same carrier and leaves within S_LAT, that no write is lost, that the writes held per bank equal those validated and not yet offered, that no bank ever holds more writes than credits, that no flip lands on a retired bit or twice on one bit in a cycle, that every judged result leaves on its own port in the next cycle whatever the other carriers do and that nothing else leaves on it, that the flip credit is never overspent and holds a head for at most two cycles, that the result credits, the entries in the result RAM and the issue cycles in flight add up to ENTRIES, that no entry is written to a full RAM or read from an empty one, and that the carrier loses credit_ok only after its own head was held or a return cycle brought more results than one cycle judges. ``kb_supd_top_chk`` asserts one decode in flight per codeword and one release per decode, over port 0 and the judged ports of every carrier. The cover points of the specification (cov_flip_credit_hold, cov_stale_discard, cov_cross_forming, cov_cross_out, cov_same_bit, cov_flush_in_flight, cov_multi_validate) sit in ``kb_supd_chk``.
 
-Four more checkers hold the invariants that the proof of the apply path rests on, and they run in every Verilator build of the unit. ``kb_supd_carrier_chk`` asserts that the flip credit never passes FLIP_BANK, that the candidates are a prefix of the serial order and each flips exactly as many bits as it counts, and that no bank holds more writes than its credit register or has more credits than SD_CREDITS or FT_CREDITS. ``kb_supd_judge_chk`` asserts that the judged results are a prefix of the valid candidates and judge_count counts them, that only judged results are applied, that every crossing belongs to a flip, and that the results applied in one judgment fit the room of every bank and the flip credit. ``kb_supd_apply_chk`` asserts that the flips of the applied results fit the flip lanes, that one cycle later the apply stage offers exactly as many toggles and deltas to each bank as the applied results sent there, and that it offers nothing in a flush cycle or in the cycle after a reset or a flush. ``kb_supd_wqueue_chk`` asserts for every write queue that a push never passes the free entries, that the valid entries run from the read pointer to the write pointer, and that the entry count follows the pushes and the head that leaves.
+Four more checkers hold the invariants that the proof of the apply path rests on, and they run in every Verilator build of the unit. ``kb_supd_carrier_chk`` asserts that the flip credit never passes FLIP_BANK, that the candidates are a prefix of the serial order and each flips exactly as many bits as it counts, that no bank holds more writes than its credit register or has more credits than SD_CREDITS or FT_CREDITS, that the take from the head entry equals the one computed from the count of judged results, that the skid entries and the read in flight never exceed two, that a word read or a bypassed entry is written only into a free skid slot, and that the change bit looked up for every valid head result is the one at its own address. ``kb_supd_judge_chk`` asserts that the judged results are a prefix of the valid candidates and judge_count counts them, that only judged results are applied, that every crossing belongs to a flip, and that the results applied in one judgment fit the room of every bank and the flip credit. ``kb_supd_apply_chk`` asserts that the flips of the applied results fit the flip lanes, that one cycle later the apply stage offers exactly as many toggles and deltas to each bank as the applied results sent there, and that it offers nothing in a flush cycle or in the cycle after a reset or a flush. ``kb_supd_wqueue_chk`` asserts for every write queue that a push never passes the free entries, that the valid entries run from the read pointer to the write pointer, and that the entry count follows the pushes and the head that leaves.
 
 Formal
 ------

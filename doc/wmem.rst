@@ -139,7 +139,7 @@ kb_supd offers the toggle on ft_valid (S_LAT)                  at most 7
 kb_wmem writes the toggle (L_FT)                               at most 19 (13 as built)
 =============================================================  =======================
 
-A result judged in cycle t has its toggles written by cycle t + 26, and a row that is not retired in cycle t is read in cycle t + 28 or later. The guard is counted in cycles, so it holds across the end of a block and through a read gap of any length. The constants are ``KB_S_LAT``, ``KB_L_FT`` and ``KB_GUARD_CYCLES`` in kb_defs.vh, and kb_out takes its lead of L + 1 cycles from them.
+A result judged in cycle t has its toggles written by cycle t + 26. kb_supd judges against the window state of cycle t - 1, and a row that is not retired in cycle t - 1 is read in cycle t + 27 or later. The guard is counted in cycles, so it holds across the end of a block and through a read gap of any length. The constants are ``KB_S_LAT``, ``KB_L_FT`` and ``KB_GUARD_CYCLES`` in kb_defs.vh, and kb_out takes its lead of L + 1 cycles from them.
 
 Memories
 --------

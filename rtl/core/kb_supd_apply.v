@@ -35,7 +35,11 @@ module kb_supd_apply #(
     // toggles
     output wire [                        FLIPS-1:0] ft_src_valid,
     output wire [          FLIPS*`KB_FT_BANK_W-1:0] ft_src_bank,
-    output wire [FLIPS*(`KB_GEN_W+2*`KB_ROW_W)-1:0] ft_src_data
+    output wire [FLIPS*(`KB_GEN_W+2*`KB_ROW_W)-1:0] ft_src_data,
+
+    // writes held in the apply stage, also in a flush cycle
+    output wire [JUDGE+FLIPS-1:0] sd_src_held,
+    output wire [      FLIPS-1:0] ft_src_held
 );
 
   localparam POS_W = `KB_POS_W;
@@ -170,7 +174,8 @@ module kb_supd_apply #(
           .data(cross_column[m*SYN_W+:SYN_W])
       );
 
-      assign sd_src_valid[JUDGE+m] = flip_valid_reg[m] && flip_cross_reg[m] && !flush;
+      assign sd_src_held[JUDGE+m] = flip_valid_reg[m] && flip_cross_reg[m];
+      assign sd_src_valid[JUDGE+m] = sd_src_held[JUDGE+m] && !flush;
       assign sd_src_lane[(JUDGE+m)*LANE_W+:LANE_W] = flip_cross_lane_reg[m*LANE_W+:LANE_W];
       assign sd_src_data[(JUDGE+m)*SD_W+:SD_W] = {
         cross_column[m*SYN_W+:SYN_W],
@@ -178,6 +183,7 @@ module kb_supd_apply #(
         flip_cross_addr_reg[m*ADDR_W+:ADDR_W]
       };
 
+      assign ft_src_held[m] = flip_valid_reg[m];
       assign ft_src_valid[m] = flip_valid_reg[m] && !flush;
       assign ft_src_bank[m*BANK_W+:BANK_W] = flip_bank_reg[m*BANK_W+:BANK_W];
       assign ft_src_data[m*FT_W+:FT_W] = {
@@ -202,6 +208,7 @@ module kb_supd_apply #(
         end
       end
 
+      assign sd_src_held[i] = own_valid_reg[i];
       assign sd_src_valid[i] = own_valid_reg[i] && !flush;
       assign sd_src_lane[i*LANE_W+:LANE_W] = own_lane_reg[i*LANE_W+:LANE_W];
       assign sd_src_data[i*SD_W+:SD_W] = {

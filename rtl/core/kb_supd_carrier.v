@@ -135,17 +135,18 @@ module kb_supd_carrier #(
     end
   end
 
-  wire [            V-1:0] head_valid;
-  wire [     V*LANE_W-1:0] head_lane;
-  wire [   V*RESULT_W-1:0] head_result;
-  wire [ENTRY_COUNT_W-1:0] entry_count;
-  wire                     entry_write;
-  wire                     entry_read;
+  wire [             V-1:0] head_valid;
+  wire [      V*LANE_W-1:0] head_lane;
+  wire [    V*RESULT_W-1:0] head_result;
+  wire [LANES*RESULT_W-1:0] head_slots;
+  wire [ ENTRY_COUNT_W-1:0] entry_count;
+  wire                      entry_write;
+  wire                      entry_read;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                     entry_bypass;
-  wire                     entry_holding;
+  wire                      entry_bypass;
+  wire                      entry_holding;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [       WANT_W-1:0] pop;
+  reg  [        WANT_W-1:0] pop;
 
   kb_supd_results #(
       .LANES  (LANES),
@@ -165,6 +166,7 @@ module kb_supd_carrier #(
       .head_valid(head_valid),
       .head_lane (head_lane),
       .head_data (head_result),
+      .head_slots(head_slots),
       .count     (entry_count),
       .write     (entry_write),
       .read      (entry_read),
@@ -288,6 +290,8 @@ module kb_supd_carrier #(
       .ROOM_W(ROOM_W),
       .FLIP_W(FLIP_W)
   ) u_judge (
+      .clk            (clk),
+      .rst_n          (rst_n),
       .flush          (flush),
       .win_gen        (win_gen),
       .win_active     (win_active),
@@ -331,6 +335,8 @@ module kb_supd_carrier #(
   wire [            FLIPS-1:0] ft_src_valid;
   wire [     FLIPS*BANK_W-1:0] ft_src_bank;
   wire [       FLIPS*FT_W-1:0] ft_src_data;
+  wire [       SD_SOURCES-1:0] sd_src_held;
+  wire [            FLIPS-1:0] ft_src_held;
 
   kb_supd_apply #(
       .LANE_W(LANE_W),
@@ -361,7 +367,9 @@ module kb_supd_carrier #(
       .sd_src_data (sd_src_data),
       .ft_src_valid(ft_src_valid),
       .ft_src_bank (ft_src_bank),
-      .ft_src_data (ft_src_data)
+      .ft_src_data (ft_src_data),
+      .sd_src_held (sd_src_held),
+      .ft_src_held (ft_src_held)
   );
 
   // write queues per bank, with the credits of kb_wmem
@@ -378,14 +386,17 @@ module kb_supd_carrier #(
       reg                    staged_hit;
       reg  [SD_CREDIT_W-1:0] credit_reg;
 
+      // The room counts the writes of the apply stage before the flush gate, to keep the flush
+      // off the judgment. A flush cycle judges nothing and empties the queue.
       always @(*) begin : route
         integer source;
+        reg bank;
         incoming   = {ROOM_W{1'b0}};
         staged_hit = 1'b0;
         for (source = 0; source < SD_SOURCES; source = source + 1) begin
-          push[source] = sd_src_valid[source] &&
-              (sd_src_lane[source*LANE_W+:LANE_W] == b[LANE_W-1:0]);
-          incoming = incoming + {{(ROOM_W - 1) {1'b0}}, push[source]};
+          bank = (sd_src_lane[source*LANE_W+:LANE_W] == b[LANE_W-1:0]);
+          push[source] = sd_src_valid[source] && bank;
+          incoming = incoming + {{(ROOM_W - 1) {1'b0}}, sd_src_held[source] && bank};
           if (push[source] && (sd_src_data[source*SD_W+:ADDR_W] == issue_addr[b*ADDR_W+:ADDR_W])) begin
             staged_hit = 1'b1;
           end
@@ -451,11 +462,12 @@ module kb_supd_carrier #(
 
       always @(*) begin : route
         integer source;
+        reg bank;
         incoming = {ROOM_W{1'b0}};
         for (source = 0; source < FLIPS; source = source + 1) begin
-          push[source] = ft_src_valid[source] &&
-              (ft_src_bank[source*BANK_W+:BANK_W] == b[BANK_W-1:0]);
-          incoming = incoming + {{(ROOM_W - 1) {1'b0}}, push[source]};
+          bank = (ft_src_bank[source*BANK_W+:BANK_W] == b[BANK_W-1:0]);
+          push[source] = ft_src_valid[source] && bank;
+          incoming = incoming + {{(ROOM_W - 1) {1'b0}}, ft_src_held[source] && bank};
         end
       end
 
@@ -530,6 +542,18 @@ module kb_supd_carrier #(
   endfunction
 
   // a result is stale once a delta for its codeword was accepted after its issue
+  reg [LANES-1:0] slot_changed;
+
+  // the change bit of every slot of the head entry, looked up while the lanes are ranked
+  always @(*) begin : slot_change_logic
+    integer lane;
+    reg [ADDR_W-1:0] addr;
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      addr = {head_slots[lane*RESULT_W+R_SLOT+:SLOT_W], head_slots[lane*RESULT_W+R_Q+:Q_W]};
+      slot_changed[lane] = change_reg[lane*BANK_DEPTH+{{(32-ADDR_W) {1'b0}}, addr}];
+    end
+  end
+
   reg [V-1:0] head_stale;
 
   always @(*) begin : head_stale_logic
@@ -539,7 +563,7 @@ module kb_supd_carrier #(
     for (index = 0; index < V; index = index + 1) begin
       lane = head_data[index*ENTRY_W+E_LANE+:LANE_W];
       addr = head_own_addr[index*ADDR_W+:ADDR_W];
-      head_stale[index] = change_reg[lane*BANK_DEPTH+addr] ||
+      head_stale[index] = slot_changed[lane] ||
           crossed(lane, addr, applied, cross_exists, cand_cross_lane_reg, cand_cross_addr_reg);
     end
   end
@@ -561,18 +585,40 @@ module kb_supd_carrier #(
   end
 
   // refill the candidates from the head entry
-  reg [WANT_W-1:0] kept;
+  wire [      WANT_W-1:0] kept = cand_total - judge_count;
 
-  always @(*) begin : pop_logic
+  // the take from the head entry for every count the judgment can reach, picked by the judged
+  // prefix, so the result queue waits on the judgment for one select only
+  reg  [(V+1)*WANT_W-1:0] pop_option;
+  reg  [         V+1-1:0] pop_pick;
+
+  always @(*) begin : pop_options
+    integer count;
     integer index;
+    reg [WANT_W-1:0] keep;
     reg [SELECT_W-1:0] select;
-    kept = cand_total - judge_count;
-    pop  = {WANT_W{1'b0}};
-    for (index = 0; index < V; index = index + 1) begin
-      select = index[SELECT_W-1:0] - kept[SELECT_W-1:0];
-      if ((index[WANT_W-1:0] >= kept) && head_valid[select]) begin
-        pop = pop + 1'b1;
+    for (count = 0; count <= V; count = count + 1) begin
+      keep = cand_total - count[WANT_W-1:0];
+      pop_option[count*WANT_W+:WANT_W] = {WANT_W{1'b0}};
+      for (index = 0; index < V; index = index + 1) begin
+        select = index[SELECT_W-1:0] - keep[SELECT_W-1:0];
+        if ((index[WANT_W-1:0] >= keep) && head_valid[select]) begin
+          pop_option[count*WANT_W+:WANT_W] = pop_option[count*WANT_W+:WANT_W] + 1'b1;
+        end
       end
+    end
+  end
+
+  always @(*) begin : pop_select
+    integer count;
+    pop_pick[0] = !judged[0];
+    for (count = 1; count < V; count = count + 1) begin
+      pop_pick[count] = judged[count-1] && !judged[count];
+    end
+    pop_pick[V] = judged[V-1];
+    pop = {WANT_W{1'b0}};
+    for (count = 0; count <= V; count = count + 1) begin
+      pop = pop | (pop_option[count*WANT_W+:WANT_W] & {WANT_W{pop_pick[count]}});
     end
   end
 

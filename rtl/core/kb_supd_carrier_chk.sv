@@ -6,7 +6,9 @@ module kb_supd_carrier_chk #(
     parameter LANES      = `KB_LANES,
     parameter SD_CREDITS = `KB_SD_CREDITS,
     parameter FT_CREDITS = `KB_FT_CREDITS,
-    parameter FLIP_W     = 3
+    parameter FLIP_W     = 3,
+    parameter ADDR_W     = 8,
+    parameter BANK_DEPTH = 192
 ) (
     input wire clk,
     input wire rst_n,
@@ -48,6 +50,61 @@ module kb_supd_carrier_chk #(
     end
   endgenerate
 
+  // the take from the head entry, the skid slots and the change bits looked up per lane,
+  // against their plain forms
+  localparam WANT_W = $clog2(V + 1);
+  localparam LANE_W = $clog2(LANES);
+
+  wire [       V-1:0] judged = kb_supd_carrier.judged;
+  wire [       V-1:0] head_valid = kb_supd_carrier.head_valid;
+  wire [  WANT_W-1:0] pop = kb_supd_carrier.pop;
+  wire [   LANES-1:0] slot_changed = kb_supd_carrier.slot_changed;
+  wire [V*LANE_W-1:0] head_lane = kb_supd_carrier.head_lane;
+  wire [         1:0] skid_count = kb_supd_carrier.u_results.skid_count_reg;
+  wire                reading = kb_supd_carrier.u_results.reading_reg;
+
+  int                 pop_plain;
+
+  always_comb begin
+    int kept;
+    kept = $countones(cand_valid_reg) - $countones(judged);
+    pop_plain = 0;
+    for (int slot = kept; slot < V; slot++) if (head_valid[slot-kept]) pop_plain++;
+  end
+
+  a_pop_plain :
+  assert property (@(posedge clk) !rst_n || (int'(pop) == pop_plain));
+
+  a_skid_room :
+  assert property (@(posedge clk) !rst_n || (int'(skid_count) + int'(reading) <= 2));
+
+  // a word read and a bypassed entry are written only into slots that hold no entry
+  wire skid_head = kb_supd_carrier.u_results.skid_head_reg;
+  wire read_slot = kb_supd_carrier.u_results.tail;
+  wire bypass_slot = kb_supd_carrier.u_results.after;
+  wire bypass = kb_supd_carrier.u_results.bypass;
+  wire [1:0] read_place = {1'b0, read_slot ^ skid_head};
+  wire [1:0] bypass_place = {1'b0, bypass_slot ^ skid_head};
+
+  a_skid_write_free :
+  assert property (@(posedge clk) !rst_n
+      || ((!reading || read_place >= skid_count) && (!bypass || bypass_place >= skid_count)
+          && (!reading || !bypass || bypass_slot != read_slot)));
+
+  generate
+    for (index = 0; index < V; index = index + 1) begin : g_head
+      wire [LANE_W-1:0] lane = head_lane[index*LANE_W+:LANE_W];
+      wire [ADDR_W-1:0] addr = kb_supd_carrier.head_own_addr[index*ADDR_W+:ADDR_W];
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [31:0] entry = {{(32 - LANE_W) {1'b0}}, lane} * BANK_DEPTH + {{(32 - ADDR_W) {1'b0}}, addr};
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      a_slot_changed :
+      assert property (@(posedge clk) !rst_n || !head_valid[index]
+          || slot_changed[lane] == kb_supd_carrier.change_reg[entry]);
+    end
+  endgenerate
+
   // a bank holds no more writes than it has credits for
   genvar bank;
   generate
@@ -82,7 +139,9 @@ bind kb_supd_carrier kb_supd_carrier_chk #(
     .LANES     (LANES),
     .SD_CREDITS(SD_CREDITS),
     .FT_CREDITS(FT_CREDITS),
-    .FLIP_W    (FLIP_W)
+    .FLIP_W    (FLIP_W),
+    .ADDR_W    (ADDR_W),
+    .BANK_DEPTH(BANK_DEPTH)
 ) u_kb_supd_carrier_chk (
     .clk                (clk),
     .rst_n              (rst_n),

@@ -110,6 +110,27 @@ module kb_supd_chk #(
   logic [31:0] columns[1024];
   initial for (int j = 0; j < 1024; j++) columns[j] = column(j);
 
+  // kb_supd judges against the window of the previous cycle
+  logic [SLOTS*GEN_W-1:0] seen_gen;
+  logic [      SLOTS-1:0] seen_active;
+  logic [     SLOT_W-1:0] seen_forming;
+  logic [     SLOT_W-1:0] seen_oldest;
+  logic [     SLOT_W-1:0] seen_retire_slot;
+  logic [        ROW_W:0] seen_retire_ng;
+  logic                   seen_leave;
+  logic                   seen_valid;
+
+  always @(posedge clk) begin
+    seen_valid <= rst_n;
+    seen_gen <= win_gen;
+    seen_active <= win_active;
+    seen_forming <= win_forming;
+    seen_oldest <= win_oldest;
+    seen_retire_slot <= win_retire_slot;
+    seen_retire_ng <= win_retire_ng;
+    seen_leave <= win_leave;
+  end
+
   typedef struct {
     int addr;
     int gen;
@@ -152,8 +173,8 @@ module kb_supd_chk #(
       int bits[V][3];
       int leave_slot;
       bit leave_full;
-      leave_slot = (int'(win_forming) + 1) % SLOTS;
-      leave_full = win_leave && win_active[leave_slot];
+      leave_slot = (int'(seen_forming) + 1) % SLOTS;
+      leave_full = seen_leave && seen_active[leave_slot];
 
       // credits: every write leaves with a credit, which kb_wmem returns once
       for (int l = 0; l < LANES; l++) begin
@@ -299,6 +320,21 @@ module kb_supd_chk #(
         gen   = int'(entry[E_GEN+:GEN_W]);
         row   = (addr % RPL) * LANES + lane;
         for (int flip = 0; flip < 3; flip++) bits[index][flip] = -1;
+
+        // the set of a judged result counts as in the window from the window of the cycle before
+        if (judged[index] && seen_valid) begin
+          bit expected;
+          expected = seen_active[slot] && int'(seen_gen[slot*GEN_W+:GEN_W]) == gen &&
+              !(leave_full && slot == leave_slot);
+          assert (in_window[index] == expected)
+          else
+            $error(
+                "kb_supd: result %0d of slot %0d judged %0s the window",
+                index,
+                slot,
+                in_window[index] ? "in" : "out of"
+            );
+        end
         if (judged[index] && !applied[index] && in_window[index]) stale_discard = 1;
         if (!applied[index]) continue;
         own = 0;
@@ -323,20 +359,21 @@ module kb_supd_chk #(
           own ^= columns[j];
 
           // no flip of a retired position
-          age = (block - int'(win_oldest) + 7) % 6;
-          retire_age = (int'(win_retire_slot) - int'(win_oldest) + 7) % 6;
-          assert (age > retire_age || (age == retire_age && bit_row >= int'(win_retire_ng)))
+          age = (block - int'(seen_oldest) + 7) % 6;
+          retire_age = (int'(seen_retire_slot) - int'(seen_oldest) + 7) % 6;
+          assert (age > retire_age || (age == retire_age && bit_row >= int'(seen_retire_ng)))
           else
             $error(
                 "kb_supd: flip at block slot %0d row %0d, retiring slot %0d below row %0d",
                 block,
                 bit_row,
-                win_retire_slot,
-                win_retire_ng
+                seen_retire_slot,
+                seen_retire_ng
             );
 
-          block_gen = int'(win_gen[block*GEN_W+:GEN_W]);
-          if (block == int'(win_forming)) block_gen = (block_gen + (1 << GEN_W) - 1) % (1 << GEN_W);
+          block_gen = int'(seen_gen[block*GEN_W+:GEN_W]);
+          if (block == int'(seen_forming))
+            block_gen = (block_gen + (1 << GEN_W) - 1) % (1 << GEN_W);
           toggles[4*block+bit_row%4].push_back('{bit_row, bit_col, block_gen, cycle});
           bits[index][flip] = (block * ROWS + bit_row) * ROWS + bit_col;
 
@@ -344,7 +381,7 @@ module kb_supd_chk #(
           cross_slot = right ? (slot + 1) % SLOTS : (slot + SLOTS - 1) % SLOTS;
           cross_row = right ? bit_col : bit_row;
           cross_pos = right ? 2 * ROWS - 1 - row : ROWS - 1 - row;
-          crossing = right || (win_active[cross_slot] && !(leave_full && cross_slot == leave_slot));
+          crossing = right || (seen_active[cross_slot] && !(leave_full && cross_slot == leave_slot));
           assert (crossing == cross_exists[index*3+flip])
           else
             $error(
@@ -354,11 +391,11 @@ module kb_supd_chk #(
                 cross_exists[index*3+flip],
                 crossing
             );
-          if (right && cross_slot == int'(win_forming)) cross_forming = 1;
+          if (right && cross_slot == int'(seen_forming)) cross_forming = 1;
           if (!crossing) cross_out = 1;
           if (crossing)
             deltas[cross_row%LANES].push_back('{cross_slot * RPL + cross_row / LANES,
-                                              int'(win_gen[cross_slot*GEN_W+:GEN_W]),
+                                              int'(seen_gen[cross_slot*GEN_W+:GEN_W]),
                                               columns[cross_pos], cycle});
         end
         deltas[lane].push_back('{addr, gen, own, cycle});

@@ -9,9 +9,11 @@ module kb_supd_judge #(
     parameter ROOM_W = 3,
     parameter FLIP_W = 3
 ) (
+    input wire clk,
+    input wire rst_n,
     input wire flush,
 
-    // window state
+    // window state, registered here
     input wire [`KB_SET_SLOTS*`KB_GEN_W-1:0] win_gen,
     input wire [          `KB_SET_SLOTS-1:0] win_active,
     input wire [             `KB_SLOT_W-1:0] win_forming,
@@ -89,10 +91,57 @@ module kb_supd_judge #(
     end
   endfunction
 
-  wire [SLOT_W-1:0] leave_slot = slot_inc(win_forming);
-  wire leave_full = win_leave && win_active[leave_slot];
-  wire [SLOT_W-1:0] eldest_block = slot_dec(win_oldest);
-  wire [SLOT_W-1:0] retire_age = block_age(win_retire_slot, eldest_block);
+  wire [     SLOT_W-1:0] leave_slot = slot_inc(win_forming);
+  wire                   leave_full = win_leave && win_active[leave_slot];
+  wire [     SLOT_W-1:0] eldest_block = slot_dec(win_oldest);
+  wire [     SLOT_W-1:0] retire_age = block_age(win_retire_slot, eldest_block);
+
+  // per-slot window facts
+  reg  [      SLOTS-1:0] slot_open;
+  reg  [      SLOTS-1:0] block_retired;
+  reg  [      SLOTS-1:0] guard_block;
+  reg  [SLOTS*GEN_W-1:0] block_gen;
+
+  always @(*) begin : window_facts
+    integer index;
+    reg [SLOT_W-1:0] slot;
+    for (index = 0; index < SLOTS; index = index + 1) begin
+      slot = index[SLOT_W-1:0];
+      slot_open[index] = win_active[index] && !(leave_full && (slot == leave_slot));
+      block_retired[index] = (block_age(slot, eldest_block) < retire_age);
+      guard_block[index] = (slot == win_retire_slot);
+      block_gen[index*GEN_W+:GEN_W] = (slot == win_forming) ?
+          win_gen[index*GEN_W+:GEN_W] - 1'b1 : win_gen[index*GEN_W+:GEN_W];
+    end
+  end
+
+  // Register the facts, so the judgment sees the window of the previous cycle. The window
+  // arithmetic and the port budget left no time for the bank checks in the same cycle, and the
+  // guard covers the extra cycle.
+  reg [      SLOTS-1:0] slot_open_reg;
+  reg [      SLOTS-1:0] block_retired_reg;
+  reg [      SLOTS-1:0] guard_block_reg;
+  reg [        ROW_W:0] guard_ng_reg;
+  reg [SLOTS*GEN_W-1:0] slot_gen_reg;
+  reg [SLOTS*GEN_W-1:0] block_gen_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_open_reg     <= {SLOTS{1'b0}};
+      block_retired_reg <= {SLOTS{1'b0}};
+      guard_block_reg   <= {SLOTS{1'b0}};
+      guard_ng_reg      <= {(ROW_W + 1) {1'b0}};
+      slot_gen_reg      <= {SLOTS * GEN_W{1'b0}};
+      block_gen_reg     <= {SLOTS * GEN_W{1'b0}};
+    end else begin
+      slot_open_reg     <= slot_open;
+      block_retired_reg <= block_retired;
+      guard_block_reg   <= guard_block;
+      guard_ng_reg      <= win_retire_ng;
+      slot_gen_reg      <= win_gen;
+      block_gen_reg     <= block_gen;
+    end
+  end
 
   // window, retired bits and crossings of each candidate
   wire [JUDGE-1:0] needs;
@@ -103,31 +152,28 @@ module kb_supd_judge #(
     for (i = 0; i < JUDGE; i = i + 1) begin : g_cand
       wire [SLOT_W-1:0] slot = cand_slot[i*SLOT_W+:SLOT_W];
       wire [SLOT_W-1:0] previous = slot_dec(slot);
-      wire left_exists = win_active[previous] && !(leave_full && (previous == leave_slot));
+      wire left_exists = slot_open_reg[previous];
       wire [2:0] retired;
 
-      assign in_window[i] = win_active[slot] &&
-          (win_gen[slot*GEN_W+:GEN_W] == cand_gen[i*GEN_W+:GEN_W]) &&
-          !(leave_full && (slot == leave_slot));
+      assign in_window[i] = slot_open_reg[slot] &&
+          (slot_gen_reg[slot*GEN_W+:GEN_W] == cand_gen[i*GEN_W+:GEN_W]);
 
       for (k = 0; k < 3; k = k + 1) begin : g_flip
         wire [SLOT_W-1:0] block = cand_tog_bank[(i*3+k)*BANK_W+2+:SLOT_W];
         wire [ ROW_W-1:0] row = cand_tog_row[(i*3+k)*ROW_W+:ROW_W];
         wire [SLOT_W-1:0] cross_slot = cand_cross_addr[(i*3+k)*ADDR_W+Q_W+:SLOT_W];
-        wire [ GEN_W-1:0] block_gen = win_gen[block*GEN_W+:GEN_W];
 
         // a bit is retired in a block older than the guard block or below NG in the guard block
-        assign retired[k] = cand_flip_valid[i*3+k] && ((block_age(
-            block, eldest_block
-        ) < retire_age) || ((block == win_retire_slot) && ({1'b0, row} < win_retire_ng)));
+        assign retired[k] = cand_flip_valid[i*3+k] && (block_retired_reg[block] ||
+            (guard_block_reg[block] && ({1'b0, row} < guard_ng_reg)));
 
         // left-half flips cross only while set s - 1 is in the window
         assign cross_exists[i*3+k] = cand_flip_valid[i*3+k] &&
             (cand_flip_right[i*3+k] || left_exists);
-        assign cross_gen[(i*3+k)*GEN_W+:GEN_W] = win_gen[cross_slot*GEN_W+:GEN_W];
+        assign cross_gen[(i*3+k)*GEN_W+:GEN_W] = slot_gen_reg[cross_slot*GEN_W+:GEN_W];
 
         // the forming slot still holds the block that retires from it
-        assign tog_gen[(i*3+k)*GEN_W+:GEN_W] = (block == win_forming) ? block_gen - 1'b1 : block_gen;
+        assign tog_gen[(i*3+k)*GEN_W+:GEN_W] = block_gen_reg[block*GEN_W+:GEN_W];
       end
 
       assign needs[i] = cand_valid[i] && !cand_stale[i] && in_window[i] && !(|retired);

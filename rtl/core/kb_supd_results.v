@@ -21,6 +21,9 @@ module kb_supd_results #(
     output reg  [READS*LANE_W-1:0] head_lane,
     output reg  [ READS*WIDTH-1:0] head_data,
 
+    // every slot of the head entry, by lane
+    output wire [LANES*WIDTH-1:0] head_slots,
+
     // entries held in the RAM, and entries written to it or read from it in this cycle
     output wire [COUNT_W-1:0] count,
     output wire               write,
@@ -33,6 +36,7 @@ module kb_supd_results #(
   localparam PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam SKID = 2;
   localparam SKID_W = 2;
+  localparam LEFT_W = $clog2(LANES + 1);
   localparam integer LAST_VALUE = DEPTH - 1;
   localparam [PTR_W-1:0] LAST = LAST_VALUE[PTR_W-1:0];
 
@@ -44,6 +48,7 @@ module kb_supd_results #(
   reg  [     COUNT_W-1:0] count_reg;
   reg                     reading_reg;
   reg  [      SKID_W-1:0] skid_count_reg;
+  reg                     skid_head_reg;
   reg  [SKID*ENTRY_W-1:0] skid_data_reg;
   reg  [       LANES-1:0] taken_reg;
   wire [     ENTRY_W-1:0] read_data;
@@ -92,9 +97,11 @@ module kb_supd_results #(
   // head entry: the oldest skid entry, else the word the RAM returns in this cycle
   wire queued = (skid_count_reg != {SKID_W{1'b0}}) || reading_reg;
   wire [ENTRY_W-1:0] head_entry = (skid_count_reg != {SKID_W{1'b0}}) ?
-      skid_data_reg[0+:ENTRY_W] : read_data;
+      skid_data_reg[skid_head_reg*ENTRY_W+:ENTRY_W] : read_data;
 
   wire [LANES-1:0] left = queued ? (head_entry[LANES-1:0] & ~taken_reg) : {LANES{1'b0}};
+
+  assign head_slots = head_entry[LANES+:LANES*WIDTH];
 
   // first READS results left in the head entry, and those taken by the pop
   reg [LANES*(POP_W+1)-1:0] rank;
@@ -120,16 +127,20 @@ module kb_supd_results #(
     end
   end
 
-  reg [LANES-1:0] moved;
+  reg [ LANES-1:0] moved;
+  reg [LEFT_W-1:0] left_count;
 
   always @(*) begin : take
     integer lane;
+    left_count = {LEFT_W{1'b0}};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       moved[lane] = left[lane] && (rank[lane*(POP_W+1)+:POP_W+1] < {1'b0, pop});
+      left_count  = left_count + {{(LEFT_W - 1) {1'b0}}, left[lane]};
     end
   end
 
-  wire advance = queued && ((left & ~moved) == {LANES{1'b0}});
+  // the lanes moved are those ranked below pop, so the entry is done when pop covers them all
+  wire advance = queued && ({{POP_W{1'b0}}, left_count} <= {{LEFT_W{1'b0}}, pop});
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -141,36 +152,32 @@ module kb_supd_results #(
     end
   end
 
-  // skid entries in age order: those held, the word read in the last cycle, then a bypassed push
-  reg [(SKID+1)*ENTRY_W-1:0] line;
-  reg [          SKID_W-1:0] line_count;
-  reg                        line_start;
-
-  always @(*) begin : skid_line
-    line = {(SKID + 1) * ENTRY_W{1'b0}};
-    line[0+:SKID*ENTRY_W] = skid_data_reg;
-    line_count = skid_count_reg;
-    if (reading_reg) begin
-      line[line_count*ENTRY_W+:ENTRY_W] = read_data;
-      line_count = line_count + 1'b1;
-    end
-    if (bypass) begin
-      line[line_count*ENTRY_W+:ENTRY_W] = {push_data, push_mask};
-      line_count = line_count + 1'b1;
-    end
-    line_start = advance;
-  end
+  // Skid entries sit in fixed slots from skid_head_reg on: the word read in the last cycle goes
+  // to the first free slot and a bypassed push to the one after it. The head leaving only moves
+  // the pointer, so no skid data waits on the judgment.
+  wire tail = skid_head_reg ^ skid_count_reg[0];
+  wire after = tail ^ reading_reg;
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       skid_count_reg <= {SKID_W{1'b0}};
+      skid_head_reg  <= 1'b0;
     end else begin
-      skid_count_reg <= line_count - {{(SKID_W - 1) {1'b0}}, line_start};
+      skid_count_reg <= skid_count_reg + {{(SKID_W - 1) {1'b0}}, reading_reg} +
+          {{(SKID_W - 1) {1'b0}}, bypass} - {{(SKID_W - 1) {1'b0}}, advance};
+      skid_head_reg <= skid_head_reg ^ advance;
     end
   end
 
-  always @(posedge clk) begin
-    skid_data_reg <= line_start ? line[ENTRY_W+:SKID*ENTRY_W] : line[0+:SKID*ENTRY_W];
+  always @(posedge clk) begin : skid_write
+    integer slot;
+    for (slot = 0; slot < SKID; slot = slot + 1) begin
+      if (reading_reg && (tail == slot[0])) begin
+        skid_data_reg[slot*ENTRY_W+:ENTRY_W] <= read_data;
+      end else if (bypass && (after == slot[0])) begin
+        skid_data_reg[slot*ENTRY_W+:ENTRY_W] <= {push_data, push_mask};
+      end
+    end
   end
 
   assign count   = count_reg;

@@ -46,6 +46,8 @@ module kb_supd_apply_part #(
   wire [               FLIPS-1:0] ft_src_valid;
   wire [ FLIPS*`KB_FT_BANK_W-1:0] ft_src_bank;
   wire [          FLIPS*FT_W-1:0] ft_src_data;
+  wire [         JUDGE+FLIPS-1:0] sd_src_held;
+  wire [               FLIPS-1:0] ft_src_held;
 
   kb_supd_apply #(
       .LANE_W(LANE_W),
@@ -76,9 +78,11 @@ module kb_supd_apply_part #(
       .sd_src_data (sd_src_data),
       .ft_src_valid(ft_src_valid),
       .ft_src_bank (ft_src_bank),
-      .ft_src_data (ft_src_data)
+      .ft_src_data (ft_src_data),
+      .sd_src_held (sd_src_held),
+      .ft_src_held (ft_src_held)
   );
 
-  wire unused_outputs = ^{sd_src_data, ft_src_data};
+  wire unused_outputs = ^{sd_src_data, ft_src_data, sd_src_held, ft_src_held};
 
 endmodule

@@ -60,6 +60,8 @@ module kb_supd_judge_part #(
       .ROOM_W(ROOM_W),
       .FLIP_W(FLIP_W)
   ) u_judge (
+      .clk            (clk),
+      .rst_n          (1'b1),
       .flush          (flush),
       .win_gen        (win_gen),
       .win_active     (win_active),

@@ -1717,7 +1717,7 @@ void case_window_edge(int rounds) {
 // every cycle from the last guard strobes of block 0 through a read gap of the given length
 // until the guard has passed them. Each result is a left-half flip of its own codeword of
 // set 2, issued while its row is not retired, and it must be applied exactly when its row is
-// still not retired in the cycle of its validation.
+// still not retired in the cycle before its validation.
 void case_guard_carry(int gap) {
   constexpr int CARRY_ROWS = 26;
   constexpr int GUARD_CYCLES = LEAD - 1;
@@ -1753,7 +1753,8 @@ void case_guard_carry(int gap) {
   }
 
   // guard strobes of block 0 start two cycles after block 6 starts, those of block 1 follow
-  // the last one of block 0 after the gap; win_retire counts a strobe from the next cycle
+  // the last one of block 0 after the gap; win_retire counts a strobe from the next cycle, and
+  // a judgment sees win_retire of the cycle before it
   uint64_t start = d.bench.cycle;
   uint64_t strobe0 = start + 2;
   uint64_t last0 = strobe0 + static_cast<uint64_t>(pace) * (ROWS - 1);
@@ -1783,7 +1784,7 @@ void case_guard_carry(int gap) {
     int open = 0;
     while (open < CARRY_ROWS && retired1(issue, open)) open++;
     int edge = 0;
-    while (edge < CARRY_ROWS && retired1(t, edge)) edge++;
+    while (edge < CARRY_ROWS && retired1(t - 1, edge)) edge++;
     int want = edge == 0 ? static_cast<int>(t % CARRY_ROWS) : edge;
     if ((t & 3) == 1 && edge - 2 >= open) want = edge - 2;
     if ((t & 3) == 3 && edge - 1 >= open) want = edge - 1;
@@ -1834,7 +1835,7 @@ void case_guard_carry(int gap) {
     if (p.release != v + 1)
       fail("gap %d: row %d col %d released %lld cycles after its judgment", gap, p.row, p.col,
            static_cast<long long>(p.release) - static_cast<long long>(v));
-    bool open = !retired1(v, p.row);
+    bool open = !retired1(v - 1, p.row);
     validated.insert(v);
     if (open == p.dirty || toggled != (open ? 1 : 0))
       fail("gap %d: row %d col %d validated %lld cycles from the guard strobe of its row: "
