@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part in it. Each finding below was shown with a concrete failing case, and the architecture was changed to fix it. A second reading of the plan added findings 14 to 17. Findings 18 to 22 come from a review of the later change to the update network, the scheduler pipeline and the memory macros, made after the first build measured one carrier at about 0.7 validated results per cycle and both units short of 400 MHz. Findings 23 to 27 come from a review of the change to the guard, the floor grants, the result queue and the release paths, and finding 28 was found in the built four-carrier design. Findings 29 to 34 come from a review of the design as built after that change: the refill rule of kb_sched, the release turns and result credits of kb_supd and the hold stage of the client buffer. Findings 35 to 39 come from a review of the change to the refill rule and the ranking of kb_sched that fixes findings 30 and 31, worked through with the cycle-level model of kb_sched at full size (weights 1, 255, 1 and 255; 255, 1, 2 and 4 with carrier 0 below its floor; 0, 255, 255 and 255; one carrier idle for an interval and then saturated; one carrier with light work and then saturated). Findings 40 to 44 come from a review of the change to the refill rule and the ranking by a reviewer who had no part in it, worked with the cycle-level model of kb_sched at full size. The fixes of findings 40 and 42 were worked through the review's cases in the model and have had no review of their own. Finding 45 was found in the built design by a unit test of one lane. Findings 47 to 50 come from a review, by a reviewer who had no part in it, of the judged release port per carrier and lane and the six bank credits, worked with the credit round trip, the guard and the queue depths of the specification. Finding 46 was found in the built design, by tracing the spare grants of test-top-sharing-weights-1-255 that no other carrier contested and working the case through the cycle-level model of kb_sched. The last column names the test or run that covers each finding, or says that it is not yet written.
+The architecture was reviewed before design work by reviewers who had no part in it. Each finding below was shown with a concrete failing case, and the architecture was changed to fix it. A second reading of the plan added findings 14 to 17. Findings 18 to 22 come from a review of the later change to the update network, the scheduler pipeline and the memory macros, made after the first build measured one carrier at about 0.7 validated results per cycle and both units short of 400 MHz. Findings 23 to 27 come from a review of the change to the guard, the floor grants, the result queue and the release paths, and finding 28 was found in the built four-carrier design. Findings 29 to 34 come from a review of the design as built after that change: the refill rule of kb_sched, the release turns and result credits of kb_supd and the hold stage of the client buffer. Findings 35 to 39 come from a review of the change to the refill rule and the ranking of kb_sched that fixes findings 30 and 31, worked through with the cycle-level model of kb_sched at full size (weights 1, 255, 1 and 255; 255, 1, 2 and 4 with carrier 0 below its floor; 0, 255, 255 and 255; one carrier idle for an interval and then saturated; one carrier with light work and then saturated). Findings 40 to 44 come from a review of the change to the refill rule and the ranking by a reviewer who had no part in it, worked with the cycle-level model of kb_sched at full size. The fixes of findings 40 and 42 were worked through the review's cases in the model and have had no review of their own. Finding 45 was found in the built design by a unit test of one lane. Findings 47 to 50 come from a review, by a reviewer who had no part in it, of the judged release port per carrier and lane and the six bank credits, worked with the credit round trip, the guard and the queue depths of the specification. Finding 46 was found in the built design, by tracing the spare grants of test-top-sharing-weights-1-255 that no other carrier contested and working the case through the cycle-level model of kb_sched. Findings 51 to 53 come from a review, by a reviewer who had no part in it, of the pipelining of kb_supd for 2.5 ns (the window registered at the judgment, the bank room before the flush gate, the skid entries moved by pointer, the queue take precomputed for every judged count and the change bits of the head entry looked up per lane), worked through set leaves, guard edges, flushes, resets and every skid fill. The last column names the test or run that covers each finding, or says that it is not yet written.
 
 .. list-table::
    :header-rows: 1
@@ -262,3 +262,18 @@ The architecture was reviewed before design work by reviewers who had no part in
      - low
      - One rule, the one of the architecture: a port 0 release sets dirty when its carrier has SKIP_OFF applied in the cycle after the result. kb_supd takes the applied skip_off of every carrier and registers rel_dirty from it. The reference model already follows the rule, and the cycle-level model of kb_sched takes rel_dirty from its port, so neither changed.
      - make test-supd (every port 0 release checked against the skip_off driven in the cycle before it, and the case of a clean result released with skip_off set and clear), make test-supd-reduced
+   * - 51
+     - kb_supd now judges against the window state of the cycle before the judgment, but the specification still stated the judgment in the cycle of the judgment. Set s is the oldest, and result R of set s with a right-half flip in an open row is judged in the cycle of win_leave for s: the specification discards R, the design applies it (toggle in block s, crossing into s + 1, own delta dropped by kb_wmem). Result Q of set s + 1 judged in that cycle with a left-half flip sends a crossing to slot s, where the specification had none.
+     - medium
+     - The specification states every window condition of a judgment in cycle t (the leave, the retired positions, the crossing into set s - 1, the dirty mark, ft_gen and the crossing generation) against the window state of cycle t - 1, and the epoch and change bits in cycle t. The guard keeps L = 27 with the budgets unchanged, and a row not retired in cycle t - 1 is read in cycle t + 27 or later.
+     - make test-supd (the guard-carry cases judge each result against the guard of the cycle before its judgment, the window-edge cases judge results from two cycles before win_leave to two after), kb_supd_chk assertion that every judged result is counted in or out of the window by the window of the cycle before
+   * - 52
+     - The plan put a bypassed entry into the skid slot after the one of the word read. With the RAM empty, no read in flight and entry A at the skid head with results left, a bypassed entry B would go two slots past the head, which is A's slot, and A's results would never be judged or released.
+     - medium
+     - The word read goes to the slot at the head plus the skid count, and a bypassed entry to the head plus the count plus one when a word is read in the same cycle, else to the head plus the count.
+     - make test-supd, kb_supd_carrier_chk assertion that a word read or a bypassed entry is written only into a free skid slot
+   * - 53
+     - The plan checked the registered window facts against $past of the live inputs. Verilator evaluates $past of a wire declared in a generate loop with the value of its first iteration, and in the first cycle after reset the facts hold their reset values, so the check could fire on a correct design.
+     - low
+     - kb_supd_chk keeps its own registered copy of the window inputs at module level and starts checking in the second cycle after reset.
+     - make test-supd (kb_supd_chk window assertions at every size)
