@@ -172,7 +172,7 @@ flipqueue   kb_supd_wqueue with 4 sources (a flip queue)  ``kb_supd_wqueue_chk``
 
 The unit task checks the whole unit with the harness checker only, as a bounded model check of 6 cycles from reset (btormc). The cover task reach checks the same unit to depth 12 and shows where that bound stands. Carrier 0 holds its first delta in step 5 and its first toggle in step 6, its toggle and delta queues are full in step 7 and its result RAM (4 entries) in step 9, counted in cycles from the reset cycle. The bound of 6 therefore checks the writes of the first applied results, which carry no flip yet, but no toggle, no full write queue and no full result RAM. A full queue is covered only within the parts above, whose proofs hold for any push pattern. A task that fails, times out (15 minutes, ``SUPD_FORMAL_TIMEOUT``) or ends undecided fails the target.
 
-Each task runs on one core. Together they took 7 minutes 39 seconds of wall time and 130 seconds of CPU time (apply 18 s, judge 59 s, the queues 5 s each, unit 4 minutes, reach 2 minutes 14 seconds), with a load average near 30 on the machine's eight cores.
+Each task runs on one core. On the design with the window registered at the judgment they took 2 minutes 39 seconds of wall time together (apply 6 s, judge 19 s, the queues 1 s each or less, unit 46 s, reach 82 s), with a load average near 12 on the machine's eight cores. The cover steps above are the same as on the design before that change.
 
 The unit is not proved for every reachable state, and its bound does not reach full queues. A bound of 7 cycles did not finish within 20 minutes (btormc), with or without the payloads cut free, and on the design before the judged release port per carrier and lane it did not finish within 3 minutes with ABC's bmc3. On that design, two proofs by k-induction of the whole unit with the invariants of the checkers above ran for more than 30 and 15 minutes without a result (yices, depths 1 and 2). With the parts proved and their properties assumed in the unit, and the payloads, stored results and change bits cut free, inductions of depth 2 and 3 ran for more than 15 minutes without a result (yices and bitwuzla), with two carriers and with one. Cutting the outputs of the judgment and of the apply stage free as well, constrained only by the assumed properties of those parts, left inductions of depth 2 without a result after 30 minutes, and a bounded check of that abstraction did not finish step 6 within 7 minutes. A PDR run (ABC) over the whole unit did not get past the translation of the design within 5 minutes. Note that a result whose slot field is 6 or 7, which kb_sched never issues, names a flip bank above 23 that no queue serves, so the harness counts its toggles neither as sent nor as held.
 
