@@ -28,7 +28,7 @@ Missed targets and weaknesses
 
 * ``make synth`` times its netlist before placement, with no wire load and an ideal clock. abc leaves nets of high fanout unbuffered, so ``repair_design -pre_placement`` buffers them by gain before the reports. Without it the slack is far worse (kb_out -1,487.8 ps before and +943.8 ps after, kb_sched -3,048.5 ps and -28.2 ps), and the figures after buffering are an estimate of the slack after placement, not a sign-off.
 * kb_sched misses 2.5 ns at full size by 28.2 ps (``make syn-sched``, RTL of commit 622c364, slow corner, no wire load, ideal clock, high-fanout nets buffered by gain). The failing path starts at the ``win_active`` input with its 750 ps port budget, runs through the window check of a lane into its ``head_ok``, the grant of kb_sched_arb and the add and compare chain of the deficit accounting, and ends in ``u_arb/g_account[*].remaining`` (41 logic levels, 5 failing endpoints, total negative slack 69.3 ps). The worst register-to-register path, from ``head_valid`` along the same chain into ``remaining``, has +282.6 ps, so the miss comes from the port budget of ``win_active``. Registering ``win_active`` inside kb_sched, or moving the account update of kb_sched_arb one stage after the grant, is expected to remove it. Before buffering the worst slack is -3,048.5 ps.
-* kb_supd misses 2.5 ns at full size by 832.9 ps. Its netlist from ``make synth`` (RTL of commit 622c364, 752,923 cells, 46,338 flops, 64 macros) was timed alone with syn/synth_timing.tcl under the same conditions as kb_sched (above), and each of the 10,000 worst endpoints of the report fails. The worst path starts at the ``win_oldest`` input with its 750 ps port budget and ends in ``u_results.skid_data_reg`` of a carrier slice after 58 logic levels (5,760 failing endpoints in that group, with ``taken_reg`` at -818.1 ps and ``skid_count_reg`` at -777.0 ps). From the ``win_epoch`` input, ``flip_credit`` fails by 595.8 ps, ``cand_stale_reg`` by 521.8 ps and ``change_reg`` by 453.0 ps. The worst register-to-register path runs from ``epoch_reg`` of a carrier through its ``flush`` into ``u_results.skid_data_reg`` at -130.0 ps, and ``taken_reg`` and ``skid_count_reg`` fail the same way by 115.2 and 74.1 ps, so the result queue's skid stage is the first to pipeline, and the window inputs need a register at the port. The total negative slack is 11,323 ns, and before buffering the worst slack is -40,569.0 ps. ``make syn-supd`` on the same RTL was stopped after 45 minutes in abc's mapping of kb_supd_carrier, to free memory for ``make synth``, which maps the same slice, so it has no figure of its own.
+* kb_supd has not been timed at full size since it was pipelined for 2.5 ns. Before that it missed 2.5 ns at full size by 832.9 ps (the netlist of ``make synth``, RTL of commit 622c364, timed alone with syn/synth_timing.tcl under the same conditions as kb_sched above), on a path of 58 logic levels from the ``win_oldest`` input through the window arithmetic, the bank checks of the judgment and the take from the head entry into ``u_results.skid_data_reg`` of a carrier slice. The judgment now sees the window through per-slot facts registered in kb_supd_judge (one cycle later, as doc/interface.rst states), the bank room counts the apply stage before its flush gate, the skid entries move by pointer, the take from the head entry is worked out for every count of judged results, and the change bits of the head entry are looked up per lane. One carrier at 64 rows meets 2.5 ns with +397.5 ps (``make syn-supd SUPD_PARAMS="CARRIERS=1 LANES=16 ROWS=64" SUPD_KEEP=``, RTL of commit 6ff1788), on a path of 46 levels from the result RAM's read data through the lane ranking and the take into ``u_results.skid_count_reg``, against -775.8 ps on the RTL of commit b0395bc measured the same way. At 64 rows a lane has 24 change bits instead of 192, so the lookup that feeds ``cand_stale_reg`` (+543.0 ps at 64 rows) is three multiplexer levels deeper at full size, and the paths between the carriers (the flip budget, the result stage) are those of one carrier only.
 * Design review finding 46: a saturated carrier loses its checked head in every lane for three cycles at nearly every set leave, because its held candidates are then in the leaving set. The lanes go to whichever carrier still has a current head, as spare slots charged to it, or stay idle. The fix belongs to the scan and queue of kb_sched_lane and is not built.
 * Design review finding 41: spare slots taken by light carriers in lanes that a heavier carrier cannot use are charged to their deficits, and that debt is repaid for tens of intervals once the heavier carrier uses every lane. With weights 1, 255, 1 and 1 and carrier 1 in lanes 0 to 7 for 16 intervals, then saturated, the cycle-level model gives each weight-1 carrier -44.8% of its share over the next 64 intervals (-31.6% with lanes 0 to 11), against the 5% sharing target. No bound tried in the model (a lower clamp at a refill, no charge in uncontested lanes, a clamp at the end of an interval) fixes it without breaking plain saturation, and no test covers it.
 * Design review finding 47: a carrier whose corrected results all fall in one lane is judged below one per cycle while a block arrives, because every kb_syn delta of that lane bank after the first takes a cycle that no spare credit covers. ``make test-supd-one-lane-full`` judged 93 one-flip results of lane 15 in 95 cycles (0.979 per cycle) at full size while three rows of the lane arrived, and credit_ok stayed high. The sustained rate, about 0.967 per cycle at the nominal row rate, and the loss of credit_ok about once in 30 cycles after the backlog of 10 fills were worked out by hand and have not been run, because the testbench runs out of corrections in one lane after about 100 cycles. The architecture asks for one judged result per cycle in one lane, and the design is unchanged.

@@ -21,7 +21,7 @@ The specification is doc/interface.rst. The window memory, the scheduler, the pr
 
 All units are written and wired into kb_top (rtl/top) with its final ports for four carriers. The update network (kb_supd) judges up to four corrected results per carrier and cycle against credits and a changed-since-issue bit per codeword, with per-bank write queues, a flip credit per carrier, a result queue in a RAM macro with a two-entry skid FIFO, and a judged release port of its own per carrier and lane in kb_sched. The scheduler (kb_sched) is pipelined, with a two-stage scan per carrier and lane, candidates stamped with epoch and generation, and floor grants that stop exactly at the floor. The retirement guard is stated in cycles and runs across block boundaries and read gaps. The RAM wrappers map every array over 4,096 bits to the ASAP7 fakeram7 and fakeregfile macros, with simulation models in rtl/ram/models, and every test runs on them. The arrays that stay in flops are listed with their reasons in doc/interface.rst.
 
-The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP and client model, and an APB host. Four carriers at the recorded input error rate deliver clean blocks with exact corrected-bit counts, a carrier at that rate keeps its floor beside three aggressor carriers, every block on every carrier sees the same latency, and the register map, alarms, snapshots, resets, loss of lock and client backpressure are exercised at the top. Spare slots divide by weight within 5% for weights 1, 2, 5 and 8, after a weight change in service and after a light carrier becomes saturated, but not for weights 1, 255, 1 and 255, and a weight-0 carrier beside saturated carriers takes one spare slot in 64 intervals where it is owed none. Three top-level cases and two kb_sched targets fail and are listed in doc/known_issues.rst. In synthesis at full size every unit meets 2.5 ns except kb_sched (-28 ps) and kb_supd (-833 ps), make synth has no slack for kb_top as a whole, the gate-level checks do not run on this machine, and kb_regs and kb_stat have been laid out (see Synthesis, Layout and doc/known_issues.rst).
+The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP and client model, and an APB host. Four carriers at the recorded input error rate deliver clean blocks with exact corrected-bit counts, a carrier at that rate keeps its floor beside three aggressor carriers, every block on every carrier sees the same latency, and the register map, alarms, snapshots, resets, loss of lock and client backpressure are exercised at the top. Spare slots divide by weight within 5% for weights 1, 2, 5 and 8, after a weight change in service and after a light carrier becomes saturated, but not for weights 1, 255, 1 and 255, and a weight-0 carrier beside saturated carriers takes one spare slot in 64 intervals where it is owed none. Three top-level cases and two kb_sched targets fail and are listed in doc/known_issues.rst. In synthesis at full size every unit meets 2.5 ns except kb_sched (-28 ps) and kb_supd (-833 ps) on the RTL of commit 622c364. kb_supd has since been pipelined, and one carrier of it at 64 rows went from -776 ps to +398 ps, but it has not been timed at full size since. make synth has no slack for kb_top as a whole, the gate-level checks do not run on this machine, and kb_regs and kb_stat have been laid out (see Synthesis, Layout and doc/known_issues.rst).
 
 | unit | own test | what the test covers |
 | --- | --- | --- |
@@ -111,13 +111,15 @@ Both times were measured while the machine's eight cores were loaded far beyond 
 
 `make synth` synthesizes the whole kb_top at full size (four carriers, sixteen engines, 510 rows) on ASAP7 with Yosys and the RVT slow-corner Liberty of the OpenROAD flow scripts in `$FLOW_HOME`, then times it with OpenROAD (syn/synth.sh). read_slang elaborates the design once, and syn/dedupe.py merges the identical copies of each module. Every distinct copy of a kept unit is then mapped alone by its own Yosys process (syn/synth_unit.tcl), `SYNTH_JOBS` at a time (two unless set), with the kept units below it as black boxes, and the top glue is mapped last. The kept units are the eleven units under kb_top and, inside kb_sched and kb_supd, each distinct lane (kb_sched_lane), the ranking (kb_sched_arb) and the carrier slice (kb_supd_carrier). Each process runs `synth -noshare`, so Yosys's SAT-based resource sharing (share), in which an earlier full run stalled for over 20 minutes, is skipped. A process holds one unit, so the peak memory is that of the largest unit rather than of the whole design. The RAM wrappers map every array over 4,096 bits to the fakeram7 and fakeregfile macros of syn/config.mk, which the wrappers list in rtl/ram/macros.txt.
 
-The whole netlist is too large to time in one process on this machine, so each unit under kb_top is timed alone with everything below it, at the slow corner against the 2.5 ns clock and the port budgets of syn/constraints.sdc (750 ps outside the unit on each port), with no wire load and an ideal clock (`SYNTH_TIME_UNITS=0` times the design whole). abc leaves nets of high fanout unbuffered, so `repair_design -pre_placement` buffers them by gain before the reports, and the slack before that step is given as well. syn/summary.py then writes build/synth/summary.txt: cells, area, flops and macros per unit, the macro count and area, the worst setup slack of each timed unit with its register groups and its worst path per instance, the flop arrays above 4,096 bits, the run time and peak memory of each process, and the commit measured. The summary fails when a report, a section or a line of it is missing or does not parse, or when the flops it finds in a netlist differ from the statistics. `SYNTH_FROM=top` maps the top glue again from the unit netlists of an earlier run, and `SYNTH_FROM=timing` times and summarizes an earlier netlist again. `make syn-sched` and `make syn-supd` run the same script on kb_sched and kb_supd alone at full size and time each unit whole. `make syn-bch` and `make syn-syn` keep the single-unit flow of syn/unit.sh.
+The whole netlist is too large to time in one process on this machine, so each unit under kb_top is timed alone with everything below it, at the slow corner against the 2.5 ns clock and the port budgets of syn/constraints.sdc (750 ps outside the unit on each port), with no wire load and an ideal clock (`SYNTH_TIME_UNITS=0` times the design whole). abc leaves nets of high fanout unbuffered, so `repair_design -pre_placement` buffers them by gain before the reports, and the slack before that step is given as well. syn/summary.py then writes build/synth/summary.txt: cells, area, flops and macros per unit, the macro count and area, the worst setup slack of each timed unit with its register groups and its worst path per instance, the flop arrays above 4,096 bits, the run time and peak memory of each process, and the commit measured. The summary fails when a report, a section or a line of it is missing or does not parse, or when the flops it finds in a netlist differ from the statistics. `SYNTH_FROM=top` maps the top glue again from the unit netlists of an earlier run, and `SYNTH_FROM=timing` times and summarizes an earlier netlist again. `make syn-sched` and `make syn-supd` run the same script on kb_sched and kb_supd alone at full size and time each unit whole. `SUPD_PARAMS` gives `make syn-supd` another size, and `SUPD_KEEP` the modules it maps alone (the carrier slice unless set). `make syn-bch` and `make syn-syn` keep the single-unit flow of syn/unit.sh.
 
 | figure | value | measured by |
 | --- | --- | --- |
 | kb_top at full size, RTL of commit 622c364 | 4,165,207 cells, 1,120,579 um2, 526,406 flops, 1,232 macros (554,836 um2) and 565,744 um2 of standard cells; no worst slack, because the timing step did not finish | make synth, stopped in its timing step |
 | kb_sched alone at full size, RTL of commit 622c364 | 492,633 cells, 65,142 um2, 62,013 flops, no macro, worst setup slack -28.2 ps (+282.6 ps from register to register), timing 48 minutes at 2.8 GB | make syn-sched |
 | kb_supd alone at full size | no figure, stopped after 45 minutes in abc's mapping of kb_supd_carrier (the kb_supd netlist of make synth is timed below) | make syn-supd |
+| kb_supd alone, one carrier at 64 rows, RTL of commit b0395bc (before its pipelining) | 128,875 cells, 16,806 um2, 9,008 flops, 15 macros, worst setup slack -775.8 ps (60 levels, win_forming input to u_results.skid_data_reg), -124.6 ps from register to register; mapping 13 minutes at 1.6 GB, timing 6 minutes | syn/synth.sh with the settings of the row below, which make syn-supd could not yet take |
+| kb_supd alone, one carrier at 64 rows, RTL of commit 6ff1788 (pipelined) | 124,636 cells, 16,416 um2, 9,085 flops, 15 macros, worst setup slack +397.5 ps (46 levels, result RAM read data to u_results.skid_count_reg), inputs +619.9 ps, outputs +689.0 ps; mapping 13 minutes at 1.1 GB, timing 5 minutes | make syn-supd SUPD_PARAMS="CARRIERS=1 LANES=16 ROWS=64" SUPD_KEEP= |
 
 The units of that `make synth` run are below, with every copy counted. The slack is that of one copy timed alone after buffering by gain, and the worst path is given by its start and end groups. `make synth` timed kb_bch and kb_regs itself before it was stopped. The other unit netlists of the run were timed one at a time with syn/synth_timing.tcl and the environment syn/synth.sh sets, and kb_sched comes from `make syn-sched`, whose own elaboration gives 616 fewer cells.
 
