@@ -21,7 +21,7 @@ The specification is doc/interface.rst. The window memory, the scheduler, the pr
 
 All units are written and wired into kb_top (rtl/top) with its final ports for four carriers. The update network (kb_supd) judges up to four corrected results per carrier and cycle against credits and a changed-since-issue bit per codeword, with per-bank write queues, a flip credit per carrier, a result queue in a RAM macro with a two-entry skid FIFO, and a judged release port of its own per carrier and lane in kb_sched. The scheduler (kb_sched) is pipelined, with a two-stage scan per carrier and lane, candidates stamped with epoch and generation, and floor grants that stop exactly at the floor. The retirement guard is stated in cycles and runs across block boundaries and read gaps. The RAM wrappers map every array over 4,096 bits to the ASAP7 fakeram7 and fakeregfile macros, with simulation models in rtl/ram/models, and every test runs on them. The arrays that stay in flops are listed with their reasons in doc/interface.rst.
 
-The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP and client model, and an APB host. Four carriers at the recorded input error rate deliver clean blocks with exact corrected-bit counts, a carrier at that rate keeps its floor beside three aggressor carriers, every block on every carrier sees the same latency, and the register map, alarms, snapshots, resets, loss of lock and client backpressure are exercised at the top. Spare slots divide by weight within 5% for weights 1, 2, 5 and 8, after a weight change in service and after a light carrier becomes saturated, but not for weights 1, 255, 1 and 255, and a weight-0 carrier beside saturated carriers takes one spare slot in 64 intervals where it is owed none. Three top-level cases and two kb_sched targets fail and are listed in doc/known_issues.rst. In synthesis at full size every unit meets 2.5 ns except kb_sched (-28 ps) and kb_supd (-833 ps) on the RTL of commit 622c364. kb_supd has since been pipelined, and one carrier of it meets 2.5 ns at full size with +321 ps (it went from -776 ps to +398 ps at 64 rows), but the four-carrier kb_supd has not been timed since. make synth has no slack for kb_top as a whole, the gate-level checks do not run on this machine, and kb_regs and kb_stat have been laid out (see Synthesis, Layout and doc/known_issues.rst).
+The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP and client model, and an APB host. Four carriers at the recorded input error rate deliver clean blocks with exact corrected-bit counts, a carrier at that rate keeps its floor beside three aggressor carriers, every block on every carrier sees the same latency, and the register map, alarms, snapshots, resets, loss of lock and client backpressure are exercised at the top. Spare slots divide by weight within 5% for weights 1, 2, 5 and 8, after a weight change in service and after a light carrier becomes saturated, but not for weights 1, 255, 1 and 255, and a weight-0 carrier beside saturated carriers takes one spare slot in 64 intervals where it is owed none. Three top-level cases and two kb_sched targets fail and are listed in doc/known_issues.rst. In synthesis at full size every unit meets 2.5 ns except kb_sched (-28 ps) and kb_supd (-833 ps) on the RTL of commit 622c364. kb_supd has since been pipelined, and one carrier of it meets 2.5 ns at full size with +321 ps (it went from -776 ps to +398 ps at 64 rows) and four carriers at 64 rows with +305 ps, but the four-carrier kb_supd at full size has not been timed since. make synth has no slack for kb_top as a whole, the gate-level checks do not run on this machine, and kb_regs and kb_stat have been laid out (see Synthesis, Layout and doc/known_issues.rst).
 
 | unit | own test | what the test covers |
 | --- | --- | --- |
@@ -121,6 +121,7 @@ The whole netlist is too large to time in one process on this machine, so each u
 | kb_supd alone, one carrier at 64 rows, RTL of commit b0395bc (before its pipelining) | 128,875 cells, 16,806 um2, 9,008 flops, 15 macros, worst setup slack -775.8 ps (60 levels, win_forming input to u_results.skid_data_reg), -124.6 ps from register to register; mapping 13 minutes at 1.6 GB, timing 6 minutes | syn/synth.sh with the settings of the row below, which make syn-supd could not yet take |
 | kb_supd alone, one carrier at 64 rows, RTL of commit 6ff1788 (pipelined) | 124,636 cells, 16,416 um2, 9,085 flops, 15 macros, worst setup slack +397.5 ps (46 levels, result RAM read data to u_results.skid_count_reg), inputs +619.9 ps, outputs +689.0 ps; mapping 13 minutes at 1.1 GB, timing 5 minutes | make syn-supd SUPD_PARAMS="CARRIERS=1 LANES=16 ROWS=64" SUPD_KEEP= |
 | kb_supd alone, one carrier at full size, RTL of commit 62913cc (pipelined) | 174,507 cells, 23,179 um2, 12,277 flops, 16 macros, worst setup slack +321.0 ps (45 levels, result RAM read data to u_results.skid_count_reg), apply stage +363.2 ps, change bits +395.9 ps, inputs +641.2 ps, outputs +691.8 ps; mapping 22 minutes at 1.4 GB, timing 9 minutes | make syn-supd SUPD_PARAMS="CARRIERS=1 LANES=16 ROWS=510" SUPD_KEEP= |
+| kb_supd alone, four carriers at 64 rows, RTL of commit 473d2fe (pipelined) | 487,791 cells, 64,128 um2, 33,702 flops, 60 macros, worst setup slack +304.7 ps (45 levels, apply stage of a carrier through its judgment and the flip budget to flip_credit), +312.6 ps inside a carrier slice; mapping 9 minutes at 1.2 GB, timing 17 minutes at 2.9 GB | make syn-supd SUPD_PARAMS="CARRIERS=4 LANES=16 ROWS=64" |
 
 The units of that `make synth` run are below, with every copy counted. The slack is that of one copy timed alone after buffering by gain, and the worst path is given by its start and end groups. `make synth` timed kb_bch and kb_regs itself before it was stopped. The other unit netlists of the run were timed one at a time with syn/synth_timing.tcl and the environment syn/synth.sh sets, and kb_sched comes from `make syn-sched`, whose own elaboration gives 616 fewer cells.
 
