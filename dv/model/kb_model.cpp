@@ -563,7 +563,11 @@ void Window::step(uint64_t t) {
     events_.pop_front();
   }
 
-  // a result validated in the cycle of a read already sees that row retired
+  // results are judged against the window of the previous cycle
+  for (int s = 0; s < kSlots; ++s) {
+    judged_window_[s] = SetFacts{sets_[s].active, sets_[s].set, sets_[s].gen};
+  }
+
   retire(t);
   if (activate_at_ == t) activate(t);
   validate(t);
@@ -651,8 +655,9 @@ void Window::activate(uint64_t t) {
   next.forming = true;
   next.set = n + 1;
   ++next.gen;
+  // the change bits survive the leave, because a result of the leaving set can still be
+  // judged in this cycle; an issue clears them before the next set is judged
   std::fill(next.syndrome.begin(), next.syndrome.end(), 0);
-  std::fill(next.changed.begin(), next.changed.end(), 0);
   for (int l = 0; l < config_.lanes; ++l) {
     for (int q = 0; q < rows_per_lane_; ++q) {
       set_bit(&dirty_[l], slot * rows_per_lane_ + q, false);
@@ -669,22 +674,27 @@ void Window::validate(uint64_t t) {
     if (res.decode.status == Decode::kClean) ++stats_.clean;
     if (res.decode.status == Decode::kCorrected) ++stats_.corrected;
     if (res.decode.status == Decode::kRejected) ++stats_.rejected;
-    SetSlot& ss = sets_[res.slot];
-    if (!(ss.active && ss.gen == res.gen && ss.set == res.set)) {
+    const SetFacts& was = judged_window_[res.slot];
+    if (!(was.active && was.gen == res.gen && was.set == res.set)) {
       ++stats_.left;
       emit(TraceEvent::kLeft, t, res);
       continue;
     }
+
+    // a set that leaves in this cycle is still judged; its slot already forms the next set,
+    // so kb_sched drops the release and kb_wmem the writes to that slot
+    SetSlot& ss = sets_[res.slot];
+    const bool current = ss.active && ss.gen == res.gen && ss.set == res.set;
     int p = res.slot * rows_per_lane_ + res.row / config_.lanes;
-    set_bit(&inflight_[res.lane], p, false);
+    if (current) set_bit(&inflight_[res.lane], p, false);
     if (res.decode.status != Decode::kCorrected) {
-      if (config_.skip_off) set_bit(&dirty_[res.lane], p, true);
+      if (current && config_.skip_off) set_bit(&dirty_[res.lane], p, true);
       emit(TraceEvent::kNotCorrected, t, res);
       continue;
     }
     if (ss.changed[res.row]) {
       ++stats_.stale;
-      set_bit(&dirty_[res.lane], p, true);
+      if (current) set_bit(&dirty_[res.lane], p, true);
       emit(TraceEvent::kStale, t, res);
       continue;
     }
@@ -692,14 +702,14 @@ void Window::validate(uint64_t t) {
     for (int i = 0; i < res.decode.count; ++i) {
       int j = res.decode.pos[i];
       if (j < rows) {
-        retired |= is_retired(res.set, res.row, t);
+        retired |= is_retired(res.set, res.row, t - 1);
       } else {
-        retired |= is_retired(res.set - 1, 2 * rows - 1 - j, t);
+        retired |= is_retired(res.set - 1, 2 * rows - 1 - j, t - 1);
       }
     }
     if (retired) {
       ++stats_.retired;
-      set_bit(&dirty_[res.lane], p, true);
+      if (current) set_bit(&dirty_[res.lane], p, true);
       emit(TraceEvent::kRetired, t, res);
       continue;
     }
@@ -716,13 +726,16 @@ void Window::validate(uint64_t t) {
       } else {
         int r = 2 * rows - 1 - j;
         stored(res.set - 1).flips.flip(r, res.row);
+        // sent while set - 1 was in the window in the previous cycle, dropped when it left now
         if (set_in_window(res.set - 1) && sets_[slot_of(res.set - 1)].active) {
           syndrome_write(slot_of(res.set - 1), r, code_.h(rows - 1 - res.row));
         }
       }
     }
-    syndrome_write(res.slot, res.row, own);
-    if (ss.syndrome[res.row] != 0) ++stats_.invariant_errors;
+    if (current) {
+      syndrome_write(res.slot, res.row, own);
+      if (ss.syndrome[res.row] != 0) ++stats_.invariant_errors;
+    }
     ++stats_.applied;
     stats_.flips += res.decode.count;
     emit(TraceEvent::kApplied, t, res);

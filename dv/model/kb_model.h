@@ -325,6 +325,11 @@ class Window {
     std::vector<uint32_t> syndrome;
     std::vector<uint8_t> changed;
   };
+  struct SetFacts {
+    bool active = false;
+    uint64_t set = 0;
+    uint32_t gen = 0;
+  };
 
   void step(uint64_t t);
   void retire(uint64_t t);
@@ -364,6 +369,7 @@ class Window {
 
   std::vector<Stored> blocks_;
   std::array<SetSlot, kSlots> sets_;
+  std::array<SetFacts, kSlots> judged_window_;
   uint64_t newest_active_ = 0;
   uint64_t activate_at_ = UINT64_MAX;
   uint64_t next_retire_ = 0;

@@ -501,8 +501,9 @@ GuardRun guard_run(const Code& code, int row, int latency) {
 }
 
 void test_guard(const Code& code) {
-  // a row is retired from guard cycles before its read: a result validated one cycle earlier
-  // is applied, one validated in that cycle is held
+  // a row is retired from guard cycles before its read, and a result is judged against the
+  // window of the cycle before: one validated guard cycles before the read is applied, one
+  // validated a cycle later is held
   const WindowConfig w = small_config();
   const uint64_t marker = Pacing::bit_cycle(uint64_t(kBlockBits));
   for (int row : {0, 5, 40}) {
@@ -510,14 +511,14 @@ void test_guard(const Code& code) {
     uint64_t issue = probe.validated - w.decode_latency;
     uint64_t read = marker + w.delay + uint64_t(w.retire_num) * row / w.retire_den + w.k_read;
     int latency = int(read - w.guard - issue);
-    GuardRun before = guard_run(code, row, latency - 1);
-    GuardRun at = guard_run(code, row, latency);
+    GuardRun before = guard_run(code, row, latency);
+    GuardRun at = guard_run(code, row, latency + 1);
     bool ok = probe.applied && probe.flips == 1 && before.applied && before.flips == 1 &&
-              before.validated + w.guard + 1 == read && at.retired && at.flips == 0 &&
-              at.validated + w.guard == read;
+              before.validated + w.guard == read && at.retired && at.flips == 0 &&
+              at.validated + w.guard == read + 1;
     check(ok,
-          format("error in row %d of block 0 is corrected until %d cycles before its read, "
-                 "then held by the guard",
+          format("error in row %d of block 0 is corrected when validated %d cycles before its "
+                 "read, then held by the guard",
                  row, w.guard),
           format("read %llu, validated %llu and %llu, flips %llu and %llu",
                  (unsigned long long)read, (unsigned long long)before.validated,
