@@ -19,7 +19,7 @@ Unit tests
      - the committed code vectors equal the output of the galois program
      - passing
    * - test-model
-     - reference model against the galois vectors, stall, guard, budget and clean-line cases
+     - reference model against the galois vectors, stall, guard (a result judged 27 cycles before the read of its row is applied, one judged a cycle later is held), budget and clean-line cases
      - passing
    * - test-model-replay
      - the channel of test-top-correct (seed 201, lock at block 2) replayed on the model, floor budget and unlimited, delivers every block clean, and so does the channel of carrier 0 of the isolation cases (seed 801) on the floor budget with skipping on

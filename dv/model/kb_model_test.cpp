@@ -527,6 +527,80 @@ void test_guard(const Code& code) {
   }
 }
 
+// one error in row 300, column 50 of block 4, decoded by row 300 of set 4 with the given
+// latency; set 4 leaves when set 9 becomes active
+struct LeaveRun {
+  uint64_t validated = 0;
+  uint64_t leave = 0;
+  TraceEvent::Kind kind = TraceEvent::kLeft;
+  uint64_t flips = 0;
+  uint64_t invariant_errors = 0;
+  bool corrected = false;
+};
+
+LeaveRun leave_run(const Code& code, int latency) {
+  WindowConfig w = small_config();
+  w.decode_latency = latency;
+  Window window(code, w);
+  LeaveRun out;
+  window.set_trace([&](const TraceEvent& e) {
+    if (e.kind == TraceEvent::kActivate) {
+      if (e.set == 9) out.leave = e.cycle;
+      return;
+    }
+    if (e.set != 4 || e.row != 300 || out.validated) return;
+    out.validated = e.cycle;
+    out.kind = e.kind;
+  });
+  Block zero(kRows);
+  Block error(kRows);
+  error.flip(300, 50);
+  for (uint64_t k = 0; k < 12; ++k) {
+    uint64_t base = (k + 1) * uint64_t(kBlockBits);
+    window.marker(Pacing::bit_cycle(base));
+    for (int r = 0; r < kRows; ++r) {
+      window.row(Pacing::bit_cycle(base + uint64_t(kRows) * (r + 1) - 1),
+                 (k == 4 ? error : zero).row(r));
+    }
+  }
+  uint64_t read_end = Pacing::bit_cycle(5 * uint64_t(kBlockBits)) + w.delay +
+                      uint64_t(w.retire_num) * (kRows - 1) / w.retire_den + w.k_read;
+  window.run_until(read_end + 8);
+  for (const auto& d : window.take_delivered()) {
+    if (d.number == 4) out.corrected = d.corr_ones + d.corr_zeros == 1 && !d.bits.get(300, 50);
+  }
+  out.flips = window.stats().flips;
+  out.invariant_errors = window.stats().invariant_errors;
+  return out;
+}
+
+void test_leave(const Code& code) {
+  // a result judged in the cycle its set leaves meets the window of the cycle before and is
+  // applied, and its own delta must not reach the set that forms in its slot; one judged a
+  // cycle later is discarded
+  const WindowConfig w = small_config();
+  LeaveRun probe = leave_run(code, w.decode_latency);
+  uint64_t issue = probe.validated - w.decode_latency;
+  int latency = int(probe.leave - issue);
+  LeaveRun before = leave_run(code, latency - 1);
+  LeaveRun at = leave_run(code, latency);
+  LeaveRun after = leave_run(code, latency + 1);
+  bool ok = probe.kind == TraceEvent::kApplied && before.kind == TraceEvent::kApplied &&
+            before.validated + 1 == before.leave && before.corrected && before.flips == 1 &&
+            at.kind == TraceEvent::kApplied && at.validated == at.leave && at.corrected &&
+            at.flips == 1 && after.kind == TraceEvent::kLeft &&
+            after.validated == after.leave + 1 && before.invariant_errors == 0 &&
+            at.invariant_errors == 0 && after.invariant_errors == 0;
+  check(ok,
+        "a result judged in the cycle its set leaves is applied, one judged a cycle later is "
+        "discarded, and the forming set's syndromes stay H times its bits",
+        format("leave %llu, validated %llu, %llu and %llu, flips %llu, %llu and %llu",
+               (unsigned long long)at.leave, (unsigned long long)before.validated,
+               (unsigned long long)at.validated, (unsigned long long)after.validated,
+               (unsigned long long)before.flips, (unsigned long long)at.flips,
+               (unsigned long long)after.flips));
+}
+
 void test_random_unlimited(const Code& code) {
   LinkConfig c;
   c.window = small_config();
@@ -612,6 +686,7 @@ int main(int argc, char** argv) {
   test_stall(code);
   test_single_block(code);
   test_guard(code);
+  test_leave(code);
   test_random_unlimited(code);
   test_floor_budget(code);
   test_floor_correction(code, 3.0e-3);
