@@ -100,6 +100,14 @@ var
   syn_sent : array [slot_t] of boolean;
   syn_written : array [slot_t] of boolean;
 
+  -- window facts registered at the kb_supd ports, as they stood in the
+  -- previous cycle: slot active and not leaving, slot still holding its
+  -- codeword through b and not leaving, generation, b retired
+  judge_open : array [slot_t] of boolean;
+  judge_cross : array [slot_t] of boolean;
+  judge_gen : array [slot_t] of gen_t;
+  judge_retired : boolean;
+
   -- kb_wmem syndrome banks and the flip bank of b
   bank : array [slot_t] of bank_t;
   ft_queue : 0..FT_CREDITS;
@@ -413,6 +421,13 @@ begin
   bank[1].ram_syn.p := true;
   shadow[1] := zero();
   dirty[1] := false;
+
+  for sl : slot_t do
+    judge_open[sl] := phase[sl] = ACTIVE;
+    judge_cross[sl] := true;
+    judge_gen[sl] := win_gen[sl];
+  end;
+  judge_retired := false;
 end;
 endruleset;
 
@@ -726,7 +741,7 @@ begin
       if credit_left[h] = 0 then
         stall := true;
       end;
-      if r.s.b & has_b[o] & credit_left[o] = 0 then
+      if r.s.b & judge_cross[o] & credit_left[o] = 0 then
         stall := true;
       end;
       if r.s.b & ft_left = 0 then
@@ -738,8 +753,9 @@ begin
       end;
       if !stall then
         done_n := done_n + 1;
-        pass := r.gen = old_gen[h] & old_phase[h] = ACTIVE &
-                !(r.s.b & old_retired) & !change[h] & !change_set[h];
+        -- the window of the previous cycle, the change bits of this one
+        pass := r.gen = judge_gen[h] & judge_open[h] &
+                !(r.s.b & judge_retired) & !change[h] & !change_set[h];
         if pass then
           flip_left := flip_left - flips(r.s);
           if r.s.b then
@@ -747,16 +763,21 @@ begin
             err_b := false;
             fq_n := fq_n + 1;
             ft_left := ft_left - 1;
-            if has_b[o] then
+            if old_retired then
+              cover "flip of b applied in the cycle after b retired" true;
+            end;
+            if judge_cross[o] then
+              assert judge_gen[o] = old_gen[o]
+                "crossing stamped with a generation its slot no longer holds";
               cross.b := true;
               cross.p := false;
-              push_write(o, old_gen[o], cross);
+              push_write(o, judge_gen[o], cross);
               credit_left[o] := credit_left[o] - 1;
               if old_iss[o] then
                 cover "change bit set and cleared by an issue in one cycle" true;
               end;
               if h = 1 then
-                cover "crossing delta accepted in the last cycle before X leaves"
+                cover "crossing delta into X judged in the cycle X leaves"
                   ev = 1;
               end;
               if h = 0 then
@@ -765,18 +786,22 @@ begin
               end;
               change_set[o] := true;
             elsif h = 1 then
-              cover "left-half flip with no crossing after X left" true;
+              cover "left-half flip with no crossing in the cycle after X left"
+                judge_gen[0] != win_gen[0];
             end;
           end;
           if r.s.p then
             assert err_p[h] "private bit flipped without an error";
             err_p[h] := false;
           end;
+          if h = 0 then
+            cover "result of X applied in the cycle X leaves" ev = 1;
+          end;
           push_write(h, r.gen, r.s);
           credit_left[h] := credit_left[h] - 1;
           change_set[h] := true;
         else
-          if r.gen = old_gen[h] & old_phase[h] = ACTIVE then
+          if r.gen = judge_gen[h] & judge_open[h] then
             set_dirty[h] := true;
             if !skip_off then
               cover "discarded result sets dirty" true;
@@ -872,6 +897,14 @@ begin
       inflight[sl] := false;
     end;
   end;
+
+  -- window facts of this cycle for the judgment of the next
+  for sl : slot_t do
+    judge_open[sl] := phase[sl] = ACTIVE & !leaving[sl];
+    judge_cross[sl] := has_b[sl] & !leaving[sl];
+    judge_gen[sl] := win_gen[sl];
+  end;
+  judge_retired := b_retired;
 
   -- window
   if activate[1] & phase[1] = FORMING then
