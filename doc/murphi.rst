@@ -72,13 +72,13 @@ The cycle model also has these covers, so a run fails when one of them is no lon
 Results
 -------
 
-Measured by ``make model`` with two verifier threads, both with no error and every cover reached. The wall time varies with the load of the machine, which had a load average of about 12 on eight cores during these runs. The liveness check takes more than half of the time of the cycle model.
+Measured by ``make model`` with two verifier threads, both with no error and every cover reached. The wall time varies with the load of the machine, which had a load average of about 10 on eight cores during these runs. The liveness check takes more than half of the time of the cycle model.
 
 ===============  ==========  ===========  ========
 model            states      rules fired  time
 ===============  ==========  ===========  ========
-kb_tag           3,835,506   19,515,992   165 s
-kb_supd_pipe     193,591     1,314,808    217 s
+kb_tag           3,835,506   19,515,992   123 s
+kb_supd_pipe     193,591     1,314,808    210 s
 ===============  ==========  ===========  ========
 
 Planted faults
