@@ -181,7 +181,7 @@ The block whose rows are being read is the retiring block. The read of row r of 
 
 A row counts as retired from a fixed number of cycles before its read. With t_r the read cycle of row r of a block, the row is retired in every cycle t >= t_r - L, with the guard L = 27 cycles given under Guard. This holds for every block whose timer is armed, so the retired rows keep moving through the cycles between the reads of two blocks (about 8 at the nominal rate, more when the DSP holds valid low), and the first rows of the next block become retired while the last rows of the retiring block are still being read. A correction that would flip a retired bit is rejected whole.
 
-Because the reads of one block end before those of the next begin, the retired bits of a carrier are the bits of every block older than the guard block, which is the oldest block with a row not yet retired, and the rows of the guard block below a count NG. When the last row of a block is retired, the guard block becomes the next block with NG = 0, also while a read gap follows. kb_wmem shows the guard block and NG on win_retire_slot and win_retire_ng, and kb_supd judges each result against the values of the cycle of the judgment. After reset and after a flush the guard block is block 0 with NG = 0, and no row is retired until block 0 comes within L cycles of its first read.
+Because the reads of one block end before those of the next begin, the retired bits of a carrier are the bits of every block older than the guard block, which is the oldest block with a row not yet retired, and the rows of the guard block below a count NG. When the last row of a block is retired, the guard block becomes the next block with NG = 0, also while a read gap follows. kb_wmem shows the guard block and NG on win_retire_slot and win_retire_ng. kb_supd registers the window state at its ports and judges each result against the values of the cycle before the judgment. After reset and after a flush the guard block is block 0 with NG = 0, and no row is retired until block 0 comes within L cycles of its first read.
 
 Guard
 ~~~~~
@@ -196,7 +196,7 @@ kb_supd offers the toggle on ft_valid (S_LAT)         at most 7
 kb_wmem writes the toggle (L_FT)                      at most 19 (13 as built)
 ====================================================  =======================
 
-A result judged in cycle t therefore has written its toggles by the end of cycle t + 26. A row that is not retired in cycle t is read in cycle t + L + 1 or later, so the write comes first with one cycle to spare. kb_wmem counts every cycle its flip bank spends on retirement reads, arrival clears and earlier toggles in L_FT (see doc/wmem.rst). The guard is stated in cycles, so it does not depend on the row pacing or on how many rows fall into L.
+A result judged in cycle t therefore has written its toggles by the end of cycle t + 26. The judgment sees the window state of cycle t - 1, and a row that is not retired in cycle t - 1 is read in cycle t + L or later, so the write comes first. kb_wmem counts every cycle its flip bank spends on retirement reads, arrival clears and earlier toggles in L_FT (see doc/wmem.rst). The guard is stated in cycles, so it does not depend on the row pacing or on how many rows fall into L.
 
 Client output
 ~~~~~~~~~~~~~
@@ -273,16 +273,16 @@ An issued codeword's syndrome is read from the store together with its version t
 * 0 when the right half is the guard block and the codeword's row is below NG, and ROWS for the other rows of that set (its left half is retired completely);
 * 2 ROWS otherwise. A result with a corrected outcome is validated before it is applied, and the judgment rejects any retired position that this limit lets through.
 
-Results of one carrier are judged in one serial order: the order in which they return from the engines, and lane order among results that return in the same cycle. Up to four results of a carrier are judged per cycle, each against the state left by every earlier result of the carrier in that order, including those judged in the same cycle and those whose writes still wait in a queue. A result is judged only when its carrier holds room for every write it can cause (a toggle and a crossing delta per flip, and its own delta) in the write queues of its banks, and flip credit for its flips. A result may wait for room or credit, but it never waits for a particular bank cycle, and nothing that follows judging waits. A judged result is applied when all of the following hold:
+Results of one carrier are judged in one serial order: the order in which they return from the engines, and lane order among results that return in the same cycle. Up to four results of a carrier are judged per cycle, each against the state left by every earlier result of the carrier in that order, including those judged in the same cycle and those whose writes still wait in a queue. A result is judged only when its carrier holds room for every write it can cause (a toggle and a crossing delta per flip, and its own delta) in the write queues of its banks, and flip credit for its flips. A result may wait for room or credit, but it never waits for a particular bank cycle, and nothing that follows judging waits. kb_supd registers the window state at its ports, so a result judged in cycle t meets the window (its set, the retired positions, the crossing into set s - 1 and the generations it stamps on its writes) as win_gen, win_active, win_forming, win_oldest, win_retire_slot, win_retire_ng and win_leave showed it in cycle t - 1. Its epoch and its change bit are those of cycle t. A judged result is applied when all of the following hold:
 
 * the carrier's epoch is unchanged since issue;
-* the codeword's set is still in the window with the same generation, and it does not leave in this cycle;
+* in cycle t - 1 the codeword's set was in the window with the same generation, and it did not leave in that cycle;
 * no delta for the codeword has been accepted since it was issued (its change bit is clear);
-* none of its positions has retired.
+* none of its positions was retired in cycle t - 1.
 
-Otherwise the result is discarded and the codeword is dirty again while its set is in the window. Every codeword has a change bit. It is set when an applied result sends a delta to the codeword, and an issue of the codeword clears it unless a delta for the codeword still waits in kb_supd, because the issue read would miss that delta. A set and a clear in the same cycle leave the bit set, and a flush clears the carrier's bits. Deltas of kb_syn reach only the forming set, which is never issued, so they need no change bit.
+Otherwise the result is discarded, and the codeword is dirty again when its set was in the window in cycle t - 1 with the generation of the issue and did not leave in that cycle. Every codeword has a change bit. It is set when an applied result sends a delta to the codeword, and an issue of the codeword clears it unless a delta for the codeword still waits in kb_supd, because the issue read would miss that delta. A set and a clear in the same cycle leave the bit set, and a flush clears the carrier's bits. Deltas of kb_syn reach only the forming set, which is never issued, so they need no change bit.
 
-An applied result flips each of its bits once. For each bit it toggles the flip plane and XORs h(j') into the crossing codeword, and it XORs the sum of its own h(j) into its own syndrome, which becomes zero. A flip in the right half of set s at position j lies in column C = ROWS - 1 - j of block s and crosses into row C of set s + 1 at position 2 ROWS - 1 - r, which may be the forming set. A flip in the left half at position j lies in row R = 2 ROWS - 1 - j of block s - 1 and crosses into row R of set s - 1 at position ROWS - 1 - r, unless set s - 1 has left the window. Every syndrome write bumps the codeword's version tag.
+An applied result flips each of its bits once. For each bit it toggles the flip plane and XORs h(j') into the crossing codeword, and it XORs the sum of its own h(j) into its own syndrome, which becomes zero. A flip in the right half of set s at position j lies in column C = ROWS - 1 - j of block s and crosses into row C of set s + 1 at position 2 ROWS - 1 - r, which may be the forming set. A flip in the left half at position j lies in row R = 2 ROWS - 1 - j of block s - 1 and crosses into row R of set s - 1 at position ROWS - 1 - r, unless set s - 1 had left the window or was leaving in cycle t - 1. A crossing delta carries the generation of its slot in cycle t - 1. A crossing into a set that leaves in cycle t is sent with that generation and dropped by kb_wmem, like every delta for a slot that has left. Every syndrome write bumps the codeword's version tag.
 
 When two results of a carrier would flip the same bit in the same cycle (the two codewords through one bit), the earlier in the validation order is applied and the later one is discarded, because the earlier one wrote its syndrome. The later codeword is decoded again from its new syndrome. Two syndrome deltas to one codeword, from kb_syn and kb_supd in any order or in the same cycle, both take effect, because syndrome writes are XOR deltas and the order of deltas is free.
 
@@ -535,7 +535,7 @@ kb_syn sends one delta per row of blocks 1 and up (``syn_valid``, ``syn_row``, `
 
 kb_supd sends syndrome deltas to kb_wmem at most one per lane bank per cycle (``sd_valid``, ``sd_addr``, ``sd_gen``, ``sd_delta`` per lane), and flip toggles at most one per flip bank per cycle. A flip bank is a block slot and a row modulo 4, 24 banks per carrier (``ft_valid``, ``ft_row``, ``ft_col``, ``ft_gen`` per flip bank). kb_wmem returns one credit per lane bank (``sd_credit``) and per flip bank (``ft_credit``) for each entry that leaves its queue, including the entries that a flush drops. kb_supd starts with SD_CREDITS = 6 and FT_CREDITS = 6 credits per bank (``KB_SD_CREDITS`` and ``KB_FT_CREDITS``, passed to both units) and sends nothing to a bank without a credit. A write holds its credit from the cycle in which it is judged until kb_supd sees the credit again, five cycles when nothing delays it (the judgment, the apply stage, the write queue of kb_supd, the queue of kb_wmem and the credit register). A bank takes a write from kb_supd only in a cycle that kb_wmem leaves it free. A lane bank is taken by each kb_syn delta of its rows, one in about 31 cycles while a block arrives at the nominal rate, and a flip bank by the retirement reads and arrival clears of its rows. The sixth credit absorbs one such cycle. While kb_supd offers a bank a write in every cycle, each further such cycle leaves a judged write without room, and the judging of its carrier stops for that cycle in every lane. The writes of kb_supd to one bank therefore average at most one per cycle less the share of cycles that kb_wmem gives the bank to other work (about 0.967 per cycle for a lane bank while a block arrives).
 
-ft_gen is the generation of the block that owns the toggled bit: win_gen[b] for block slot b when b is not the forming slot, and win_gen[b] - 1 (modulo 2^GEN_W) when it is, because the forming slot still holds the retiring block of the set that left. kb_supd stamps each toggle with it when the result is validated. In kb_wmem, row r of the forming slot belongs to the arriving block (generation win_gen[b]) once row r of that block has been written, and to the block before it otherwise. A toggle whose stamp is not the generation of the owner of its row when it reaches the flip plane is dropped. This never happens outside a flush while the guard holds, and the bound checker of kb_wmem flags it.
+ft_gen is the generation of the block that owns the toggled bit: win_gen[b] for block slot b when b is not the forming slot, and win_gen[b] - 1 (modulo 2^GEN_W) when it is, because the forming slot still holds the retiring block of the set that left. kb_supd stamps each toggle with it from the window state of the cycle before the validation. In kb_wmem, row r of the forming slot belongs to the arriving block (generation win_gen[b]) once row r of that block has been written, and to the block before it otherwise. A toggle whose stamp is not the generation of the owner of its row when it reaches the flip plane is dropped. This never happens outside a flush while the guard holds, and the bound checker of kb_wmem flags it.
 
 Every syndrome write is a read-modify-write through one pipeline per lane bank that forwards between writes to the same entry and merges deltas that meet on one entry. An entry whose epoch or generation is not the current one reads as zero, and a delta whose generation is not the slot's current one is dropped. After each write kb_wmem reports to kb_sched whether the new syndrome is nonzero (``wr_valid``, ``wr_addr``, ``wr_nonzero`` per lane bank).
 
@@ -544,7 +544,7 @@ Issue and results
 
 kb_sched issues at most one codeword per lane per cycle, for one carrier, as a read of that carrier's lane bank (``rd_valid``, ``rd_addr`` per lane) in the cycle after the grant. kb_wmem accepts every read and returns the syndrome exactly RD_LAT cycles later. The value returned includes every delta already accepted into the bank's queue or pipeline, so an issued codeword never decodes a syndrome that misses an accepted write. kb_sched forwards the syndrome to the lane's engine with the sideband {carrier, epoch, slot, generation, q, position limit}, where the epoch and generation are the stamps of the granted candidate. The issue event to kb_supd (``iss_valid``, ``iss_carrier``, ``iss_addr`` per lane) leaves with the read, and credit_ok gates the grants of the cycle in which it is seen.
 
-kb_supd receives each engine result. Clean and rejected results release the in-flight bit on port 0 two cycles after the result. The release also sets dirty when the carrier has SKIP_OFF applied in the cycle after the result, and only then, so a codeword returned clean under SKIP_OFF is decoded again once SKIP_OFF is cleared. The corrected results of a carrier that return in one cycle take one entry of its result queue, a RAM of 24 entries per carrier. A judged result releases its in-flight bit on port 1, which every carrier has in every lane of its own, in the cycle after its judgment. The release sets dirty when the result was discarded while its set was in the window in the judging cycle. A judged result is released in the cycle after its judgment whatever the other carriers do. The other carriers reach a carrier in two ways only: through the flip budget, which can hold its head result for at most two cycles, and through the ranking of kb_sched, which decides when the carrier is next issued in a lane. Results of one issue cycle return in one cycle. One result credit is one entry: every issue cycle of the carrier takes one, and it comes back when the return cycle has no entry to store in the RAM or when its entry leaves the RAM, so the credits, the stored entries and the issue cycles in flight always add up to 24. An issue event comes one cycle after the decision that saw credit_ok, so kb_supd asserts ``credit_ok`` for the carrier while its credits, less the issue event of the current cycle, are at least one. The queue delivers one entry per cycle to judging whenever judging takes one, and a carrier granted in every cycle keeps credit_ok with a backlog of up to 10 stored entries. A carrier whose return cycles each bring three corrected results in three lanes is judged at three results per cycle, and one whose corrected results all fall in one lane at one per cycle, as long as its flips stay within its flip credit and no bank of the carrier is offered more than one write per cycle on average. That average counts the kb_syn deltas, retirement reads and arrival clears of the bank (see Syndrome deltas) with the own deltas, crossings and toggles of kb_supd. The right-half flips of one result lie in one row and take one cycle each in its flip bank, so results of one lane that each flip two bits of their own row are judged at one per two cycles.
+kb_supd receives each engine result. Clean and rejected results release the in-flight bit on port 0 two cycles after the result. The release also sets dirty when the carrier has SKIP_OFF applied in the cycle after the result, and only then, so a codeword returned clean under SKIP_OFF is decoded again once SKIP_OFF is cleared. The corrected results of a carrier that return in one cycle take one entry of its result queue, a RAM of 24 entries per carrier. A judged result releases its in-flight bit on port 1, which every carrier has in every lane of its own, in the cycle after its judgment. The release sets dirty when the result was discarded while its set was in the window in the cycle before its judgment. A judged result is released in the cycle after its judgment whatever the other carriers do. The other carriers reach a carrier in two ways only: through the flip budget, which can hold its head result for at most two cycles, and through the ranking of kb_sched, which decides when the carrier is next issued in a lane. Results of one issue cycle return in one cycle. One result credit is one entry: every issue cycle of the carrier takes one, and it comes back when the return cycle has no entry to store in the RAM or when its entry leaves the RAM, so the credits, the stored entries and the issue cycles in flight always add up to 24. An issue event comes one cycle after the decision that saw credit_ok, so kb_supd asserts ``credit_ok`` for the carrier while its credits, less the issue event of the current cycle, are at least one. The queue delivers one entry per cycle to judging whenever judging takes one, and a carrier granted in every cycle keeps credit_ok with a backlog of up to 10 stored entries. A carrier whose return cycles each bring three corrected results in three lanes is judged at three results per cycle, and one whose corrected results all fall in one lane at one per cycle, as long as its flips stay within its flip credit and no bank of the carrier is offered more than one write per cycle on average. That average counts the kb_syn deltas, retirement reads and arrival clears of the bank (see Syndrome deltas) with the own deltas, crossings and toggles of kb_supd. The right-half flips of one result lie in one row and take one cycle each in its flip bank, so results of one lane that each flip two bits of their own row are judged at one per two cycles.
 
 Arrays in flops
 ~~~~~~~~~~~~~~~
