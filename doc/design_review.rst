@@ -16,7 +16,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A set leaves and its syndrome slot becomes the forming slot while it still holds nonzero syndromes, or a crossing delta validated just before the boundary lands after it. New deltas are XORed onto stale values and clean data is miscorrected.
      - high
      - Each entry stores the epoch and generation it was written under. An entry of an older generation reads as zero and a delta of a stale generation is dropped.
-     - make test-wmem (stale, clear from random RAM contents), make test-supd (late crossing before a set boundary, stalled set leaving and its slot forming again), make model (crossing delta accepted in the last cycle before a leave). make test-top-syndrome-invariant (every syndrome of every active set against H times the stored bits at 12 window boundaries, and of every leaving set in the cycle it leaves).
+     - make test-wmem (stale, clear from random RAM contents), make test-supd (late crossing before a set boundary, stalled set leaving and its slot forming again), make model (crossing delta into a set judged in the cycle the set leaves). make test-top-syndrome-invariant (every syndrome of every active set against H times the stored bits at 12 window boundaries, and of every leaving set in the cycle it leaves).
    * - 2
      - A crossing delta still in a bank queue marks codeword X dirty, X is issued and reads the old syndrome, its result is discarded as stale, and X stays nonzero without being dirty.
      - high
@@ -126,7 +126,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A guard counted in rows from the read position stands still in the gap between two blocks' reads, so a result validated in the gap for an early row of the next block lands after that row's read. A gap longer than the guard leaves the first rows of the next block unprotected.
      - high
      - The guard is stated in cycles. Row r of a block counts as retired from L = 27 cycles before its scheduled read, for every block whose timer is armed, so it moves through read gaps and across the block boundary. kb_out sends a guard strobe for each row L + 1 cycles before its read, kb_wmem shows the guard block and its retired rows from the strobes, and the model uses the same rule.
-     - make test-wmem-guard-carry (toggles for rows 0 to 25 of the next block validated in every cycle from the last rows of a block's reads through read gaps of 0, 20 and 200 cycles), make test-supd at full size (guard carry cases: results for rows 0 to 25 of the next block validated in every cycle of read gaps of 0, 20 and 200 cycles, each applied exactly when its row is not yet retired), the kb_wmem_chk assertions toggle_before_read and read_retired_in_time in every test that binds the checker, the kb_out_chk assertion reads_follow_guard, make test-model (guard cases). make test-top-guard-boundary (errors packed into the first and last rows of consecutive blocks on four carriers, delivered bits and corrected-bit counts against the model).
+     - make test-wmem-guard-carry (toggles for rows 0 to 25 of the next block validated in every cycle from the last rows of a block's reads through read gaps of 0, 20 and 200 cycles), make test-supd at full size (guard carry cases: results for rows 0 to 25 of the next block validated in every cycle of read gaps of 0, 20 and 200 cycles, each applied exactly when its row was not yet retired in the cycle before its judgment), the kb_wmem_chk assertions toggle_before_read and read_retired_in_time in every test that binds the checker, the kb_out_chk assertion reads_follow_guard, make test-model (guard cases). make test-top-guard-boundary (errors packed into the first and last rows of consecutive blocks on four carriers, delivered bits and corrected-bit counts against the model).
    * - 24
      - The exact check only relabels grants. The lane choice still uses the lagging rank, so in the crossing cycle the remaining lanes and the next one or two cycles still go to the carrier that just met its floor, now charged as spare, and a weight-0 or weight-1 carrier takes 10 to 42 spare slots per interval at floor priority.
      - medium
@@ -276,7 +276,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - kb_supd now judges against the window state of the cycle before the judgment, but the specification still stated the judgment in the cycle of the judgment. Set s is the oldest, and result R of set s with a right-half flip in an open row is judged in the cycle of win_leave for s: the specification discards R, the design applies it (toggle in block s, crossing into s + 1, own delta dropped by kb_wmem). Result Q of set s + 1 judged in that cycle with a left-half flip sends a crossing to slot s, where the specification had none.
      - medium
      - The specification states every window condition of a judgment in cycle t (the leave, the retired positions, the crossing into set s - 1, the dirty mark, ft_gen and the crossing generation) against the window state of cycle t - 1, and the epoch and change bits in cycle t. The guard keeps L = 27 with the budgets unchanged, and a row not retired in cycle t - 1 is read in cycle t + 27 or later.
-     - make test-supd (the guard-carry cases judge each result against the guard of the cycle before its judgment, the window-edge cases judge results from two cycles before win_leave to two after), kb_supd_chk assertion that every judged result is counted in or out of the window by the window of the cycle before
+     - make test-supd (the guard-carry cases judge each result against the guard of the cycle before its judgment, the window-edge cases judge results from two cycles before win_leave to two after), kb_supd_chk assertion that every judged result is counted in or out of the window by the window of the cycle before, make model (covers of a result of a set applied in the cycle the set leaves, a crossing delta into a set judged in that cycle and a flip of a block applied in the cycle after the block retired), make test-model (the leave case and the guard cases of the reference model)
    * - 54
      - The plan put a bypassed entry into the skid slot after the one of the word read. With the RAM empty, no read in flight and entry A at the skid head with results left, a bypassed entry B would go two slots past the head, which is A's slot, and A's results would never be judged or released.
      - medium
