@@ -9,6 +9,7 @@
 
 #include "kb_link.h"
 #include "kb_regs.h"
+#include "sched_shadow.h"
 #include "top_bench.h"
 #include "window_view.h"
 #include "verilated_vpi.h"
@@ -1873,17 +1874,42 @@ void run_sharing(VerilatedContext* context, Results& r, const std::array<uint32_
   Signal floor_lane(arb + "floor_lane", &missing);
   Signal head_ok(arb + "head_ok", &missing);
   Signal ranked(arb + "ranked", &missing);
+  Signal deficit_lane(arb + "deficit_lane", &missing);
+  Signal leave(std::string(b.top()->name()) + ".kb_top.u_sched.win_leave", &missing);
   if (!r.check(missing.empty(), "ranking of kb_sched readable (%s)", missing.c_str())) return;
+
+  // with +trace the cycle-level model of kb_sched runs beside the unit and gives the candidate
+  // queues, and every spare grant to a carrier of weight 0 is printed
+  const char* trace_arg = context->commandArgsPlusMatch("trace");
+  const bool trace = trace_arg && *trace_arg;
+  std::unique_ptr<SchedShadow> shadow;
+  if (trace) {
+    const std::string sched = std::string(b.top()->name()) + ".kb_top.u_sched.";
+    shadow.reset(new SchedShadow(sched, arb, &missing));
+    if (!r.check(missing.empty(), "ports of kb_sched readable for its model (%s)", missing.c_str())) {
+      return;
+    }
+    SchedShadow* model = shadow.get();
+    Vkb_top* top = b.top();
+    b.probes.push_back([model, top](uint64_t) { model->sample(!top->rst_n); });
+  }
+
   std::array<uint64_t, kCarriers> spare_seen{};
   std::array<uint64_t, kCarriers> spare_alone{};
+  std::array<uint64_t, kCarriers> alone_near_leave{};
+  std::map<uint64_t, uint64_t> alone_at;
+  // leaving strobes of the last four cycles, four bits a cycle, this cycle lowest
+  uint64_t leaves = 0;
   uint64_t count_from = kNever;
   uint64_t count_to = kNever;
   b.probes.push_back([&](uint64_t cycle) {
+    leaves = ((leaves << kCarriers) | leave.value()) & 0xFFFF;
     if (cycle < count_from || cycle >= count_to) return;
     uint64_t granted = grant.read()[0];
     uint64_t floors = floor_lane.read()[0];
     uint64_t offered = head_ok.read()[0];
     uint64_t ranks = ranked.read()[0];
+    const uint64_t since = cycle - pool->last_start;
     for (int c = 0; c < kCarriers; ++c) {
       for (int l = 0; l < kLanes; ++l) {
         int index = c * kLanes + l;
@@ -1893,7 +1919,35 @@ void run_sharing(VerilatedContext* context, Results& r, const std::array<uint32_
         for (int o = 0; o < kCarriers; ++o) {
           if (o != c && ((ranks >> o) & 1) && ((offered >> (o * kLanes + l)) & 1)) rival = true;
         }
-        if (!rival) ++spare_alone[c];
+        if (!rival) {
+          ++spare_alone[c];
+          alone_near_leave[c] += leaves != 0;
+          ++alone_at[since];
+        }
+        if (!trace || w[c]) continue;
+        std::printf("trace spare grant to carrier %d (weight 0) in cycle %llu, interval cycle %llu, "
+                    "lane %d, %s\n",
+                    c, (unsigned long long)cycle, (unsigned long long)since, l,
+                    rival ? "beside a ranked rival with a checked head" : "no rival with a checked head");
+        const uint64_t deficits = deficit_lane.read()[0];
+        const std::array<int, kCarriers> balance = read_deficits(b, r);
+        for (int o = 0; o < kCarriers; ++o) {
+          const SchedShadow::Lane& q = shadow->lanes[o][l];
+          const int oldest = shadow->inputs().win_oldest[o];
+          auto slot = [](int p) { return p < 0 ? std::string("-") : std::to_string(p / 32); };
+          std::printf("trace   carrier %d weight %u: ranked %d, floor group %d, deficit group %d, "
+                      "head passes %d, deficit %d; model: ranked %d, %d held (positions %d and %d, "
+                      "slots %s and %s), head passes %d, pointer %d, oldest slot %d, active 0x%02x\n",
+                      o, w[o], int((ranks >> o) & 1), int((floors >> (o * kLanes + l)) & 1),
+                      int((deficits >> (o * kLanes + l)) & 1), int((offered >> (o * kLanes + l)) & 1),
+                      balance[o], int(shadow->ranked[o]), q.queued, q.held[0], q.held[1],
+                      slot(q.held[0]).c_str(), slot(q.held[1]).c_str(), int(q.head_ok), q.pointer,
+                      oldest, shadow->inputs().win_active[o]);
+        }
+        std::printf("trace   win_leave of carriers 0 to 3 in cycles t-3, t-2, t-1 and t: %x %x %x %x; "
+                    "model grant in the lane: carrier %d\n",
+                    unsigned((leaves >> 12) & 0xF), unsigned((leaves >> 8) & 0xF),
+                    unsigned((leaves >> 4) & 0xF), unsigned(leaves & 0xF), shadow->model_grant[l]);
       }
     }
   });
@@ -1987,10 +2041,27 @@ void run_sharing(VerilatedContext* context, Results& r, const std::array<uint32_
          deficits[3]);
   for (int c = 0; c < kCarriers; ++c) {
     r.note("carrier %d: %llu spare grants between the snapshots, %llu of them in a lane without "
-           "another ranked carrier's checked head",
-           c, (unsigned long long)spare_seen[c], (unsigned long long)spare_alone[c]);
+           "another ranked carrier's checked head, %llu of those in a cycle with a leaving strobe "
+           "of any carrier in it or the three before",
+           c, (unsigned long long)spare_seen[c], (unsigned long long)spare_alone[c],
+           (unsigned long long)alone_near_leave[c]);
+  }
+  if (!alone_at.empty()) {
+    std::string cycles;
+    for (const auto& at : alone_at) {
+      cycles += " " + std::to_string(at.first) + ":" + std::to_string(at.second);
+    }
+    r.note("grants without another ranked carrier's checked head by interval cycle:%s", cycles.c_str());
+  }
+  if (shadow) {
+    r.check(shadow->differing == 0,
+            "model of kb_sched on the unit's ports: grants differ in %llu of %llu cycles (first in "
+            "cycle %llu after reset)",
+            (unsigned long long)shadow->differing, (unsigned long long)shadow->cycles,
+            (unsigned long long)shadow->first_difference);
   }
   b.probes.pop_back();
+  if (shadow) b.probes.pop_back();
   check_floor_rule(r, *pool, to, "saturated");
   check_protocol(b, r);
 }

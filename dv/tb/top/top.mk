@@ -7,7 +7,8 @@ TOP_RTL = $(shell test -f $(TOP_FILELIST) && sed -n '/^[^+-].*\.s\?v$$/p' $(TOP_
 # every unit in the build brings its bound checker
 TOP_CHECKERS = $(wildcard $(patsubst %.v,%_chk.sv,$(TOP_RTL)))
 TOP_CPP := dv/tb/top/tb_top.cpp dv/tb/top/top_bench.cpp dv/model/kb_model.cpp dv/model/kb_link.cpp
-TOP_HDR := dv/tb/top/top_bench.h dv/tb/top/window_view.h dv/model/kb_model.h dv/model/kb_link.h sw/kb_regs.h
+TOP_HDR := dv/tb/top/top_bench.h dv/tb/top/window_view.h dv/tb/top/sched_shadow.h dv/tb/sched/sched_model.h \
+	dv/model/kb_model.h dv/model/kb_link.h sw/kb_regs.h
 # signals of the testbench view, read through VPI
 TOP_VLT := dv/tb/top/top.vlt
 TOP_CPP += dv/tb/top/tb_top_ctrl.cpp
@@ -31,7 +32,7 @@ TOP_VERILATE := $(VERILATOR) --cc --build -j $(TOP_JOBS) -Wall --assert --vpi \
 TOP_ROOT = $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
 TOP_CXXFLAGS = -O2 -std=c++17 -faligned-new -DVM_COVERAGE=$(if $(COVERAGE),1,0) -DVM_SC=0 -DVM_TRACE=0 \
 	-I$(TOP_LIB) -I$(TOP_ROOT)/include -I$(TOP_ROOT)/include/vltstd \
-	-Idv/tb/top -Idv/model -Isw
+	-Idv/tb/top -Idv/tb/sched -Idv/model -Isw
 TOP_OBJ := $(patsubst %.cpp,$(TOP_BUILD)/obj/%.o,$(notdir $(TOP_CPP) $(if $(COVERAGE),$(COVERAGE_CPP))))
 
 $(TOP_LIB)/libVkb_top.a: $(TOP_FILELIST) $(TOP_RTL) $(TOP_CHECKERS) $(TOP_VLT) rtl/include/kb_defs.vh

@@ -49,6 +49,17 @@ public_flat_rd -module "kb_wmem" -var "wr_*"
 public_flat_rd -module "kb_sched" -var "slots_used"
 public_flat_rd -module "kb_sched" -var "interval_*"
 
+// inputs of kb_sched, for the cycle-level model of the sharing cases
+public_flat_rd -module "kb_sched" -var "flush"
+public_flat_rd -module "kb_sched" -var "rx_*"
+public_flat_rd -module "kb_sched" -var "skip_off"
+public_flat_rd -module "kb_sched" -var "weight"
+public_flat_rd -module "kb_sched" -var "credit_ok"
+public_flat_rd -module "kb_sched" -var "win_*"
+public_flat_rd -module "kb_sched" -var "wr_*"
+public_flat_rd -module "kb_sched" -var "rel_*"
+public_flat_rd -module "kb_sched" -var "judged_rel_*"
+
 // ranking and deficits of kb_sched, read by the sharing cases
 public_flat_rd -module "kb_sched_arb" -var "deficit_reg"
 public_flat_rd -module "kb_sched_arb" -var "ranked"
