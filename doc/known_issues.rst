@@ -10,8 +10,8 @@ Each target below runs in CI, is listed in ``dv/known_failures.txt`` and does no
 
 
 * ``test-top-isolation-saturated``: carrier 0 at 4.0e-3 (channel seed 801) with skipping off and weight 0, beside three aggressors on random payload with skipping off and weight 255. The case expects 65 delivered blocks clean at the latency 5,850 + K_OUT and at least 2,550 slots in every interval. The slots hold (at least 2,550 in each of 70 intervals), but 7 delivered blocks keep 24 residual bits and NONZERO is 39 (10 blocks, 28 bits and 48 with the shared release turns of kb_supd and the earlier refill rule of kb_sched). The reference model with the floor budget alone and skipping off leaves residual bits in 25 of 65 delivered blocks of the same channel at the line phase of the case (120 bits, NONZERO 176, ``kb_replay --seed 801 --skip-off --offset 30``) and in 26 to 55 over 39 phases 25 cycles apart, and none with skipping on at any of them. The specification (Correction target, Skipping and the targets) now owes the correction target and the error-free part of the isolation target only to a carrier with skipping on, and owes a carrier with skipping off and weight 0 its floor, the fixed latency and its counters, but not error-free blocks. The case therefore expects more than the specification owes. It stays as written, and ``test-top-isolation-saturated-skip`` is the case that the specification owes.
-* ``test-top-sharing-weights-1-255``: four saturated carriers with weights 1, 255, 1 and 255. The expected spare slots over 64 intervals are 675 for each weight-1 carrier and 172,125 for each weight-255 carrier, within 5%. With the refill cap, M from the eligible weights, the deficit group and the refill in the deficit order, carrier 2 receives 678 (+0.44%) and the weight-255 carriers are within 0.3%, but carrier 0 receives 728 (+7.85%). The case counts 439 of those 728 spare grants in lanes where no other ranked carrier had a head that passed the check (84 of carrier 2's 678), so they are the work-conserving leftovers of lanes in which both weight-255 carriers had no checked head, and carrier 0 ends the window at a deficit of -49 that the refills of 1 had not yet paid back. A trace of the first 40 of these grants puts every one of them in the last three cycles of an interval (interval cycles 971 to 973), where carriers 1 and 3 have no checked head in any lane. The sets of every carrier leave in those cycles, and a saturated carrier then has both held candidates of every lane in the leaving set and no checked head in the cycle of the leave and the two after it (design review finding 46, not fixed). The deficit clears of findings 40 and 42 leave the figures of the case unchanged. At 675 slots a deficit of 34 at either end of the window is enough to miss the target. Before the change the weight-1 carriers received 1,388 and 1,196.
-* ``test-top-sharing-extreme``: four saturated carriers with weights 0, 255, 8 and 32. The specification owes the weight-0 carrier exactly 2,550 slots in every interval and no spare slot under saturation (Ranking). It receives 1 spare slot over 64 intervals (one interval of 2,551), in a lane where no other ranked carrier had a head that passed the check, which is the kind of grant that the lost heads of design review finding 46 leave to a carrier of weight 0. The cycle of that grant was not traced. With the refill rule before the deficit clears of findings 40 and 42 and the shared release turns of kb_supd the carrier received 18. The case allowed up to 15 slots per interval before.
+* ``test-top-sharing-weights-1-255``: four saturated carriers with weights 1, 255, 1 and 255. The expected spare slots over 64 intervals are 675 for each weight-1 carrier and 172,125 for each weight-255 carrier, within 5%. With the refill cap, M from the eligible weights, the deficit group and the refill in the deficit order, carrier 2 receives 678 (+0.44%) and the weight-255 carriers are within 0.3%, but carrier 0 receives 728 (+7.85%). The case counts 439 of those 728 spare grants in lanes where no other ranked carrier had a head that passed the check (84 of carrier 2's 678), so they are the work-conserving leftovers of lanes in which both weight-255 carriers had no checked head, and carrier 0 ends the window at a deficit of -49 that the refills of 1 had not yet paid back. A trace of the first 40 of these grants puts every one of them in the last three cycles of an interval (interval cycles 971 to 973), where carriers 1 and 3 have no checked head in any lane. Over the whole window the 734 spare grants of all carriers that no other ranked carrier contested fall in interval cycles 964 to 973, each in the cycle of a leave of some carrier or the three after it (``make test-top-sharing-weights-1-255``). The sets of every carrier leave in those cycles, and a saturated carrier then has both held candidates of every lane in the leaving set and no checked head in the cycle of the leave and the two after it (design review finding 46, not fixed). The deficit clears of findings 40 and 42 leave the figures of the case unchanged. At 675 slots a deficit of 34 at either end of the window is enough to miss the target. Before the change the weight-1 carriers received 1,388 and 1,196.
+* ``test-top-sharing-extreme``: four saturated carriers with weights 0, 255, 8 and 32. The specification owes the weight-0 carrier exactly 2,550 slots in every interval and no spare slot under saturation (Ranking). It receives 1 spare slot over 64 intervals (one interval of 2,551). That grant falls in cycle 63,372 after reset, cycle 968 of its interval, in lane 15. All four carriers were ranked there and each held one candidate in the lane. Carriers 1 to 3 had left the set of syndrome slot 2 two cycles before (their win_leave in cycle t - 2), and their candidates (positions 70 and 72) were still in that slot, so each head failed the check. Carrier 0 had left the same slot one cycle earlier (t - 3), and its head, position 96 (the first lane-15 row of its new oldest set), passed. The grant is therefore the third cycle without a checked head of design review finding 46 for carriers 1 to 3. Every one of the 132 spare grants of the run that no other ranked carrier contested falls in interval cycles 964 to 973, in the cycle of a leave of some carrier or the three after it. The candidate queues come from ``+trace``, which runs the cycle-level model of kb_sched on the unit's ports beside it, and the model's grants equal the unit's in all 73,141 cycles of the run. With the refill rule before the deficit clears of findings 40 and 42 and the shared release turns of kb_supd the carrier received 18. The case allowed up to 15 slots per interval before.
 * ``test-sched-leave``: four saturated carriers with skipping off and weights 1, 255, 1 and 255, whose oldest sets leave once per interval in the same cycle. Expected: every carrier holds a checked head in every lane in every cycle, since each lane keeps far more than DEPTH + 1 ready codewords. Seen: 1,712 lane-cycles without a checked head in 16 intervals at the middle size, 1,648 of them in the four cycles from a leave, and 2,423 at full size, 2,293 of them in those cycles (64 leaves at each size). This is design review finding 46.
 * ``test-sched-transition-mid``: the four sharing cases of test-sched that follow a change of weight, work or credit, at the middle size (4 carriers, 16 lanes, 64 rows, interval 100, floor 320). Expected: the spare slots of the next 64 intervals within 5% of the weights. Seen: weights 255:1:255:1 changed to 1:255:1:255 give the weight-1 carriers +20.00% each, weight 0 then 1:255:255:255 gives carrier 0 +60.83%, weights 255:1:2:4 with carrier 0 in two lanes then saturated give carriers 1 to 3 -38.59%, -38.59% and -11.73%, and weights 1:255:1:1 with carrier 1 credited one cycle in 8 give the weight-1 carriers -39.53%, -65.99% and -29.45%. An interval has 320 spare slots at this size, so a weight-1 carrier is owed 27 to 79 slots in 64 intervals, and one refill of it alone is 16. The same cases pass at full size in ``make test-sched``, and the steady weights 1:255:1:255 at the middle size give ±20% in the model of kb_sched as well, so the target is met at the product size only.
 

@@ -159,7 +159,7 @@ Every carrier has its own judged release port in each lane (Issue and results), 
      - as isolation, with all three aggressors on random payload
      - runs
    * - sharing
-     - four saturated carriers (skipping off, clean lines) with weights 1, 2, 5 and 8. Two snapshots are taken in the cycles of interval starts 64 intervals apart. From the SLOTS counters, the slots of each carrier beyond 64 x 2,550 are within 5% of 64 x 5,400 W_c / (W_0 + W_1 + W_2 + W_3), and every carrier meets its floor in every interval
+     - four saturated carriers (skipping off, clean lines) with weights 1, 2, 5 and 8. Two snapshots are taken in the cycles of interval starts 64 intervals apart. From the SLOTS counters, the slots of each carrier beyond 64 x 2,550 are within 5% of 64 x 5,400 W_c / (W_0 + W_1 + W_2 + W_3), and every carrier meets its floor in every interval. The case also reports the spare grants of each carrier in lanes where no other ranked carrier had a head that passed the check, how many of them fall in the cycle of a leaving strobe or the three after it, and their cycles within the interval. With +trace it runs the cycle-level model of kb_sched (``dv/tb/sched/sched_model.h``) on the unit's ports, fails when a grant of the model differs from the unit's, and prints every spare grant to a carrier of weight 0 with the ranking, group, head check and held candidates of every carrier in that lane and the leaving strobes of the four cycles up to it
      - runs
    * - sharing-extreme
      - as sharing with weights 0, 255, 8 and 32. The carrier with weight 0 receives exactly 2,550 slots in every interval and no spare slot over the 64 intervals, which is what the specification owes it under saturation (Ranking)
