@@ -35,7 +35,7 @@ Unit tests
      - passing
    * - test-sched
      - kb_sched against a cycle-level C++ model, floor in every interval, sharing by weight
-     - fails at the middle size in the case with carrier 3 idle for an interval, listed in ``dv/known_failures.txt``
+     - passing
    * - test-supd
      - kb_supd with kb_wmem, syndromes against H times the bits, design review and protocol model cases, results of every set around a set boundary, sparse entries of three corrected results in every cycle, which must be judged at 3 per cycle at 64 rows and at full size, every port 0 release marking dirty exactly when skip_off of its carrier was set in the cycle before it, and at full size results for rows 0 to 25 of the next block validated in every cycle of read gaps of 0, 20 and 200 cycles
      - passing
@@ -49,7 +49,10 @@ Unit tests
      - the four sharing checks of test-sched that follow a change (weights 255:1:255:1 changed to 1:255:1:255, weight 0 then 1:255:255:255, carrier 0 in two lanes then saturated, carrier 1 credited one cycle in 8) at the middle size, run alone
      - fails, listed in ``dv/known_failures.txt``
    * - test-sched-leave
-     - four saturated carriers with weights 1, 255, 1 and 255 whose oldest sets leave once per interval in the same cycle, at the middle and full size. Every carrier must hold a checked head in every lane in every cycle, and the case counts the lane-cycles without one and those within four cycles of a leave
+     - four saturated carriers with weights 1, 255, 1 and 255 whose oldest sets leave once per interval in the same cycle, at the middle and full size. Every carrier must hold a checked head in every lane in every cycle, and the case counts the lane-cycles without one, in all and in each of the four cycles from a leave
+     - fails, listed in ``dv/known_failures.txt``
+   * - test-sched-debt
+     - four carriers at full size with weights 1, 255, 1 and 1, carrier 1 with work in lanes 0 to 7 only for 16 intervals and then saturated. The spare slots of the next 64 intervals must be within 5% of the weights (design review finding 41)
      - fails, listed in ``dv/known_failures.txt``
    * - test-supd-credit
      - the four-carrier case of test-supd in which a carrier held by its flip credit, beside three carriers streaming 3-flip miscorrections, runs out of result credits and recovers, run alone

@@ -24,3 +24,9 @@ test-syn: $(foreach rows,$(SYN_SIZES),$(SYN_BUILD)/rows$(rows)/Vkb_syn)
 		echo "kb_syn at ROWS $$rows"; \
 		$(SYN_BUILD)/rows$$rows/Vkb_syn +verilator+seed+1 +verilator+rand+reset+2 || status=1; \
 	done; exit $$status
+
+# one size alone, for the mutants
+SYN_SIZE_TESTS := $(addprefix test-syn-rows,$(SYN_SIZES))
+.PHONY: $(SYN_SIZE_TESTS)
+$(SYN_SIZE_TESTS): test-syn-rows%: $(SYN_BUILD)/rows%/Vkb_syn
+	$(SYN_BUILD)/rows$*/Vkb_syn +verilator+seed+1 +verilator+rand+reset+2
