@@ -954,6 +954,7 @@ class PoolProbe {
         // a set of a dirty bit in the grant cycle beats the grant's clear
         if (!get_bit(m.set_now, int(addr))) clear_bit(&m.dirty, int(addr));
         uint64_t key = (uint64_t(l) << addr_w_) | addr;
+        if (c == traced) traced_issues.emplace(std::make_pair(l, addr), cycle);
         if (c == traced && key == ((uint64_t(watched.first) << addr_w_) | watched.second)) {
           watched_issues.push_back(cycle);
         }
@@ -1232,6 +1233,8 @@ class PoolProbe {
   // issues of one codeword (lane, address) of the traced carrier
   std::pair<int, uint32_t> watched{-1, 0};
   std::vector<uint64_t> watched_issues;
+  // issue cycles of every codeword (lane, address) of the traced carrier
+  std::multimap<std::pair<int, uint32_t>, uint64_t> traced_issues;
 
   std::vector<IntervalRecord> intervals;
   IntervalRecord current;
@@ -2619,7 +2622,9 @@ void test_contention(VerilatedContext* context, Results& r) {
   }
   // Both codewords through one bit returned corrected in the same cycle, each with that bit, are
   // judged in lane order. The one in the lower lane is applied, and the other is discarded,
-  // because the crossing delta of the first reached its syndrome after its issue.
+  // because the crossing delta of the first reached its syndrome after its issue. The lower one
+  // is itself discarded instead when a result earlier in the order, returned after its issue,
+  // was applied with a flip that crosses into it, and the other is then not judged here.
   auto release_after = [&](int lane, uint32_t addr, uint64_t cycle) -> const PoolProbe::Release* {
     const PoolProbe::Release* found = nullptr;
     auto range = by_codeword.equal_range(std::make_pair(lane, addr));
@@ -2636,6 +2641,7 @@ void test_contention(VerilatedContext* context, Results& r) {
   std::multimap<uint64_t, const PoolProbe::Return*> returned;
   for (const PoolProbe::Return& e : pool->returns) returned.emplace(e.cycle, &e);
   uint64_t meetings = 0;
+  uint64_t meetings_stale = 0;
   uint64_t outcome_wrong = 0;
   std::string first_wrong = "none";
   for (int i = 0; i < 40; ++i) {
@@ -2661,7 +2667,44 @@ void test_contention(VerilatedContext* context, Results& r) {
           const PoolProbe::Return& late = e.lane < f.lane ? f : e;
           const PoolProbe::Release* early_rel = release_after(early.lane, early.addr, e.cycle);
           const PoolProbe::Release* late_rel = release_after(late.lane, late.addr, e.cycle);
-          if (early_rel && late_rel && !early_rel->discarded && late_rel->discarded) continue;
+
+          // the issue of the lower-lane result, and an applied result earlier in the order that
+          // returned after it with a flip crossing into its codeword
+          uint64_t issued = 0;
+          auto issues = pool->traced_issues.equal_range(std::make_pair(early.lane, early.addr));
+          for (auto i = issues.first; i != issues.second; ++i) {
+            if (i->second <= e.cycle) issued = std::max(issued, i->second);
+          }
+          const bool early_is_row = early.lane == row_cw.first && early.addr == row_cw.second;
+          const int source_slot = early_is_row ? 9 % 6 : 8 % 6;
+          const int crossing = early_is_row ? 2 * kb::kRows - 1 - row : kb::kRows - 1 - column;
+          std::string stale_by;
+          for (const PoolProbe::Return& g : pool->returns) {
+            const bool before = g.cycle < e.cycle || (g.cycle == e.cycle && g.lane < early.lane);
+            if (!before || g.cycle < issued || int(g.addr / kRowsPerLane) != source_slot ||
+                !holds(g, crossing)) {
+              continue;
+            }
+            const PoolProbe::Release* rel = release_after(g.lane, g.addr, g.cycle);
+            if (!rel || rel->discarded) continue;
+            stale_by = "lane " + std::to_string(g.lane) + " address " + std::to_string(g.addr) +
+                       " returned in cycle " + std::to_string(g.cycle) + " and applied in cycle " +
+                       std::to_string(rel->cycle) + ", after the issue in cycle " +
+                       std::to_string(issued);
+          }
+          if (!stale_by.empty()) {
+            ++meetings_stale;
+            if (early_rel && early_rel->discarded) {
+              r.note("carrier 0: meeting at bit (%d, %d) in cycle %llu: lane %d discarded, stale "
+                     "by the crossing result of %s, lane %d %s",
+                     row, column, (unsigned long long)e.cycle, early.lane, stale_by.c_str(),
+                     late.lane,
+                     late_rel ? (late_rel->discarded ? "discarded" : "applied") : "unreleased");
+              continue;
+            }
+          } else if (early_rel && late_rel && !early_rel->discarded && late_rel->discarded) {
+            continue;
+          }
           if (!outcome_wrong++) {
             first_wrong = "bit (" + std::to_string(row) + ", " + std::to_string(column) +
                           ") of block 8 after lock, returned in cycle " + std::to_string(e.cycle) +
@@ -2711,10 +2754,15 @@ void test_contention(VerilatedContext* context, Results& r) {
           "result (%llu corrected results held them, %llu bits otherwise, first: %s)",
           (unsigned long long)bits_seen, (unsigned long long)holders,
           (unsigned long long)bits_wrong, first_bit.c_str());
-  r.check(meetings > 0 && outcome_wrong == 0,
-          "carrier 0: both codewords through one bit returned corrected in one cycle %llu times, "
-          "the lower lane applied and the other discarded in every one (%llu otherwise, first: %s)",
-          (unsigned long long)meetings, (unsigned long long)outcome_wrong, first_wrong.c_str());
+  // a meeting whose lower lane was already stale does not show the lane order, so at least one
+  // other is needed
+  r.check(meetings > meetings_stale && outcome_wrong == 0,
+          "carrier 0: both codewords through one bit returned corrected in one cycle %llu times "
+          "(%llu with the lower lane stale by an earlier crossing), the lower lane applied and the "
+          "other discarded, or the stale lower lane discarded, in every one (%llu otherwise, first: "
+          "%s)",
+          (unsigned long long)meetings, (unsigned long long)meetings_stale,
+          (unsigned long long)outcome_wrong, first_wrong.c_str());
 
   // the row with the five errors, from the activation of set 1 until set 2 becomes active with
   // the marker of block 3 after lock. Rows 0 to 15 of block 0 count as retired only from 27
