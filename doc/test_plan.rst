@@ -175,10 +175,10 @@ Every carrier has its own judged release port in each lane (Issue and results), 
      - runs
    * - sharing-weights-1-255
      - as sharing with weights 1, 255, 1 and 255
-     - fails, listed in ``dv/known_failures.txt``
-   * - contention
-     - carrier 0 with skipping off and injected patterns while carriers 1 to 3 run at 4.0e-3: five errors in row 77 of block 1 after lock whose decode points into rows 0 to 15 of block 0 (not yet retired, because rows count as retired only from 27 cycles before their reads), the 4 x 4 stall of the stall case, and 40 rows of four errors whose columns carry one error each, so that the row and column codewords through each of these bits meet once set 9 is active. The stall stays as received, NONZERO equals the model's 8, every other error is corrected once (exact CORR_ONES and CORR_ZEROS), the decodes of row 77 of set 1 before set 2 is active give exactly one applied result and no discarded one (block 0 is a priming block and is not delivered), and every corrected result that kb_supd discards (a release on port 1 with rel_dirty) is issued again unless its set has left first. The other carriers deliver clean. Whether the two codewords through one bit are judged in the same cycle depends on the scheduling and is not forced here. Where the engines return both codewords through one bit of these rows as corrected results in the same cycle, each with that bit among its positions (``res_valid``, ``res_pos0`` to ``res_pos2`` and ``res_side`` at kb_supd), the one in the lower lane is first in the validation order and must be applied, and the other must be discarded (its release on port 1 carries rel_dirty) and issued again. The case fails when no such meeting occurs, and the run has one. Over the whole run each of the 160 bits of these rows is flipped by exactly one applied result, and every other corrected result holding it is discarded (222 corrected results held them in the run). It also reports how often both left kb_supd in one cycle, and a meeting in one judging cycle stays with the cover point cov_same_bit of kb_supd_chk.
      - runs
+   * - contention
+     - carrier 0 with skipping off and injected patterns while carriers 1 to 3 run at 4.0e-3: five errors in row 77 of block 1 after lock whose decode points into rows 0 to 15 of block 0 (not yet retired, because rows count as retired only from 27 cycles before their reads), the 4 x 4 stall of the stall case, and 40 rows of four errors whose columns carry one error each, so that the row and column codewords through each of these bits meet once set 9 is active. The stall stays as received, NONZERO equals the model's 8, every other error is corrected once (exact CORR_ONES and CORR_ZEROS), the decodes of row 77 of set 1 before set 2 is active give exactly one applied result and no discarded one (block 0 is a priming block and is not delivered), and every corrected result that kb_supd discards (a release on port 1 with rel_dirty) is issued again unless its set has left first. The other carriers deliver clean. Whether the two codewords through one bit are judged in the same cycle depends on the scheduling and is not forced here. Where the engines return both codewords through one bit of these rows as corrected results in the same cycle, each with that bit among its positions (``res_valid``, ``res_pos0`` to ``res_pos2`` and ``res_side`` at kb_supd), the one in the lower lane is first in the validation order and must be applied, and the other must be discarded (its release on port 1 carries rel_dirty) and issued again. The lower-lane result is instead discarded when a result earlier in the order, returned after its issue, was applied with a flip that crosses into it. Such a meeting does not show the lane order, so the case fails when no other meeting occurs, and on the RTL of commit 79de9e8 the run has only one of that kind (doc/known_issues.rst). Over the whole run each of the 160 bits of these rows is flipped by exactly one applied result, and every other corrected result holding it is discarded (222 corrected results held them in the run). It also reports how often both left kb_supd in one cycle, and a meeting in one judging cycle stays with the cover point cov_same_bit of kb_supd_chk.
+     - fails, listed in ``dv/known_failures.txt``
    * - syndrome-invariant4
      - the checks of syndrome-invariant on all four carriers at once, looped back at 4.0e-3, 12 window boundaries each
      - runs
@@ -207,10 +207,67 @@ Every carrier has its own judged release port in each lane (Issue and results), 
      - all four carriers on clean lines with different offsets and skipping on. From the block after lock, rows 1 to 15 and 494 to 509 of every block hold two errors in columns 0 to 15 and one in the parity columns 494 to 509, so each set corrects them as it becomes active and its crossing deltas reach rows 0 to 15 and 494 to 509 of the forming set while those rows arrive. The model corrects every delivered block of the same pattern fully. Every carrier delivers 12 blocks clean at the latency 5,850 + K_OUT, with CORR_ONES and CORR_ZEROS equal to the errors received as 1 and as 0 and NONZERO 0. Corrections validated while their rows retire are not forced here, because the pattern resolves as each set becomes active; test-wmem-guard-carry drives them at the unit
      - runs
 
+Slot-counting cases after the fix of finding 46
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The slot-counting cases were run again on the RTL of commit 79de9e8, which removes the candidates of a leaving set at its strobe, with the binary of ``make test-top-<case>`` and, for the three sharing cases, ``+trace``, whose model of kb_sched gave the same grants as the unit in all 73,141 cycles of each. Spare slots are over 64 intervals (24 for weights-in-service) against the weights' share, and the floor is the fewest slots of a carrier in a completed interval while active.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - result
+     - figures
+   * - sharing
+     - 26 passed
+     - weights 1, 2, 5, 8: 21,591 (-0.04%), 43,246 (+0.11%), 107,987 (-0.01%), 172,776 (-0.01%). Floor 2,838, 3,174, 4,184, 5,176
+   * - sharing-extreme
+     - 26 passed, 1 failed
+     - weights 0, 255, 8, 32: 1 (owed 0), 298,726 (-0.00%), 9,368 (-0.04%), 37,505 (+0.04%). Floor 2,550, 7,166, 2,688, 3,112
+   * - sharing-weights-1-255
+     - 26 passed
+     - weights 1, 255, 1, 255: 700 (+3.70%), 172,097 (-0.02%), 672 (-0.44%), 172,105 (-0.01%). Floor 2,550, 5,177, 2,550, 5,189. 245 spare grants without another ranked carrier's checked head, against 734 before the fix
+   * - sharing-after-light
+     - 23 passed
+     - weight 255 each: 86,429 (+0.03%), 86,386 (-0.02%), 86,410 (+0.01%), 86,375 (-0.03%). Floor where owed 3,858, 3,849, 3,842, 3,850
+   * - weights-in-service
+     - 26 passed
+     - weights 1, 2, 5, 8: +0.10%, +0.35%, +0.00%, -0.10%. Weights 1, 16, 5, 8: -0.21%, +0.05%, -0.19%, +0.04%. Floor 2,694, 3,190, 3,406, 3,949
+   * - isolation
+     - 24 passed
+     - carrier 0 floor 10,801, 65 blocks clean
+   * - isolation-random
+     - 24 passed
+     - carrier 0 floor 9,985, 65 blocks clean
+   * - isolation-saturated
+     - 22 passed, 2 failed
+     - carrier 0 floor 2,550, 9 of 65 blocks with 29 residual bits, NONZERO 42. Aggressors floor 4,299, 4,298, 4,295
+   * - isolation-saturated-skip
+     - 25 passed
+     - carrier 0 65 blocks clean. Aggressors floor 4,518, 4,484, 4,496
+   * - three-flip-victim
+     - 23 passed
+     - carrier 0 floor 2,894
+   * - contention
+     - 57 passed, 1 failed
+     - carrier 0 floor 10,171, one same-bit meeting, with the lower lane stale
+   * - line-stop
+     - 56 passed
+     - every carrier clean
+   * - relock
+     - 60 passed
+     - carrier 3 floor 7,804
+   * - rx-reconfig
+     - 61 passed
+     - carrier 1 floor where owed 12,319
+   * - correct4
+     - 72 passed
+     - 65 blocks clean on every carrier
+
 Last run
 ~~~~~~~~
 
-Every top-level case was run once on the RTL and testbench of commit 79de85f, with the binary of ``make test-top-<case>``, six at a time beside other builds on the shared eight-core machine, so the wall times are only a guide. The failing top-level cases are the three listed in ``dv/known_failures.txt``.
+Every top-level case was run once on the RTL and testbench of commit 79de85f, with the binary of ``make test-top-<case>``, six at a time beside other builds on the shared eight-core machine, so the wall times are only a guide. The failing top-level cases were isolation-saturated, sharing-weights-1-255 and sharing-extreme.
 
 .. list-table::
    :header-rows: 1
