@@ -9,6 +9,7 @@
 
 #include "kb_link.h"
 #include "kb_regs.h"
+#include "sched_shadow.h"
 #include "top_bench.h"
 #include "window_view.h"
 #include "verilated_vpi.h"
@@ -953,6 +954,7 @@ class PoolProbe {
         // a set of a dirty bit in the grant cycle beats the grant's clear
         if (!get_bit(m.set_now, int(addr))) clear_bit(&m.dirty, int(addr));
         uint64_t key = (uint64_t(l) << addr_w_) | addr;
+        if (c == traced) traced_issues.emplace(std::make_pair(l, addr), cycle);
         if (c == traced && key == ((uint64_t(watched.first) << addr_w_) | watched.second)) {
           watched_issues.push_back(cycle);
         }
@@ -1231,6 +1233,8 @@ class PoolProbe {
   // issues of one codeword (lane, address) of the traced carrier
   std::pair<int, uint32_t> watched{-1, 0};
   std::vector<uint64_t> watched_issues;
+  // issue cycles of every codeword (lane, address) of the traced carrier
+  std::multimap<std::pair<int, uint32_t>, uint64_t> traced_issues;
 
   std::vector<IntervalRecord> intervals;
   IntervalRecord current;
@@ -1873,17 +1877,42 @@ void run_sharing(VerilatedContext* context, Results& r, const std::array<uint32_
   Signal floor_lane(arb + "floor_lane", &missing);
   Signal head_ok(arb + "head_ok", &missing);
   Signal ranked(arb + "ranked", &missing);
+  Signal deficit_lane(arb + "deficit_lane", &missing);
+  Signal leave(std::string(b.top()->name()) + ".kb_top.u_sched.win_leave", &missing);
   if (!r.check(missing.empty(), "ranking of kb_sched readable (%s)", missing.c_str())) return;
+
+  // with +trace the cycle-level model of kb_sched runs beside the unit and gives the candidate
+  // queues, and every spare grant to a carrier of weight 0 is printed
+  const char* trace_arg = context->commandArgsPlusMatch("trace");
+  const bool trace = trace_arg && *trace_arg;
+  std::unique_ptr<SchedShadow> shadow;
+  if (trace) {
+    const std::string sched = std::string(b.top()->name()) + ".kb_top.u_sched.";
+    shadow.reset(new SchedShadow(sched, arb, &missing));
+    if (!r.check(missing.empty(), "ports of kb_sched readable for its model (%s)", missing.c_str())) {
+      return;
+    }
+    SchedShadow* model = shadow.get();
+    Vkb_top* top = b.top();
+    b.probes.push_back([model, top](uint64_t) { model->sample(!top->rst_n); });
+  }
+
   std::array<uint64_t, kCarriers> spare_seen{};
   std::array<uint64_t, kCarriers> spare_alone{};
+  std::array<uint64_t, kCarriers> alone_near_leave{};
+  std::map<uint64_t, uint64_t> alone_at;
+  // leaving strobes of the last four cycles, four bits a cycle, this cycle lowest
+  uint64_t leaves = 0;
   uint64_t count_from = kNever;
   uint64_t count_to = kNever;
   b.probes.push_back([&](uint64_t cycle) {
+    leaves = ((leaves << kCarriers) | leave.value()) & 0xFFFF;
     if (cycle < count_from || cycle >= count_to) return;
     uint64_t granted = grant.read()[0];
     uint64_t floors = floor_lane.read()[0];
     uint64_t offered = head_ok.read()[0];
     uint64_t ranks = ranked.read()[0];
+    const uint64_t since = cycle - pool->last_start;
     for (int c = 0; c < kCarriers; ++c) {
       for (int l = 0; l < kLanes; ++l) {
         int index = c * kLanes + l;
@@ -1893,7 +1922,35 @@ void run_sharing(VerilatedContext* context, Results& r, const std::array<uint32_
         for (int o = 0; o < kCarriers; ++o) {
           if (o != c && ((ranks >> o) & 1) && ((offered >> (o * kLanes + l)) & 1)) rival = true;
         }
-        if (!rival) ++spare_alone[c];
+        if (!rival) {
+          ++spare_alone[c];
+          alone_near_leave[c] += leaves != 0;
+          ++alone_at[since];
+        }
+        if (!trace || w[c]) continue;
+        std::printf("trace spare grant to carrier %d (weight 0) in cycle %llu, interval cycle %llu, "
+                    "lane %d, %s\n",
+                    c, (unsigned long long)cycle, (unsigned long long)since, l,
+                    rival ? "beside a ranked rival with a checked head" : "no rival with a checked head");
+        const uint64_t deficits = deficit_lane.read()[0];
+        const std::array<int, kCarriers> balance = read_deficits(b, r);
+        for (int o = 0; o < kCarriers; ++o) {
+          const SchedShadow::Lane& q = shadow->lanes[o][l];
+          const int oldest = shadow->inputs().win_oldest[o];
+          auto slot = [](int p) { return p < 0 ? std::string("-") : std::to_string(p / 32); };
+          std::printf("trace   carrier %d weight %u: ranked %d, floor group %d, deficit group %d, "
+                      "head passes %d, deficit %d; model: ranked %d, %d held (positions %d and %d, "
+                      "slots %s and %s), head passes %d, pointer %d, oldest slot %d, active 0x%02x\n",
+                      o, w[o], int((ranks >> o) & 1), int((floors >> (o * kLanes + l)) & 1),
+                      int((deficits >> (o * kLanes + l)) & 1), int((offered >> (o * kLanes + l)) & 1),
+                      balance[o], int(shadow->ranked[o]), q.queued, q.held[0], q.held[1],
+                      slot(q.held[0]).c_str(), slot(q.held[1]).c_str(), int(q.head_ok), q.pointer,
+                      oldest, shadow->inputs().win_active[o]);
+        }
+        std::printf("trace   win_leave of carriers 0 to 3 in cycles t-3, t-2, t-1 and t: %x %x %x %x; "
+                    "model grant in the lane: carrier %d\n",
+                    unsigned((leaves >> 12) & 0xF), unsigned((leaves >> 8) & 0xF),
+                    unsigned((leaves >> 4) & 0xF), unsigned(leaves & 0xF), shadow->model_grant[l]);
       }
     }
   });
@@ -1987,10 +2044,27 @@ void run_sharing(VerilatedContext* context, Results& r, const std::array<uint32_
          deficits[3]);
   for (int c = 0; c < kCarriers; ++c) {
     r.note("carrier %d: %llu spare grants between the snapshots, %llu of them in a lane without "
-           "another ranked carrier's checked head",
-           c, (unsigned long long)spare_seen[c], (unsigned long long)spare_alone[c]);
+           "another ranked carrier's checked head, %llu of those in a cycle with a leaving strobe "
+           "of any carrier in it or the three before",
+           c, (unsigned long long)spare_seen[c], (unsigned long long)spare_alone[c],
+           (unsigned long long)alone_near_leave[c]);
+  }
+  if (!alone_at.empty()) {
+    std::string cycles;
+    for (const auto& at : alone_at) {
+      cycles += " " + std::to_string(at.first) + ":" + std::to_string(at.second);
+    }
+    r.note("grants without another ranked carrier's checked head by interval cycle:%s", cycles.c_str());
+  }
+  if (shadow) {
+    r.check(shadow->differing == 0,
+            "model of kb_sched on the unit's ports: grants differ in %llu of %llu cycles (first in "
+            "cycle %llu after reset)",
+            (unsigned long long)shadow->differing, (unsigned long long)shadow->cycles,
+            (unsigned long long)shadow->first_difference);
   }
   b.probes.pop_back();
+  if (shadow) b.probes.pop_back();
   check_floor_rule(r, *pool, to, "saturated");
   check_protocol(b, r);
 }
@@ -2548,7 +2622,9 @@ void test_contention(VerilatedContext* context, Results& r) {
   }
   // Both codewords through one bit returned corrected in the same cycle, each with that bit, are
   // judged in lane order. The one in the lower lane is applied, and the other is discarded,
-  // because the crossing delta of the first reached its syndrome after its issue.
+  // because the crossing delta of the first reached its syndrome after its issue. The lower one
+  // is itself discarded instead when a result earlier in the order, returned after its issue,
+  // was applied with a flip that crosses into it, and the other is then not judged here.
   auto release_after = [&](int lane, uint32_t addr, uint64_t cycle) -> const PoolProbe::Release* {
     const PoolProbe::Release* found = nullptr;
     auto range = by_codeword.equal_range(std::make_pair(lane, addr));
@@ -2565,6 +2641,7 @@ void test_contention(VerilatedContext* context, Results& r) {
   std::multimap<uint64_t, const PoolProbe::Return*> returned;
   for (const PoolProbe::Return& e : pool->returns) returned.emplace(e.cycle, &e);
   uint64_t meetings = 0;
+  uint64_t meetings_stale = 0;
   uint64_t outcome_wrong = 0;
   std::string first_wrong = "none";
   for (int i = 0; i < 40; ++i) {
@@ -2590,7 +2667,44 @@ void test_contention(VerilatedContext* context, Results& r) {
           const PoolProbe::Return& late = e.lane < f.lane ? f : e;
           const PoolProbe::Release* early_rel = release_after(early.lane, early.addr, e.cycle);
           const PoolProbe::Release* late_rel = release_after(late.lane, late.addr, e.cycle);
-          if (early_rel && late_rel && !early_rel->discarded && late_rel->discarded) continue;
+
+          // the issue of the lower-lane result, and an applied result earlier in the order that
+          // returned after it with a flip crossing into its codeword
+          uint64_t issued = 0;
+          auto issues = pool->traced_issues.equal_range(std::make_pair(early.lane, early.addr));
+          for (auto i = issues.first; i != issues.second; ++i) {
+            if (i->second <= e.cycle) issued = std::max(issued, i->second);
+          }
+          const bool early_is_row = early.lane == row_cw.first && early.addr == row_cw.second;
+          const int source_slot = early_is_row ? 9 % 6 : 8 % 6;
+          const int crossing = early_is_row ? 2 * kb::kRows - 1 - row : kb::kRows - 1 - column;
+          std::string stale_by;
+          for (const PoolProbe::Return& g : pool->returns) {
+            const bool before = g.cycle < e.cycle || (g.cycle == e.cycle && g.lane < early.lane);
+            if (!before || g.cycle < issued || int(g.addr / kRowsPerLane) != source_slot ||
+                !holds(g, crossing)) {
+              continue;
+            }
+            const PoolProbe::Release* rel = release_after(g.lane, g.addr, g.cycle);
+            if (!rel || rel->discarded) continue;
+            stale_by = "lane " + std::to_string(g.lane) + " address " + std::to_string(g.addr) +
+                       " returned in cycle " + std::to_string(g.cycle) + " and applied in cycle " +
+                       std::to_string(rel->cycle) + ", after the issue in cycle " +
+                       std::to_string(issued);
+          }
+          if (!stale_by.empty()) {
+            ++meetings_stale;
+            if (early_rel && early_rel->discarded) {
+              r.note("carrier 0: meeting at bit (%d, %d) in cycle %llu: lane %d discarded, stale "
+                     "by the crossing result of %s, lane %d %s",
+                     row, column, (unsigned long long)e.cycle, early.lane, stale_by.c_str(),
+                     late.lane,
+                     late_rel ? (late_rel->discarded ? "discarded" : "applied") : "unreleased");
+              continue;
+            }
+          } else if (early_rel && late_rel && !early_rel->discarded && late_rel->discarded) {
+            continue;
+          }
           if (!outcome_wrong++) {
             first_wrong = "bit (" + std::to_string(row) + ", " + std::to_string(column) +
                           ") of block 8 after lock, returned in cycle " + std::to_string(e.cycle) +
@@ -2640,10 +2754,15 @@ void test_contention(VerilatedContext* context, Results& r) {
           "result (%llu corrected results held them, %llu bits otherwise, first: %s)",
           (unsigned long long)bits_seen, (unsigned long long)holders,
           (unsigned long long)bits_wrong, first_bit.c_str());
-  r.check(meetings > 0 && outcome_wrong == 0,
-          "carrier 0: both codewords through one bit returned corrected in one cycle %llu times, "
-          "the lower lane applied and the other discarded in every one (%llu otherwise, first: %s)",
-          (unsigned long long)meetings, (unsigned long long)outcome_wrong, first_wrong.c_str());
+  // a meeting whose lower lane was already stale does not show the lane order, so at least one
+  // other is needed
+  r.check(meetings > meetings_stale && outcome_wrong == 0,
+          "carrier 0: both codewords through one bit returned corrected in one cycle %llu times "
+          "(%llu with the lower lane stale by an earlier crossing), the lower lane applied and the "
+          "other discarded, or the stale lower lane discarded, in every one (%llu otherwise, first: "
+          "%s)",
+          (unsigned long long)meetings, (unsigned long long)meetings_stale,
+          (unsigned long long)outcome_wrong, first_wrong.c_str());
 
   // the row with the five errors, from the activation of set 1 until set 2 becomes active with
   // the marker of block 3 after lock. Rows 0 to 15 of block 0 count as retired only from 27
