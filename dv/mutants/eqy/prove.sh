@@ -76,8 +76,16 @@ for id in "$@"; do
   seconds=$(( $(date +%s) - start ))
   result=$(grep -E 'DONE \(' "$dir/eqy.log" | tail -1)
   if [ $reject -eq 1 ]; then
-    # only a counterexample counts as a rejection, never a crash or an undecided strategy
-    if [ $rc -ne 0 ] && grep -q "using strategy 'pdr': partitions not equivalent" "$dir/eqy.log"; then
+    # only a counterexample counts as a rejection, never a crash or an undecided strategy: one
+    # of PDR, or one of the bounded SAT strategy on a partition without state, where it is exact
+    combinational=0
+    for partition in $(sed -n "s/.*Could not prove equivalence of partition '\([^']*\)' using strategy 'sat': partitions not equivalent.*/\1/p" "$dir/eqy.log"); do
+      netlist="$dir/work/partitions/$partition.il"
+      if [ -f "$netlist" ] && ! grep -Eq 'cell \$(s|a|)dff|cell \$(s|a|)dffe|cell \$sdffc?e|cell \$(dlatch|mem)' "$netlist"; then
+        combinational=1
+      fi
+    done
+    if [ $rc -ne 0 ] && { grep -q "using strategy 'pdr': partitions not equivalent" "$dir/eqy.log" || [ $combinational -eq 1 ]; }; then
       echo "$id: real fault rejected, ${seconds} s: $(grep -E 'Failed to prove equivalence of partition' "$dir/eqy.log" | head -1)"
     else
       echo "$id: real fault not rejected (rc $rc), ${seconds} s: ${result:-no result}" >&2

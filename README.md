@@ -78,7 +78,7 @@ The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP 
 | kb_out at full size through the mapping of make synth, same timing conditions with nets of high fanout buffered by gain, RTL of commit 622c364 | 31,475 cells (12 macros), worst slack +943.8 ps (rst_n to m_axis_tlast), -1,487.8 ps before buffering | make synth, its kb_out netlist timed with syn/synth_timing.tcl |
 | macros of one carrier's window memory | 24 fakeram7_256x256 (data plane), 256 fakeregfile_128x64 (flip plane and two syndrome copies) | rtl/ram wrappers, make test-ram |
 | kb_top at full size, RTL of commit 622c364 | 4,165,207 cells, 526,406 flops, 1,232 macros; every unit meets 2.5 ns except kb_sched (-28.2 ps) and kb_supd (-832.9 ps), see Synthesis | make synth, stopped in its timing step |
-| mutants | 33 killed, 3 proved equivalent with eqy, 1 waived, of 37 | make mutants, python3 scripts/mutants.py run |
+| mutants | 32 killed, 4 proved equivalent with eqy, 1 waived, of 37 | make mutants, python3 scripts/mutants.py run |
 | line and branch coverage of the shipped RTL over the unit tests (test-supd at its 64-row size only), and the 18 cover points over the unit and top-level tests | 94.0% of lines, 98.0% of branches, every cover point hit (commit f8baa0b) | scripts/coverage.py of make coverage, on the data of an instrumented test run (make ci) |
 
 ## Test
