@@ -93,7 +93,7 @@ The mutants target applies each of the 37 deliberate one-line faults (deliberate
 
 The checks need Verilator 5 with verilator_coverage, slang, Yosys with read_slang, SymbiYosys with yices, bitwuzla, btormc (Boolector's model checker) and yosys-abc, g++ and Python 3 with the packages in dv/model/requirements.txt. The test part ends with a line of the form `N passed, N failed`. Tests listed in dv/known_failures.txt run and are reported but do not fail the run, and so does a coverage miss listed there.
 
-`bash .ci/run` on a clean clone with an empty HOME took 27 minutes 24 seconds of wall time and 8,703 s of CPU time (8,141 s user and 562 s system) on this machine's eight cores (commit f8baa0b, 153 jobs, with a two-thread layout running beside it). Its mutant jobs took 3,185 s of that, because most mutants built every size of their unit test and m41 ran every case of test-supd-reduced to its cycle watchdog (802 s). Each mutant now runs against the one size or case of its unit test that kills it, and the copies after the first of a target take their unchanged objects from ccache (doc/mutants.rst). `/usr/bin/time -v make ci JOBS=4` with `EQY_JOBS=2` and an empty ccache folder then took 37 minutes 1 second of wall time and 7,019 s of CPU time (6,529 s user and 491 s system, about 117 CPU-minutes) on commit 9be56d7, while other jobs loaded the machine (load 8 to 13 on its eight cores). It passed with the five known failures and the same coverage as before. Its mutant jobs took 1,370 s, 695 s of them in the three eqy proofs. The largest parts are now the unit model builds (2,151 s, of which the four kb_supd builds take 1,332 s), the top-level cases (1,585 s) and the top-level model build (555 s on four cores). The two-core time of the current tree has not been measured. Replaying the job times of that run in the pool's order on two cores gives 64 to 68 minutes, depending on how much CPU time the top-level build takes at four compile jobs (2.5 to 3.5 times its wall time). Under `taskset -c 0,1`, `bash .ci/run` took 57 minutes 39 seconds on commit 6d89158, which had 29 mutants instead of 37, the bounded kb_sched proof and fewer top-level checks, and had not ended after 65 minutes on commit f8baa0b (doc/known_issues.rst).
+`bash .ci/run` on a clean clone with an empty HOME took 27 minutes 24 seconds of wall time and 8,703 s of CPU time (8,141 s user and 562 s system) on this machine's eight cores (commit f8baa0b, 153 jobs, with a two-thread layout running beside it). Its mutant jobs took 3,185 s of that, because most mutants built every size of their unit test and m41 ran every case of test-supd-reduced to its cycle watchdog (802 s). Each mutant now runs against the one size or case of its unit test that kills it, and the copies after the first of a target take their unchanged objects from ccache (doc/mutants.rst). `/usr/bin/time -v make ci JOBS=4` with `EQY_JOBS=2` and an empty ccache folder then took 37 minutes 1 second of wall time and 7,019 s of CPU time (6,529 s user and 491 s system, about 117 CPU-minutes) on commit 9be56d7, while other jobs loaded the machine (load 8 to 13 on its eight cores). It passed with the five known failures and the same coverage as before. Its mutant jobs took 1,370 s, 695 s of them in the three eqy proofs. The largest parts are now the unit model builds (2,151 s, of which the four kb_supd builds take 1,332 s), the top-level cases (1,585 s) and the top-level model build (555 s on four cores). On two cores, `bash .ci/run` under `taskset -c 0,1` on a clean clone with an empty HOME took 55 minutes 24 seconds of wall time and 6,292 s of CPU time (5,868 s user and 425 s system) on commit 021cc85, with 153 jobs, while other builds and a layout shared the machine. It passed with the five known failures of that commit, 93.7% of lines and 98.0% of branches.
 
 Other targets, outside CI: `make model` (Murphi, needs the rumur package), `make ber`, `make synth`, `make syn-bch`, `make syn-syn`, `make syn-sched`, `make syn-supd`, `make pnr` and `make pnr-report` (need the OpenROAD flow scripts in `$FLOW_HOME`).
 
