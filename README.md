@@ -119,6 +119,7 @@ The whole netlist is too large to time in one process on this machine, so each u
 | kb_top at full size, RTL of commit 622c364 | 4,165,207 cells, 1,120,579 um2, 526,406 flops, 1,232 macros (554,836 um2) and 565,744 um2 of standard cells; no worst slack, because the timing step did not finish | make synth, stopped in its timing step |
 | kb_sched alone at full size, RTL of commit 622c364 | 492,633 cells, 65,142 um2, 62,013 flops, no macro, worst setup slack -28.2 ps (+282.6 ps from register to register), timing 48 minutes at 2.8 GB | make syn-sched |
 | kb_sched alone at full size, RTL of commit 26f8720 | 499,500 cells, 65,910 um2, 62,109 flops, no macro, worst setup slack +230.4 ps (win_active to u_arb/deficit_reg, 36 logic levels), +481.6 ps from register to register (head_valid to u_arb/deficit_reg), timing 18 minutes at 2.8 GB | make syn-sched |
+| kb_sched alone at full size, RTL of commit de1bfd9 (with the leave removal of the scan) | 527,174 cells, worst setup slack +360.3 ps (win_active to u_arb/deficit_reg), +465.2 ps from register to register, timing 21 minutes at 3.0 GB | make syn-sched |
 | kb_supd alone at full size | no figure, stopped after 45 minutes in abc's mapping of kb_supd_carrier (the kb_supd netlist of make synth is timed below) | make syn-supd |
 | kb_supd alone, one carrier at 64 rows, RTL of commit b0395bc (before its pipelining) | 128,875 cells, 16,806 um2, 9,008 flops, 15 macros, worst setup slack -775.8 ps (60 levels, win_forming input to u_results.skid_data_reg), -124.6 ps from register to register; mapping 13 minutes at 1.6 GB, timing 6 minutes | syn/synth.sh with the settings of the row below, which make syn-supd could not yet take |
 | kb_supd alone, one carrier at 64 rows, RTL of commit 6ff1788 (pipelined) | 124,636 cells, 16,416 um2, 9,085 flops, 15 macros, worst setup slack +397.5 ps (46 levels, result RAM read data to u_results.skid_count_reg), inputs +619.9 ps, outputs +689.0 ps; mapping 13 minutes at 1.1 GB, timing 5 minutes | make syn-supd SUPD_PARAMS="CARRIERS=1 LANES=16 ROWS=64" SUPD_KEEP= |
