@@ -25,7 +25,7 @@ gold-nomatch sd_data
 gold-nomatch u_apply.sd_src_data
 
 [collect kb_supd_apply_seen]
-group sd_src_data,sd_src_valid,u_apply.sd_src_valid,u_apply.flip_valid_reg,u_apply.flip_cross_reg
+group sd_src_data,sd_src_valid,u_apply.sd_src_valid,u_apply.sd_src_held,u_apply.flip_valid_reg,u_apply.flip_cross_reg
 
 [strategy sat]
 use sat

@@ -22,7 +22,7 @@ gold-nomatch ft_data
 gold-nomatch u_apply.ft_src_data
 
 [collect kb_supd_apply_seen]
-group ft_src_data,ft_src_valid,u_apply.ft_src_valid,u_apply.flip_valid_reg
+group ft_src_data,ft_src_valid,u_apply.ft_src_valid,u_apply.ft_src_held,u_apply.flip_valid_reg
 
 [strategy sat]
 use sat
