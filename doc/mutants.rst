@@ -154,4 +154,4 @@ kb_regs     m30                                    killed
 kb_stat     none
 ==========  =====================================  ===================================================
 
-A row that has a proof in ``dv/mutants/eqy`` runs only that proof in ``make mutants``, since no test can kill an equivalent mutant, and it counts as survived unless eqy proves it again. In all, 32 mutants are killed, 4 are proved equivalent and 1 is waived (``dv/mutants/waivers.tsv``). Against their first targets, test-supd-reduced killed m40 in 163 s and m41 in 740 s, and test-sched-mid killed m44 to m47 in 90 to 104 s each, on a loaded machine. The rows of kb_supd and kb_sched were drawn from their own candidate lines after their redesigns. The proofs of m42 and m43 stand on kb_supd_apply alone, and that nothing outside it reads the data of a source whose valid is low rests on reading kb_supd_wqueue and kb_supd_carrier, not on a proof. The waiver of m11 rests on reasoning and not on a proof: the marker countdown restarts from all ones instead of zero after a loss of lock, reaches its due value 30 cycles later, and a mark needs the LOCK state, which takes at least two block intervals to regain. The eqy configuration of m32 rejects a real fault of the same partition. ``dv/mutants/eqy/prove.sh --reject m32`` applies the deliberate test bug of ``dv/mutants/eqy/m32.reject`` (the good count starts from all ones instead of zero on the entry into CONFIRM, so lock takes more good compares) to the gate copy instead of the mutant and passes only when PDR finds the partition not equivalent. It did so for the partition of ``speculating_reg`` in about 10 minutes on a loaded machine, while every other partition was still proved equivalent. The configurations of m42 and m43 are checked the same way. The deliberate test bug of ``dv/mutants/eqy/m42.reject`` makes a crossing take the column of the flip's own position instead of its crossing position, and PDR found the crossing partition not equivalent in 28 s. That of ``dv/mutants/eqy/m43.reject`` makes a toggle carry its row in place of its column, and PDR found the toggle partition not equivalent in 69 s. The deliberate test bug of ``dv/mutants/eqy/m48.reject`` leaves lane 0 out of the count of results left, and the bounded SAT strategy found the count's partition, which holds no state, not equivalent in 41 s. ``prove.sh --reject`` accepts such a result only for a partition without registers or memories, where the bounded check is exact, and otherwise only a counterexample of PDR. These checks run outside ``make mutants``.
+A row that has a proof in ``dv/mutants/eqy`` runs only that proof in ``make mutants``, since no test can kill an equivalent mutant, and it counts as survived unless eqy proves it again. In all, 32 mutants are killed, 4 are proved equivalent and 1 is waived (``dv/mutants/waivers.tsv``). Against their first targets, test-supd-reduced killed m40 in 163 s and m41 in 740 s, and test-sched-mid killed m44 to m47 in 90 to 104 s each, on a loaded machine. The rows of kb_supd and kb_sched were drawn from their own candidate lines after their redesigns. The proofs of m42 and m43 stand on kb_supd_apply alone, and that nothing outside it reads the data of a source whose valid is low rests on reading kb_supd_wqueue and kb_supd_carrier, not on a proof. The waiver of m11 rests on reasoning and not on a proof: the marker countdown restarts from all ones instead of zero after a loss of lock, reaches its due value 30 cycles later, and a mark needs the LOCK state, which takes at least two block intervals to regain. The eqy configuration of m32 rejects a real fault of the same partition. ``dv/mutants/eqy/prove.sh --reject m32`` applies the deliberate test bug of ``dv/mutants/eqy/m32.reject`` (the good count starts from all ones instead of zero on the entry into CONFIRM, so lock takes more good compares) to the gate copy instead of the mutant and passes only when PDR finds the partition not equivalent. It did so for the partition of ``speculating_reg`` in about 10 minutes on a loaded machine, while every other partition was still proved equivalent. The configurations of m42 and m43 are checked the same way. The deliberate test bug of ``dv/mutants/eqy/m42.reject`` makes a crossing take the column of the flip's own position instead of its crossing position, and PDR found the crossing partition not equivalent in 28 s (55 s on the pipelined kb_supd). That of ``dv/mutants/eqy/m43.reject`` makes a toggle carry its row in place of its column, and PDR found the toggle partition not equivalent in 69 s (71 s on the pipelined kb_supd). Since the pipelining, kb_supd_apply also gives the write valids of the apply stage before the flush gate (``sd_src_held``, ``ft_src_held``), and both configurations group them with the valids and data they gate, because as separate match points they cut the masked data of an idle source from its valid. The deliberate test bug of ``dv/mutants/eqy/m48.reject`` leaves lane 0 out of the count of results left, and the bounded SAT strategy found the count's partition, which holds no state, not equivalent in 41 s. ``prove.sh --reject`` accepts such a result only for a partition without registers or memories, where the bounded check is exact, and otherwise only a counterexample of PDR. These checks run outside ``make mutants``.
