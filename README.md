@@ -104,7 +104,7 @@ Other targets, outside CI: `make model` (Murphi, needs the rumur package), `make
 | target | property | kind | time on one core |
 | --- | --- | --- | --- |
 | make formal-sched | each carrier gets its floor in every interval while every lane holds a candidate of it | unbounded, k-induction of depth 4, and a cover of the first interval at depth 28 | 7 minutes 6 seconds (77 s of CPU time) |
-| make formal-supd | kb_supd neither loses nor duplicates a flip or a syndrome delta | apply stage, judgment and write queues unbounded (k-induction and PDR), the whole unit bounded at depth 6, and a cover of full write and result queues at depth 12 | 7 minutes 39 seconds (130 s of CPU time) |
+| make formal-supd | kb_supd neither loses nor duplicates a flip or a syndrome delta | apply stage, judgment and write queues unbounded (k-induction and PDR), the whole unit bounded at depth 6, and a cover of full write and result queues at depth 12 | 2 minutes 39 seconds on the pipelined kb_supd (7 minutes 39 seconds before it) |
 
 Both times were measured while the machine's eight cores were loaded far beyond their number (a load average near 30). doc/sched.rst and doc/supd.rst describe the harnesses, and doc/known_issues.rst the limits of each proof.
 
