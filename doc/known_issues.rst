@@ -19,7 +19,7 @@ Each target below runs in CI, is listed in ``dv/known_failures.txt`` and does no
 Features not yet built
 ----------------------
 
-* ``make pnr`` has laid out kb_regs, kb_stat, kb_txfrm and kb_bch, all clean at both corners. kb_out stopped in its clock tree step, where hold repair reached the resizer's buffer limit (7,582 hold buffers, worst hold slack -162.5 ps into ``corrected_reg``), because its retirement read inputs have the 50 ps minimum input delay of the SDC, shorter than the insertion delay of the clock tree, on the paths from those inputs into registers. A minimum input delay that counts the insertion delay of the driving unit's clock, or a register stage at those inputs, would be needed, and neither was tried (one attempt). kb_enc was in layout when this was written, and kb_rxsync (now at full size, since it does not elaborate at 64 rows), kb_wmem, kb_syn and kb_sched have not been laid out. Only one layout runs at a time on the shared machine, and each takes 1.5 to 2 hours there with two threads. kb_supd is left out of the layouts while it is pipelined for timing.
+* ``make pnr`` has laid out kb_regs, kb_stat, kb_txfrm and kb_bch, all clean at both corners. kb_out stopped in its clock tree step, where hold repair reached the resizer's buffer limit (7,582 hold buffers, worst hold slack -162.5 ps into ``corrected_reg``), because its retirement read inputs have the 50 ps minimum input delay of the SDC, shorter than the insertion delay of the clock tree, on the paths from those inputs into registers. A minimum input delay that counts the insertion delay of the driving unit's clock, or a register stage at those inputs, would be needed, and neither was tried (one attempt). kb_enc was in layout when this was written, and kb_rxsync (now at full size, since it does not elaborate at 64 rows), kb_wmem, kb_syn and kb_sched have not been laid out. Only one layout runs at a time on the shared machine, and each takes 1.5 to 2 hours there with two threads. kb_sched and kb_supd now meet 2.5 ns in synthesis (kb_supd measured with one carrier at full size and with four at 64 rows) and can be laid out at a reduced size, which was not chosen or run.
 * ``make synth`` has not finished on kb_top, so kb_top has no worst setup slack. Its run on the RTL of commit 622c364 mapped every unit, the top glue and the statistics (4,165,207 cells, README), and was stopped in its timing step, which starts three units at a time and would need about 48 minutes for kb_sched alone on the loaded machine. The unit netlists of that run were timed one at a time with syn/synth_timing.tcl instead, and every unit meets 2.5 ns except kb_sched (-28.2 ps) and kb_supd (-832.9 ps, below). kb_sched meets 2.5 ns since commit 26f8720 (+230.4 ps in ``make syn-sched``, README). Two earlier attempts through the flow's own synthesis step produced no figure (the out-of-memory killer after 63 minutes at 5.6 GB, then more than 20 minutes in Yosys's share pass at 3.4 GB).
 * The gate-level checks of the synthesized netlist do not run on this machine. ``make gl-reset`` caps Icarus at 8 GB (``GL_MEMORY_KB``) so that it fails instead of starving the other jobs, and on the 4,165,207-cell netlist of ``make synth`` (RTL of commit 622c364) the Icarus compiler ran out of that memory after 32 seconds. Icarus needs about 10 kB per cell to compile a netlist on the flow's ASAP7 cell models and about 4 kB per cell to run it (measured on the kb_txfrm and kb_rxsync netlists of the same run, 28,270 and 37,521 cells), so kb_top would need about 40 GB to compile and 15 GB to run, beyond the 23 GB of this machine, which other jobs share. The same bench passes on the RTL (``make gl-reset-rtl``). A gate-level run of tx-match or correct was not tried. The top-level testbench is a Verilator harness at full size only, it reads the window memories and other internal registers through VPI by their RTL names, which the flattened unit netlists do not keep, and a model of the 4.2-million-cell netlist with it was not attempted in the time there was.
 * kb_rxsync, kb_out and kb_txfrm do not build at the proof size (8 rows), and kb_txfrm not at 64 rows either. The gearbox completes at most one row per line word, a frame must hold whole client words, and a row needs 32 parity bits. The proof size is needed only for kb_sched and kb_supd.
