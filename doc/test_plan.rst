@@ -250,7 +250,7 @@ The slot-counting cases were run again on the RTL of commit 79de9e8, which remov
      - carrier 0 floor 2,894
    * - contention
      - 57 passed, 1 failed
-     - carrier 0 floor 10,171, one same-bit meeting, with the lower lane stale
+     - carrier 0 floor 10,171, one same-bit meeting, with the lower lane stale. On the final tree of this list (commit 4284903, with the pipelined kb_supd) the CI run of the case has one meeting that shows the lane order, and it passes (58 passed)
    * - line-stop
      - 56 passed
      - every carrier clean
