@@ -21,7 +21,7 @@ The specification is doc/interface.rst. The window memory, the scheduler, the pr
 
 All units are written and wired into kb_top (rtl/top) with its final ports for four carriers. The update network (kb_supd) judges up to four corrected results per carrier and cycle against credits and a changed-since-issue bit per codeword, with per-bank write queues, a flip credit per carrier, a result queue in a RAM macro with a two-entry skid FIFO, and a judged release port of its own per carrier and lane in kb_sched. The scheduler (kb_sched) is pipelined, with a two-stage scan per carrier and lane, candidates stamped with epoch and generation, and floor grants that stop exactly at the floor. The retirement guard is stated in cycles and runs across block boundaries and read gaps. The RAM wrappers map every array over 4,096 bits to the ASAP7 fakeram7 and fakeregfile macros, with simulation models in rtl/ram/models, and every test runs on them. The arrays that stay in flops are listed with their reasons in doc/interface.rst.
 
-The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP and client model, and an APB host. Four carriers at the recorded input error rate deliver clean blocks with exact corrected-bit counts, a carrier at that rate keeps its floor beside three aggressor carriers, every block on every carrier sees the same latency, and the register map, alarms, snapshots, resets, loss of lock and client backpressure are exercised at the top. Spare slots divide by weight within 5% for weights 1, 2, 5 and 8 and for 1, 255, 1 and 255, after a weight change in service and after a light carrier becomes saturated, but a weight-0 carrier beside saturated carriers takes one spare slot in 64 intervals where it is owed none. Three top-level cases and three kb_sched targets fail and are listed in doc/known_issues.rst. In synthesis at full size, on the RTL of commit 622c364, every unit met 2.5 ns except kb_sched and kb_supd. kb_sched meets it since (+360 ps with the leave rule of the scan), and the pipelined kb_supd meets it with one carrier at full size (+321 ps) and with four carriers at 64 rows (+305 ps), but the four-carrier kb_supd at full size has not been timed. make synth has no slack for kb_top as a whole, the gate-level checks do not run on this machine, and kb_regs, kb_stat, kb_txfrm and kb_bch have been laid out (see Synthesis, Layout and doc/known_issues.rst).
+The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP and client model, and an APB host. Four carriers at the recorded input error rate deliver clean blocks with exact corrected-bit counts, a carrier at that rate keeps its floor beside three aggressor carriers, every block on every carrier sees the same latency, and the register map, alarms, snapshots, resets, loss of lock and client backpressure are exercised at the top. Spare slots divide by weight within 5% for weights 1, 2, 5 and 8 and for 1, 255, 1 and 255, after a weight change in service and after a light carrier becomes saturated, but a weight-0 carrier beside saturated carriers takes one spare slot in 64 intervals where it is owed none. Two top-level cases and three kb_sched targets fail and are listed in doc/known_issues.rst. In synthesis at full size, on the RTL of commit 622c364, every unit met 2.5 ns except kb_sched and kb_supd. kb_sched meets it since (+360 ps with the leave rule of the scan), and the pipelined kb_supd meets it with one carrier at full size (+321 ps) and with four carriers at 64 rows (+305 ps), but the four-carrier kb_supd at full size has not been timed. make synth has no slack for kb_top as a whole, the gate-level checks do not run on this machine, and kb_regs, kb_stat, kb_txfrm and kb_bch have been laid out (see Synthesis, Layout and doc/known_issues.rst).
 
 | unit | own test | what the test covers |
 | --- | --- | --- |
@@ -93,7 +93,7 @@ The mutants target applies each of the 37 deliberate one-line faults (deliberate
 
 The checks need Verilator 5 with verilator_coverage, slang, Yosys with read_slang, SymbiYosys with yices, bitwuzla, btormc (Boolector's model checker) and yosys-abc, g++ and Python 3 with the packages in dv/model/requirements.txt. The test part ends with a line of the form `N passed, N failed`. Tests listed in dv/known_failures.txt run and are reported but do not fail the run, and so does a coverage miss listed there.
 
-`bash .ci/run` on a clean clone with an empty HOME took 27 minutes 24 seconds of wall time and 8,703 s of CPU time (8,141 s user and 562 s system) on this machine's eight cores (commit f8baa0b, 153 jobs, with a two-thread layout running beside it). Its mutant jobs took 3,185 s of that, because most mutants built every size of their unit test and m41 ran every case of test-supd-reduced to its cycle watchdog (802 s). Each mutant now runs against the one size or case of its unit test that kills it, and the copies after the first of a target take their unchanged objects from ccache (doc/mutants.rst). `/usr/bin/time -v make ci JOBS=4` with `EQY_JOBS=2` and an empty ccache folder then took 37 minutes 1 second of wall time and 7,019 s of CPU time (6,529 s user and 491 s system, about 117 CPU-minutes) on commit 9be56d7, while other jobs loaded the machine (load 8 to 13 on its eight cores). It passed with the five known failures and the same coverage as before. Its mutant jobs took 1,370 s, 695 s of them in the three eqy proofs. The largest parts are now the unit model builds (2,151 s, of which the four kb_supd builds take 1,332 s), the top-level cases (1,585 s) and the top-level model build (555 s on four cores). On two cores, `bash .ci/run` under `taskset -c 0,1` on a clean clone with an empty HOME took 55 minutes 24 seconds of wall time and 6,292 s of CPU time (5,868 s user and 425 s system) on commit 021cc85, with 153 jobs, while other builds and a layout shared the machine. It passed with the five known failures of that commit, 93.7% of lines and 98.0% of branches.
+`bash .ci/run` on a clean clone with an empty HOME took 18 minutes 6 seconds of wall time and 6,540 s of CPU time (6,096 s user and 444 s system) on this machine's eight cores (commit 4284903, 154 jobs, with a two-thread layout running beside it), and passed with the five known failures, 93.9% of lines and 98.0% of branches. The run before the cuts below took 27 minutes 24 seconds and 8,703 s of CPU time (commit f8baa0b, 153 jobs). Its mutant jobs took 3,185 s of that, because most mutants built every size of their unit test and m41 ran every case of test-supd-reduced to its cycle watchdog (802 s). Each mutant now runs against the one size or case of its unit test that kills it, and the copies after the first of a target take their unchanged objects from ccache (doc/mutants.rst). `/usr/bin/time -v make ci JOBS=4` with `EQY_JOBS=2` and an empty ccache folder then took 37 minutes 1 second of wall time and 7,019 s of CPU time (6,529 s user and 491 s system, about 117 CPU-minutes) on commit 9be56d7, while other jobs loaded the machine (load 8 to 13 on its eight cores). It passed with the five known failures and the same coverage as before. Its mutant jobs took 1,370 s, 695 s of them in the three eqy proofs. The largest parts are now the unit model builds (2,151 s, of which the four kb_supd builds take 1,332 s), the top-level cases (1,585 s) and the top-level model build (555 s on four cores). On two cores, `bash .ci/run` under `taskset -c 0,1` on a clean clone with an empty HOME took 55 minutes 24 seconds of wall time and 6,292 s of CPU time (5,868 s user and 425 s system) on commit 021cc85, with 153 jobs, while other builds and a layout shared the machine. It passed with the five known failures of that commit, 93.7% of lines and 98.0% of branches.
 
 Other targets, outside CI: `make model` (Murphi, needs the rumur package), `make ber`, `make synth`, `make syn-bch`, `make syn-syn`, `make syn-sched`, `make syn-supd`, `make pnr` and `make pnr-report` (need the OpenROAD flow scripts in `$FLOW_HOME`).
 
