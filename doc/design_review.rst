@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part in it. Each finding below was shown with a concrete failing case, and the architecture was changed to fix it. A second reading of the plan added findings 14 to 17. Findings 18 to 22 come from a review of the later change to the update network, the scheduler pipeline and the memory macros, made after the first build measured one carrier at about 0.7 validated results per cycle and both units short of 400 MHz. Findings 23 to 27 come from a review of the change to the guard, the floor grants, the result queue and the release paths, and finding 28 was found in the built four-carrier design. Findings 29 to 34 come from a review of the design as built after that change: the refill rule of kb_sched, the release turns and result credits of kb_supd and the hold stage of the client buffer. Findings 35 to 39 come from a review of the change to the refill rule and the ranking of kb_sched that fixes findings 30 and 31, worked through with the cycle-level model of kb_sched at full size (weights 1, 255, 1 and 255; 255, 1, 2 and 4 with carrier 0 below its floor; 0, 255, 255 and 255; one carrier idle for an interval and then saturated; one carrier with light work and then saturated). Findings 40 to 44 come from a review of the change to the refill rule and the ranking by a reviewer who had no part in it, worked with the cycle-level model of kb_sched at full size. The fixes of findings 40 and 42 were worked through the review's cases in the model and have had no review of their own. Finding 45 was found in the built design by a unit test of one lane. Findings 47 to 50 come from a review, by a reviewer who had no part in it, of the judged release port per carrier and lane and the six bank credits, worked with the credit round trip, the guard and the queue depths of the specification. Finding 46 was found in the built design, by tracing the spare grants of test-top-sharing-weights-1-255 that no other carrier contested and working the case through the cycle-level model of kb_sched. Findings 51 and 52 come from a review of the fix of finding 46, by a reviewer who had no part in it, worked cycle by cycle and with a copy of the cycle-level model of kb_sched. Findings 53 to 55 come from a review, by a reviewer who had no part in it, of the pipelining of kb_supd for 2.5 ns (the window registered at the judgment, the bank room before the flush gate, the skid entries moved by pointer, the queue take precomputed for every judged count and the change bits of the head entry looked up per lane), worked through set leaves, guard edges, flushes, resets and every skid fill. The last column names the test or run that covers each finding, or says that it is not yet written.
+The architecture was reviewed before design work by reviewers who had no part in it. Each finding below was shown with a concrete failing case, and the architecture was changed to fix it. A second reading of the plan added findings 14 to 17. Findings 18 to 22 come from a review of the later change to the update network, the scheduler pipeline and the memory macros, made after the first build measured one carrier at about 0.7 validated results per cycle and both units short of 400 MHz. Findings 23 to 27 come from a review of the change to the guard, the floor grants, the result queue and the release paths, and finding 28 was found in the built four-carrier design. Findings 29 to 34 come from a review of the design as built after that change: the refill rule of kb_sched, the release turns and result credits of kb_supd and the hold stage of the client buffer. Findings 35 to 39 come from a review of the change to the refill rule and the ranking of kb_sched that fixes findings 30 and 31, worked through with the cycle-level model of kb_sched at full size (weights 1, 255, 1 and 255; 255, 1, 2 and 4 with carrier 0 below its floor; 0, 255, 255 and 255; one carrier idle for an interval and then saturated; one carrier with light work and then saturated). Findings 40 to 44 come from a review of the change to the refill rule and the ranking by a reviewer who had no part in it, worked with the cycle-level model of kb_sched at full size. The fixes of findings 40 and 42 were worked through the review's cases in the model and have had no review of their own. Finding 45 was found in the built design by a unit test of one lane. Findings 47 to 50 come from a review, by a reviewer who had no part in it, of the judged release port per carrier and lane and the six bank credits, worked with the credit round trip, the guard and the queue depths of the specification. Finding 46 was found in the built design, by tracing the spare grants of test-top-sharing-weights-1-255 that no other carrier contested and working the case through the cycle-level model of kb_sched. Findings 51 and 52 come from a review of the fix of finding 46, by a reviewer who had no part in it, worked cycle by cycle and with a copy of the cycle-level model of kb_sched. Findings 53 to 55 come from a review, by a reviewer who had no part in it, of the pipelining of kb_supd for 2.5 ns (the window registered at the judgment, the bank room before the flush gate, the skid entries moved by pointer, the queue take precomputed for every judged count and the change bits of the head entry looked up per lane), worked through set leaves, guard edges, flushes, resets and every skid fill. Finding 56 is the loss of the checked head that findings 46 and 51 left in the strobe cycle of a leave, found in the built design by make test-sched-leave and test-top-sharing-extreme. Findings 57 and 58 come from a review of its fix (the candidates of a leaving slot removed one cycle ahead, on a notice from kb_wmem), by a reviewer who had no part in it, worked cycle by cycle through the queue, the scan, the stamps and the window of kb_wmem. The last column names the test or run that covers each finding, or says that it is not yet written.
 
 .. list-table::
    :header-rows: 1
@@ -287,3 +287,18 @@ The architecture was reviewed before design work by reviewers who had no part in
      - low
      - kb_supd_chk keeps its own registered copy of the window inputs at module level and starts checking in the second cycle after reset.
      - make test-supd (kb_supd_chk window assertions at every size)
+   * - 56
+     - Four saturated carriers with skipping off leave their oldest sets in one cycle L. Every candidate of the leaving slot is removed at the end of L, and the head checked in L is the head before the removal, so a carrier whose head lies in the leaving slot has no checked head in that lane in L. make test-sched-leave counted 544 lane-cycles without a checked head at the middle size and 692 at full size, all in strobe cycles. In test-top-sharing-extreme (weights 0, 255, 8 and 32) carriers 1 to 3 left slot 3 in cycle 52,648 with every candidate of lane 7 in that slot, and the carrier of weight 0 took a spare slot there, which Ranking does not allow under saturation.
+     - medium
+     - kb_wmem raises win_leave_next in the cycle before every win_leave, from the kb_syn delta of the last row of the forming block, and only a flush in the strobe cycle cancels the strobe. At the end of that notice cycle kb_sched removes every held candidate of the oldest slot, and its take skips that slot, so no candidate of the leaving slot is held in L and no take of L - 1, L or L + 1 comes from it. The oldest set stays active in L - 1, where its head is checked and can be granted as before, so no decode is lost. The head check uses win_active alone, and the strobe no longer reaches it (doc/interface.rst, Scan order, which now states when a lane holds a checked head).
+     - make test-sched-leave (0 lane-cycles without a checked head at the middle and full size), make test-sched (frozen queue in the oldest slot, then a leave, and the case of a candidate held across a set leave, restated to the notice), kb_sched_lane_chk assertions a_depart_removes, a_leave_not_held, a_take_not_leaving and a_checked_head, kb_sched_chk assertions a_leave_noticed and a_notice_leaves, make test-top-sharing-extreme
+   * - 57
+     - Carrier C with SKIP_OFF is flushed in cycle f while credit_ok is low. kb_wmem clears the window and moves the epoch only at the end of f, so the scan's registered copy took the old full window and the take of f + 2 queued a position stamped with the old epoch. The head then fails the check for good but is dropped only in a ranked cycle, so after the relock C has no checked head in that lane while it stays unranked, although the new statement of Scan order (three ready codewords outside the oldest slot, no flush in four cycles) promises one, and a_checked_head would fire.
+     - low
+     - kb_sched leaves the window of a flush cycle out of the scan's registered copy, and an open position now also needs its carrier not to have been flushed in the cycle before (doc/interface.rst, Scan order). The model does the same, and the unit testbench now clears its window at the end of the flush cycle, as kb_wmem does, where it had shown the window emptied in the flush cycle itself.
+     - make test-sched (unranked through a flush and relock: SKIP_OFF, credit_ok low from before the flush until 50 cycles after the relock, a checked head in every lane from the fourth cycle after the relock), kb_sched_lane_chk assertion a_checked_head
+   * - 58
+     - The plan said that win_leave would reach only flop inputs, but through the ready flags, the work of the lanes, the eligible carriers and the refill shift it still reaches refill_reg and cap_reg of kb_sched_arb in the same cycle. It also called the path of win_leave_next from the kb_syn registers through kb_wmem into the queue registers of kb_sched close to that of win_leave without a run that times it whole.
+     - low
+     - doc/sched.rst names the path of win_leave into the refill registers, unchanged by the fix, and says which run times which part: make syn-sched times kb_sched with the input budget of syn/constraints.sdc on win_leave_next, the kb_wmem part is timed only in make synth, and no run times the whole path. win_leave_next keeps the full compare of slot and generation, so it equals the OR of the select_leave of the lane banks by construction, without a further assumption on kb_syn.
+     - make syn-sched (slack in the README and doc/known_issues.rst), make lint-kb_wmem

@@ -168,7 +168,7 @@ Window
 
 A receiving carrier keeps six block slots. Block n after lock (n = 0 for the first) is held in slot n mod 6. The set n is the codeword set [B(n-1)^T B(n)] for n >= 1, and its syndromes are held in syndrome slot n mod 6. Block 0 has no set of its own.
 
-Set n is forming while block n arrives, and it becomes active when the last row of block n has been written. At the same moment set n - 5 leaves the window. Up to five sets are active (2,550 codewords). The syndrome slot of the set that leaves becomes the forming slot of the next set.
+Set n is forming while block n arrives, and it becomes active when the last row of block n has been written. At the same moment set n - 5 leaves the window. The scheduler learns of the activation one cycle before it (see Scan order). Up to five sets are active (2,550 codewords). The syndrome slot of the set that leaves becomes the forming slot of the next set.
 
 Blocks 0, 1 and 2 after lock are priming blocks. They are decoded and retired like any block but not delivered to the client, and each is counted in PRIMING. Block 0 is the left half of set 1 and lies in no other codeword, so about a fifth of the rows of set 1 keep four or more errors at the target input error rate, and the residue of block 0 leaves blocks 1 and 2 less protected than later blocks. Block 3 is the first block delivered.
 
@@ -227,11 +227,13 @@ Scan order
 
 For each carrier and lane the codewords are numbered p = 32 s + q, where s is the syndrome slot (0 to 5) and q = floor(r / 16) is the row within the lane, so row r = 16 q + lane. Positions whose row is 510 or more do not exist. Codewords are found ahead of their grant and held as candidates, up to two per carrier and lane, in a queue. A held candidate is kept out of the scan until it leaves the queue, and a granted one until its release, so no codeword is queued or issued twice.
 
-Each carrier and lane keeps a pointer. A position is open in cycle t when it exists, is neither held nor in flight, is dirty or had SKIP_OFF set in cycle t - 1, and its set was active in cycle t - 1. The scan looks one cycle back. In every cycle t in which the queue holds fewer than two candidates at its start, the scan takes the first position at or after the pointer, wrapping from 191 to 0, among the positions that were open in cycle t - 1 and were not taken in cycle t - 1. The position is added to the queue, and the pointer moves to the next position after it. The candidate carries the epoch and the generation of its slot as they were in cycle t - 2, the window under which it was open. The pointer is 0 and the queue is empty after reset and after a flush, and nothing is taken in the first cycle after either.
+Each carrier and lane keeps a pointer. A position is open in cycle t when it exists, is neither held nor in flight, is dirty or had SKIP_OFF set in cycle t - 1, its set was active in cycle t - 1, and its carrier was not flushed in cycle t - 1. The scan looks one cycle back. In every cycle t in which the queue holds fewer than two candidates at its start, the scan takes the first position at or after the pointer, wrapping from 191 to 0, among the positions that were open in cycle t - 1 and were not taken in cycle t - 1. The position is added to the queue, and the pointer moves to the next position after it. The candidate carries the epoch and the generation of its slot as they were in cycle t - 2, the window under which it was open. The pointer is 0 and the queue is empty after reset and after a flush, and nothing is taken in the first cycle after either.
 
 The head of a queue is granted only if, in the cycle of the grant, its epoch and generation still match the window, its set is active and it is still ready. In every cycle where its carrier is ranked, a head that fails this check is dropped from the queue and its position is open again from the next cycle. The result of a granted codeword carries the epoch and generation of the candidate.
 
-When the oldest set leaves (the strobe of Window, in cycle L), every held candidate of its slot is removed from the queue at the end of L, whether or not the carrier is ranked, together with the head that is granted or dropped in L, and the slot's positions stop being held. The candidates that stay keep their order. In L the scan takes a position when fewer than two candidates outside the leaving slot are held at the start of the cycle, and the position taken goes behind them. Neither the take of L nor that of L + 1 comes from the leaving slot: each is the first position at or after the pointer, wrapping, among the positions it would otherwise choose from, less those of the leaving slot. The held candidates of the leaving slot still count for the floor and deficit groups in L (see Ranking). A carrier whose head lies in the leaving slot therefore has no checked head in that lane in L, and from L + 1 its head is the first candidate that stayed, or else the position taken in L.
+The set that leaves in cycle L (the strobe of Window) is known inside the design one cycle ahead, because the delta of the last row of the forming block is then on its way into the syndrome store, so the candidates of the leaving slot are removed in cycle L - 1. At the end of L - 1 every held candidate of the oldest slot leaves the queue, whether or not the carrier is ranked, together with the head that is granted or dropped in L - 1, and the slot's positions stop being held. The candidates that stay keep their order. In L - 1 the scan takes a position when fewer than two candidates outside the oldest slot are held at the start of the cycle, and the position taken goes behind them. None of the takes of L - 1, L and L + 1 comes from the leaving slot. Each is the first position at or after the pointer, wrapping, among the positions it would otherwise choose from, less those of the leaving slot. The oldest set is still active in L - 1, so its head is checked, granted or dropped there like any other, and its held candidates still count for the floor and deficit groups (see Ranking). No candidate of the leaving slot is held in L. When the carrier is flushed in L the set does not leave, and the flush empties the queue as usual.
+
+A lane of a carrier therefore holds a checked head in cycle t, the cycle of a leave included, when the carrier was not flushed and had SKIP_OFF set in cycles t - 3 to t, and at the start of cycle t - 2 the lane had at least three codewords outside the oldest slot that were ready in cycles t - 3 and t - 2. At most two of them are held and one more can be taken in t - 2, so the take of t - 1 finds a position, and a full queue loses at most one candidate per cycle.
 
 Ranking
 ~~~~~~~

@@ -30,7 +30,7 @@ Ready codewords
 
 Position p of a carrier and lane is the bank address {s, q}, so p = RPL s + q, and positions run from 0 to 6 RPL - 1. At full size this is the numbering of the specification (p = 32 s + q, 192 positions). A position exists when its row LANES q + lane is below ROWS. Position p is ready when it exists, its slot is active, it is not in flight, and it is dirty or the carrier has SKIP_OFF set.
 
-A slot is active when its bit of win_active is set, except that the slot of win_oldest stops being active in the cycle of a leaving strobe. kb_wmem raises win_leave at every activation, so the oldest set leaves only when win_leave comes while five slots are active. At the end of that cycle the leaving slot's dirty, nonzero and held bits are cleared, and its held candidates leave the queue (Grant).
+A slot is active when its bit of win_active is set, except that the slot of win_oldest stops being active in the cycle of a leaving strobe. kb_wmem raises win_leave at every activation, so the oldest set leaves only when win_leave comes while five slots are active. At the end of that cycle the leaving slot's dirty and nonzero bits are cleared. kb_wmem raises win_leave_next in the cycle before every win_leave, and only a flush in the cycle of the strobe cancels a strobe so announced. A notice is win_leave_next while five slots are active and the carrier is not flushed. At the end of a notice cycle the held bits of the oldest slot are cleared and its held candidates leave the queue (Grant), so no candidate of the leaving slot is held in the strobe cycle.
 
 The bitmaps change at the end of each cycle as follows.
 
@@ -44,7 +44,8 @@ wr_valid for p, wr_nonzero high           set                    unchanged   unc
 wr_valid for p, wr_nonzero low            clear                  unchanged   unchanged   clear
 release of p                              unchanged              clear       unchanged   unchanged
 release of p marked dirty, slot active    set                    clear       unchanged   unchanged
-leaving strobe, p in the leaving slot     clear                  unchanged   clear       clear
+notice, p in the oldest slot              unchanged              unchanged   clear       unchanged
+leaving strobe, p in the leaving slot     clear                  unchanged   unchanged   clear
 flush of the carrier                      clear                  clear       clear       clear
 ========================================  =====================  ==========  ==========  ==============
 
@@ -53,13 +54,13 @@ A set of a dirty bit beats a clear of it in the same cycle. A leaving slot or a 
 Scan
 ~~~~
 
-A position is open in cycle t when it exists, is neither in flight nor held, is dirty or had SKIP_OFF set in cycle t - 1, its slot was active in cycle t - 1 (after the leaving strobe of t - 1), and its slot does not leave in cycle t. The window of the previous cycle is used so that the leaving strobe is the only input of the cycle that reaches the scan logic, and it reaches it only as a late select (below).
+A position is open in cycle t when it exists, is neither in flight nor held, is dirty or had SKIP_OFF set in cycle t - 1, its slot was active in cycle t - 1 (after the leaving strobe of t - 1), its carrier was not flushed in cycle t - 1, and its slot is not the oldest slot of a notice or a leaving strobe in cycle t. kb_wmem clears the window only at the end of a flush cycle, so kb_sched leaves the window of that cycle out of its registered copy. A position taken from it would carry the old epoch and stay at the head while the carrier is not ranked. The window of the previous cycle is used so that the notice and the leaving strobe are the only inputs of the cycle that reach the scan logic, and they reach it only as late selects (below).
 
-The scan has two stages, so that no search runs across all 6 RPL positions in one cycle. In cycle t the search stage looks at the positions that are open in t, less the one taken in t. For every slot it registers the first of them at or after the pointer of cycle t + 1 (the pointer after the take of cycle t), and the first of them in the slot. In cycle t + 1, when the queue holds fewer than DEPTH candidates at the start of the cycle, the take stage picks the lowest slot with a position at or after the pointer, or else the lowest slot with any position, appends that position to the queue and moves the pointer to the position after it. Together the stages take the first position at or after the pointer, wrapping from 6 RPL - 1 to 0, among the positions that were open in the previous cycle and were not taken in it. In the cycle of a leaving strobe the take skips the leaving slot, and it takes when fewer than DEPTH candidates outside the leaving slot are held at the start of the cycle, so a queue emptied by the leave is refilled in the same cycle. The take of the next cycle skips that slot as well, because its positions were not open in the strobe cycle. The candidate is stamped with win_epoch and the win_gen of its slot of cycle t - 1, the window under which it was open.
+The scan has two stages, so that no search runs across all 6 RPL positions in one cycle. In cycle t the search stage looks at the positions that are open in t, less the one taken in t. For every slot it registers the first of them at or after the pointer of cycle t + 1 (the pointer after the take of cycle t), and the first of them in the slot. In cycle t + 1, when the queue holds fewer than DEPTH candidates at the start of the cycle, the take stage picks the lowest slot with a position at or after the pointer, or else the lowest slot with any position, appends that position to the queue and moves the pointer to the position after it. Together the stages take the first position at or after the pointer, wrapping from 6 RPL - 1 to 0, among the positions that were open in the previous cycle and were not taken in it. In a notice cycle the take skips the oldest slot, and it takes when fewer than DEPTH candidates outside that slot are held at the start of the cycle, so a queue emptied by the removal is refilled in the same cycle. The takes of the strobe cycle and of the cycle after it skip that slot as well, because its positions were not open in the notice cycle or in the strobe cycle. The candidate is stamped with win_epoch and the win_gen of its slot of cycle t - 1, the window under which it was open.
 
 A position taken in cycle t + 1 is held from cycle t + 2. Between the search and the take the only position that can become held is the one taken in cycle t, which the search leaves out, and a position can enter flight only from the queue, so no codeword is queued twice and none is queued while in flight. Positions that become open in cycle t + 1, by a release, a write report or a dropped candidate, are found by the search of t + 1 and taken from t + 2. Reset and flush clear the search registers, so nothing is taken in the first cycle after either.
 
-The leaving strobe comes from win_leave and win_active late in the cycle, so it only selects among results formed from registers. The take stage forms two takes, the usual one and the one of a leave cycle, which masks the slot of a registered copy of win_oldest and counts the room over the candidates outside that slot. kb_wmem moves win_oldest only after a leave or a flush, so the copy names the leaving slot in every strobe cycle (a_oldest_steady). The search stage runs once for each outcome of the take (no take, the usual take, the take of a leave cycle), with the first open row of every slot shared and a row search of its own only for the slot of the next pointer and the slot taken from. The strobe and the room then select one outcome at the search registers, and the registers of the leaving slot are cleared there.
+The notice and the strobe come late in the cycle. win_leave_next is formed in kb_wmem from the last-row flag, slot and generation of the kb_syn delta, and win_leave from the delta pipelines of the sixteen lane banks. In the take both only select among results formed from registers, and neither reaches the head check or the grant. win_leave still reaches the refill registers of kb_sched_arb in the same cycle, through the ready flags, the work of each lane, the eligible carriers and the refill shift, as before the notice. ``make syn-sched`` times kb_sched alone with the input budget of syn/constraints.sdc on win_leave_next, and the part of the path in kb_wmem is timed only when kb_wmem is synthesized (``make synth``). No run times the whole path from the kb_syn registers to the queue registers. The take stage forms two takes, the usual one and the one of a notice cycle, which masks the slot of a registered copy of win_oldest and counts the room over the candidates outside that slot. kb_wmem moves win_oldest only after a leave or a flush, so the copy names the oldest slot in every notice and strobe cycle (a_oldest_steady). The search stage runs once for each outcome of the take (no take, the usual take, the take of a notice cycle), with the first open row of every slot shared and a row search of its own only for the slot of the next pointer and the slot taken from. The notice and the room then select one outcome at the search registers, and the registers of the oldest slot are cleared there at a notice and at a strobe.
 
 Grant
 ~~~~~
@@ -67,12 +68,12 @@ Grant
 The head of a queue is checked in every cycle against the window of that cycle. It passes when:
 
 * its epoch stamp equals win_epoch and its generation stamp equals the win_gen of its slot;
-* its slot is active in this cycle;
+* its slot is active in this cycle (no candidate of a leaving slot is held in its strobe cycle, so the design checks the slot against win_active and the strobe stays off the check, a_leave_not_held);
 * it is dirty or SKIP_OFF is set in this cycle.
 
 A carrier is ranked in a cycle when rx_enable, rx_lock and credit_ok are high and flush is low. Each lane grants the head of the highest-ranked carrier whose head passes the check. The head of every other ranked carrier that fails the check is dropped in that cycle and leaves the queue, and its position becomes open again from the next cycle. A carrier that is not ranked keeps its queues unchanged, except at a leaving strobe.
 
-At the end of the cycle of a leaving strobe every held candidate of the leaving slot leaves the queue, whether or not its carrier is ranked, beside the head that is granted or dropped in that cycle. The candidates that stay keep their order, and the position taken in the cycle goes behind them. The head checked in the strobe cycle is the head before the removal, so a carrier whose head lies in the leaving slot has no checked head in that lane in that cycle. The held candidates of the leaving slot still count for the floor and deficit groups in the strobe cycle. No candidate outlives its set, so a candidate held while its carrier has no credit never reaches an engine after its set has left. Write reports, releases and leaving strobes of cycle t change the bitmaps at the end of t and never change the grants of t.
+At the end of a notice cycle every held candidate of the oldest slot leaves the queue, whether or not its carrier is ranked, beside the head that is granted or dropped in that cycle. The candidates that stay keep their order, and the position taken in the cycle goes behind them. The oldest set is still active in the notice cycle, so its head is checked and can be granted there, and its held candidates still count for the floor and deficit groups. In the strobe cycle every head lies outside the leaving slot. No candidate outlives its set, so a candidate held while its carrier has no credit never reaches an engine after its set has left. Write reports, releases and leaving strobes of cycle t change the bitmaps at the end of t and never change the grants of t.
 
 Ranking
 ~~~~~~~
@@ -92,7 +93,7 @@ The factor M matters only for small weights. A lane gives one carrier up to LANE
 Floor
 ~~~~~
 
-An active carrier with ready work gets FLOOR slots in every interval. Ready work means here that in every cycle of the interval every lane holds a candidate of the carrier that passes the check. Ready codewords alone do not quite give that. A lane that keeps more than DEPTH ready codewords of a carrier holds a checked head of it in every cycle, because the scan adds one candidate per cycle, except in the strobe cycle of a leave whose slot holds the head (design review findings 46 and 51). From the next cycle the head is the first candidate that stayed, or else the position taken in the strobe cycle. A saturated carrier loses that one cycle in nearly every lane at nearly every leave, because the scan resumes at the start of the new oldest set after each leave and sweeps close to a whole number of windows per block. The only condition that may hold such a carrier below its floor is credit: kb_supd withholds credit_ok when the carrier's own flips exceed its share of the flip budget, and the carrier then throttles only itself. Flushes, leaving sets, write traffic, weights and the behaviour of the other carriers never do. A carrier in the floor group is first in the rotation at least once in every CARRIERS cycles, and then takes every lane in which it holds a candidate, up to its remaining floor, so it reaches FLOOR within an interval whenever FLOOR <= LANES floor(INTERVAL / CARRIERS).
+An active carrier with ready work gets FLOOR slots in every interval. Ready work means here that in every cycle of the interval every lane holds a candidate of the carrier that passes the check. Ready codewords alone do not quite give that. A lane that keeps more than DEPTH ready codewords of a carrier outside its oldest slot holds a checked head of it in every cycle, the strobe cycle of a leave included, because the scan adds one candidate per cycle and the candidates of a leaving slot are gone one cycle before the strobe. Scan order in doc/interface.rst gives the exact condition, and a_checked_head checks it. The only condition that may hold such a carrier below its floor is credit: kb_supd withholds credit_ok when the carrier's own flips exceed its share of the flip budget, and the carrier then throttles only itself. Flushes, leaving sets, write traffic, weights and the behaviour of the other carriers never do. A carrier in the floor group is first in the rotation at least once in every CARRIERS cycles, and then takes every lane in which it holds a candidate, up to its remaining floor, so it reaches FLOOR within an interval whenever FLOOR <= LANES floor(INTERVAL / CARRIERS).
 
 Slot counts and the interval
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -159,6 +160,7 @@ win_oldest          in     CARRIERS x SLOT_W
 win_retire_slot     in     CARRIERS x SLOT_W
 win_retire_ng       in     CARRIERS x (ROW_W + 1)
 win_leave           in     CARRIERS
+win_leave_next      in     CARRIERS                    win_leave follows in the next cycle unless a flush comes then
 wr_valid            in     CARRIERS x LANES            syndrome write report of kb_wmem
 wr_addr             in     CARRIERS x LANES x ADDR_W
 wr_nonzero          in     CARRIERS x LANES
@@ -189,12 +191,12 @@ leave_nonzero       out    CARRIERS x NONZERO_W        nonzero codewords of a le
 Structure
 ~~~~~~~~~
 
-kb_sched_lane holds the bitmaps, the pointer and the candidate queue of one carrier and lane. Its search stage finds the first open row of each slot, and for each outcome of the take the first open row at or after the next pointer, with parallel-prefix ORs over RPL positions, and registers the outcome that the leaving strobe and the room select. The take stage picks among the six slots, once as usual and once with the oldest slot masked, and it checks the queue head against the window. The queue is compacted for a leave with and without the pop of the head, and the pop selects last. kb_sched_arb forms the rotation and the deficit order (registered pairwise orders of the carriers) one cycle ahead, works out the floor lanes and the deficit lanes from the remaining floor, the deficit and prefix counts of the queue valid bits, grants per lane from the checked heads, and keeps the interval counter, the slot counts and the deficits, updated from the registered grants of the previous cycle, and the remaining floor, updated from the grants of the same cycle. kb_sched registers the window state for the scan and the stamps, registers the reads, carries the sideband for RD_LAT cycles, picks the returned syndrome of the issuing carrier and counts the nonzero bits of a leaving set in two pipelined adder stages.
+kb_sched_lane holds the bitmaps, the pointer and the candidate queue of one carrier and lane. Its search stage finds the first open row of each slot, and for each outcome of the take the first open row at or after the next pointer, with parallel-prefix ORs over RPL positions, and registers the outcome that the notice and the room select. The take stage picks among the six slots, once as usual and once with the oldest slot masked, and it checks the queue head against the window. The queue is compacted for a notice with and without the pop of the head, and the pop selects last. kb_sched_arb forms the rotation and the deficit order (registered pairwise orders of the carriers) one cycle ahead, works out the floor lanes and the deficit lanes from the remaining floor, the deficit and prefix counts of the queue valid bits, grants per lane from the checked heads, and keeps the interval counter, the slot counts and the deficits, updated from the registered grants of the previous cycle, and the remaining floor, updated from the grants of the same cycle. kb_sched registers the window state for the scan and the stamps, registers the reads, carries the sideband for RD_LAT cycles, picks the returned syndrome of the issuing carrier and counts the nonzero bits of a leaving set in two pipelined adder stages.
 
 Checker
 ~~~~~~~
 
-kb_sched_chk is bound to kb_sched and kb_sched_lane_chk to every kb_sched_lane, and both live in ``kb_sched_chk.sv``. kb_sched_arb_chk (``kb_sched_arb_chk.sv``) is bound to kb_sched_arb and checks the refill rule against its own refill size and deficits. The checkers keep their own record of dirty, in-flight and held codewords, built from the ports and the grant, drop, scan and leave events.
+kb_sched_chk is bound to kb_sched and kb_sched_lane_chk to every kb_sched_lane, and both live in ``kb_sched_chk.sv``. kb_sched_arb_chk (``kb_sched_arb_chk.sv``) is bound to kb_sched_arb and checks the refill rule against its own refill size and deficits. The checkers keep their own record of dirty, in-flight and held codewords, built from the ports and the grant, drop, scan, notice and leave events.
 
 ============================  ===================================================================
 assertion                     property
@@ -213,15 +215,19 @@ a_work_conserving             a lane with a checked head of a ranked carrier gra
 a_read_after_grant            rd_valid follows the grant by one cycle
 a_read_of_candidate           rd_addr is the address of the granted head
 a_interval_aligned            the checker's own interval ends with interval_start
+a_leave_noticed               a leave of a carrier follows its notice in the cycle before
+a_notice_leaves               a notice of a carrier is followed by its leave, unless the carrier is flushed then
 a_floor_met                   a carrier ranked with a checked head in every lane in every cycle of an interval gets at least FLOOR slots in it
 a_ready_matches               the lane's ready flag equals the checker's own model of the bitmaps
-a_taken_was_open              the scan takes only a position that was open in the previous cycle and not taken then, outside a slot that leaves now, and never one that is held or in flight
-a_push_needs_room             the scan adds a candidate only to a queue with room, counted over the candidates outside a slot that leaves now
+a_taken_was_open              the scan takes only a position that was open in the previous cycle and not taken then, outside the oldest slot of a notice now, and never one that is held or in flight
+a_push_needs_room             the scan adds a candidate only to a queue with room, counted over the candidates outside the oldest slot of a notice now
 a_scan_order                  no position that the take may choose from lies between the pointer and the position taken
 a_scan_not_idle               the scan takes a position whenever the take may choose from one and the queue has room
-a_take_not_leaving            no take comes from a slot that leaves in the cycle of the take or in the cycle before
-a_leave_removes               no held candidate of a slot that left in the cycle before is in the queue
-a_oldest_steady               the registered oldest slot names the leaving slot in every strobe cycle
+a_take_not_leaving            no take comes from the oldest slot of a notice in the cycle of the take or in the cycle before, nor from a slot that left in the cycle before
+a_depart_removes              no held candidate of the oldest slot of a notice in the cycle before is in the queue
+a_leave_not_held              no candidate of the leaving slot is held in a strobe cycle
+a_oldest_steady               the registered oldest slot names win_oldest in every notice and strobe cycle
+a_checked_head                a lane holds a checked head in cycle t when SKIP_OFF was set and no flush came in cycles t - 3 to t, and at t - 2 more than DEPTH positions outside the oldest slot were not in flight and active in t - 3 and t - 2 (at least four cycles after reset)
 a_pointer_moves_past          the pointer moves to the position after the one taken
 a_head_held                   the head is held and not in flight in the checker's model
 a_granted_was_ready           a granted head is ready in the checker's model
@@ -259,7 +265,7 @@ cov_floor_grant             a slot granted in the floor group of the lane
 cov_spare_grant             a slot granted outside the floor group of the lane, by deficit
 cov_unranked_credit         an active carrier with ready work left unranked for lack of credit
 cov_candidate_dropped       a head dropped at a ranked cycle because its epoch or generation changed
-cov_leave_removes_queued    a leaving strobe while a candidate of the leaving slot is queued behind the head (kb_sched_lane_chk)
+cov_leave_removes_queued    a notice while a candidate of the oldest slot is queued behind the head (kb_sched_lane_chk)
 cov_refill_capped           a refill cut by the cap of CARRIERS refills (kb_sched_arb_chk)
 cov_deficit_grant           a slot granted in the deficit group of the lane (kb_sched_arb_chk)
 cov_deficit_clipped         a positive deficit cleared at the end of an interval ended short of the floor (kb_sched_arb_chk)
@@ -274,7 +280,7 @@ Formal
 ``make formal-sched`` proves the floor with SymbiYosys at the proof size (2 carriers, 4 lanes, ROWS 8, interval 24, floor 40, the KB_PROOF_* values of ``kb_defs.vh``). The harness ``dv/formal/sched/kb_sched_floor.sv`` starts from an arbitrary state, holds reset for one cycle and leaves every input of the unit free except for these assumptions on the tested carrier:
 
 * it is enabled, locked and credited, and it is never flushed (credit held, no flush during the interval);
-* it has SKIP_OFF set and sees a full window (slots 1 to 5 active, slot 1 oldest) that never leaves and whose epoch and generations never change;
+* it has SKIP_OFF set and sees a full window (slots 1 to 5 active, slot 1 oldest) that never leaves, with no notice of a leave, and whose epoch and generations never change;
 * every codeword issued for any carrier is released on port 0 six cycles after its issue event, the judged release ports of the tested carrier are idle, and the tested carrier has no write reports (SKIP_OFF makes them irrelevant);
 * from cycle 3 of the first interval after reset, when the first candidates can reach the head of a queue, every lane holds a checked candidate of the tested carrier (readiness held, the definition of ready work in the floor above).
 
@@ -302,17 +308,18 @@ Verification
 
 ``make test-sched`` builds the unit at three sizes: the proof size (2 carriers, 4 lanes, ROWS 8, interval 24, floor 40), a middle size (4, 16, 64, 100, 320) and the full size. The testbench drives random write reports, releases after a random latency, credit drops, leaving strobes and flushes, and compares every output in every cycle with a cycle-level C++ model of this section written from the specification (``dv/tb/sched/sched_model.h``), including the scan, the candidate queues, the head check and the ranking formed one cycle ahead. Part of the traffic is aimed at the codewords granted in the same cycle to produce sets and clears that meet. The testbench also fails a grant whose stamps differ from the window of the grant cycle.
 
-The spare slots of a sharing case are counted over the intervals that end after its last change. At the middle size an interval has 320 spare slots, and a carrier of weight 1 beside carriers of weight 255 is owed 27 to 79 of them in 64 intervals, while one refill of such a carrier alone is 16 slots. The case with weights 10:255:60:31 therefore runs there as ``make test-sched-sharing-mid``, and the four cases that follow a change of weight, work or credit run there as ``make test-sched-transition-mid``, which misses 5% (doc/known_issues.rst). ``make test-sched`` runs the other cases at the middle size and every case but the last of the table at full size. The last case runs as ``make test-sched-leave`` at the middle and full size. It fails by its own expectation of a checked head in every cycle, which the design gives except in the strobe cycle of a leave whose slot holds the head (doc/known_issues.rst).
+The spare slots of a sharing case are counted over the intervals that end after its last change. At the middle size an interval has 320 spare slots, and a carrier of weight 1 beside carriers of weight 255 is owed 27 to 79 of them in 64 intervals, while one refill of such a carrier alone is 16 slots. The case with weights 10:255:60:31 therefore runs there as ``make test-sched-sharing-mid``, and the four cases that follow a change of weight, work or credit run there as ``make test-sched-transition-mid``, which misses 5% (doc/known_issues.rst). ``make test-sched`` runs the other cases at the middle size and every case but the last of the table at full size. The last case runs as ``make test-sched-leave`` at the middle and full size.
 
 ===============================================  ==========================================================================
 case                                             checks
 ===============================================  ==========================================================================
-random traffic against the model                 every output against the model, with flushes and leaving sets
+random traffic against the model                 every output against the model, with flushes and leaving sets, each leave announced in the cycle before
 set and clear in one cycle                       dense write reports and releases on the granted codewords
 floor met in every interval under contention     every carrier saturated with SKIP_OFF and moving windows, at least FLOOR in every whole interval
 floor within one interval of joining             a carrier that joins a saturated pool gets FLOOR in its first whole interval
 weight 0 gets only the floor under saturation    a weight-0 carrier gets exactly FLOOR slots in every interval
-candidate held across a set leave is dropped     candidates held without credit while their set leaves are removed at its strobe, and none is granted when the slot is active again under a new generation and the credit returns
+candidate held across a set leave is dropped     candidates held without credit while their set leaves are removed in the cycle before its strobe, and none is granted when the slot is active again under a new generation and the credit returns
+frozen queue in the oldest slot, then a leave    a carrier without credit holds both candidates of every lane in the oldest slot, its credit returns in the notice cycle, and every lane has a checked head in the strobe cycle. A later notice is cancelled by a flush, which empties every queue
 candidate held across a flush is never granted   candidates held without credit across a flush and relock never reach an engine
 weights within 5%                                at four carriers, each carrier's spare slots (its slots past FLOOR in each interval) over 64 intervals within 5% of 64 (LANES INTERVAL - CARRIERS FLOOR) W_c / sum(W), for weights 1:2:3:4, 10:255:60:31 and 0:255:255:255, where the carrier of weight 0 takes no spare slot
 weights 255:1:2:4, carrier 0 below its floor     carrier 0 keeps work in lanes 0 and 1 only, below its floor in every interval, and the spare slots of carriers 1 to 3 over 64 intervals are within 5% of their own total times W_c / 7, with no deficit at either clamp

@@ -83,10 +83,11 @@ win_oldest       out    SLOT_W               slot of the oldest active set
 win_retire_slot  out    SLOT_W               block slot of the guard block
 win_retire_ng    out    ROW_W + 1            rows of the guard block that count as retired (NG, below ROWS)
 win_leave        out    1                    win_forming becomes active and, when five sets are active, win_oldest leaves
+win_leave_next   out    1                    win_leave follows in the next cycle unless a flush comes then
 win_clearing     out    1                    the syndrome store clear is running
 ===============  =====  ===================  ======================================================================
 
-All outputs except row_ready and win_leave come from registers. row_ready depends on row_index, row_block0 and the retirement read (ret_valid, ret_slot, ret_row) of the same cycle. win_leave is high in the cycle in which the delta of the last row of the forming block is written, while win_forming, win_oldest and win_gen still show the old window. The new window shows from the next cycle. A flush in the same cycle cancels it.
+All outputs except row_ready, win_leave and win_leave_next come from registers. row_ready depends on row_index, row_block0 and the retirement read (ret_valid, ret_slot, ret_row) of the same cycle. win_leave is high in the cycle in which the delta of the last row of the forming block is written, while win_forming, win_oldest and win_gen still show the old window. The new window shows from the next cycle. A flush in the same cycle cancels it. win_leave_next is high in the cycle before, when the kb_syn delta of the last row of the forming block, with the generation of that slot, is taken into a lane bank outside the store clear and a flush. It is formed from the kb_syn outputs and the window registers, and kb_sched uses it to empty its candidate queues of the leaving slot one cycle ahead.
 
 Window control
 --------------

@@ -36,6 +36,7 @@ module kb_sched #(
     input wire [             CARRIERS*`KB_SLOT_W-1:0] win_retire_slot,
     input wire [          CARRIERS*(`KB_ROW_W+1)-1:0] win_retire_ng,
     input wire [                        CARRIERS-1:0] win_leave,
+    input wire [                        CARRIERS-1:0] win_leave_next,
 
     // write reports, carrier c lane l in slice c LANES + l
     input wire [       CARRIERS*LANES-1:0] wr_valid,
@@ -133,6 +134,7 @@ module kb_sched #(
   wire [CARRIERS-1:0] active = rx_enable & rx_lock;
   wire [CARRIERS-1:0] ranked = active & credit_ok & ~flush;
   wire [CARRIERS-1:0] leaving;
+  wire [CARRIERS-1:0] departing;
 
   wire [CARRIERS*LANES-1:0] work;
   wire [CARRIERS*LANES-1:0] head_valid;
@@ -155,12 +157,24 @@ module kb_sched #(
   reg [CARRIERS*SLOTS*GEN_W-1:0] stamp_gen_reg;
   wire [CARRIERS*SLOTS-1:0] slot_active;
 
+  // kb_wmem clears the window only at the end of a flush cycle, so the scan
+  // drops it itself. A take stamped with the epoch of the flush cycle would
+  // otherwise stay at the head of an unranked carrier.
+  reg [CARRIERS*SLOTS-1:0] flush_slots;
+  integer flushed;
+
+  always @(*) begin
+    for (flushed = 0; flushed < CARRIERS; flushed = flushed + 1) begin
+      flush_slots[flushed*SLOTS+:SLOTS] = {SLOTS{flush[flushed]}};
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       scan_active_reg <= {(CARRIERS * SLOTS) {1'b0}};
       scan_skip_reg   <= {CARRIERS{1'b0}};
     end else begin
-      scan_active_reg <= slot_active;
+      scan_active_reg <= slot_active & ~flush_slots;
       scan_skip_reg   <= skip_off;
     end
   end
@@ -179,8 +193,9 @@ module kb_sched #(
       wire    [ SLOTS-1:0] window = win_active[c*SLOTS+:SLOTS];
       wire    [SLOT_W-1:0] oldest = win_oldest[c*SLOT_W+:SLOT_W];
 
-      // the oldest set leaves only from a full window, and it stops being
-      // ready in the cycle of the strobe
+      // The oldest set leaves only from a full window, and it stops being
+      // ready in the cycle of the strobe. kb_wmem announces the strobe one
+      // cycle ahead, and the window does not change in between.
       wire                 leave_strobe = win_leave[c] & ~flush[c];
       reg     [ SLOTS-1:0] leave_mask;
       reg     [ SLOTS-2:0] others;
@@ -188,6 +203,7 @@ module kb_sched #(
       integer              other;
 
       assign leaving[c] = leave_strobe & FULL_WINDOWS[window];
+      assign departing[c] = win_leave_next[c] & ~flush[c] & FULL_WINDOWS[window];
 
       // The mask of a slot looks up the other slots alone, one set short of
       // a full window, since the slot's own bit gates the result anyway. This
@@ -227,7 +243,9 @@ module kb_sched #(
             .rst_n        (rst_n),
             .flush        (flush[c]),
             .skip_off     (skip_off[c]),
+            .win_active   (window),
             .slot_active  (slot_active[c*SLOTS+:SLOTS]),
+            .depart       (departing[c]),
             .leave        (leaving[c]),
             .leave_slot   (oldest),
             .win_epoch    (win_epoch[c*EPOCH_W+:EPOCH_W]),

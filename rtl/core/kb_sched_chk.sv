@@ -21,6 +21,8 @@ module kb_sched_chk #(
     input wire [            CARRIERS*`KB_EPOCH_W-1:0] win_epoch,
     input wire [CARRIERS*`KB_SET_SLOTS*`KB_GEN_W-1:0] win_gen,
     input wire [          CARRIERS*`KB_SET_SLOTS-1:0] slot_active,
+    input wire [                        CARRIERS-1:0] leaving,
+    input wire [                        CARRIERS-1:0] departing,
 
     input wire [          LANES-1:0] rel_valid,
     input wire [LANES*CARRIER_W-1:0] rel_carrier,
@@ -94,6 +96,23 @@ module kb_sched_chk #(
       end
     end
   end
+
+  // kb_wmem announces every leave one cycle ahead, and only a flush cancels it
+  reg [CARRIERS-1:0] departing_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      departing_reg <= {CARRIERS{1'b0}};
+    end else begin
+      departing_reg <= departing;
+    end
+  end
+
+  a_leave_noticed :
+  assert property (@(posedge clk) disable iff (!rst_n) (leaving & ~departing_reg) == {CARRIERS{1'b0}});
+
+  a_notice_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n) (departing_reg & ~flush & ~leaving) == {CARRIERS{1'b0}});
 
   // Floor within one interval: a carrier that is ranked and holds a checked
   // candidate in every lane in every decision cycle of an interval gets at
@@ -305,6 +324,7 @@ module kb_sched_lane_chk #(
     input wire                     flush,
     input wire                     skip_off,
     input wire [`KB_SET_SLOTS-1:0] slot_active,
+    input wire                     depart,
     input wire                     leave,
     input wire [   `KB_SLOT_W-1:0] leave_slot,
     input wire                     scan_skip,
@@ -361,14 +381,18 @@ module kb_sched_lane_chk #(
   reg     [POSITIONS-1:0] active_bits;
   reg     [POSITIONS-1:0] scan_bits;
   reg     [POSITIONS-1:0] leave_bits;
+  reg     [POSITIONS-1:0] oldest_bits;
+  reg     [POSITIONS-1:0] depart_bits;
   integer                 slot;
 
   always @(*) begin
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       active_bits[slot*RPL+:RPL] = {RPL{slot_active[slot]}};
       scan_bits[slot*RPL+:RPL]   = {RPL{scan_active[slot]}};
-      leave_bits[slot*RPL+:RPL]  = {RPL{leave && leave_slot == slot[`KB_SLOT_W-1:0]}};
+      oldest_bits[slot*RPL+:RPL] = {RPL{leave_slot == slot[`KB_SLOT_W-1:0]}};
     end
+    leave_bits  = {POSITIONS{leave}} & oldest_bits;
+    depart_bits = {POSITIONS{depart}} & oldest_bits;
   end
 
   wire pop = grant | head_drop;
@@ -390,11 +414,12 @@ module kb_sched_lane_chk #(
       | (rel_dirty[1] ? release1_bits & active_bits : {POSITIONS{1'b0}});
   wire [POSITIONS-1:0] clear_bits = issue_bits | (wr_nonzero ? {POSITIONS{1'b0}} : write_bits);
 
-  // positions the scan may take in the next cycle, unless their slot leaves
-  // then
+  // positions the scan may take in the next cycle, unless their slot is about
+  // to leave then
   reg [POSITIONS-1:0] view_model_reg;
   reg leave_reg;
   reg [SLOT_W-1:0] leave_slot_reg;
+  reg depart_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -403,41 +428,47 @@ module kb_sched_lane_chk #(
       held_model_reg     <= {POSITIONS{1'b0}};
       view_model_reg     <= {POSITIONS{1'b0}};
     end else begin
-      view_model_reg <= open_model & ~push_bits & ~leave_bits;
+      view_model_reg <= open_model & ~push_bits & ~leave_bits & ~depart_bits;
       dirty_model_reg <= ~drop_bits & (set_bits | (dirty_model_reg & ~clear_bits));
       inflight_model_reg <= (inflight_model_reg & ~release0_bits & ~release1_bits) | issue_bits;
-      held_model_reg <= (held_model_reg & ~pop_bits & ~leave_bits) | push_bits;
+      held_model_reg <= (held_model_reg & ~pop_bits & ~depart_bits) | push_bits;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      leave_reg <= 1'b0;
+      leave_reg  <= 1'b0;
+      depart_reg <= 1'b0;
     end else begin
-      leave_reg <= leave;
+      leave_reg  <= leave;
+      depart_reg <= depart;
     end
     leave_slot_reg <= leave_slot;
   end
 
-  wire [POSITIONS-1:0] take_view = view_model_reg & ~leave_bits;
+  wire [POSITIONS-1:0] take_view = view_model_reg & ~depart_bits;
   wire [SLOT_W-1:0] take_slot = take_addr[ADDR_W-1-:SLOT_W];
 
-  // candidates that stay past a leave now, those of the slot that left in
-  // the cycle before, and those queued behind the head in the slot that
-  // leaves now
+  // candidates that stay past a notice now, those of the oldest slot after
+  // the notice of the cycle before, those of the slot that leaves now, and
+  // those queued behind the head in the oldest slot at a notice
   reg [DEPTH-1:0] staying;
   reg left_held;
+  reg leaving_held;
   reg leave_queued;
   integer entry;
 
   always @(*) begin
     left_held = 1'b0;
+    leaving_held = 1'b0;
     leave_queued = 1'b0;
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin
       staying[entry] = entry_valid_reg[entry]
-          && !(leave && entry_reg[(entry+1)*ENTRY_W-1-:SLOT_W] == leave_slot);
+          && !(depart && entry_reg[(entry+1)*ENTRY_W-1-:SLOT_W] == leave_slot);
       left_held = left_held || entry_valid_reg[entry]
           && entry_reg[(entry+1)*ENTRY_W-1-:SLOT_W] == leave_slot_reg;
+      leaving_held = leaving_held || entry_valid_reg[entry]
+          && entry_reg[(entry+1)*ENTRY_W-1-:SLOT_W] == leave_slot;
       leave_queued = leave_queued || entry > 0 && entry_valid_reg[entry]
           && entry_reg[(entry+1)*ENTRY_W-1-:SLOT_W] == leave_slot;
     end
@@ -461,21 +492,52 @@ module kb_sched_lane_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) push |-> take_view[take_addr]
       && !held_model_reg[take_addr] && !inflight_model_reg[take_addr]);
 
-  // no take from a leaving slot in the strobe cycle or the one after it
+  // no take from a leaving slot in the cycle of its notice, the strobe cycle
+  // or the one after it
   a_take_not_leaving :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> !(leave && take_slot == leave_slot)
-      && !(leave_reg && take_slot == leave_slot_reg));
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> !(depart && take_slot == leave_slot)
+      && !(depart_reg && take_slot == leave_slot_reg) && !(leave_reg && take_slot == leave_slot_reg));
 
-  // no held candidate of a leaving slot survives the strobe cycle
-  a_leave_removes :
-  assert property (@(posedge clk) disable iff (!rst_n) leave_reg |-> !left_held);
+  // no held candidate of the oldest slot survives the cycle of a notice
+  a_depart_removes :
+  assert property (@(posedge clk) disable iff (!rst_n) depart_reg |-> !left_held);
+
+  // so the head check of a strobe cycle never meets the leaving slot
+  a_leave_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n) leave |-> !leaving_held);
 
   cov_leave_removes_queued :
-  cover property (@(posedge clk) disable iff (!rst_n) leave && leave_queued);
+  cover property (@(posedge clk) disable iff (!rst_n) depart && leave_queued);
 
   // the registered oldest slot names the leaving slot
   a_oldest_steady :
-  assert property (@(posedge clk) disable iff (!rst_n) leave |-> oldest_reg == leave_slot);
+  assert property (@(posedge clk) disable iff (!rst_n) depart || leave |-> oldest_reg == leave_slot);
+
+  // A lane holds a checked head when SKIP_OFF was set and no flush came in
+  // the last four cycles and, two cycles ago, more than DEPTH positions
+  // outside the oldest slot were ready and active in the cycle before too.
+  wire [POSITIONS-1:0] lasting = EXISTS & active_bits & scan_bits & ~inflight_model_reg & ~oldest_bits;
+  wire lasting_enough = $countones(lasting) > DEPTH;
+  reg [1:0] lasting_reg;
+  reg [2:0] steady_reg;
+  reg [2:0] settled_reg;
+  wire steady = skip_off && !flush;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lasting_reg <= 2'b00;
+      steady_reg  <= 3'b000;
+      settled_reg <= 3'd0;
+    end else begin
+      lasting_reg <= {lasting_reg[0], lasting_enough};
+      steady_reg  <= {steady_reg[1:0], steady};
+      settled_reg <= (settled_reg == 3'd4) ? settled_reg : settled_reg + 1'b1;
+    end
+  end
+
+  a_checked_head :
+  assert property (@(posedge clk) disable iff (!rst_n) settled_reg == 3'd4 && steady && &steady_reg
+      && lasting_reg[1] |-> head_ok);
 
   a_push_needs_room :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> room);
@@ -529,6 +591,8 @@ bind kb_sched kb_sched_chk #(
     .win_epoch(win_epoch),
     .win_gen(win_gen),
     .slot_active(slot_active),
+    .leaving(leaving),
+    .departing(departing),
     .rel_valid(rel_valid),
     .rel_carrier(rel_carrier),
     .rel_addr(rel_addr),
@@ -563,6 +627,7 @@ bind kb_sched_lane kb_sched_lane_chk #(
     .flush(flush),
     .skip_off(skip_off),
     .slot_active(slot_active),
+    .depart(depart),
     .leave(leave),
     .leave_slot(leave_slot),
     .scan_skip(scan_skip),

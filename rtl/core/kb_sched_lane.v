@@ -14,7 +14,9 @@ module kb_sched_lane #(
     // carrier state of this cycle
     input wire                               flush,
     input wire                               skip_off,
+    input wire [          `KB_SET_SLOTS-1:0] win_active,
     input wire [          `KB_SET_SLOTS-1:0] slot_active,
+    input wire                               depart,
     input wire                               leave,
     input wire [             `KB_SLOT_W-1:0] leave_slot,
     input wire [            `KB_EPOCH_W-1:0] win_epoch,
@@ -210,10 +212,10 @@ module kb_sched_lane #(
   reg [DEPTH-1:0] entry_valid_reg;
   reg [DEPTH*ENTRY_W-1:0] entry_reg;
 
-  // The oldest slot is registered, so that the take of a leave cycle is
-  // formed from registers and the strobe only selects it. kb_wmem moves
+  // The oldest slot is registered, so that the take of a notice cycle is
+  // formed from registers and the notice only selects it. kb_wmem moves
   // win_oldest only after a leave or a flush, so the copy equals it in every
-  // leave cycle (a_oldest_steady).
+  // notice and leave cycle (a_oldest_steady).
   reg [SLOT_W-1:0] oldest_reg;
 
   always @(posedge clk) begin
@@ -231,6 +233,7 @@ module kb_sched_lane #(
   reg [POSITIONS-1:0] active_bits;
   reg [POSITIONS-1:0] scan_bits;
   reg [POSITIONS-1:0] leave_bits;
+  reg [POSITIONS-1:0] depart_bits;
   integer slot;
 
   always @(*) begin
@@ -238,6 +241,7 @@ module kb_sched_lane #(
       active_bits[slot*RPL+:RPL] = {RPL{slot_active[slot]}};
       scan_bits[slot*RPL+:RPL]   = {RPL{scan_active[slot]}};
       leave_bits[slot*RPL+:RPL]  = {RPL{leave && leave_slot == slot[SLOT_W-1:0]}};
+      depart_bits[slot*RPL+:RPL] = {RPL{depart && oldest_reg == slot[SLOT_W-1:0]}};
     end
   end
 
@@ -264,7 +268,7 @@ module kb_sched_lane #(
     end
   end
 
-  // the take of a leave cycle, with the oldest slot masked
+  // the take of a notice cycle, with the oldest slot masked
   reg [SLOTS-1:0] oldest_slots;
 
   always @(*) begin
@@ -291,7 +295,7 @@ module kb_sched_lane #(
     end
   end
 
-  // candidates of the oldest slot, removed at the end of a leave cycle
+  // candidates of the oldest slot, removed at the end of a notice cycle
   reg [DEPTH-1:0] entry_oldest;
   integer entry;
 
@@ -301,16 +305,16 @@ module kb_sched_lane #(
     end
   end
 
-  // A leave cycle takes when the candidates outside the leaving slot leave
-  // room. The strobe selects the take last.
+  // A notice cycle takes when the candidates outside the oldest slot leave
+  // room. The notice selects the take last.
   wire found_any = |wrap_any_reg;
   wire spared_any = |spared_wrap;
   wire push_steady = found_any & ~entry_valid_reg[DEPTH-1];
-  wire push_leave = spared_any & ~&(entry_valid_reg & ~entry_oldest);
-  wire push = leave ? push_leave : push_steady;
+  wire push_depart = spared_any & ~&(entry_valid_reg & ~entry_oldest);
+  wire push = depart ? push_depart : push_steady;
   wire [ADDR_W-1:0] found_addr = {found_slot, found_row};
   wire [ADDR_W-1:0] spared_addr = {spared_slot, spared_row};
-  wire [ADDR_W-1:0] take_addr = leave ? spared_addr : found_addr;
+  wire [ADDR_W-1:0] take_addr = depart ? spared_addr : found_addr;
   wire [SLOT_W-1:0] take_slot = take_addr[ADDR_W-1-:SLOT_W];
   wire [POSITIONS-1:0] push_bits;
 
@@ -324,9 +328,10 @@ module kb_sched_lane #(
   );
 
   // Search for the next cycle from the open positions of this one, once for
-  // each outcome of the take: none, the steady take and the take of a leave
-  // cycle. The leave strobe and the push select one at the registers, so no
-  // input of the cycle reaches the search. A leaving slot is masked there.
+  // each outcome of the take: none, the steady take and the take of a notice
+  // cycle. The notice and the push select one at the registers, so no input
+  // of the cycle reaches the search. The oldest slot is masked there at a
+  // notice and at a leave.
   reg [SLOTS-1:0] first_any;
   reg [SLOTS*Q_W-1:0] first_row;
 
@@ -386,13 +391,13 @@ module kb_sched_lane #(
       first_any,
       first_row
   );
-  wire [SEARCH_W-1:0] search = leave ? (push_leave ? search_spared : search_idle)
+  wire [SEARCH_W-1:0] search = depart ? (push_depart ? search_spared : search_idle)
       : (push_steady ? search_found : search_idle);
   wire [SLOTS-1:0] upper_any = search[SEARCH_W-1-:SLOTS];
   wire [SLOTS*Q_W-1:0] upper_row = search[SLOTS*(Q_W+1)+:SLOTS*Q_W];
   wire [SLOTS-1:0] wrap_any = search[SLOTS*Q_W+:SLOTS];
   wire [SLOTS*Q_W-1:0] wrap_row = search[0+:SLOTS*Q_W];
-  wire [SLOTS-1:0] leave_slots = {SLOTS{leave}} & oldest_slots;
+  wire [SLOTS-1:0] leave_slots = {SLOTS{depart | leave}} & oldest_slots;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -431,7 +436,9 @@ module kb_sched_lane #(
       .bits  (head_bits)
   );
 
-  // slot selects as plain multiplexers
+  // Slot selects as plain multiplexers. No candidate of a leaving slot is held
+  // in its strobe cycle, so the head check takes the window without the
+  // strobe (a_leave_not_held).
   reg [GEN_W-1:0] head_window_gen;
   reg head_slot_active;
   reg [GEN_W-1:0] take_gen;
@@ -445,7 +452,7 @@ module kb_sched_lane #(
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       if (head_slot == slot[SLOT_W-1:0]) begin
         head_window_gen  = win_gen[slot*GEN_W+:GEN_W];
-        head_slot_active = slot_active[slot];
+        head_slot_active = win_active[slot];
       end
       if (take_slot == slot[SLOT_W-1:0]) begin
         take_gen = stamp_gen[slot*GEN_W+:GEN_W];
@@ -466,11 +473,11 @@ module kb_sched_lane #(
   wire pop = grant | head_drop;
   wire [ENTRY_W-1:0] stamp = {take_addr, stamp_epoch, take_gen};
 
-  // Held candidates of a leaving slot leave the queue at the end of the
-  // strobe cycle, beside the pop of the head. The queue is formed for both
-  // outcomes of the pop, and the pop selects last, to keep the grant off
-  // the compaction.
-  wire [DEPTH-1:0] kept = entry_valid_reg & ~({DEPTH{leave}} & entry_oldest);
+  // Held candidates of the oldest slot leave the queue at the end of a notice
+  // cycle, beside the pop of the head. The queue is formed for both outcomes
+  // of the pop, and the pop selects last, to keep the grant off the
+  // compaction.
+  wire [DEPTH-1:0] kept = entry_valid_reg & ~({DEPTH{depart}} & entry_oldest);
   wire [DEPTH-1:0] kept_popped = kept & ~{{(DEPTH - 1) {1'b0}}, 1'b1};
   wire [DEPTH+DEPTH*ENTRY_W-1:0] queue_stay = compact(kept, entry_reg, push, stamp);
   wire [DEPTH+DEPTH*ENTRY_W-1:0] queue_popped = compact(kept_popped, entry_reg, push, stamp);
@@ -541,7 +548,7 @@ module kb_sched_lane #(
     end else begin
       dirty_reg <= ~leave_bits & (dirty_set | (dirty_reg & ~dirty_clear));
       inflight_reg <= issue_bits | (inflight_reg & ~release0_bits & ~release1_bits);
-      held_reg <= push_bits | (held_reg & ~pop_bits & ~leave_bits);
+      held_reg <= push_bits | (held_reg & ~pop_bits & ~depart_bits);
       nonzero_reg <= ~leave_bits & ((write_bits & {POSITIONS{wr_nonzero}}) | (nonzero_reg & ~write_bits));
     end
   end

@@ -71,6 +71,7 @@ module kb_wmem #(
     output wire [               `KB_SLOT_W-1:0] win_retire_slot,
     output wire [                  `KB_ROW_W:0] win_retire_ng,
     output wire                                 win_leave,
+    output wire                                 win_leave_next,
     output wire                                 win_clearing
 );
 
@@ -160,6 +161,11 @@ module kb_wmem #(
   );
 
   assign win_leave = activate;
+
+  // The delta of the last row is on its way into a lane bank, which raises
+  // its leave in the next cycle unless a flush comes then.
+  assign win_leave_next = syn_valid && syn_last && !win_clearing && !flush && (syn_slot == win_forming)
+      && (syn_gen == win_gen[syn_slot*GEN_W+:GEN_W]);
 
   // data plane, one single-port RAM per block slot and row parity
   wire [BLOCK_SLOTS*2*ROWS-1:0] data_rows;

@@ -115,6 +115,7 @@ module kb_top #(
   wire [CARRIERS*SLOT_W-1:0] win_retire_slot;
   wire [CARRIERS*(ROW_W+1)-1:0] win_retire_ng;
   wire [CARRIERS-1:0] win_leave;
+  wire [CARRIERS-1:0] win_leave_next;
   wire [CARRIERS-1:0] win_clearing;
 
   // syndrome store traffic
@@ -341,6 +342,7 @@ module kb_top #(
           .win_retire_slot(win_retire_slot[c*SLOT_W+:SLOT_W]),
           .win_retire_ng  (win_retire_ng[c*(ROW_W+1)+:ROW_W+1]),
           .win_leave      (win_leave[c]),
+          .win_leave_next (win_leave_next[c]),
           .win_clearing   (win_clearing[c])
       );
 
@@ -425,6 +427,7 @@ module kb_top #(
       .win_retire_slot (win_retire_slot),
       .win_retire_ng   (win_retire_ng),
       .win_leave       (win_leave),
+      .win_leave_next  (win_leave_next),
       .wr_valid        (wr_valid),
       .wr_addr         (wr_addr),
       .wr_nonzero      (wr_nonzero),

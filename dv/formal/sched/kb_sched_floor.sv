@@ -42,6 +42,7 @@ module kb_sched_floor #(
     input wire [     CARRIERS*SLOT_W-1:0] win_retire_slot,
     input wire [  CARRIERS*(ROW_W+1)-1:0] win_retire_ng,
     input wire [            CARRIERS-1:0] win_leave,
+    input wire [            CARRIERS-1:0] win_leave_next,
 
     input wire [       CARRIERS*LANES-1:0] wr_valid,
     input wire [CARRIERS*LANES*ADDR_W-1:0] wr_addr,
@@ -133,6 +134,7 @@ module kb_sched_floor #(
       .win_retire_slot (win_retire_slot),
       .win_retire_ng   (win_retire_ng),
       .win_leave       (win_leave),
+      .win_leave_next  (win_leave_next),
       .wr_valid        (wr_valid),
       .wr_addr         (wr_addr),
       .wr_nonzero      (wr_nonzero),
@@ -180,6 +182,7 @@ module kb_sched_floor #(
     assume (win_active[TESTED*SLOTS+:SLOTS] == FULL_WINDOW);
     assume (win_oldest[TESTED*SLOT_W+:SLOT_W] == OLDEST);
     assume (!win_leave[TESTED]);
+    assume (!win_leave_next[TESTED]);
     assume (wr_valid[TESTED*LANES+:LANES] == {LANES{1'b0}});
     assume (judged_rel_valid[TESTED*LANES+:LANES] == {LANES{1'b0}});
     if (started_reg) begin

@@ -26,7 +26,7 @@ struct SchedInputs {
   std::vector<int> weight;
   std::vector<int> win_active;  // bit mask of six slots
   std::vector<int> win_oldest;
-  std::vector<uint8_t> win_leave;
+  std::vector<uint8_t> win_leave, win_leave_next;
   std::vector<int> win_epoch;
   std::vector<std::vector<int>> win_gen;  // [c][slot]
   // write reports [c][l]
@@ -50,6 +50,7 @@ struct SchedInputs {
     win_active.assign(c, 0);
     win_oldest.assign(c, 0);
     win_leave.assign(c, 0);
+    win_leave_next.assign(c, 0);
     win_epoch.assign(c, 0);
     win_gen.assign(c, std::vector<int>(6, 0));
     wr_valid.assign(c, std::vector<uint8_t>(l, 0));
@@ -139,6 +140,11 @@ class SchedModel {
     return in.win_leave[c] && !in.flush[c] && popcount6(in.win_active[c]) == 5;
   }
 
+  // the oldest set leaves in the next cycle, unless the carrier is flushed then
+  bool departing(const SchedInputs& in, int c) const {
+    return in.win_leave_next[c] && !in.flush[c] && popcount6(in.win_active[c]) == 5;
+  }
+
   int slot_active(const SchedInputs& in, int c) const {
     int mask = in.win_active[c];
     if (leaving(in, c)) mask &= ~(1 << in.win_oldest[c]);
@@ -156,19 +162,20 @@ class SchedModel {
            (dirty_[c][l][p] || skip_off);
   }
 
-  // open to the scan: ready by the window of the previous cycle and not held
+  // open to the scan: ready by the window of the previous cycle, not flushed
+  // then, and not held
   bool open(int c, int l, int p) const {
     return exists(l, p) && ((scan_active_[c] >> (p / k_.rpl)) & 1) && !inflight_[c][l][p] &&
            !held_[c][l][p] && (dirty_[c][l][p] || scan_skip_[c]);
   }
 
   // first position at or after the pointer, or -1, of those open in the
-  // previous cycle and not taken in it, outside the slot that leaves (-1 for
+  // previous cycle and not taken in it, outside a slot about to leave (-1 for
   // none)
-  int scan(int c, int l, int leave_slot) const {
+  int scan(int c, int l, int skipped_slot) const {
     for (int step = 0; step < k_.positions; ++step) {
       int p = (pointer_[c][l] + step) % k_.positions;
-      if (view_[c][l][p] && p / k_.rpl != leave_slot) return p;
+      if (view_[c][l][p] && p / k_.rpl != skipped_slot) return p;
     }
     return -1;
   }
@@ -359,6 +366,7 @@ class SchedModel {
     for (int c = 0; c < C; ++c) {
       bool rank = ranked(in, c);
       int leave_slot = leaving(in, c) ? in.win_oldest[c] : -1;
+      int depart_slot = departing(in, c) ? in.win_oldest[c] : -1;
       std::vector<int> found(L, -1);
       std::vector<int> head(L, -1);
       std::vector<uint8_t> pop(L, 0);
@@ -373,15 +381,15 @@ class SchedModel {
           }
           pop[l] = granted || drop;
         }
-        // in the strobe cycle of a leave only the candidates outside the
-        // leaving slot count for the room of the queue
+        // in the cycle before a leave only the candidates outside the oldest
+        // slot count for the room of the queue
         int staying = 0;
-        for (const Candidate& held : queue_[c][l]) staying += held.addr / k_.rpl != leave_slot;
-        if (staying < k_.depth) found[l] = scan(c, l, leave_slot);
-        // what the scan may take in the next cycle; a position of a leaving
-        // set is not open in the strobe cycle
+        for (const Candidate& held : queue_[c][l]) staying += held.addr / k_.rpl != depart_slot;
+        if (staying < k_.depth) found[l] = scan(c, l, depart_slot);
+        // what the scan may take in the next cycle; a position of the oldest
+        // set is not open in the cycle before its leave nor in the strobe cycle
         for (int p = 0; p < P; ++p)
-          view_[c][l][p] = open(c, l, p) && p != found[l] && p / k_.rpl != leave_slot;
+          view_[c][l][p] = open(c, l, p) && p != found[l] && p / k_.rpl != leave_slot && p / k_.rpl != depart_slot;
       }
 
       if (in.flush[c]) {
@@ -442,12 +450,12 @@ class SchedModel {
           held_[c][l][head[l]] = 0;
           queue_[c][l].pop_front();
         }
-        // every other candidate of the leaving set goes too, whether or not
-        // the carrier is ranked
-        if (leave) {
+        // every other candidate of the set that leaves in the next cycle goes
+        // too, whether or not the carrier is ranked
+        if (depart_slot >= 0) {
           std::deque<Candidate> kept;
           for (const Candidate& held : queue_[c][l]) {
-            if (held.addr / k_.rpl == drop_slot)
+            if (held.addr / k_.rpl == depart_slot)
               held_[c][l][held.addr] = 0;
             else
               kept.push_back(held);
@@ -465,7 +473,8 @@ class SchedModel {
 
     // window state for the next cycle's scan and stamps
     for (int c = 0; c < C; ++c) {
-      scan_active_[c] = masks[c];
+      // the window of a flush cycle is gone in the next one
+      scan_active_[c] = in.flush[c] ? 0 : masks[c];
       scan_skip_[c] = in.skip_off[c];
       stamp_epoch_[c] = search_epoch_[c];
       stamp_gen_[c] = search_gen_[c];

@@ -179,6 +179,7 @@ class Bench {
     windows_.assign(kCarriers, Window());
     lock_timer_.assign(kCarriers, 0);
     block_timer_.assign(kCarriers, 0);
+    leave_due_.assign(kCarriers, 0);
     completed_.assign(kCarriers, std::vector<int>());
     completed_active_.assign(kCarriers, std::vector<int>());
     leave_expected_.assign(kCarriers, 0);
@@ -244,12 +245,13 @@ class Bench {
     for (int c = 0; c < kCarriers; ++c) {
       in_.flush[c] = 0;
       in_.win_leave[c] = 0;
+      in_.win_leave_next[c] = 0;
       Window& w = windows_[c];
       if (profile.flush_per_100k && in_.enable[c] &&
           static_cast<int>(rng_() % 100000) < profile.flush_per_100k) {
         in_.flush[c] = 1;
         in_.lock[c] = 0;
-        w.restart();
+        leave_due_[c] = 0;
         // relock only after every release of the old epoch has come back
         lock_timer_[c] = profile.latency_max + 40 + uniform(0, 4 * kRows);
         continue;
@@ -258,10 +260,13 @@ class Bench {
         in_.lock[c] = 1;
         block_timer_[c] = uniform(profile.block_min, profile.block_max);
       }
+      // kb_wmem announces every activation one cycle ahead
       if (profile.leaves && in_.lock[c]) {
+        in_.win_leave[c] = leave_due_[c];
         if (block_timer_[c] <= 0) block_timer_[c] = uniform(profile.block_min, profile.block_max);
-        if (--block_timer_[c] == 0) in_.win_leave[c] = 1;
+        if (--block_timer_[c] == 0) in_.win_leave_next[c] = 1;
       }
+      leave_due_[c] = in_.win_leave_next[c];
       // the retiring block is mostly the left half of the oldest set
       if (chance(5)) {
         int pick = uniform(0, 3);
@@ -347,6 +352,7 @@ class Bench {
       put(top_->win_retire_slot, c * kSlotW, kSlotW, w.retire_slot);
       put(top_->win_retire_ng, c * (kRowW + 1), kRowW + 1, w.retire_ng);
       put(top_->win_leave, c, 1, in_.win_leave[c]);
+      put(top_->win_leave_next, c, 1, in_.win_leave_next[c]);
       for (int l = 0; l < kLanes; ++l) {
         int index = c * kLanes + l;
         put(top_->wr_valid, index, 1, in_.wr_valid[c][l]);
@@ -435,9 +441,13 @@ class Bench {
     context_.timeInc(2);
     ++cycle_;
 
-    // window moves after the strobe
-    for (int c = 0; c < kCarriers; ++c)
-      if (in_.win_leave[c] && !in_.flush[c]) windows_[c].advance();
+    // the window moves after the strobe, and empties after a flush, as in kb_wmem
+    for (int c = 0; c < kCarriers; ++c) {
+      if (in_.flush[c])
+        windows_[c].restart();
+      else if (in_.win_leave[c])
+        windows_[c].advance();
+    }
   }
 
   // expected outputs of the decisions made in this cycle
@@ -630,6 +640,7 @@ class Bench {
   SchedInputs in_;
   std::vector<Window> windows_;
   std::vector<int> lock_timer_, block_timer_;
+  std::vector<uint8_t> leave_due_;
   std::deque<Pending> pending_;
   std::deque<Request> expect_reads_;
   std::deque<LeaveCount> leave_queue_;
@@ -865,9 +876,9 @@ int main(int argc, char** argv) {
   }
 
   // Candidates are held while their carrier has no credit and their set
-  // leaves. They are removed at the strobe, so none is left to be dropped or
-  // granted once the slot is active again under a new generation and the
-  // credit returns.
+  // leaves. They are removed in the cycle before the strobe, so none is left
+  // to be dropped or granted once the slot is active again under a new
+  // generation and the credit returns.
   {
     Bench bench(seed + 6, config);
     Profile profile;
@@ -885,6 +896,7 @@ int main(int argc, char** argv) {
     const uint64_t kCreditOff = 4, kFirstLeave = 30, kSecondLeave = 60, kCreditOn = 90;
     bench.set_hook([&](uint64_t cycle, SchedInputs& in, std::vector<Window>&) {
       in.credit_ok[0] = cycle < kCreditOff || cycle >= kCreditOn;
+      in.win_leave_next[0] = cycle + 1 == kFirstLeave || cycle + 1 == kSecondLeave;
       in.win_leave[0] = cycle == kFirstLeave || cycle == kSecondLeave;
     });
     // dirty codewords of carrier 0 in the oldest slot only, once its credit is gone
@@ -906,18 +918,18 @@ int main(int argc, char** argv) {
         for (int q = 0; q < kRpl; ++q) count += bench.model().held(0, l, slot * kRpl + q);
       return count;
     };
-    bench.run(kFirstLeave, profile);
+    bench.run(kFirstLeave - 1, profile);
     long queued = 0;
     for (int l = 0; l < kLanes; ++l) queued += bench.model().queued(0, l);
     long held = held_in_slot(1);
     bench.run(1, profile);
     long left = held_in_slot(1);
     for (int l = 0; l < kLanes; ++l) left += bench.model().queued(0, l);
-    bench.run(kCreditOn - kFirstLeave - 1 + 40, profile);
+    bench.run(kCreditOn - kFirstLeave + 40, profile);
     bool ok = bench.errors() == 0 && held > 0 && held == queued && left == 0 && bench.dropped_stale() == 0;
     report("candidate held across a set leave is dropped", ok,
            "(" + std::to_string(held) + " held in the leaving set, " + std::to_string(left) +
-               " left after its strobe, " + std::to_string(bench.dropped_stale()) + " dropped for a new generation)");
+               " left after its notice, " + std::to_string(bench.dropped_stale()) + " dropped for a new generation)");
   }
 
   // candidates held across a flush and relock never reach an engine
@@ -941,7 +953,6 @@ int main(int argc, char** argv) {
       if (cycle == kFlush) {
         in.flush[0] = 1;
         in.lock[0] = 0;
-        windows[0].restart();
       }
       if (cycle == kRelock) {
         in.lock[0] = 1;
@@ -969,6 +980,104 @@ int main(int argc, char** argv) {
     bool ok = bench.errors() == 0 && held > 0 && after == 0;
     report("candidate held across a flush is never granted", ok,
            "(" + std::to_string(held) + " held before the flush)");
+  }
+
+  // Carrier 0 has no credit, so its queues freeze on the first two positions
+  // of the oldest slot. The credit returns in the cycle before that slot
+  // leaves, and every lane must hold a checked head in the strobe cycle. A
+  // later leave is announced and then cancelled by a flush.
+  {
+    Bench bench(seed + 8, config);
+    Profile profile;
+    profile.wr_pct = 0;
+    profile.leaves = false;
+    profile.credit_drop_pct = 0;
+    profile.credit_back_pct = 0;
+    profile.latency_min = 2;
+    profile.latency_max = 6;
+    bench.set_release(profile);
+    for (int c = 0; c < kCarriers; ++c) {
+      bench.bring_up(c, true, 3);
+      bench.fill_window(c);
+    }
+    const uint64_t kNotice = 20, kCancelled = 60, kRelock = 70;
+    bench.set_hook([&](uint64_t cycle, SchedInputs& in, std::vector<Window>& windows) {
+      in.credit_ok[0] = cycle >= kNotice;
+      in.win_leave_next[0] = cycle == kNotice || cycle == kCancelled;
+      in.win_leave[0] = cycle == kNotice + 1;
+      if (cycle == kCancelled + 1) {
+        in.flush[0] = 1;
+        in.lock[0] = 0;
+      }
+      if (cycle == kRelock) {
+        in.lock[0] = 1;
+        windows[0].fill();
+      }
+    });
+    int frozen = 0;
+    int checked = 0;
+    int emptied = 0;
+    bench.set_traffic_hook([&](uint64_t cycle, SchedInputs& in) {
+      const SchedModel& model = bench.model();
+      for (int l = 0; l < kLanes; ++l) {
+        if (cycle == kNotice) {
+          int oldest = 0;
+          for (int q = 0; q < kRpl; ++q) oldest += model.held(0, l, kRpl + q);
+          frozen += model.queued(0, l) == kDepth && oldest == kDepth;
+        }
+        if (cycle == kNotice + 1) checked += model.ranked(in, 0) && model.head_ok(in, 0, l);
+        if (cycle == kCancelled + 2) emptied += model.queued(0, l) == 0;
+      }
+    });
+    bench.run(kRelock + 40, profile);
+    bool ok = bench.errors() == 0 && frozen == kLanes && checked == kLanes && emptied == kLanes;
+    report("frozen queue in the oldest slot, then a leave", ok,
+           "(" + std::to_string(frozen) + " lanes frozen in the oldest slot, " + std::to_string(checked) +
+               " with a checked head in the strobe cycle, " + std::to_string(emptied) +
+               " emptied by the flush after a notice)");
+  }
+
+  // Carrier 0 keeps SKIP_OFF and has no credit from before a flush until
+  // long after its relock. kb_wmem shows the old window in the flush cycle,
+  // and no position of it may be taken with the old epoch, which would stay
+  // at the head while the carrier is not ranked.
+  {
+    Bench bench(seed + 9, config);
+    Profile profile;
+    profile.wr_pct = 0;
+    profile.leaves = false;
+    profile.credit_drop_pct = 0;
+    profile.credit_back_pct = 0;
+    profile.latency_min = 2;
+    profile.latency_max = 6;
+    bench.set_release(profile);
+    for (int c = 0; c < kCarriers; ++c) {
+      bench.bring_up(c, true, 3);
+      bench.fill_window(c);
+    }
+    const uint64_t kCreditOff = 4, kFlush = 30, kRelock = 40, kCreditOn = 90;
+    bench.set_hook([&](uint64_t cycle, SchedInputs& in, std::vector<Window>& windows) {
+      in.credit_ok[0] = cycle < kCreditOff || cycle >= kCreditOn;
+      if (cycle == kFlush) {
+        in.flush[0] = 1;
+        in.lock[0] = 0;
+      }
+      if (cycle == kRelock) {
+        in.lock[0] = 1;
+        windows[0].fill();
+      }
+    });
+    long checked = 0;
+    bench.set_traffic_hook([&](uint64_t cycle, SchedInputs& in) {
+      if (cycle < kRelock + 4 || cycle >= kCreditOn) return;
+      for (int l = 0; l < kLanes; ++l) checked += bench.model().head_ok(in, 0, l);
+    });
+    bench.run(kCreditOn + 40, profile);
+    long owed = static_cast<long>(kCreditOn - kRelock - 4) * kLanes;
+    bool ok = bench.errors() == 0 && checked == owed;
+    report("unranked through a flush and relock", ok,
+           "(" + std::to_string(checked) + " of " + std::to_string(owed) +
+               " lane-cycles with a checked head while unranked after the relock)");
   }
 
   // sharing of spare slots by weight over 64 intervals

@@ -206,6 +206,7 @@ CARRIERS
           .win_retire_slot(win_retire_slot[c*`KB_SLOT_W+:`KB_SLOT_W]),
           .win_retire_ng  (win_retire_ng[c*(`KB_ROW_W+1)+:`KB_ROW_W+1]),
           .win_leave      (win_leave[c]),
+          .win_leave_next (),
           .win_clearing   (win_clearing[c])
       );
 

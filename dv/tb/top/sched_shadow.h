@@ -41,6 +41,7 @@ class SchedShadow {
     win_active_ = at("win_active");
     win_oldest_ = at("win_oldest");
     win_leave_ = at("win_leave");
+    win_leave_next_ = at("win_leave_next");
     wr_valid_ = at("wr_valid");
     wr_addr_ = at("wr_addr");
     wr_nonzero_ = at("wr_nonzero");
@@ -122,6 +123,7 @@ class SchedShadow {
   void read_inputs() {
     const uint64_t flush = flush_.value(), enable = enable_.value(), lock = lock_.value();
     const uint64_t skip = skip_off_.value(), credit = credit_ok_.value(), leave = win_leave_.value();
+    const uint64_t notice = win_leave_next_.value();
     const std::vector<uint64_t> weight = weight_.read(), epoch = win_epoch_.read();
     const std::vector<uint64_t> gen = win_gen_.read(), active = win_active_.read();
     const std::vector<uint64_t> oldest = win_oldest_.read();
@@ -134,6 +136,7 @@ class SchedShadow {
       in_.skip_off[c] = (skip >> c) & 1;
       in_.credit_ok[c] = (credit >> c) & 1;
       in_.win_leave[c] = (leave >> c) & 1;
+      in_.win_leave_next[c] = (notice >> c) & 1;
       in_.weight[c] = field(weight, c, weight_w);
       in_.win_epoch[c] = field(epoch, c, epoch_w);
       in_.win_active[c] = field(active, c, 6);
@@ -171,7 +174,7 @@ class SchedShadow {
   SchedModel model_;
   SchedInputs in_;
   Signal flush_, enable_, lock_, skip_off_, weight_, credit_ok_;
-  Signal win_epoch_, win_gen_, win_active_, win_oldest_, win_leave_;
+  Signal win_epoch_, win_gen_, win_active_, win_oldest_, win_leave_, win_leave_next_;
   Signal wr_valid_, wr_addr_, wr_nonzero_;
   Signal rel_valid_, rel_carrier_, rel_addr_, rel_dirty_;
   Signal judged_valid_, judged_addr_, judged_dirty_;
