@@ -10,8 +10,6 @@ Each target below runs in CI, is listed in ``dv/known_failures.txt`` and does no
 
 
 * ``test-top-isolation-saturated``: carrier 0 at 4.0e-3 (channel seed 801) with skipping off and weight 0, beside three aggressors on random payload with skipping off and weight 255. The case expects 65 delivered blocks clean at the latency 5,850 + K_OUT and at least 2,550 slots in every interval. The slots hold (at least 2,550 in each of 70 intervals), but on the RTL of commit 79de9e8 9 delivered blocks keep 29 residual bits and NONZERO is 42 (7 blocks, 24 bits and 39 before the fix of design review finding 46, and 10 blocks, 28 bits and 48 with the shared release turns of kb_supd and the earlier refill rule of kb_sched). The reference model with the floor budget alone and skipping off leaves residual bits in 25 of 65 delivered blocks of the same channel at the line phase of the case (120 bits, NONZERO 176, ``kb_replay --seed 801 --skip-off --offset 30``) and in 26 to 55 over 39 phases 25 cycles apart, and none with skipping on at any of them. The specification (Correction target, Skipping and the targets) now owes the correction target and the error-free part of the isolation target only to a carrier with skipping on, and owes a carrier with skipping off and weight 0 its floor, the fixed latency and its counters, but not error-free blocks. The case therefore expects more than the specification owes. It stays as written, and ``test-top-isolation-saturated-skip`` is the case that the specification owes.
-* ``test-top-sharing-extreme``: four saturated carriers with weights 0, 255, 8 and 32. The specification owes the weight-0 carrier exactly 2,550 slots in every interval and no spare slot under saturation (Ranking). On the RTL of commit 79de9e8, with the removal of leaving candidates of design review finding 46, it still receives 1 spare slot over 64 intervals (one interval of 2,551). That grant falls in cycle 52,648 after reset, cycle 969 of its interval, in lane 7. All four carriers were ranked there. Carriers 1 to 3 left the set of syndrome slot 3 in that very cycle (their win_leave strobe), and every candidate they held in the lane (position 106 of carrier 1, 113 and 114 of carrier 2, 97 and 98 of carrier 3) lay in that slot, so each head failed the check. Carrier 0 had left its own oldest set two cycles before and held positions 29 and 30 of syndrome slot 0, whose head passed. Scan order now accepts exactly this loss of the checked head in the strobe cycle of a leave whose slot holds the head, so the specification contradicts itself here: the weight-0 carrier takes a spare slot whenever the weighted carriers leave in one cycle with their heads in the leaving slot while its own leave falls in another cycle. The case expects what Ranking states and stays as written. The weighted carriers are within -0.04% to +0.04% of their shares, and 15 spare grants of the run had no other ranked carrier with a checked head (1 to carrier 0, 14 to carrier 3, in interval cycles 965 to 973, each in the cycle of a leave of some carrier or the three after it), against 132 before the fix. The candidate queues come from ``+trace``, which runs the cycle-level model of kb_sched on the unit's ports beside it, and the model's grants equal the unit's in all 73,141 cycles of the run. Before the fix the grant fell in cycle 63,372 (interval cycle 968, lane 15), two cycles after carriers 1 to 3 left slot 2, in the third cycle of the lost checked head of finding 46. With the refill rule before the deficit clears of findings 40 and 42 and the shared release turns of kb_supd the carrier received 18, and the case allowed up to 15 slots per interval before.
-* ``test-sched-leave``: four saturated carriers with skipping off and weights 1, 255, 1 and 255, whose oldest sets leave once per interval in the same cycle. Expected by the case: every carrier holds a checked head in every lane in every cycle. The specification accepts the loss of the checked head in the strobe cycle of a leave whose slot holds the head (Scan order, design review findings 46 and 51), so the case fails by its own expectation. Seen: 544 lane-cycles without a checked head in 16 intervals at the middle size and 692 at full size, every one of them in a strobe cycle and none in the three cycles after it (64 leaves at each size).
 * ``test-sched-transition-mid``: the four sharing cases of test-sched that follow a change of weight, work or credit, at the middle size (4 carriers, 16 lanes, 64 rows, interval 100, floor 320). Expected: the spare slots of the next 64 intervals within 5% of the weights. Seen: weights 255:1:255:1 changed to 1:255:1:255 give the weight-1 carriers +20.00% each, weight 0 then 1:255:255:255 gives carrier 0 +60.83%, weights 255:1:2:4 with carrier 0 in two lanes then saturated give carriers 1 to 3 -38.59%, -38.59% and -11.73%, and weights 1:255:1:1 with carrier 1 credited one cycle in 8 give the weight-1 carriers -39.53%, -65.99% and -29.45%. An interval has 320 spare slots at this size, so a weight-1 carrier is owed 27 to 79 slots in 64 intervals, and one refill of it alone is 16. The same cases pass at full size in ``make test-sched``, and the steady weights 1:255:1:255 at the middle size give ±20% in the model of kb_sched as well, so the target is met at the product size only.
 * ``test-sched-debt``: four carriers at full size with weights 1, 255, 1 and 1. Carrier 1 has work in lanes 0 to 7 only for 16 intervals (one write report per lane and cycle, skipping on) while the others are saturated, and is then saturated too. Expected: the spare slots of the next 64 intervals within 5% of the weights. Seen: carriers 0, 2 and 3 receive -45.13%, -45.43% and -44.83% of their shares and carrier 1 +0.53%. The weight-1 carriers enter saturation with deficits of -664, -668 and -652 (-676 at the lowest), charged for the spare slots of lanes 8 to 15 that carrier 1 could not use. This is design review finding 41.
 
@@ -31,6 +29,7 @@ Missed targets and weaknesses
 * Design review finding 41: spare slots taken by light carriers in lanes that a heavier carrier cannot use are charged to their deficits, and that debt is repaid for tens of intervals once the heavier carrier uses every lane. With weights 1, 255, 1 and 1 and carrier 1 in lanes 0 to 7 for 16 intervals, then saturated, the cycle-level model gives each weight-1 carrier -44.8% of its share over the next 64 intervals (-31.6% with lanes 0 to 11), against the 5% sharing target. No bound tried in the model (a lower clamp at a refill, no charge in uncontested lanes, a clamp at the end of an interval) fixes it without breaking plain saturation. ``make test-sched-debt`` runs the case against the RTL and fails (-45.13%, -45.43% and -44.83%).
 * Design review finding 47: a carrier whose corrected results all fall in one lane is judged below one per cycle while a block arrives, because every kb_syn delta of that lane bank after the first takes a cycle that no spare credit covers. ``make test-supd-one-lane-full`` judged 93 one-flip results of lane 15 in 95 cycles (0.979 per cycle) at full size while three rows of the lane arrived, and credit_ok stayed high. The sustained rate, about 0.967 per cycle at the nominal row rate, and the loss of credit_ok about once in 30 cycles after the backlog of 10 fills were worked out by hand and have not been run, because the testbench runs out of corrections in one lane after about 100 cycles. The architecture asks for one judged result per cycle in one lane, and the design is unchanged.
 * Design review finding 48: the right-half flips of one result all go to one flip bank, one toggle each, so results of one lane that flip two bits of their own row are judged at one per two cycles. ``make test-supd-one-lane-full`` judged 31 such results in 61 cycles (0.508 per cycle) at full size. Merging the flips of one result into one toggle entry would fix it and has not been built.
+* A grant of the oldest set in its last cycles before it leaves is spent without effect. Its result reaches the judgment of kb_supd after the set has left, about 14 cycles after the grant (4 to the engine request, 7 in the engine and a few in the result queue and the judgment, counted from the latencies of the units), and the judgment discards it by the window rule of Decode and update. A carrier whose scan is in the oldest slot at a leave can therefore spend up to that many cycles of each lane for nothing. This was found by reasoning and has not been measured. kb_sched learns of a leave only one cycle ahead (win_leave_next), which is enough for a checked head in the strobe cycle but not to pass over the oldest set earlier.
 * The result credit register of kb_supd runs one cycle behind the grant stage of kb_sched and keeps one credit for the decision of the current cycle, where the architecture places the register in the grant stage itself.
 * The flip budget of 8 per cycle is a rate. Each carrier banks up to 4 flips, so the four carriers together can apply up to 16 flips in one cycle, and at most 8 N + 16 in any N cycles.
 * With skipping on, a loaded carrier at 4.0e-3 has credit_ok low in about half of its cycles in its first blocks after lock (``test-top-line-stop``: 948 to 1,753 slots per interval, credit_ok low in 3,180 cycles of 8 intervals; ``test-top-relock``: 0 to 1,884 slots per interval after the relock, credit_ok low in 1,172 cycles of 9 intervals). Those carriers deliver clean blocks, and every ready codeword of theirs is issued within the bound of Ranking in the cycles that it counts, but the bound counts only cycles with credit_ok, so a carrier held by credit_ok with ready work is measured only by the floor rule, which does not owe it the floor at that load.

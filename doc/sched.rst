@@ -272,7 +272,7 @@ cov_deficit_clipped         a positive deficit cleared at the end of an interval
 cov_weight_restart          a nonzero deficit cleared by a new nonzero weight (kb_sched_arb_chk)
 ==========================  ====================================================================
 
-The tests reached cov_candidate_dropped through a head whose set had left, and the removal of a leaving slot's candidates at the strobe takes that way away (``make COVERAGE=1 test-sched`` hits it 0 times at all three sizes, where it hits cov_leave_removes_queued 3,095 times). Whether another way reaches it, such as a candidate taken with the stamps of the cycle of a flush, was not worked out, so it stays in the checker but is not one of the cover points that ``make coverage`` requires.
+The tests reached cov_candidate_dropped through a head whose set had left, and the removal of a leaving slot's candidates takes that way away (on the design that removed them at the strobe, ``make COVERAGE=1 test-sched`` hit it 0 times at all three sizes and cov_leave_removes_queued 3,095 times, and this was not measured again on the removal one cycle ahead). A candidate taken with the stamps of a flush cycle was a second way, which the flush mask of the scan closes (design review finding 57). Whether any other way reaches it was not worked out, so it stays in the checker but is not one of the cover points that ``make coverage`` requires.
 
 Formal
 ~~~~~~
@@ -299,7 +299,7 @@ a_floor_recorded            after the first interval, interval_slots of the carr
 
 With two carriers and an even interval the rotation puts the tested carrier first in every second decision cycle, and the harness counts those cycles from the cycle number alone (the function ``favoured``). The floor count is set in the second last cycle of an interval, so the last decision of an interval is counted in the next one. Each such cycle takes LANES of the floor, or all that is left of it, so carrier 1, whose favoured cycles start latest after reset, reaches its floor in the last decision of the first interval.
 
-Tasks floor0 and floor1 prove the floor for carrier 0 and carrier 1. The cover tasks reach0 and reach1 (depth 28) show that the assumptions admit a trace to the first interval_start, in step 26. A task that fails, times out or ends undecided fails the target, and each task has a time-out of 15 minutes (``SCHED_FORMAL_TIMEOUT``). On the design with the refill rule and the judged release port per carrier and lane, the four tasks ran one after another on one core in 7 minutes 6 seconds of wall time and 77 seconds of CPU time, with a load average near 30 on the machine's eight cores (floor0 and floor1 15 and 18 seconds, reach0 and reach1 3 minutes 27 seconds and 3 minutes 1 second). On the design with the removal of the candidates of a leaving slot (design review finding 46), which leaves the harness unchanged because the tested carrier never sees a leave, the four tasks passed in 7 minutes 1 second of wall time on a loaded machine (floor0 and floor1 about 30 seconds each, reach0 and reach1 2 minutes 18 seconds and 3 minutes 45 seconds). The proof reads only the interval part of ``kb_sched_arb_chk``. It defines KB_FLOOR_PROOF, which leaves out the part that checks the refill rule, because the read_slang front end of Yosys takes neither its loop nor its implications. That part runs in Verilator only. The invariants of both parts and the floor itself (a_floor_met of ``kb_sched_chk``) are concurrent assertions in every Verilator build of the unit, while the lemmas of the harness hold only under its assumptions and are checked in the proof alone.
+Tasks floor0 and floor1 prove the floor for carrier 0 and carrier 1. The cover tasks reach0 and reach1 (depth 28) show that the assumptions admit a trace to the first interval_start, in step 26. A task that fails, times out or ends undecided fails the target, and each task has a time-out of 15 minutes (``SCHED_FORMAL_TIMEOUT``). On the design with the refill rule and the judged release port per carrier and lane, the four tasks ran one after another on one core in 7 minutes 6 seconds of wall time and 77 seconds of CPU time, with a load average near 30 on the machine's eight cores (floor0 and floor1 15 and 18 seconds, reach0 and reach1 3 minutes 27 seconds and 3 minutes 1 second). On the design with the removal of the candidates of a leaving slot (design review finding 46), which leaves the harness unchanged because the tested carrier never sees a leave, the four tasks passed in 7 minutes 1 second of wall time on a loaded machine (floor0 and floor1 about 30 seconds each, reach0 and reach1 2 minutes 18 seconds and 3 minutes 45 seconds). On the design with the notice of a leave and the flush mask of the scan (design review findings 56 and 57), whose harness adds only the assumption that the tested carrier sees no notice, floor0, floor1 and reach1 passed in 18 seconds, 17 seconds and 4 minutes 50 seconds under a load average near 28, and reach0 ran into the time-out of the target while its solver worked on step 26. Run again alone with sby and a limit of 40 minutes, reach0 reached its cover in step 26 after 6 minutes 55 seconds of wall time and 1 minute 40 seconds of CPU time. The proof reads only the interval part of ``kb_sched_arb_chk``. It defines KB_FLOOR_PROOF, which leaves out the part that checks the refill rule, because the read_slang front end of Yosys takes neither its loop nor its implications. That part runs in Verilator only. The invariants of both parts and the floor itself (a_floor_met of ``kb_sched_chk``) are concurrent assertions in every Verilator build of the unit, while the lemmas of the harness hold only under its assumptions and are checked in the proof alone.
 
 Several invariants follow details of kb_sched_arb that can change: the rotation register and the cycle that forms the pairwise order from it (a_rotation_formed, a_rotate_phase and the harness function ``favoured``), the cycle in which the floor count is set (a_floor_counted and ``favoured``), and the issue register that the interval count adds one cycle later (a_floor_counted, a_floor_closed). The slot counts, the floor count and the interval counter themselves are stable structures.
 
@@ -320,6 +320,7 @@ floor within one interval of joining             a carrier that joins a saturate
 weight 0 gets only the floor under saturation    a weight-0 carrier gets exactly FLOOR slots in every interval
 candidate held across a set leave is dropped     candidates held without credit while their set leaves are removed in the cycle before its strobe, and none is granted when the slot is active again under a new generation and the credit returns
 frozen queue in the oldest slot, then a leave    a carrier without credit holds both candidates of every lane in the oldest slot, its credit returns in the notice cycle, and every lane has a checked head in the strobe cycle. A later notice is cancelled by a flush, which empties every queue
+unranked through a flush and relock              a carrier with SKIP_OFF and no credit from before a flush until 50 cycles after its relock, fed the window of the flush cycle as kb_wmem shows it, holds a checked head in every lane from the fourth cycle after the relock
 candidate held across a flush is never granted   candidates held without credit across a flush and relock never reach an engine
 weights within 5%                                at four carriers, each carrier's spare slots (its slots past FLOOR in each interval) over 64 intervals within 5% of 64 (LANES INTERVAL - CARRIERS FLOOR) W_c / sum(W), for weights 1:2:3:4, 10:255:60:31 and 0:255:255:255, where the carrier of weight 0 takes no spare slot
 weights 255:1:2:4, carrier 0 below its floor     carrier 0 keeps work in lanes 0 and 1 only, below its floor in every interval, and the spare slots of carriers 1 to 3 over 64 intervals are within 5% of their own total times W_c / 7, with no deficit at either clamp

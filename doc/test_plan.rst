@@ -50,7 +50,7 @@ Unit tests
      - fails, listed in ``dv/known_failures.txt``
    * - test-sched-leave
      - four saturated carriers with weights 1, 255, 1 and 255 whose oldest sets leave once per interval in the same cycle, at the middle and full size. Every carrier must hold a checked head in every lane in every cycle, and the case counts the lane-cycles without one, in all and in each of the four cycles from a leave
-     - fails, listed in ``dv/known_failures.txt``
+     - passing
    * - test-sched-debt
      - four carriers at full size with weights 1, 255, 1 and 1, carrier 1 with work in lanes 0 to 7 only for 16 intervals and then saturated. The spare slots of the next 64 intervals must be within 5% of the weights (design review finding 41)
      - fails, listed in ``dv/known_failures.txt``
@@ -166,7 +166,7 @@ Every carrier has its own judged release port in each lane (Issue and results), 
      - runs
    * - sharing-extreme
      - as sharing with weights 0, 255, 8 and 32. The carrier with weight 0 receives exactly 2,550 slots in every interval and no spare slot over the 64 intervals, which is what the specification owes it under saturation (Ranking)
-     - fails, listed in ``dv/known_failures.txt``
+     - runs
    * - isolation-saturated
      - as isolation, with the three aggressors on random payload with skipping off and weight 255, and carrier 0 with weight 0. The case expects clean blocks, which the specification does not owe to a carrier with skipping off and weight 0 (Correction target, Skipping and the targets)
      - fails, listed in ``dv/known_failures.txt``

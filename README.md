@@ -47,7 +47,7 @@ The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP 
 | the same beside three random-payload carriers | clean blocks, fewest slots in an interval 10,228 | make test-top-isolation-random |
 | carrier 0 at 4.0e-3 with skipping on and weight 0 beside three saturated random-payload carriers of weight 255 | 65 clean blocks with exact CORR_ONES and CORR_ZEROS, 0 to 2,024 slots per interval, longest wait of a ready codeword 157 cycles against the bound of 768 | make test-top-isolation-saturated-skip |
 | spare slots of four saturated carriers, weights 1, 2, 5 and 8, over 64 intervals | -0.04%, +0.06%, -0.01% and -0.03% of 5,400 W_c / (W_0 + W_1 + W_2 + W_3) | make test-top-sharing |
-| the same with weights 0, 255, 8 and 32 | 1 spare slot to the weight-0 carrier in 64 intervals, where it is owed none (fails), taken in the strobe cycle of a leave that cost the other carriers their checked heads in the lane; the others within -0.04% to +0.04% (commit 79de9e8) | make test-top-sharing-extreme |
+| the same with weights 0, 255, 8 and 32 | no spare slot to the weight-0 carrier in 64 intervals (2,550 slots in each), the others within -0.04% to +0.04%, and no spare grant of any carrier in a lane without another ranked carrier's checked head (commit c1b0e9e; 1 spare slot to the weight-0 carrier before the notice of a leave) | make test-top-sharing-extreme |
 | the same with weights 1, 255, 1 and 255 | weight 1: 700 and 672 spare slots against 675 (+3.70% and -0.44%), weight 255 within 0.02% (commit 79de9e8; 728, +7.85%, before the leave removal) | make test-top-sharing-weights-1-255 |
 | carrier 0 with light work at 4.0e-3 and skipping on for 34 blocks, then saturated, weights all 255 | banked deficit 1,020 (the cap), spare slots of the next 64 intervals within 0.03% | make test-top-sharing-after-light |
 | the same after a weight changes in service (1, 16, 5, 8), over 24 intervals | within 0.25% | make test-top-weights-in-service |
@@ -65,7 +65,7 @@ The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP 
 | refill cases: weight 255 below its floor beside 1:2:4, a carrier light for 32 intervals then saturated, a carrier idle for an interval | within 0.04%, 0.03% and 0.01% at full size, within 0.82%, 0.49% and 1.27% at the middle size | make test-sched |
 | spare slots over the 64 intervals after a change: weights 255:1:255:1 swapped, weight 0 then 1:255:255:255, weight 255 in two lanes then saturated beside 1:2:4, weight 255 credited one cycle in 8 beside three of weight 1 | at full size within 1.33%, 1.59%, 3.19% and 3.77%; at the middle size up to 20.00%, 60.83%, 38.59% and 65.99% off (misses 5%) | make test-sched, make test-sched-transition-mid |
 | spare slots over the 64 intervals after weight 255 had work in lanes 0 to 7 only for 16 intervals beside three saturated carriers of weight 1, full size | the weight-1 carriers at -45.13%, -45.43% and -44.83% of their shares (fails, design review finding 41) | make test-sched-debt |
-| lane-cycles without a checked head, four saturated carriers leaving once per interval in the same cycle, 16 intervals | 544 at the middle size and 692 at full size, every one in the strobe cycle of a leave whose slot held the head, which the specification accepts (the case fails by its own expectation; 1,712 and 2,423 before the fix of design review finding 46) | make test-sched-leave |
+| lane-cycles without a checked head, four saturated carriers leaving once per interval in the same cycle, 16 intervals | 0 at the middle and full size (544 and 692 with the removal of a leaving slot's candidates at the strobe, and 1,712 and 2,423 before it) | make test-sched-leave |
 | corrected results of one carrier in entries of three per return cycle, and one per cycle in one lane | judged at 3.00 per cycle at 64 rows (63 results in 21 cycles) and at full size (510 in 170 cycles); the eight results of lane 15 released in 8 cycles, each 16 cycles after its issue | make test-supd, make test-supd-one-lane |
 | corrected results of one carrier in lane 15 at full size, one flip each with a block arriving, and two flips in their own row | 93 results judged in 95 cycles (0.979 per cycle) while three rows of the lane arrived; 31 results in 61 cycles (0.508 per cycle) | make test-supd-one-lane-full |
 | floor at the proof size (two carriers, four lanes, 8 rows, interval 24, floor 40), with every lane holding a candidate of the carrier | proved for every interval by k-induction (depth 4), unbounded | make formal-sched |
