@@ -555,6 +555,11 @@ def run_one(row, build, timeout, jobs=1, environment=None):
     environment = dict(environment)
     environment.setdefault("CCACHE_DIR", os.path.join(build, "ccache"))
     code, log = run_logged(command, folder, os.path.join(folder, "run.log"), timeout, environment)
+    # only the log is kept: the models of forty copies would fill several gigabytes
+    for name in os.listdir(folder):
+        if name != "run.log":
+            path = os.path.join(folder, name)
+            shutil.rmtree(path) if os.path.isdir(path) else os.remove(path)
     if code is None:
         return "timeout", time.time() - start
     return outcome(log, code), time.time() - start
