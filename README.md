@@ -151,7 +151,7 @@ The run mapped every unit in 1 to 25 minutes at up to 1.2 GB per Yosys process, 
 
 ## Layout
 
-`make pnr` takes each unit of syn/pnr/units.txt alone through the stock OpenROAD flow (syn/pnr/all.sh and syn/pnr/run.sh), one unit at a time, from synthesis to the final report, with syn/config.mk and syn/constraints.sdc. `DESIGN_NAME` picks the unit and `KB_PARAMS` its size. The clock is 2.5 ns, setup and hold are repaired and checked at the slow and fast corners (CORNERS = WC BC), and every input and output has the separate minimum and maximum delays of the SDC. Hold is repaired to 20 ps above zero (`HOLD_SLACK_MARGIN`). Macros are placed with a 2 um halo and joined to the power grid by the platform's macro grid from M4 to M5, and the fake macros have no GDS (`GDS_ALLOW_EMPTY`). `PNR_WORK` sets the work folder, `PNR_UNITS` picks units, and `NUM_CORES` sets the threads of a layout. A layout can go on from its last finished step with `RESUME=1` (for example `RESUME=1 sh syn/pnr/run.sh kb_regs build/pnr/kb_regs`).
+`make pnr` takes each unit of syn/pnr/units.txt alone through the stock OpenROAD flow (syn/pnr/all.sh and syn/pnr/run.sh), one unit at a time, from synthesis to the final report, with syn/config.mk and syn/constraints.sdc. `DESIGN_NAME` picks the unit and `KB_PARAMS` its size. The clock is 2.5 ns, setup and hold are repaired and checked at the slow and fast corners (CORNERS = WC BC), and every input and output has the separate minimum and maximum delays of the SDC. The SDC takes those delays from the clock pin of one register of the unit (`-reference_pin`), because the neighbours sit on the same clock tree: with the ideal clock of synthesis and placement that pin sees the edge at the clock root, and after the clock tree step it sees the insertion delay of each corner, so a port path has the same insertion at both ends. Hold is repaired to 20 ps above zero (`HOLD_SLACK_MARGIN`). Macros are placed with a 2 um halo and joined to the power grid by the platform's macro grid from M4 to M5, and the fake macros have no GDS (`GDS_ALLOW_EMPTY`). `PNR_WORK` sets the work folder, `PNR_UNITS` picks units, and `NUM_CORES` sets the threads of a layout. A layout can go on from its last finished step with `RESUME=1` (for example `RESUME=1 sh syn/pnr/run.sh kb_regs build/pnr/kb_regs`).
 
 | unit | size in make pnr | reason |
 | --- | --- | --- |
