@@ -310,6 +310,11 @@ class Bench {
 
   int row_of(int lane, int q) const { return q * kLanes + lane; }
 
+  // no rows or deltas at the end of each quiet period, while the reads sweep the store
+  bool in_quiet_period() const {
+    return (cycle_ % knobs_.quiet_period) >= knobs_.quiet_period - knobs_.quiet_length;
+  }
+
   // stamp of a toggle: the forming slot still holds the retiring block of the set that left
   int block_gen(int slot) const {
     return slot == slot_of_set(forming_set_) ? (gen_[slot] + 15) % 16 : gen_[slot];
@@ -330,6 +335,7 @@ class Bench {
     return row;
   }
 
+  void restart_window();
   void reset_model();
   void reset_dut();
   void zero_slot(int slot);
@@ -339,14 +345,14 @@ class Bench {
   void drive_syn(bool flush, int& syn_lane, int& syn_addr);
   void drive_deltas(bool flush, int syn_lane, int syn_addr);
   void drive_toggles();
+  void put_toggle(int bank, int row, int col, int gen);
   void drive_reads();
   void check_outputs(bool flush);
   void quiet_check();
 };
 
-void Bench::reset_model() {
-  epoch_ = 0;
-  for (int slot = 0; slot < kSlots; slot++) gen_[slot] = 0;
+// the window, the arriving and retiring blocks and the syndrome store as they are after a flush
+void Bench::restart_window() {
   forming_set_ = 1;
   clear_left_ = kClears;
   wait_activate_ = false;
@@ -358,24 +364,28 @@ void Bench::reset_model() {
   done_cycle_.clear();
   reads_.clear();
   ret_block_ = 0;
-  ret_row_ = 0;
   ret_next_ = -1;
-  ret_start_ = -1;
   guard_last_ = -1;
-  gap_index_ = 0;
   guard_block_ = 0;
   guard_ng_ = 0;
   read_plan_.clear();
+  run_left_ = 0;
+  guard_queue_.clear();
+  for (int slot = 0; slot < kSlots; slot++) zero_slot(slot);
+}
+
+void Bench::reset_model() {
+  epoch_ = 0;
+  for (int slot = 0; slot < kSlots; slot++) gen_[slot] = 0;
+  restart_window();
+  ret_row_ = 0;
+  ret_start_ = -1;
+  gap_index_ = 0;
   for (int slot = 0; slot < kSlots; slot++) {
     data_[slot].assign(kRows, zero_row());
     flip_[slot].assign(kRows, zero_row());
   }
   for (int lane = 0; lane < kLanes; lane++) {
-    for (int entry = 0; entry < kDepth; entry++) {
-      syndrome_[lane][entry] = 0;
-      reported_[lane][entry] = false;
-      report_nonzero_[lane][entry] = false;
-    }
     sd_credits_[lane] = kSdCredits;
     focus_q_[lane] = 0;
   }
@@ -383,8 +393,6 @@ void Bench::reset_model() {
   syn_queue_.clear();
   read_expect_.clear();
   ret_expect_.clear();
-  guard_queue_.clear();
-  run_left_ = 0;
 }
 
 void Bench::zero_slot(int slot) {
@@ -418,7 +426,7 @@ void Bench::reset_dut() {
 }
 
 void Bench::drive_rows() {
-  bool quiet = (cycle_ % knobs_.quiet_period) >= knobs_.quiet_period - knobs_.quiet_length;
+  bool quiet = in_quiet_period();
   if (!pending_ && !quiet && uniform() < knobs_.p_row) {
     pending_ = true;
     pending_data_ = random_row();
@@ -514,7 +522,7 @@ void Bench::drive_syn(bool flush, int& syn_lane, int& syn_addr) {
 }
 
 void Bench::drive_deltas(bool flush, int syn_lane, int syn_addr) {
-  bool quiet = (cycle_ % knobs_.quiet_period) >= knobs_.quiet_period - knobs_.quiet_length;
+  bool quiet = in_quiet_period();
   bool leave_now = expect_leave_ == cycle_;
   for (int lane = 0; lane < kLanes; lane++) {
     sd_credits_[lane] += static_cast<int>(get_bits(top_->sd_credit, lane, 1));
@@ -568,6 +576,13 @@ void Bench::drive_deltas(bool flush, int syn_lane, int syn_addr) {
   }
 }
 
+void Bench::put_toggle(int bank, int row, int col, int gen) {
+  put_bits(top_->ft_valid, bank, 1, 1);
+  put_bits(top_->ft_row, bank * kRowW, kRowW, row);
+  put_bits(top_->ft_col, bank * kRowW, kRowW, col);
+  put_bits(top_->ft_gen, bank * kGenW, kGenW, gen);
+}
+
 void Bench::drive_toggles() {
   bool used[kFlipBanks] = {};
   for (int bank = 0; bank < kFlipBanks; bank++) {
@@ -590,10 +605,7 @@ void Bench::drive_toggles() {
     int col = pick(kRows);
     used[bank] = true;
     ft_credits_[bank]--;
-    put_bits(top_->ft_valid, bank, 1, 1);
-    put_bits(top_->ft_row, bank * kRowW, kRowW, row);
-    put_bits(top_->ft_col, bank * kRowW, kRowW, col);
-    put_bits(top_->ft_gen, bank * kGenW, kGenW, block_gen(slot));
+    put_toggle(bank, row, col, block_gen(slot));
     if (!clearing() && !top_->flush) {
       flip_[slot][row][col / 32] ^= 1u << (col % 32);
       toggles_++;
@@ -609,10 +621,9 @@ void Bench::drive_toggles() {
       if (row < kRows && !used[bank] && ft_credits_[bank] > 0) {
         used[bank] = true;
         ft_credits_[bank]--;
-        put_bits(top_->ft_valid, bank, 1, 1);
-        put_bits(top_->ft_row, bank * kRowW, kRowW, row);
-        put_bits(top_->ft_col, bank * kRowW, kRowW, pick(kRows));
-        put_bits(top_->ft_gen, bank * kGenW, kGenW, pick(16));
+        int col = pick(kRows);
+        int gen = pick(16);
+        put_toggle(bank, row, col, gen);
       }
     }
     return;
@@ -625,10 +636,7 @@ void Bench::drive_toggles() {
     guard_queue_.pop_front();
     int slot = toggle.bank / 4;
     used[toggle.bank] = true;
-    put_bits(top_->ft_valid, toggle.bank, 1, 1);
-    put_bits(top_->ft_row, toggle.bank * kRowW, kRowW, toggle.row);
-    put_bits(top_->ft_col, toggle.bank * kRowW, kRowW, toggle.col);
-    put_bits(top_->ft_gen, toggle.bank * kGenW, kGenW, toggle.gen);
+    put_toggle(toggle.bank, toggle.row, toggle.col, toggle.gen);
     flip_[slot][toggle.row][toggle.col / 32] ^= 1u << (toggle.col % 32);
     toggles_++;
     guard_toggles_++;
@@ -688,10 +696,7 @@ void Bench::drive_toggles() {
     if (!used[bank] && ft_credits_[bank] > 0) {
       used[bank] = true;
       ft_credits_[bank]--;
-      put_bits(top_->ft_valid, bank, 1, 1);
-      put_bits(top_->ft_row, bank * kRowW, kRowW, row);
-      put_bits(top_->ft_col, bank * kRowW, kRowW, pick(kRows));
-      put_bits(top_->ft_gen, bank * kGenW, kGenW, (gen_[slot] + 15) % 16);
+      put_toggle(bank, row, pick(kRows), (gen_[slot] + 15) % 16);
       stale_toggles_++;
     }
   }
@@ -722,7 +727,7 @@ void Bench::drive_toggles() {
 }
 
 void Bench::drive_reads() {
-  bool quiet = (cycle_ % knobs_.quiet_period) >= knobs_.quiet_period - knobs_.quiet_length;
+  bool quiet = in_quiet_period();
   unsigned active = active_mask();
   for (int lane = 0; lane < kLanes; lane++) {
     put_bits(top_->rd_valid, lane, 1, 0);
@@ -921,26 +926,8 @@ void Bench::step() {
     flushes_++;
     epoch_++;
     gen_[1] = (gen_[1] + 1) % 16;
-    forming_set_ = 1;
-    clear_left_ = kClears;
-    wait_activate_ = false;
-    expect_leave_ = -1;
-    source_block_ = 0;
-    source_row_ = 0;
-    pending_ = false;
-    last_complete_ = -1;
-    done_cycle_.clear();
-    reads_.clear();
-    ret_block_ = 0;
-    ret_next_ = -1;
-    guard_last_ = -1;
-    guard_block_ = 0;
-    guard_ng_ = 0;
-    read_plan_.clear();
-    run_left_ = 0;
     for (const PendingToggle& toggle : guard_queue_) ft_credits_[toggle.bank]++;
-    guard_queue_.clear();
-    for (int slot = 0; slot < kSlots; slot++) zero_slot(slot);
+    restart_window();
   }
   if (expect_leave_ >= 0 && expect_leave_ <= cycle_) expect_leave_ = -1;
 
@@ -1034,164 +1021,43 @@ int main(int argc, char** argv) {
   }
 
   const long block = static_cast<long>(kRows) * 2 + 40;
-  std::vector<Knobs> tests;
-  {
-    Knobs knobs;
-    knobs.name = "clear";
-    knobs.seed = 11;
-    knobs.zero_reads = true;
-    knobs.p_row = 0.0;
-    knobs.p_rd = 0.8;
-    knobs.cycles = 4 * block;
-    knobs.flushes = {2 * block, 2 * block + kClears / 2};
-    tests.push_back(knobs);
-  }
-  {
-    Knobs knobs;
-    knobs.name = "back_to_back";
-    knobs.seed = 12;
-    knobs.p_sd = 0.9;
-    knobs.p_focus = 0.9;
-    knobs.p_rd = 0.9;
-    knobs.p_stale = 0.0;
-    knobs.cycles = 14 * block * T_SCALE;
-    tests.push_back(knobs);
-  }
-  {
-    Knobs knobs;
-    knobs.name = "syn_merge";
-    knobs.seed = 13;
-    knobs.p_merge = 1.0;
-    knobs.p_sd = 0.5;
-    knobs.p_row = 1.0;
-    knobs.retire_pace = 2;
-    knobs.retire_delay = 0;
-    knobs.cycles = 14 * block * T_SCALE;
-    tests.push_back(knobs);
-  }
-  {
-    Knobs knobs;
-    knobs.name = "stale";
-    knobs.seed = 14;
-    knobs.p_stale = 0.4;
-    knobs.p_leave_delta = 1.0;
-    knobs.p_sd = 0.5;
-    knobs.cycles = 14 * block * T_SCALE;
-    tests.push_back(knobs);
-  }
-  {
-    Knobs knobs;
-    knobs.name = "read_race";
-    knobs.seed = 15;
-    knobs.p_sd = 1.0;
-    knobs.p_rd = 1.0;
-    knobs.p_focus = 0.5;
-    knobs.cycles = 14 * block * T_SCALE;
-    tests.push_back(knobs);
-  }
-  {
-    Knobs knobs;
-    knobs.name = "toggle_run";
-    knobs.seed = 16;
-    knobs.p_toggle_run = 0.3;
-    knobs.p_ft = 0.9;
-    knobs.retire_pace = 2;
-    knobs.cycles = 14 * block * T_SCALE;
-    tests.push_back(knobs);
-  }
-  {
-    Knobs knobs;
-    knobs.name = "arrival_race";
-    knobs.seed = 17;
-    knobs.p_arrival_bank = 0.8;
-    knobs.p_ft = 1.0;
-    knobs.p_row = 1.0;
-    knobs.retire_pace = 1;
-    knobs.cycles = 14 * block * T_SCALE;
-    tests.push_back(knobs);
-  }
-  {
-    Knobs knobs;
-    knobs.name = "gating";
-    knobs.seed = 18;
-    knobs.p_row = 1.0;
-    knobs.retire_delay = 3 * kRows;
-    knobs.retire_pace = 1;
-    knobs.cycles = 16 * block * T_SCALE;
-    tests.push_back(knobs);
-  }
-  {
-    Knobs knobs;
-    knobs.name = "flush";
-    knobs.seed = 19;
-    knobs.p_sd = 0.6;
-    knobs.p_ft = 0.8;
-    knobs.p_rd = 0.6;
-    knobs.cycles = 30 * block * T_SCALE;
-    knobs.flushes = {9 * block, 9 * block + kClears / 2, 20 * block};
-    tests.push_back(knobs);
-  }
-  {
-    Knobs knobs;
-    knobs.name = "random";
-    knobs.seed = 20;
-    knobs.cycles = 60 * block * T_SCALE;
-    knobs.p_flush = 1.0 / (12.0 * block);
-    knobs.flushes = {15 * block, 33 * block + 7, 47 * block + 3};
-    knobs.p_toggle_run = 0.05;
-    knobs.p_arrival_bank = 0.2;
-    knobs.p_leave_delta = 0.3;
-    knobs.retire_pace = 1;
-    tests.push_back(knobs);
-  }
+  const long run = 14 * block * T_SCALE;
+  const std::vector<Knobs> tests = {
+      {.name = "clear", .seed = 11, .cycles = 4 * block,
+       .p_row = 0.0, .p_rd = 0.8, .flushes = {2 * block, 2 * block + kClears / 2}, .zero_reads = true},
+      {.name = "back_to_back", .seed = 12, .cycles = run,
+       .p_sd = 0.9, .p_rd = 0.9, .p_stale = 0.0, .p_focus = 0.9},
+      {.name = "syn_merge", .seed = 13, .cycles = run,
+       .p_row = 1.0, .p_sd = 0.5, .p_merge = 1.0, .retire_delay = 0, .retire_pace = 2},
+      {.name = "stale", .seed = 14, .cycles = run,
+       .p_sd = 0.5, .p_stale = 0.4, .p_leave_delta = 1.0},
+      {.name = "read_race", .seed = 15, .cycles = run,
+       .p_sd = 1.0, .p_rd = 1.0, .p_focus = 0.5},
+      {.name = "toggle_run", .seed = 16, .cycles = run,
+       .p_ft = 0.9, .p_toggle_run = 0.3, .retire_pace = 2},
+      {.name = "arrival_race", .seed = 17, .cycles = run,
+       .p_row = 1.0, .p_ft = 1.0, .p_arrival_bank = 0.8, .retire_pace = 1},
+      {.name = "gating", .seed = 18, .cycles = 16 * block * T_SCALE,
+       .p_row = 1.0, .retire_delay = 3 * kRows, .retire_pace = 1},
+      {.name = "flush", .seed = 19, .cycles = 30 * block * T_SCALE,
+       .p_sd = 0.6, .p_ft = 0.8, .p_rd = 0.6, .flushes = {9 * block, 9 * block + kClears / 2, 20 * block}},
+      {.name = "random", .seed = 20, .cycles = 60 * block * T_SCALE,
+       .p_toggle_run = 0.05, .p_arrival_bank = 0.2, .p_leave_delta = 0.3, .retire_pace = 1,
+       .flushes = {15 * block, 33 * block + 7, 47 * block + 3}, .p_flush = 1.0 / (12.0 * block)},
 
-  {
-    // one flip bank of the guard block kept full of toggles just outside the guard
-    Knobs knobs;
-    knobs.name = "guard_edge";
-    knobs.seed = 21;
-    knobs.guard_fill = true;
-    knobs.p_ft = 0.3;
-    knobs.p_row = 1.0;
-    knobs.retire_delay = 0;
-    knobs.cycles = 14 * block * T_SCALE;
-    tests.push_back(knobs);
-  }
-  {
-    // lane 0 read for issue in every cycle while its deltas drain
-    Knobs knobs;
-    knobs.name = "issue_drain";
-    knobs.seed = 22;
-    knobs.drain_lane = 0;
-    knobs.p_stale = 0.0;
-    knobs.p_merge = 0.0;
-    knobs.cycles = 14 * block * T_SCALE;
-    tests.push_back(knobs);
-  }
-  {
-    // rows 0 to 25 of the next block through read gaps of 0, 20 and 200 cycles
-    Knobs knobs;
-    knobs.name = "guard_carry";
-    knobs.seed = 24;
-    knobs.next_block_fill = true;
-    knobs.read_gaps = {0, 20, 200};
-    knobs.p_ft = 0.3;
-    knobs.p_row = 1.0;
-    knobs.cycles = 24 * block * T_SCALE;
-    knobs.explicit_only = true;
-    tests.push_back(knobs);
-  }
-  {
-    // needs +stale_toggles, which lets kb_wmem_chk expect the drops
-    Knobs knobs;
-    knobs.name = "stale_toggle";
-    knobs.seed = 23;
-    knobs.p_stale_toggle = 0.5;
-    knobs.p_row = 1.0;
-    knobs.cycles = 14 * block * T_SCALE;
-    knobs.explicit_only = true;
-    tests.push_back(knobs);
-  }
+      // one flip bank of the guard block kept full of toggles just outside the guard
+      {.name = "guard_edge", .seed = 21, .cycles = run,
+       .p_row = 1.0, .p_ft = 0.3, .retire_delay = 0, .guard_fill = true},
+      // lane 0 read for issue in every cycle while its deltas drain
+      {.name = "issue_drain", .seed = 22, .cycles = run,
+       .p_stale = 0.0, .p_merge = 0.0, .drain_lane = 0},
+      // rows 0 to 25 of the next block through read gaps of 0, 20 and 200 cycles
+      {.name = "guard_carry", .seed = 24, .cycles = 24 * block * T_SCALE,
+       .p_row = 1.0, .p_ft = 0.3, .read_gaps = {0, 20, 200}, .next_block_fill = true, .explicit_only = true},
+      // needs +stale_toggles, which lets kb_wmem_chk expect the drops
+      {.name = "stale_toggle", .seed = 23, .cycles = run,
+       .p_row = 1.0, .p_stale_toggle = 0.5, .explicit_only = true},
+  };
 
   int passed = 0;
   int failed = 0;

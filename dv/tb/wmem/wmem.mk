@@ -6,7 +6,7 @@ WMEM_BUILD := $(BUILD)/wmem
 WMEM_CHECKERS := rtl/core/kb_wmem_chk.sv rtl/common/kb_credit_queue_chk.sv
 WMEM_SOURCES := $(shell sed -n 's/^rtl/rtl/p' rtl/core/kb_wmem.f) $(WMEM_CHECKERS) rtl/core/kb_wmem.f \
 	rtl/include/kb_defs.vh $(WMEM_TB)/tb_wmem.cpp
-WMEM_VERILATOR := verilator --cc --exe --build --assert -Wall -O2 $(VERILATOR_CFLAGS) \
+WMEM_VERILATOR := verilator --cc --exe --build --assert -Wall -O2 $(VERILATOR_CFLAGS) -CFLAGS -std=c++20 \
 	--x-assign unique --x-initial unique --top-module kb_wmem -j $(VERILATOR_JOBS)
 # RAM contents start random, so the store clear is exercised from garbage
 WMEM_RUN := +verilator+rand+reset+2 +verilator+seed+7
