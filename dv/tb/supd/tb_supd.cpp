@@ -384,6 +384,11 @@ struct Carrier {
 
   bool set_active(int slot) const { return (active >> slot) & 1; }
 
+  int toggles(int block, int row, int col) const {
+    auto it = toggle_count.find(bit_key(block, row, col));
+    return it == toggle_count.end() ? 0 : it->second;
+  }
+
   Block& block_at(int slot) { return blocks.at(slot_block[slot]); }
 
   uint8_t current(int slot, int row, int col) {
@@ -1167,6 +1172,16 @@ struct Runner {
     bench.run_until([&] { return bench.carrier_quiet(c); }, 50000);
   }
 
+  void settle_all() {
+    bench.run_until(
+        [&] {
+          for (int c = 0; c < CARRIERS; c++)
+            if (!bench.carrier_quiet(c)) return false;
+          return true;
+        },
+        50000);
+  }
+
   void wait_clear() {
     bench.run_until(
         [&] {
@@ -1198,13 +1213,7 @@ struct Runner {
         start_next(c);
       }
     }
-    bench.run_until(
-        [&] {
-          for (int c = 0; c < CARRIERS; c++)
-            if (!bench.carrier_quiet(c)) return false;
-          return true;
-        },
-        50000);
+    settle_all();
     for (int c = 0; c < CARRIERS; c++) bench.check_syndromes(c);
   }
 };
@@ -1269,6 +1278,17 @@ void run_case(const std::string& name, const std::function<void()>& body) {
   outcomes.push_back({name, case_errors});
 }
 
+// one case for each value, named by the prefix and the value
+void run_each(const std::string& prefix, const std::vector<int>& values, void (*body)(int)) {
+  for (int value : values) run_case(prefix + std::to_string(value), [=] { body(value); });
+}
+
+std::vector<int> series(int first, int last, int step = 1) {
+  std::vector<int> values;
+  for (int value = first; value <= last; value += step) values.push_back(value);
+  return values;
+}
+
 void report(Bench& bench) {
   for (int c = 0; c < CARRIERS; c++) {
     Carrier& k = bench.carriers[c];
@@ -1325,6 +1345,15 @@ void case_stress(uint64_t seed, int blocks, int errors) {
 }
 
 
+int lane_of(int row) { return row % LANES; }
+
+// rows r and column col with different lanes, r below col's lane when low is set
+void pick_pair(bool low, int& row, int& col) {
+  row = ROWS - 3;
+  col = ROWS / 2 + 1;
+  while (lane_of(row) == lane_of(col) || ((lane_of(row) < lane_of(col)) != low)) col = (col + 1) % ROWS;
+}
+
 // directed cases on carrier 0: blocks without random errors, errors placed by hand
 struct Directed {
   Bench bench;
@@ -1355,9 +1384,54 @@ struct Directed {
     for (int i = 0; i < count; i++) bench.step();
   }
 
-  int toggles(int n, int row, int col) {
-    auto it = k().toggle_count.find(Carrier::bit_key(n, row, col));
-    return it == k().toggle_count.end() ? 0 : it->second;
+  int toggles(int n, int row, int col) { return k().toggles(n, row, col); }
+
+  void expect_once(const char* bit, int n, int row, int col) {
+    if (toggles(n, row, col) != 1) fail("%s toggled %d times", bit, toggles(n, row, col));
+  }
+
+  // one error in block 2 at row r and column col, in different lanes
+  void shared_bit(bool low, int& r, int& col) {
+    pick_pair(low, r, col);
+    error(2, r, col);
+  }
+
+  // X (row r of set 2) and, offset cycles later, Y (row col of set 3) through one bit
+  void force_pair(int r, int col, int offset) {
+    force(2, r);
+    steps(offset);
+    force(3, col);
+    runner.settle(c);
+  }
+
+  // codeword (n, row) forced again delay cycles after each of its releases, while count lasts
+  void reissue_after_release(int n, int row, int delay, int& count) {
+    int index = slot(n) * ROWS + row;
+    bench.on_cycle = [this, n, row, delay, index, &count, released = uint64_t{0},
+                      was_in_flight = false](Bench&) mutable {
+      bool now = k().in_flight[index];
+      if (was_in_flight && !now) released = bench.cycle;
+      was_in_flight = now;
+      if (!now && released && count > 0 && bench.cycle >= released + delay) {
+        bench.forced.push_back({c, slot(n), row});
+        count--;
+        released = 0;
+      }
+    };
+  }
+
+  // the next block starts and codeword (n, row) is forced in the first cycle that fire allows
+  void force_during_block(int n, int row, const std::function<bool(Bench&)>& fire) {
+    bool issued = false;
+    runner.start_next(c);
+    bench.on_cycle = [&](Bench&) {
+      if (issued || !fire(bench)) return;
+      bench.forced.push_back({c, slot(n), row});
+      issued = true;
+    };
+    bench.run_until([&] { return runner.block_done(c) && k().retiring < 0 && issued; }, 20000);
+    bench.on_cycle = nullptr;
+    runner.settle(c);
   }
 
   // let the carrier decode on its own, then check everything
@@ -1372,32 +1446,15 @@ struct Directed {
   }
 };
 
-int lane_of(int row) { return row % LANES; }
-
-// rows r and column col with different lanes, r below col's lane when low is set
-void pick_pair(bool low, int& row, int& col) {
-  row = ROWS - 3;
-  col = ROWS / 2 + 1;
-  while (lane_of(row) == lane_of(col) || ((lane_of(row) < lane_of(col)) != low)) col = (col + 1) % ROWS;
-}
-
 // both codewords through one bit decode it and reach validation together
 void case_same_bit(bool row_first, int offset) {
   Directed d(31 + offset, 4);
   int r, col;
-  pick_pair(row_first, r, col);
-  d.error(2, r, col);
+  d.shared_bit(row_first, r, col);
   d.blocks(4);
-  // X is row r of set 2, Y is row col of set 3; both hold only this bit
-  d.force(2, r);
-  if (offset == 0) {
-    d.force(3, col);
-  } else {
-    d.steps(offset);
-    d.force(3, col);
-  }
-  d.runner.settle(d.c);
-  if (d.toggles(2, r, col) != 1) fail("bit toggled %d times", d.toggles(2, r, col));
+  // X and Y hold only this bit
+  d.force_pair(r, col, offset);
+  d.expect_once("bit", 2, r, col);
   if (d.bench.discarded_seen + d.bench.corrected_sent < 2)
     fail("expected two corrections, %llu sent",
          static_cast<unsigned long long>(d.bench.corrected_sent));
@@ -1429,19 +1486,14 @@ void case_double_crossing(bool forming) {
 void case_stale_discard(int offset) {
   Directed d(51 + offset, 5);
   int r, col;
-  pick_pair(true, r, col);
-  int col2 = (col + 3) % ROWS, col3 = (r + 5) % ROWS;
-  d.error(2, r, col);
-  d.error(2, r, col2);
-  d.error(3, col, col3);
+  d.shared_bit(true, r, col);
+  d.error(2, r, (col + 3) % ROWS);
+  d.error(3, col, (r + 5) % ROWS);
   d.blocks(4);
-  d.force(2, r);
-  d.steps(offset);
-  d.force(3, col);
-  d.runner.settle(d.c);
+  d.force_pair(r, col, offset);
   if (d.bench.discarded_seen < 1) fail("no result was discarded");
   d.finish();
-  if (d.toggles(2, r, col) != 1) fail("shared bit toggled %d times", d.toggles(2, r, col));
+  d.expect_once("shared bit", 2, r, col);
   report(d.bench);
 }
 
@@ -1450,14 +1502,10 @@ void case_stale_discard(int offset) {
 void case_crossing_race(int offset) {
   Directed d(61 + offset, 4);
   int r, col;
-  pick_pair(offset % 2 == 0, r, col);
-  d.error(2, r, col);
+  d.shared_bit(offset % 2 == 0, r, col);
   d.blocks(4);
-  d.force(2, r);
-  d.steps(offset);
-  d.force(3, col);
-  d.runner.settle(d.c);
-  if (d.toggles(2, r, col) != 1) fail("bit toggled %d times", d.toggles(2, r, col));
+  d.force_pair(r, col, offset);
+  d.expect_once("bit", 2, r, col);
   d.finish();
 }
 
@@ -1469,25 +1517,12 @@ void case_reissue(int delay) {
   d.error(2, r, col);
   d.error(2, r, (col + 7) % ROWS);
   d.blocks(4);
-  Carrier& k = d.k();
-  int index = d.slot(2) * ROWS + r;
   int reissues = 6;
-  uint64_t released = 0;
-  bool was_in_flight = false;
-  d.bench.on_cycle = [&](Bench& bench) {
-    bool now = k.in_flight[index];
-    if (was_in_flight && !now) released = bench.cycle;
-    was_in_flight = now;
-    if (!now && released && reissues > 0 && bench.cycle >= released + delay) {
-      bench.forced.push_back({d.c, d.slot(2), r});
-      reissues--;
-      released = 0;
-    }
-  };
+  d.reissue_after_release(2, r, delay, reissues);
   d.force(2, r);
   d.steps(200);
   d.bench.on_cycle = nullptr;
-  if (d.toggles(2, r, col) != 1) fail("bit toggled %d times", d.toggles(2, r, col));
+  d.expect_once("bit", 2, r, col);
   d.finish();
 }
 
@@ -1500,26 +1535,12 @@ void case_late_crossing(int offset) {
   d.error(4, row, r);
   d.blocks(9);
   // blocks 0 to 8 are in: sets 4 to 8 are active and set 4 leaves when block 9 is in
-  int issued = 0;
   uint64_t last_row = 0;
-  d.runner.start_next(d.c);
-  d.bench.on_cycle = [&](Bench& bench) {
-    if (issued) return;
-    bool fire = false;
-    if (offset < 0) {
-      fire = k.arriving >= 0 && ROWS - k.next_row <= -offset;
-    } else {
-      if (k.arriving < 0 && !last_row) last_row = bench.cycle;
-      fire = last_row && bench.cycle >= last_row + offset;
-    }
-    if (fire) {
-      bench.forced.push_back({d.c, d.slot(5), r});
-      issued = 1;
-    }
-  };
-  d.bench.run_until([&] { return d.runner.block_done(d.c) && k.retiring < 0 && issued; }, 20000);
-  d.bench.on_cycle = nullptr;
-  d.runner.settle(d.c);
+  d.force_during_block(5, r, [&](Bench& bench) {
+    if (offset < 0) return k.arriving >= 0 && ROWS - k.next_row <= -offset;
+    if (k.arriving < 0 && !last_row) last_row = bench.cycle;
+    return last_row && bench.cycle >= last_row + offset;
+  });
   d.bench.check_syndromes(d.c);
   if (d.toggles(4, row, r) > 1) fail("bit toggled %d times", d.toggles(4, row, r));
   d.blocks(1);
@@ -1864,8 +1885,7 @@ void case_guard_carry(int gap) {
 void case_queued_behind_burst(int gap) {
   Directed d(101 + gap, 5);
   int r, col;
-  pick_pair(true, r, col);
-  d.error(2, r, col);
+  d.shared_bit(true, r, col);
   // one single-bit codeword per other lane in block 4, with distinct columns
   std::vector<int> burst;
   for (int lane = 0; lane < LANES; lane++) {
@@ -1880,7 +1900,7 @@ void case_queued_behind_burst(int gap) {
   d.steps(1 + gap);
   d.force(3, col);
   d.runner.settle(d.c);
-  if (d.toggles(2, r, col) != 1) fail("shared bit toggled %d times", d.toggles(2, r, col));
+  d.expect_once("shared bit", 2, r, col);
   if (d.bench.discarded_seen < 1) fail("Y was not discarded as stale");
   d.finish();
   report(d.bench);
@@ -1895,16 +1915,8 @@ void case_left_set(int offset) {
   int row = GUARD + 6, col = 9;
   d.error(4, row, col);
   d.blocks(9);
-  int issued = 0;
-  d.runner.start_next(d.c);
-  d.bench.on_cycle = [&](Bench& bench) {
-    if (issued || k.arriving < 0 || ROWS - k.next_row > offset) return;
-    bench.forced.push_back({d.c, d.slot(4), row});
-    issued = 1;
-  };
-  d.bench.run_until([&] { return d.runner.block_done(d.c) && k.retiring < 0 && issued; }, 20000);
-  d.bench.on_cycle = nullptr;
-  d.runner.settle(d.c);
+  d.force_during_block(4, row,
+                       [&](Bench&) { return k.arriving >= 0 && ROWS - k.next_row <= offset; });
   d.k().check_residual = false;
   d.finish();
   if (d.toggles(4, row, col) > 1) fail("bit toggled %d times", d.toggles(4, row, col));
@@ -2140,6 +2152,23 @@ void case_one_lane_rate(int flips, int count, bool arriving) {
   d.finish();
 }
 
+// every carrier but the last runs unchecked and, when it streams, decodes with skipping off; the
+// last is issued by hand on clean blocks
+Carrier& load_victim(Bench& bench, Runner& runner, int blocks, int errors, bool stream) {
+  const int victim = CARRIERS - 1;
+  for (int c = 0; c < victim; c++) {
+    Carrier& k = bench.carriers[c];
+    k.check_residual = false;
+    k.skip_off_busy = stream;
+    if (!stream) k.mode = Mode::manual;
+    runner.prepare(c, blocks, errors, false);
+  }
+  Carrier& v = bench.carriers[victim];
+  v.mode = Mode::manual;
+  runner.prepare(victim, blocks, 0, true);
+  return v;
+}
+
 // row 22 of the review: three carriers stream 3-flip corrections with skipping off while the
 // fourth has one 3-flip result at its head. The fourth must be applied within a few cycles and
 // must keep its credit.
@@ -2148,15 +2177,7 @@ void case_flip_starve(uint64_t seed) {
   Runner runner(bench);
   runner.wait_clear();
   const int victim = CARRIERS - 1;
-  for (int c = 0; c < victim; c++) {
-    Carrier& k = bench.carriers[c];
-    k.check_residual = false;
-    k.skip_off_busy = true;
-    runner.prepare(c, 8, ROWS * 3, false);
-  }
-  Carrier& v = bench.carriers[victim];
-  v.mode = Mode::manual;
-  runner.prepare(victim, 8, 0, true);
+  Carrier& v = load_victim(bench, runner, 8, ROWS * 3, true);
   // three errors in row r of block 2, each with its own column
   int r = ROWS / 2 + 1;
   int cols[3] = {2, ROWS / 3, ROWS - 5};
@@ -2185,11 +2206,9 @@ void case_flip_starve(uint64_t seed) {
               static_cast<unsigned long long>(longest));
   // issue to result is ENGINE_LAT, and the flip credit holds a head at most three cycles
   if (longest > ENGINE_LAT + 12) fail("victim released %llu cycles after issue", static_cast<unsigned long long>(longest));
-  for (int col : cols) {
-    auto it = v.toggle_count.find(Carrier::bit_key(2, r, col));
-    int flips = it == v.toggle_count.end() ? 0 : it->second;
-    if (flips != 1) fail("victim bit row %d col %d toggled %d times", r, col, flips);
-  }
+  for (int col : cols)
+    if (v.toggles(2, r, col) != 1)
+      fail("victim bit row %d col %d toggled %d times", r, col, v.toggles(2, r, col));
   report(bench);
 }
 
@@ -2202,17 +2221,8 @@ std::vector<uint64_t> release_offsets(uint64_t seed, bool aggressors) {
   Runner runner(bench);
   runner.wait_clear();
   const int victim = CARRIERS - 1;
-  for (int c = 0; c < victim; c++) {
-    Carrier& k = bench.carriers[c];
-    k.check_residual = false;
-    k.skip_off_busy = aggressors;
-    if (!aggressors) k.mode = Mode::manual;
-    runner.prepare(c, 8, aggressors ? ROWS * 2 : 0, false);
-  }
-  Carrier& v = bench.carriers[victim];
-  v.mode = Mode::manual;
+  Carrier& v = load_victim(bench, runner, 8, aggressors ? ROWS * 2 : 0, aggressors);
   v.check_residual = false;
-  runner.prepare(victim, 8, 0, true);
   const int lane = 5 % LANES;
   std::vector<std::pair<int, int>> targets;
   for (int row = lane, i = 0; row < ROWS && i < 4; row += LANES, i++) {
@@ -2289,28 +2299,16 @@ void case_change_own(int delay) {
   d.error(2, r, col);
   std::vector<int> ahead = crossings_into(d, lane_of(r), r, col);
   d.blocks(4);
-  Carrier& k = d.k();
-  int index = d.slot(2) * ROWS + r;
-  bool reissued = false;
-  uint64_t released = 0;
-  bool was_in_flight = false;
-  d.bench.on_cycle = [&](Bench& bench) {
-    bool now = k.in_flight[index];
-    if (was_in_flight && !now) released = bench.cycle;
-    was_in_flight = now;
-    if (!now && released && !reissued && bench.cycle >= released + delay) {
-      bench.forced.push_back({d.c, d.slot(2), r});
-      reissued = true;
-    }
-  };
+  int reissues = 1;
+  d.reissue_after_release(2, r, delay, reissues);
   // the crossings of three other results fill X's lane bank queue one cycle before X's delta
   for (int row : ahead) d.force(2, row);
   d.steps(1);
   d.force(2, r);
   d.steps(200);
   d.bench.on_cycle = nullptr;
-  if (!reissued) fail("X was never issued again");
-  if (d.toggles(2, r, col) != 1) fail("bit toggled %d times", d.toggles(2, r, col));
+  if (reissues) fail("X was never issued again");
+  d.expect_once("bit", 2, r, col);
   d.finish();
 }
 
@@ -2319,17 +2317,13 @@ void case_change_own(int delay) {
 void case_change_queued(int offset) {
   Directed d(141 + offset, 4);
   int r, col;
-  pick_pair(true, r, col);
-  d.error(2, r, col);
+  d.shared_bit(true, r, col);
   std::vector<int> ahead = crossings_into(d, lane_of(col), r, col);
   d.blocks(4);
   for (int row : ahead) d.force(2, row);
   d.steps(1);
-  d.force(2, r);
-  d.steps(ENGINE_LAT + offset);
-  d.force(3, col);
-  d.runner.settle(d.c);
-  if (d.toggles(2, r, col) != 1) fail("bit toggled %d times", d.toggles(2, r, col));
+  d.force_pair(r, col, ENGINE_LAT + offset);
+  d.expect_once("bit", 2, r, col);
   d.finish();
 }
 
@@ -2339,8 +2333,7 @@ void case_change_queued(int offset) {
 void case_same_cycle() {
   Directed d(151, 4);
   int r, col;
-  pick_pair(true, r, col);
-  d.error(2, r, col);
+  d.shared_bit(true, r, col);
   // two results in lanes below X's: one with three errors, one with one
   std::vector<int> lower;
   for (int row = GUARD; row < ROWS && lower.size() < 2; row++)
@@ -2357,11 +2350,8 @@ void case_same_cycle() {
   d.blocks(4);
   d.force(2, lower[0]);
   d.force(2, lower[1]);
-  d.force(2, r);
-  d.steps(1);
-  d.force(3, col);
-  d.runner.settle(d.c);
-  if (d.toggles(2, r, col) != 1) fail("bit toggled %d times", d.toggles(2, r, col));
+  d.force_pair(r, col, 1);
+  d.expect_once("bit", 2, r, col);
   if (d.bench.discarded_seen < 1) fail("Y was not discarded");
   d.finish();
 }
@@ -2474,11 +2464,7 @@ void case_flush(uint64_t seed) {
     }
   }
   bench.on_cycle = nullptr;
-  bench.run_until([&] {
-    for (int c = 0; c < CARRIERS; c++)
-      if (!bench.carrier_quiet(c)) return false;
-    return true;
-  }, 50000);
+  runner.settle_all();
   for (int c = 0; c < CARRIERS; c++) {
     bench.check_syndromes(c);
     check_final_bits(bench, c);
@@ -2499,16 +2485,8 @@ void case_credit(uint64_t seed) {
   Runner runner(bench);
   runner.wait_clear();
   const int held = CARRIERS - 1;
-  for (int c = 0; c < held; c++) {
-    Carrier& k = bench.carriers[c];
-    k.check_residual = false;
-    k.skip_off_busy = true;
-    runner.prepare(c, 10, ROWS * 3, false);
-  }
-  Carrier& v = bench.carriers[held];
-  v.mode = Mode::manual;
+  Carrier& v = load_victim(bench, runner, 10, ROWS * 3, true);
   v.check_residual = false;
-  runner.prepare(held, 10, 0, true);
 
   // rows below ROWS / 2 hold three errors each in columns from ROWS / 2, three to a column, so
   // every row of every set has exactly three: its own or those of its column in the block before
@@ -2598,32 +2576,23 @@ int main(int argc, char** argv) {
                  [=] { case_same_bit(low, offset); });
     run_case("double crossing into an active set", [] { case_double_crossing(false); });
     run_case("double crossing into the forming set", [] { case_double_crossing(true); });
-    for (int offset = 0; offset < 6; offset++)
-      run_case("stale discard sets dirty, offset " + std::to_string(offset),
-               [=] { case_stale_discard(offset); });
-    for (int offset = 6; offset < 24; offset++)
-      run_case("crossing codeword issued during the apply, offset " + std::to_string(offset),
-               [=] { case_crossing_race(offset); });
-    for (int delay = 0; delay < 4; delay++)
-      run_case("codeword issued again after its release, delay " + std::to_string(delay),
-               [=] { case_reissue(delay); });
+    run_each("stale discard sets dirty, offset ", series(0, 5), case_stale_discard);
+    run_each("crossing codeword issued during the apply, offset ", series(6, 23),
+             case_crossing_race);
+    run_each("codeword issued again after its release, delay ", series(0, 3), case_reissue);
     if (ROWS > 2 * GUARD)
-      for (int offset = -12; offset <= 4; offset += 2)
-        run_case("late crossing before the set boundary, offset " + std::to_string(offset),
-                 [=] { case_late_crossing(offset); });
+      run_each("late crossing before the set boundary, offset ", series(-12, 4, 2),
+               case_late_crossing);
     if (ROWS > 2 * GUARD)
       run_case("results of every set around win_leave, every forming slot",
                [] { case_window_edge(5); });
     run_case("stalled set leaves and its slot forms again", [] { case_stall(15); });
     run_case("flush of one carrier in traffic", [] { case_flush(16); });
-    for (int gap = 0; gap < 3; gap++)
-      run_case("stale result queued behind a burst while the crossing drains, gap " +
-                   std::to_string(gap),
-               [=] { case_queued_behind_burst(gap); });
+    run_each("stale result queued behind a burst while the crossing drains, gap ", series(0, 2),
+             case_queued_behind_burst);
     if (ROWS > 2 * GUARD)
-      for (int offset = 2; offset <= 12; offset += 2)
-        run_case("result of a set that left while in flight, offset " + std::to_string(offset),
-                 [=] { case_left_set(offset); });
+      run_each("result of a set that left while in flight, offset ", series(2, 12, 2),
+               case_left_set);
     if (LANES >= 16) run_case("validation rate of one carrier", [] { case_rate(); });
     run_case("corrected results of one carrier in one lane, one per cycle", [] { case_one_lane(); });
     run_case("port 0 release marks dirty under skip_off", [] { case_release_skip_off(); });
@@ -2632,12 +2601,8 @@ int main(int argc, char** argv) {
     run_case("murphi-zz-top-credit-pool: clean results on every lane keep credit_ok",
              [] { case_clean_saturation(23); });
     if (ROWS > 2 * GUARD) {
-      for (int delay = 0; delay < 3; delay++)
-        run_case("murphi-change-own, delay " + std::to_string(delay),
-                 [=] { case_change_own(delay); });
-      for (int offset = 0; offset < 4; offset++)
-        run_case("murphi-change-queued, offset " + std::to_string(offset),
-                 [=] { case_change_queued(offset); });
+      run_each("murphi-change-own, delay ", series(0, 2), case_change_own);
+      run_each("murphi-change-queued, offset ", series(0, 3), case_change_queued);
       run_case("murphi-same-cycle", [] { case_same_cycle(); });
     }
   } else if (TB_SUITE == 2) {
@@ -2657,9 +2622,7 @@ int main(int argc, char** argv) {
              [] { case_one_lane_rate(2, 31, false); });
     run_case("full size same bit", [] { case_same_bit(true, 0); });
     run_case("sparse entries of three results in every cycle, full size", [] { case_sparse_rate(); });
-    for (int gap : {0, 20, 200})
-      run_case("guard carry into the next block, read gap " + std::to_string(gap),
-               [=] { case_guard_carry(gap); });
+    run_each("guard carry into the next block, read gap ", {0, 20, 200}, case_guard_carry);
   }
 
   int passed = 0, failed = 0;
