@@ -1,24 +1,23 @@
 #include <algorithm>
 #include <array>
 #include <cinttypes>
-#include <cstdarg>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
-#include <cstring>
 #include <deque>
 #include <functional>
 #include <map>
-#include <memory>
 #include <random>
 #include <string>
 #include <vector>
 
 #include "Vkb_out.h"
 #include "kb_model.h"
-#include "verilated.h"
+#include "rx_bench.h"
 
 namespace {
+
+using namespace rx;
 
 // frame and output rules
 constexpr int kRows = kb::kRows;
@@ -28,50 +27,20 @@ constexpr int kWords = kb::kClientWords;
 constexpr int kHeaderColumn = kb::kMarkerWidth;
 constexpr int kHeaderWidth = kb::kHeaderWidth;
 constexpr int kJustifyBit = kb::kJustifyBit;
-constexpr uint64_t kDelay = 5850;
-constexpr int kRetireNum = 19;
-constexpr int kRetireDen = 10;
 constexpr int kBufferWords = 64;
 constexpr int kPriming = 3;
 constexpr int kSlots = 6;
 
-// design constants: marks trail the marker word, rows return from the window
-constexpr uint64_t kMarkLat = 16;
+// design constants: rows return from the window
 constexpr uint64_t kRetLat = 2;
-constexpr uint64_t kReadLat = 0;
 constexpr uint64_t kOutLat = 10;
 // guard strobes lead the reads by the guard of 27 cycles plus the cycle kb_wmem registers them
 constexpr uint64_t kLead = 28;
-
-int passed = 0;
-int failed = 0;
-
-struct Log {
-  std::string test;
-  int errors = 0;
-  void check(bool ok, const char* format, ...) {
-    if (ok) {
-      ++passed;
-      return;
-    }
-    ++failed;
-    ++errors;
-    if (errors > 12) return;
-    char text[512];
-    va_list args;
-    va_start(args, format);
-    vsnprintf(text, sizeof text, format, args);
-    va_end(args);
-    printf("  [%s] FAIL %s\n", test.c_str(), text);
-  }
-};
 
 const kb::Code& code() {
   static const kb::Code instance;
   return instance;
 }
-
-uint64_t read_offset(int r) { return uint64_t(kRetireNum) * r / kRetireDen; }
 
 // payload descrambling sequence: s(0..30) = 1, s(k) = s(k-31) ^ s(k-28), bit n uses s(n+31)
 const std::vector<uint8_t>& descrambler() {
@@ -124,15 +93,10 @@ struct ClientWord {
 
 class OutBench {
  public:
-  OutBench(const std::string& name, uint64_t seed) : rng_(seed), tx_(code()) {
+  OutBench(const std::string& name, uint64_t seed) : dut_(seed), rng_(seed), tx_(code()) {
     log.test = name;
-    context_ = std::make_unique<VerilatedContext>();
-    context_->fatalOnError(false);
-    context_->randReset(2);
-    context_->randSeed(int(seed & 0x7fffffff));
-    top_ = std::make_unique<Vkb_out>(context_.get());
+    log.shown = 12;
   }
-  ~OutBench() { top_->final(); }
 
   Log log;
   uint64_t cycle = 0;
@@ -201,12 +165,8 @@ class OutBench {
   void flush_at(uint64_t c) { flushes_.push_back(c); }
 
   void step() {
-    if (cycle >= watchdog) {
-      log.check(false, "watchdog: %" PRIu64 " cycles", cycle);
-      printf("FAIL %s\n%d passed, %d failed\n", log.test.c_str(), passed, failed);
-      exit(1);
-    }
-    auto& t = *top_;
+    if (cycle >= watchdog) log.watchdog(cycle);
+    auto& t = dut_.top();
     t.rst_n = !reset;
     t.bp_limit = bp_limit;
 
@@ -257,10 +217,7 @@ class OutBench {
     t.clk = 1;
     t.eval();
     ++cycle;
-    if (context_->gotError()) {
-      assertion_failed_ = true;
-      context_->gotError(false);
-    }
+    dut_.collect_errors();
   }
 
   void apply_reset(int cycles) {
@@ -278,7 +235,7 @@ class OutBench {
     while (cycle < end) step();
   }
 
-  bool assertion_failed() const { return assertion_failed_; }
+  bool assertion_failed() const { return dut_.assertion_failed(); }
   uint64_t unread() const { return reads_.size(); }
   uint64_t bad_reads() const { return bad_reads_; }
   std::mt19937_64& rng() { return rng_; }
@@ -301,46 +258,39 @@ class OutBench {
     port[15] &= (1u << (kRows - 15 * 32)) - 1;
   }
 
+  // a strobe or its absence against the head of its schedule; returns whether an entry was taken
+  bool strobe(std::deque<Read>& schedule, bool valid, unsigned slot, unsigned row, const char* what,
+              Read* taken) {
+    bool due = !schedule.empty() && schedule.front().cycle == cycle;
+    if (valid) {
+      bool ok = due && row == unsigned(schedule.front().row) &&
+                slot == unsigned(schedule.front().slot);
+      if (!ok && bad_reads_++ < 4) {
+        printf("  [%s] %s at %" PRIu64 " slot %u row %u, expected %" PRIu64 " row %d\n",
+               log.test.c_str(), what, cycle, slot, row,
+               schedule.empty() ? 0 : schedule.front().cycle,
+               schedule.empty() ? -1 : schedule.front().row);
+      }
+    } else if (due) {
+      if (bad_reads_++ < 4) {
+        printf("  [%s] no %s at %" PRIu64 " of row %d\n", log.test.c_str(), what, cycle,
+               schedule.front().row);
+      }
+    }
+    if (schedule.empty() || !(valid || due)) return false;
+    *taken = schedule.front();
+    schedule.pop_front();
+    return true;
+  }
+
   void sample(Vkb_out& t, bool take) {
     // guard strobes, kLead cycles ahead of the same schedule
-    if (t.guard_valid) {
-      bool ok = !guards_.empty() && guards_.front().cycle == cycle &&
-                t.guard_row == unsigned(guards_.front().row) &&
-                t.guard_slot == unsigned(guards_.front().slot);
-      if (!ok && bad_reads_++ < 4) {
-        printf("  [%s] guard strobe at %" PRIu64 " slot %u row %u, expected %" PRIu64 " row %d\n",
-               log.test.c_str(), cycle, unsigned(t.guard_slot), unsigned(t.guard_row),
-               guards_.empty() ? 0 : guards_.front().cycle, guards_.empty() ? -1 : guards_.front().row);
-      }
-      if (!guards_.empty()) guards_.pop_front();
-    } else if (!guards_.empty() && guards_.front().cycle == cycle) {
-      if (bad_reads_++ < 4) {
-        printf("  [%s] no guard strobe at %" PRIu64 " of row %d\n", log.test.c_str(), cycle,
-               guards_.front().row);
-      }
-      guards_.pop_front();
-    }
+    Read read;
+    strobe(guards_, t.guard_valid, t.guard_slot, t.guard_row, "guard strobe", &read);
 
     // retirement reads against the schedule
-    if (t.ret_valid) {
-      bool ok = !reads_.empty() && reads_.front().cycle == cycle &&
-                t.ret_row == unsigned(reads_.front().row) &&
-                t.ret_slot == unsigned(reads_.front().slot);
-      if (!ok && bad_reads_++ < 4) {
-        printf("  [%s] read at %" PRIu64 " slot %u row %u, expected %" PRIu64 " row %d\n",
-               log.test.c_str(), cycle, unsigned(t.ret_slot), unsigned(t.ret_row),
-               reads_.empty() ? 0 : reads_.front().cycle, reads_.empty() ? -1 : reads_.front().row);
-      }
-      if (!reads_.empty()) {
-        returns_.push_back({cycle + kRetLat, reads_.front().block, reads_.front().row, 0});
-        reads_.pop_front();
-      }
-    } else if (!reads_.empty() && reads_.front().cycle == cycle) {
-      if (bad_reads_++ < 4) {
-        printf("  [%s] no read at %" PRIu64 " of row %d\n", log.test.c_str(), cycle,
-               reads_.front().row);
-      }
-      reads_.pop_front();
+    if (strobe(reads_, t.ret_valid, t.ret_slot, t.ret_row, "read", &read) && t.ret_valid) {
+      returns_.push_back({cycle + kRetLat, read.block, read.row, 0});
     }
 
     if (t.m_axis_tvalid && take) {
@@ -361,8 +311,7 @@ class OutBench {
     headers_seen.back() = t.rx_header;
   }
 
-  std::unique_ptr<VerilatedContext> context_;
-  std::unique_ptr<Vkb_out> top_;
+  Dut<Vkb_out> dut_;
   std::mt19937_64 rng_;
   kb::Transmitter tx_;
   std::deque<Mark> marks_;
@@ -375,11 +324,22 @@ class OutBench {
   uint64_t episode_base_ = 0;
   uint64_t reset_start_ = 0;
   uint64_t bad_reads_ = 0;
-  bool assertion_failed_ = false;
 };
 
 // marker words at the transmit pacing 975, 975, 975, 975, 974
 uint64_t pace(uint64_t k) { return k % 5 == 4 ? 974 : 975; }
+
+// a new lock and its blocks, the first marker word lead cycles from now and block justified
+// with the justification bit; returns the cycle after the last marker word
+uint64_t lock_blocks(OutBench& bench, uint64_t lead, int count, int errors, int justified = -1) {
+  bench.lock();
+  uint64_t t = bench.cycle + lead;
+  for (int k = 0; k < count; ++k) {
+    bench.add_block(t, k == justified, errors, 0);
+    t += pace(k);
+  }
+  return t;
+}
 
 // client words of one block, split from the stream by tlast
 struct Delivery {
@@ -398,6 +358,51 @@ std::vector<Delivery> split_blocks(const std::vector<ClientWord>& client) {
   }
   if (!cur.words.empty()) out.push_back(cur);
   return out;
+}
+
+// every word of the block in order, and none with tuser when no_user is set
+bool whole_block(const std::vector<ClientWord>& words, const std::vector<kb::Word256>& expected,
+                 bool no_user) {
+  bool same = words.size() == expected.size();
+  for (size_t k = 0; same && k < words.size(); ++k) {
+    same = words[k].data == expected[k] && !(no_user && words[k].user);
+  }
+  return same;
+}
+
+// the place of each client word in its block by content, -1 for a word the block does not hold
+std::vector<int> word_places(const std::vector<ClientWord>& words,
+                             const std::vector<kb::Word256>& expected) {
+  std::vector<int> index;
+  for (const ClientWord& w : words) {
+    auto it = std::find(expected.begin(), expected.end(), w.data);
+    index.push_back(it == expected.end() ? -1 : int(it - expected.begin()));
+  }
+  return index;
+}
+
+// every word found in the block, none with tuser and tlast on the last word only
+bool known_words(const std::vector<ClientWord>& words, const std::vector<int>& index) {
+  bool known = true;
+  for (size_t k = 0; k < words.size(); ++k) {
+    known = known && index[k] >= 0 && !words[k].user && words[k].last == (k + 1 == words.size());
+  }
+  return known;
+}
+
+// the alarm from the cycle after the (BP_LIMIT + 1)th stalled cycle to the end of the stall
+bool alarm_timing(const OutBench& bench, uint64_t stall_from, uint64_t stall_to) {
+  uint64_t first_stalled = stall_from;
+  while (first_stalled < stall_to && !bench.tvalid[first_stalled]) ++first_stalled;
+  bool alarm = true;
+  for (uint64_t c = stall_from - 10; c < stall_to + 10; ++c) {
+    bool want = c > first_stalled + bench.bp_limit && c <= stall_to;
+    if (bench.backpressure[c] != want) {
+      if (alarm) printf("    backpressure %d at cycle %" PRIu64 "\n", bench.backpressure[c], c);
+      alarm = false;
+    }
+  }
+  return alarm;
 }
 
 void finish(OutBench& bench) {
@@ -524,13 +529,8 @@ void test_stall(uint64_t seed) {
   OutBench bench("stall", seed);
   bench.bp_limit = 100;
   bench.apply_reset(4);
-  bench.lock();
-  uint64_t t = bench.cycle + 8;
   const int blocks = kPriming + 3;
-  for (int k = 0; k < blocks; ++k) {
-    bench.add_block(t, false, 500, 0);
-    t += pace(k);
-  }
+  uint64_t t = lock_blocks(bench, 8, blocks, 500);
   // stall in the middle of the second delivered block
   const int first = kPriming;
   uint64_t stall_from = bench.blocks[first + 1].marker_cycle + kDelay + 300;
@@ -542,20 +542,12 @@ void test_stall(uint64_t seed) {
   bench.log.check(got.size() == 3, "%zu blocks delivered", got.size());
   if (got.size() == 3) {
     // first delivered block complete and on time
-    const Stored& b2 = bench.blocks[first];
-    bool same = got[0].words.size() == b2.expected.size();
-    for (size_t k = 0; same && k < got[0].words.size(); ++k) {
-      same = got[0].words[k].data == b2.expected[k];
-    }
-    bench.log.check(same, "first delivered block before the stall");
+    bench.log.check(whole_block(got[0].words, bench.blocks[first].expected, false),
+                    "first delivered block before the stall");
 
     // second block: an ordered subset, with exactly 64 words held through the stall
     const Stored& b3 = bench.blocks[first + 1];
-    std::vector<int> index;
-    for (const ClientWord& w : got[1].words) {
-      auto it = std::find(b3.expected.begin(), b3.expected.end(), w.data);
-      index.push_back(it == b3.expected.end() ? -1 : int(it - b3.expected.begin()));
-    }
+    std::vector<int> index = word_places(got[1].words, b3.expected);
     bool ordered = !index.empty() && index.back() == int(b3.expected.size()) - 1;
     for (size_t k = 1; ordered && k < index.size(); ++k) ordered = index[k] > index[k - 1];
     bench.log.check(ordered, "second block words out of order or unknown");
@@ -574,26 +566,11 @@ void test_stall(uint64_t seed) {
                     "%" PRIu64 " drops counted, %" PRIu64 " words missing", bench.drops, lost);
 
     // third block complete again
-    const Stored& b4 = bench.blocks[first + 2];
-    same = got[2].words.size() == b4.expected.size();
-    for (size_t k = 0; same && k < got[2].words.size(); ++k) {
-      same = got[2].words[k].data == b4.expected[k];
-    }
-    bench.log.check(same, "third block after the stall");
+    bench.log.check(whole_block(got[2].words, bench.blocks[first + 2].expected, false),
+                    "third block after the stall");
   }
 
-  // alarm from the cycle after the (BP_LIMIT + 1)th stalled cycle to the end of the stall
-  uint64_t first_stalled = stall_from;
-  while (first_stalled < stall_to && !bench.tvalid[first_stalled]) ++first_stalled;
-  bool alarm = true;
-  for (uint64_t c = stall_from - 10; c < stall_to + 10; ++c) {
-    bool want = c > first_stalled + bench.bp_limit && c <= stall_to;
-    if (bench.backpressure[c] != want) {
-      if (alarm) printf("    backpressure %d at cycle %" PRIu64 "\n", bench.backpressure[c], c);
-      alarm = false;
-    }
-  }
-  bench.log.check(alarm, "backpressure alarm timing");
+  bench.log.check(alarm_timing(bench, stall_from, stall_to), "backpressure alarm timing");
   finish(bench);
 }
 
@@ -602,14 +579,9 @@ void test_long_stall(uint64_t seed) {
   OutBench bench("long_stall", seed);
   bench.bp_limit = 300;
   bench.apply_reset(4);
-  bench.lock();
-  uint64_t t = bench.cycle + 12;
   const int delivered = 8;
   const int blocks = kPriming + delivered;
-  for (int k = 0; k < blocks; ++k) {
-    bench.add_block(t, false, 400, 0);
-    t += pace(k);
-  }
+  uint64_t t = lock_blocks(bench, 12, blocks, 400);
 
   // 250 cycles in the 3rd delivered block, 600 in the 7th, measured from its first word
   struct Stall {
@@ -658,21 +630,13 @@ void test_long_stall(uint64_t seed) {
       if (st.block == n) stall = &st;
     }
     if (!stall) {
-      bool same = words.size() == s.expected.size();
-      for (size_t k = 0; same && k < words.size(); ++k) same = words[k].data == s.expected[k];
-      bench.log.check(same, "block %" PRIu64 " complete", n);
+      bench.log.check(whole_block(words, s.expected, false), "block %" PRIu64 " complete", n);
       continue;
     }
 
     // index of every kept word, by its content
-    std::vector<int> index;
-    bool known = true;
-    for (size_t k = 0; k < words.size(); ++k) {
-      auto it = std::find(s.expected.begin(), s.expected.end(), words[k].data);
-      index.push_back(it == s.expected.end() ? -1 : int(it - s.expected.begin()));
-      known = known && index.back() >= 0 && !words[k].user &&
-              words[k].last == (k + 1 == words.size());
-    }
+    std::vector<int> index = word_places(words, s.expected);
+    bool known = known_words(words, index);
     bench.log.check(known, "block %" PRIu64 ": unknown word, tuser or misplaced tlast", n);
     const int count = int(s.expected.size());
     missing += count - words.size();
@@ -726,18 +690,8 @@ void test_long_stall(uint64_t seed) {
 
   // the alarm only for the stall past BP_LIMIT
   for (const Stall& st : stalls) {
-    uint64_t first_stalled = st.from;
-    while (first_stalled < st.to && !bench.tvalid[first_stalled]) ++first_stalled;
-    bool alarm = true;
-    for (uint64_t c = st.from - 10; c < st.to + 10; ++c) {
-      bool want = c > first_stalled + bench.bp_limit && c <= st.to;
-      if (bench.backpressure[c] != want) {
-        if (alarm) printf("    backpressure %d at cycle %" PRIu64 "\n", bench.backpressure[c], c);
-        alarm = false;
-      }
-    }
-    bench.log.check(alarm, "backpressure alarm timing, stall of %" PRIu64 " cycles",
-                    st.to - st.from);
+    bench.log.check(alarm_timing(bench, st.from, st.to),
+                    "backpressure alarm timing, stall of %" PRIu64 " cycles", st.to - st.from);
   }
   finish(bench);
 }
@@ -749,12 +703,7 @@ void test_flush(uint64_t seed) {
 
   // lock 1: flush in the middle of the second delivered block
   const int p = kPriming;
-  bench.lock();
-  uint64_t t = bench.cycle + 10;
-  for (int k = 0; k < p + 4; ++k) {
-    bench.add_block(t, k == p + 1, 300, 0);
-    t += pace(k);
-  }
+  uint64_t t = lock_blocks(bench, 10, p + 4, 300, p + 1);
   uint64_t flush1 = bench.blocks[p + 1].marker_cycle + kDelay + 500;
   bench.flush_at(flush1);
   bench.run_until(flush1 + 50);
@@ -764,24 +713,14 @@ void test_flush(uint64_t seed) {
 
   // lock 2: flush during a priming block
   const int lock2 = p + 4;
-  bench.lock();
-  t = bench.cycle + 10;
-  for (int k = 0; k < 3; ++k) {
-    bench.add_block(t, false, 300, 0);
-    t += pace(k);
-  }
+  t = lock_blocks(bench, 10, 3, 300);
   uint64_t flush2 = bench.blocks[lock2].marker_cycle + kDelay + 400;
   bench.flush_at(flush2);
   bench.run_until(flush2 + 100);
 
   // lock 3: flush between delivered blocks
   const int lock3 = lock2 + 3;
-  bench.lock();
-  t = bench.cycle + 10;
-  for (int k = 0; k < p + 3; ++k) {
-    bench.add_block(t, false, 300, 0);
-    t += pace(k);
-  }
+  t = lock_blocks(bench, 10, p + 3, 300);
   // the third block after the priming blocks has started its reads but offered no word yet
   uint64_t flush3 = bench.blocks[lock3 + p + 2].marker_cycle + kDelay + 5;
   bench.flush_at(flush3);
@@ -789,12 +728,7 @@ void test_flush(uint64_t seed) {
 
   // lock 4: flush with the buffer full, closing word waits for space
   const int lock4 = lock3 + p + 3;
-  bench.lock();
-  t = bench.cycle + 10;
-  for (int k = 0; k < p + 2; ++k) {
-    bench.add_block(t, false, 300, 0);
-    t += pace(k);
-  }
+  t = lock_blocks(bench, 10, p + 2, 300);
   uint64_t stall_from = bench.blocks[lock4 + p].marker_cycle + kDelay + 100;
   uint64_t flush4 = stall_from + 200;
   uint64_t stall_to = flush4 + 300;
@@ -805,12 +739,7 @@ void test_flush(uint64_t seed) {
   // lock 5: normal delivery resumes with the same latency
   const int lock5 = lock4 + p + 2;
   bench.ready = [](uint64_t) { return true; };
-  bench.lock();
-  t = bench.cycle + 10;
-  for (int k = 0; k < p + 2; ++k) {
-    bench.add_block(t, false, 300, 0);
-    t += pace(k);
-  }
+  t = lock_blocks(bench, 10, p + 2, 300);
   bench.run_until(t + kDelay + 1100);
 
   // expected client blocks: the first two of lock 1 (the second cut), two of lock 3, the first
@@ -820,11 +749,7 @@ void test_flush(uint64_t seed) {
   auto complete = [&](size_t i, uint64_t n, bool timing) {
     if (i >= got.size()) return;
     const Stored& s = bench.blocks[n];
-    bool same = got[i].words.size() == s.expected.size();
-    for (size_t k = 0; same && k < s.expected.size(); ++k) {
-      same = got[i].words[k].data == s.expected[k] && !got[i].words[k].user;
-    }
-    bench.log.check(same, "block %" PRIu64 " complete", n);
+    bench.log.check(whole_block(got[i].words, s.expected, true), "block %" PRIu64 " complete", n);
     if (timing && !got[i].words.empty()) {
       bench.log.check(got[i].words[0].cycle == s.marker_cycle + kDelay + kOutLat,
                       "block %" PRIu64 " latency %" PRIu64, n,
@@ -873,12 +798,7 @@ void test_flush_full(uint64_t seed) {
   bench.ready = [&](uint64_t c) { return c < stall_from || c >= stall_to; };
 
   // lock 1: the stall starts 100 words into the first delivered block and fills the buffer
-  bench.lock();
-  uint64_t t = bench.cycle + 10;
-  for (int k = 0; k < p + 2; ++k) {
-    bench.add_block(t, false, 300, 0);
-    t += pace(k);
-  }
+  uint64_t t = lock_blocks(bench, 10, p + 2, 300);
   stall_from = bench.blocks[p].marker_cycle + kDelay + kOutLat + 100;
   const uint64_t flush = stall_from + 200;
   bench.flush_at(flush);
@@ -887,12 +807,7 @@ void test_flush_full(uint64_t seed) {
 
   // lock 2: the client returns 300 words into its first delivered block
   const uint64_t base = p + 2;
-  bench.lock();
-  t = bench.cycle + 10;
-  for (int k = 0; k < p + 2; ++k) {
-    bench.add_block(t, k == p + 1, 300, 0);
-    t += pace(k);
-  }
+  t = lock_blocks(bench, 10, p + 2, 300, p + 1);
   stall_to = bench.blocks[base + p].marker_cycle + kDelay + kOutLat + 300;
   bench.run_until(t + kDelay + 1100);
 
@@ -922,14 +837,8 @@ void test_flush_full(uint64_t seed) {
   // the first delivered block of lock 2: one suffix of its words, in order, closed by its own tlast
   const Stored& next = bench.blocks[base + p];
   const auto& w1 = got[1].words;
-  std::vector<int> index;
-  bool known = true;
-  for (size_t k = 0; k < w1.size(); ++k) {
-    auto it = std::find(next.expected.begin(), next.expected.end(), w1[k].data);
-    index.push_back(it == next.expected.end() ? -1 : int(it - next.expected.begin()));
-    known = known && index.back() >= 0 && !w1[k].user && w1[k].last == (k + 1 == w1.size());
-  }
-  bool suffix = known && !index.empty() && index.front() > 0 &&
+  std::vector<int> index = word_places(w1, next.expected);
+  bool suffix = known_words(w1, index) && !index.empty() && index.front() > 0 &&
                 index.back() == int(next.expected.size()) - 1;
   for (size_t k = 1; suffix && k < index.size(); ++k) suffix = index[k] == index[k - 1] + 1;
   bench.log.check(suffix, "block %" PRIu64 ": %zu words from word %d, expected one suffix with "
@@ -942,12 +851,8 @@ void test_flush_full(uint64_t seed) {
                   bench.drops - drops_before, next.expected.size() - w1.size());
 
   // the block after it is whole, behind the backlog the stall left
-  const Stored& last = bench.blocks[base + p + 1];
-  bool same = got[2].words.size() == last.expected.size();
-  for (size_t k = 0; same && k < last.expected.size(); ++k) {
-    same = got[2].words[k].data == last.expected[k] && !got[2].words[k].user;
-  }
-  bench.log.check(same, "block %" PRIu64 " complete", base + p + 1);
+  bench.log.check(whole_block(got[2].words, bench.blocks[base + p + 1].expected, true),
+                  "block %" PRIu64 " complete", base + p + 1);
   bench.log.check(bench.delivered == 2 && bench.priming == uint64_t(2 * p),
                   "delivered %" PRIu64 " priming %" PRIu64 ", expected 2 and %d", bench.delivered,
                   bench.priming, 2 * p);
@@ -968,14 +873,8 @@ void test_flush_edges(uint64_t seed) {
   // one lock with one delivered block, flushed at a cycle given from its marker word
   std::vector<uint64_t> delivered_blocks;
   auto episode = [&](int64_t flush_after, uint64_t stall_after, uint64_t stall_length) {
-    bench.lock();
-    uint64_t t = bench.cycle + 10;
-    uint64_t first = 0;
-    for (int k = 0; k <= p; ++k) {
-      first = bench.blocks.empty() ? 0 : bench.blocks.rbegin()->first + 1;
-      bench.add_block(t, false, 300, 0);
-      t += pace(k);
-    }
+    lock_blocks(bench, 10, p + 1, 300);
+    uint64_t first = bench.blocks.rbegin()->first;
     delivered_blocks.push_back(first);
     const uint64_t marker = bench.blocks[first].marker_cycle;
     if (stall_length) {
@@ -1026,8 +925,7 @@ void test_flush_edges(uint64_t seed) {
   for (size_t i = 0; i < got.size() && i < delivered_blocks.size(); ++i) {
     const Stored& s = bench.blocks[delivered_blocks[i]];
     const auto& w = got[i].words;
-    bool whole = w.size() == s.expected.size() && !w.back().user;
-    for (size_t k = 0; whole && k < w.size(); ++k) whole = w[k].data == s.expected[k];
+    bool whole = whole_block(w, s.expected, false) && !w.back().user;
     bool cut = w.size() >= 1 && w.back().last && w.back().user && w.back().data == kb::Word256();
     if (cut) {
       // kept words in order, from word 0, with the dropped run missing
@@ -1058,31 +956,20 @@ void test_flush_edges(uint64_t seed) {
 void test_reset(uint64_t seed) {
   OutBench bench("reset", seed);
   bench.apply_reset(4);
-  bench.lock();
-  uint64_t t = bench.cycle + 10;
   const int blocks = kPriming + 2;
-  for (int k = 0; k < blocks; ++k) {
-    bench.add_block(t, false, 300, 0);
-    t += pace(k);
-  }
+  uint64_t t = lock_blocks(bench, 10, blocks, 300);
   bench.run_until(bench.blocks[kPriming].marker_cycle + kDelay + 400);
   size_t before = bench.client.size();
   bench.apply_reset(3);
-  bench.lock();
-  t = bench.cycle + 1;
-  for (int k = 0; k < blocks; ++k) {
-    bench.add_block(t, false, 300, 0);
-    t += pace(k);
-  }
+  t = lock_blocks(bench, 1, blocks, 300);
   bench.run_until(t + kDelay + 1100);
   std::vector<ClientWord> tail(bench.client.begin() + before, bench.client.end());
   std::vector<Delivery> got = split_blocks(tail);
   bench.log.check(got.size() == 2, "%zu blocks after reset", got.size());
   for (size_t i = 0; i < got.size() && i < 2; ++i) {
     const Stored& s = bench.blocks[blocks + kPriming + i];
-    bool same = got[i].words.size() == s.expected.size();
-    for (size_t k = 0; same && k < s.expected.size(); ++k) same = got[i].words[k].data == s.expected[k];
-    bench.log.check(same, "block %zu after reset", kPriming + i);
+    bench.log.check(whole_block(got[i].words, s.expected, false), "block %zu after reset",
+                    kPriming + i);
     bench.log.check(!got[i].words.empty() &&
                         got[i].words[0].cycle == s.marker_cycle + kDelay + kOutLat,
                     "latency after reset");
@@ -1093,25 +980,11 @@ void test_reset(uint64_t seed) {
 }  // namespace
 
 int main(int argc, char** argv) {
-  Verilated::commandArgs(argc, argv);
-  std::string only;
-  for (int i = 1; i < argc; ++i) {
-    if (!strncmp(argv[i], "+test=", 6)) only = argv[i] + 6;
-  }
-  struct Case {
-    const char* name;
-    void (*run)(uint64_t);
-    uint64_t seed;
-  } cases[] = {
-      {"stream", test_stream, 21},     {"backpressure", test_backpressure, 22},
-      {"stall", test_stall, 23},       {"flush", test_flush, 24},
-      {"reset", test_reset, 25},       {"long_stall", test_long_stall, 26},
-      {"flush_full", test_flush_full, 27},  {"flush_edges", test_flush_edges, 28},
-  };
-  for (const Case& c : cases) {
-    if (!only.empty() && only.find(c.name) == std::string::npos) continue;
-    c.run(c.seed);
-  }
-  printf("%d passed, %d failed\n", passed, failed);
-  return failed ? 1 : 0;
+  return run_cases(argc, argv,
+                   {
+                       {"stream", test_stream, 21},     {"backpressure", test_backpressure, 22},
+                       {"stall", test_stall, 23},       {"flush", test_flush, 24},
+                       {"reset", test_reset, 25},       {"long_stall", test_long_stall, 26},
+                       {"flush_full", test_flush_full, 27},  {"flush_edges", test_flush_edges, 28},
+                   });
 }

@@ -1,21 +1,20 @@
 #include <algorithm>
 #include <array>
 #include <cinttypes>
-#include <cstdarg>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
-#include <cstring>
 #include <functional>
-#include <memory>
 #include <random>
 #include <string>
 #include <vector>
 
 #include "Vkb_rxsync.h"
-#include "verilated.h"
+#include "rx_bench.h"
 
 namespace {
+
+using namespace rx;
 
 // frame and receive rules
 constexpr int kRows = 510;
@@ -27,16 +26,10 @@ constexpr int kTolerance = 6;
 constexpr int kLockGood = 2;
 constexpr int kLockBad = 4;
 constexpr int kRowTimeout = 64;
-constexpr uint64_t kDelay = 5850;
-constexpr int kRetireNum = 19;
-constexpr int kRetireDen = 10;
 constexpr int kClearCycles = 192;
 // the window takes the first row of a block this many cycles after the last of the one before
 constexpr uint64_t kActivationGap = 5;
 
-// design constants of kb_rxsync and kb_out
-constexpr uint64_t kMarkLat = 16;
-constexpr uint64_t kReadLat = 0;
 // a row completes two cycles after the line word that holds its last bit
 constexpr uint64_t kRowLatency = 2;
 
@@ -45,29 +38,6 @@ const char* cause_name(int c) {
   static const char* names[] = {"LOL", "RATE", "LINE_STOP", "DISABLE"};
   return names[c & 3];
 }
-
-int passed = 0;
-int failed = 0;
-
-struct Log {
-  std::string test;
-  int errors = 0;
-  void check(bool ok, const char* format, ...) {
-    if (ok) {
-      ++passed;
-      return;
-    }
-    ++failed;
-    ++errors;
-    if (errors > 10) return;
-    char text[512];
-    va_list args;
-    va_start(args, format);
-    vsnprintf(text, sizeof text, format, args);
-    va_end(args);
-    printf("  [%s] FAIL %s\n", test.c_str(), text);
-  }
-};
 
 // the received bit stream; bit b of line word w is stream bit 320 w + b
 class Stream {
@@ -122,7 +92,9 @@ class Stream {
 
 // line pacing
 struct LineConfig {
-  enum Mode { kNominal, kFull, kRandom } mode = kNominal;
+  enum Mode { kNominal, kFull, kRandom };
+  explicit LineConfig(Mode line_mode = kNominal) : mode(line_mode) {}
+  Mode mode;
   double probability = 0.8;
   double burst_probability = 0.0;
   int burst_max = 0;
@@ -240,19 +212,11 @@ std::vector<Episode> expected_episodes(const std::vector<int>& errors, int first
   return out;
 }
 
-uint64_t read_offset(int r) { return uint64_t(kRetireNum) * r / kRetireDen; }
-
 class Bench {
  public:
-  explicit Bench(const std::string& name, uint64_t seed) : rng_(seed) {
+  explicit Bench(const std::string& name, uint64_t seed) : dut_(seed), rng_(seed) {
     log.test = name;
-    context_ = std::make_unique<VerilatedContext>();
-    context_->fatalOnError(false);
-    context_->randReset(2);
-    context_->randSeed(int(seed & 0x7fffffff));
-    top_ = std::make_unique<Vkb_rxsync>(context_.get());
   }
-  ~Bench() { top_->final(); }
 
   Log log;
   uint64_t cycle = 0;
@@ -282,11 +246,8 @@ class Bench {
   void set_line(Line* l) { driver_ = l; line = l; }
 
   void step() {
-    if (cycle >= watchdog) {
-      log.check(false, "watchdog: %" PRIu64 " cycles", cycle);
-      finish_early();
-    }
-    auto& t = *top_;
+    if (cycle >= watchdog) log.watchdog(cycle);
+    auto& t = dut_.top();
     t.rst_n = !reset;
     t.rx_enable = enable && !reset;
     uint32_t data[10];
@@ -341,10 +302,7 @@ class Bench {
     t.clk = 1;
     t.eval();
     ++cycle;
-    if (context_->gotError()) {
-      assertion_failed_ = true;
-      context_->gotError(false);
-    }
+    dut_.collect_errors();
   }
 
   void apply_reset(int cycles) {
@@ -377,12 +335,7 @@ class Bench {
     if (row.index == kRows - 1 && !row.block0) block_gap_until_ = row.cycle + kActivationGap;
   }
 
-  bool assertion_failed() const { return assertion_failed_; }
-
-  [[noreturn]] void finish_early() {
-    printf("FAIL %s\n%d passed, %d failed\n", log.test.c_str(), passed, failed);
-    exit(1);
-  }
+  bool assertion_failed() const { return dut_.assertion_failed(); }
 
   bool row_matches(const Row& row, const Stream& stream, uint64_t start) const {
     for (int b = 0; b < kRows; ++b) {
@@ -395,8 +348,7 @@ class Bench {
   std::mt19937_64& rng() { return rng_; }
 
  private:
-  std::unique_ptr<VerilatedContext> context_;
-  std::unique_ptr<Vkb_rxsync> top_;
+  Dut<Vkb_rxsync> dut_;
   std::mt19937_64 rng_;
   Line* driver_ = nullptr;
   uint64_t clear_until_ = 0;
@@ -405,7 +357,6 @@ class Bench {
   uint64_t block_gap_until_ = 0;
   uint64_t episode_rows_ = 0;
   int episode_ = -1;
-  bool assertion_failed_ = false;
 };
 
 // rows, marks and lock of one episode against the stream
@@ -517,6 +468,39 @@ void check_line_stop(Bench& bench, const Stream& stream, int lock_marker, uint64
                   "line stop flush %" PRIu64 " cycles after the last row word", stop - last);
 }
 
+// random lead bits, one block per marker error count and one line word of random tail
+void marked_stream(Bench& bench, Stream& stream, uint64_t lead, const std::vector<int>& errors) {
+  stream.random(lead, bench.rng());
+  for (int e : errors) bench.marker_positions.push_back(stream.block(e, bench.rng()));
+  stream.random(kLineWidth, bench.rng());
+}
+
+void clean_stream(Bench& bench, Stream& stream, uint64_t lead, int blocks) {
+  marked_stream(bench, stream, lead, std::vector<int>(blocks, 0));
+}
+
+// out of reset and enabled, with the line connected
+void start(Bench& bench, Line& line) {
+  bench.set_line(&line);
+  bench.apply_reset(4);
+  bench.enable = true;
+}
+
+// the whole stream, or up to a cycle limit, then tail cycles
+void send_all(Bench& bench, const Line& line, uint64_t tail, uint64_t limit = UINT64_MAX) {
+  while (!line.done() && bench.cycle < limit) bench.step();
+  bench.run(tail);
+}
+
+// a line stop after the last row of the stream ends the episode; returns the flush cycle
+uint64_t check_stream_end(Bench& bench, const Stream& stream, int lock_marker) {
+  check_flushes(bench, {kLineStop});
+  uint64_t stop = bench.flushes.empty() ? bench.cycle : bench.flushes[0].cycle;
+  check_episode(bench, stream, 0, lock_marker, stop, true,
+                complete_rows(stream, bench.marker_positions[lock_marker]));
+  return stop;
+}
+
 void finish(Bench& bench) {
   if (bench.log.errors && getenv("RX_TRACE")) {
     for (const Event& e : bench.locks) printf("    lock at %" PRIu64 "\n", e.cycle);
@@ -533,28 +517,16 @@ void finish(Bench& bench) {
 void test_nominal(uint64_t seed) {
   Bench bench("nominal", seed);
   Stream stream;
-  stream.random(4000 + seed % 977, bench.rng());
   const int blocks = 14;
-  std::vector<int> errors(blocks, 0);
-  for (int k = 0; k < blocks; ++k) bench.marker_positions.push_back(stream.block(0, bench.rng()));
-  stream.random(kLineWidth, bench.rng());
-  LineConfig config;
-  config.mode = LineConfig::kNominal;
-  Line line(&stream, config, seed);
-  bench.set_line(&line);
+  clean_stream(bench, stream, 4000 + seed % 977, blocks);
+  Line line(&stream, LineConfig(LineConfig::kNominal), seed);
   bench.lock_markers = {2};
-  bench.apply_reset(4);
-  bench.enable = true;
+  start(bench, line);
   uint64_t limit = bench.cycle + blocks * 1000 + 2000;
-  while (!line.done() && bench.cycle < limit) bench.step();
-  bench.run(200);
+  send_all(bench, line, 200, limit);
   bench.log.check(bench.cycle < limit, "watchdog: stream not sent");
 
-  check_flushes(bench, {kLineStop});
-  uint64_t stop = bench.flushes.empty() ? bench.cycle : bench.flushes[0].cycle;
-  check_episode(bench, stream, 0, 2, stop, true,
-                complete_rows(stream, bench.marker_positions[2]));
-  check_line_stop(bench, stream, 2, stop);
+  check_line_stop(bench, stream, 2, check_stream_end(bench, stream, 2));
   finish(bench);
 }
 
@@ -632,24 +604,16 @@ void test_offsets(uint64_t seed) {
 void test_marker_errors(uint64_t seed) {
   Bench bench("marker_errors", seed);
   Stream stream;
-  stream.random(3000, bench.rng());
   std::vector<int> errors = {1, 0, 6, 7, 0, 3, 6, 7, 10, 48, 0, 7, 7, 20, 7, 0, 0, 0, 0, 0};
-  for (int e : errors) bench.marker_positions.push_back(stream.block(e, bench.rng()));
-  stream.random(kLineWidth, bench.rng());
+  marked_stream(bench, stream, 3000, errors);
   std::vector<Episode> episodes = expected_episodes(errors);
   bench.log.check(episodes.size() == 2 && episodes[0].lock_marker == 6 &&
                       episodes[0].end_marker == 14 && episodes[1].lock_marker == 17,
                   "marker model");
-  LineConfig config;
-  config.mode = LineConfig::kNominal;
-  Line line(&stream, config, seed);
-  bench.set_line(&line);
+  Line line(&stream, LineConfig(LineConfig::kNominal), seed);
   for (const Episode& e : episodes) bench.lock_markers.push_back(e.lock_marker);
-  bench.apply_reset(4);
-  bench.enable = true;
-  uint64_t limit = bench.cycle + errors.size() * 1000 + 2000;
-  while (!line.done() && bench.cycle < limit) bench.step();
-  bench.run(200);
+  start(bench, line);
+  send_all(bench, line, 200, bench.cycle + errors.size() * 1000 + 2000);
 
   check_flushes(bench, {kLol, kLineStop});
   if (bench.flushes.size() == 2) {
@@ -670,14 +634,9 @@ void test_random(uint64_t seed) {
   Bench bench("random", seed);
   Stream stream;
   stream.random(8 * kBlockBits, bench.rng());
-  LineConfig config;
-  config.mode = LineConfig::kFull;
-  Line line(&stream, config, seed);
-  bench.set_line(&line);
-  bench.apply_reset(4);
-  bench.enable = true;
-  while (!line.done()) bench.step();
-  bench.run(100);
+  Line line(&stream, LineConfig(LineConfig::kFull), seed);
+  start(bench, line);
+  send_all(bench, line, 100);
   bench.log.check(!bench.state_left_hunt, "left HUNT on random bits");
   bench.log.check(bench.rows.empty() && bench.marks.empty() && bench.locks.empty() &&
                       bench.flushes.empty(),
@@ -690,20 +649,12 @@ void test_random(uint64_t seed) {
 void test_fast(uint64_t seed) {
   Bench bench("fast_line", seed);
   Stream stream;
-  stream.random(2000, bench.rng());
-  const int blocks = 10;
-  for (int k = 0; k < blocks; ++k) bench.marker_positions.push_back(stream.block(0, bench.rng()));
-  stream.random(kLineWidth, bench.rng());
-  LineConfig config;
-  config.mode = LineConfig::kFull;
-  Line line(&stream, config, seed);
-  bench.set_line(&line);
+  clean_stream(bench, stream, 2000, 10);
+  Line line(&stream, LineConfig(LineConfig::kFull), seed);
   bench.lock_markers = {2};
   bench.random_ready = false;
-  bench.apply_reset(4);
-  bench.enable = true;
-  while (!line.done()) bench.step();
-  bench.run(200);
+  start(bench, line);
+  send_all(bench, line, 200);
   check_flushes(bench, {kRate});
   if (!bench.flushes.empty()) {
     uint64_t rate = bench.flushes[0].cycle;
@@ -719,28 +670,17 @@ void test_fast(uint64_t seed) {
 void test_gaps(uint64_t seed) {
   Bench bench("gaps", seed);
   Stream stream;
-  stream.random(1500, bench.rng());
-  const int blocks = 10;
-  for (int k = 0; k < blocks; ++k) bench.marker_positions.push_back(stream.block(0, bench.rng()));
-  stream.random(kLineWidth, bench.rng());
-  LineConfig config;
-  config.mode = LineConfig::kRandom;
+  clean_stream(bench, stream, 1500, 10);
+  LineConfig config(LineConfig::kRandom);
   config.probability = 0.78;
   config.burst_probability = 0.004;
   config.burst_max = 10;
   Line line(&stream, config, seed);
-  bench.set_line(&line);
   bench.lock_markers = {2};
   bench.clearing_pulses = true;
-  bench.apply_reset(4);
-  bench.enable = true;
-  while (!line.done()) bench.step();
-  bench.run(200);
-  check_flushes(bench, {kLineStop});
-  uint64_t stop = bench.flushes.empty() ? bench.cycle : bench.flushes[0].cycle;
-  check_episode(bench, stream, 0, 2, stop, true,
-                complete_rows(stream, bench.marker_positions[2]));
-  check_line_stop(bench, stream, 2, stop);
+  start(bench, line);
+  send_all(bench, line, 200);
+  check_line_stop(bench, stream, 2, check_stream_end(bench, stream, 2));
   finish(bench);
 }
 
@@ -749,16 +689,9 @@ void test_gaps(uint64_t seed) {
 void test_deadline(uint64_t seed) {
   Bench bench("deadline", seed);
   Stream stream;
-  stream.random(2 * kLineWidth + 100, bench.rng());
-  const int blocks = 7;
-  for (int k = 0; k < blocks; ++k) bench.marker_positions.push_back(stream.block(0, bench.rng()));
-  stream.random(kLineWidth, bench.rng());
-  LineConfig config;
-  config.mode = LineConfig::kNominal;
-  Line line(&stream, config, seed);
-  bench.set_line(&line);
-  bench.apply_reset(4);
-  bench.enable = true;
+  clean_stream(bench, stream, 2 * kLineWidth + 100, 7);
+  Line line(&stream, LineConfig(LineConfig::kNominal), seed);
+  start(bench, line);
   uint64_t split_word = bench.marker_positions[2] / kLineWidth;
   bench.log.check(bench.marker_positions[2] % kLineWidth >= kLineWidth - kMarkerWidth + 1,
                   "third marker does not span two words");
@@ -772,10 +705,7 @@ void test_deadline(uint64_t seed) {
     }
   }
   bench.run(200);
-  check_flushes(bench, {kLineStop});
-  uint64_t stop = bench.flushes.empty() ? bench.cycle : bench.flushes[0].cycle;
-  check_episode(bench, stream, 0, 4, stop, true,
-                complete_rows(stream, bench.marker_positions[4]));
+  check_stream_end(bench, stream, 4);
   finish(bench);
 }
 
@@ -783,18 +713,11 @@ void test_deadline(uint64_t seed) {
 void test_disable_reset(uint64_t seed) {
   Bench bench("disable_reset", seed);
   Stream stream;
-  stream.random(2500, bench.rng());
-  const int blocks = 14;
-  for (int k = 0; k < blocks; ++k) bench.marker_positions.push_back(stream.block(0, bench.rng()));
-  stream.random(kLineWidth, bench.rng());
-  LineConfig config;
-  config.mode = LineConfig::kNominal;
-  Line line(&stream, config, seed);
-  bench.set_line(&line);
+  clean_stream(bench, stream, 2500, 14);
+  Line line(&stream, LineConfig(LineConfig::kNominal), seed);
   // lock at 2, disable in block 4, relock at 7, reset in block 8, relock at 11
   bench.lock_markers = {2, 7, 11};
-  bench.apply_reset(4);
-  bench.enable = true;
+  start(bench, line);
   uint64_t disable_cycle = 0;
   uint64_t reset_cycle = 0;
   while (!line.done()) {
@@ -831,29 +754,15 @@ void test_disable_reset(uint64_t seed) {
 }  // namespace
 
 int main(int argc, char** argv) {
-  Verilated::commandArgs(argc, argv);
-  std::string only;
-  for (int i = 1; i < argc; ++i) {
-    if (!strncmp(argv[i], "+test=", 6)) only = argv[i] + 6;
-  }
-  struct Case {
-    const char* name;
-    void (*run)(uint64_t);
-    uint64_t seed;
-  } cases[] = {
-      {"nominal", test_nominal, 11},
-      {"offsets", test_offsets, 12},
-      {"marker_errors", test_marker_errors, 13},
-      {"random", test_random, 14},
-      {"fast_line", test_fast, 15},
-      {"gaps", test_gaps, 16},
-      {"deadline", test_deadline, 17},
-      {"disable_reset", test_disable_reset, 18},
-  };
-  for (const Case& c : cases) {
-    if (!only.empty() && only.find(c.name) == std::string::npos) continue;
-    c.run(c.seed);
-  }
-  printf("%d passed, %d failed\n", passed, failed);
-  return failed ? 1 : 0;
+  return run_cases(argc, argv,
+                   {
+                       {"nominal", test_nominal, 11},
+                       {"offsets", test_offsets, 12},
+                       {"marker_errors", test_marker_errors, 13},
+                       {"random", test_random, 14},
+                       {"fast_line", test_fast, 15},
+                       {"gaps", test_gaps, 16},
+                       {"deadline", test_deadline, 17},
+                       {"disable_reset", test_disable_reset, 18},
+                   });
 }
