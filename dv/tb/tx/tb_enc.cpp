@@ -7,6 +7,7 @@
 
 #include "Vkb_enc.h"
 #include "kb_model.h"
+#include "tx_bench.h"
 #include "verilated.h"
 
 #ifndef TB_ROWS
@@ -15,13 +16,13 @@
 
 namespace {
 
+using tx::kResetCycles;
+
 constexpr int kRows = TB_ROWS;
 constexpr int kInfo = kRows - kb::kParity;
 constexpr uint64_t kBlockBits = uint64_t(kRows) * kRows;
 constexpr int kLineWidth = kb::kLineWidth;
-constexpr int kCredits = 7;
 constexpr uint64_t kLineDelay = 10 + (uint64_t(kLineWidth) * kb::kPaceLong + kBlockBits - 1) / kBlockBits;
-constexpr uint64_t kResetCycles = 4;
 
 uint64_t block_start(uint64_t k) { return uint64_t(kb::kPaceLong) * k - k / kb::kPacePeriod; }
 
@@ -78,46 +79,26 @@ bool run(int blocks, uint64_t seed, bool tight) {
   std::vector<kb::Block> expected(sent.begin(), sent.begin() + blocks);
   for (auto& block : expected) encoder.encode(&block);
 
-  std::unique_ptr<VerilatedContext> context(new VerilatedContext);
-  context->fatalOnError(false);
-  context->errorLimit(1000000);
-  context->randReset(2);
-  context->randSeed(int(seed));
+  std::unique_ptr<VerilatedContext> context = tx::new_context(seed);
   std::unique_ptr<Vkb_enc> top(new Vkb_enc(context.get()));
 
   const uint64_t first_start = 10;
   std::vector<LineWord> line;
-  int credits = kCredits;
-  size_t next_block = 0;
-  int next_row = 0;
-  uint64_t started = 0;
-  uint64_t last_send = 0;
+  tx::RowSource source(kRows, sent.size(), first_start, block_start, tight);
   uint64_t run_until = first_start + block_start(blocks) + 2 * kLineDelay;
   top->clk = 0;
   for (uint64_t cycle = 0; cycle < run_until; ++cycle) {
     top->rst_n = cycle >= kResetCycles;
     top->tx_enable = 1;
-    bool start = cycle >= first_start && cycle - first_start == block_start(started);
-    top->tx_block_start = start;
-    if (start) ++started;
-    bool send = next_block < sent.size() && next_block < started && credits > 0 &&
-                (next_row > 0 || (cycle > first_start + block_start(next_block) && cycle >= last_send + 2)) &&
-                (!tight || next_row != kRows - 1 || cycle >= first_start + block_start(next_block + 1));
+    top->tx_block_start = source.start(cycle);
+    bool send = source.send(cycle);
     top->info_valid = send;
     if (send) {
-      put_row(top->info_data, sent[next_block].row(next_row));
-      top->info_row = next_row;
+      put_row(top->info_data, sent[source.block()].row(source.row()));
+      top->info_row = source.row();
     }
     top->eval();
-    if (top->rst_n && top->info_credit) ++credits;
-    if (send) {
-      last_send = cycle;
-      --credits;
-      if (++next_row == kRows) {
-        next_row = 0;
-        ++next_block;
-      }
-    }
+    source.update(cycle, top->rst_n && top->info_credit, send);
     if (top->m_line_valid) {
       LineWord word{cycle, std::vector<uint8_t>(kLineWidth)};
       for (int b = 0; b < kLineWidth; ++b) word.bits[b] = (top->m_line_data[b >> 5] >> (b & 31)) & 1;

@@ -12,6 +12,7 @@
 
 #include "Vkb_tx_tb.h"
 #include "kb_model.h"
+#include "tx_bench.h"
 #include "verilated.h"
 
 namespace {
@@ -29,8 +30,7 @@ constexpr uint64_t kPreload = 16;
 constexpr uint64_t kPopToLine = 64;
 constexpr int64_t kLineDelay = 12;
 constexpr uint64_t kJustifyLevel = 8;
-constexpr int kCredits = 7;
-constexpr uint64_t kResetCycles = 4;
+using tx::kResetCycles;
 
 std::string cases_dir = "dv/tests/cases";
 
@@ -193,6 +193,23 @@ struct TestConfig {
   bool first_transfer = false;
   bool quiet = false;
 };
+
+TestConfig traffic(const char* name, uint64_t seed, ClientConfig::Kind kind, int blocks) {
+  TestConfig config;
+  config.name = name;
+  config.seed = seed;
+  config.client.kind = kind;
+  config.blocks = blocks;
+  return config;
+}
+
+// 951.5 words per block interval, so blocks are justified once the fifo runs low
+TestConfig slow_traffic(const char* name, uint64_t seed, int blocks) {
+  TestConfig config = traffic(name, seed, ClientConfig::kRate, blocks);
+  config.client.num = 9515;
+  config.client.den = 9748;
+  return config;
+}
 
 uint64_t count_before(const std::vector<uint64_t>& cycles, uint64_t t) {
   return std::lower_bound(cycles.begin(), cycles.end(), t) - cycles.begin();
@@ -391,11 +408,7 @@ void check_session(Session& s, Log& log, Totals& totals) {
 struct Dut {
   std::unique_ptr<VerilatedContext> context;
   std::unique_ptr<Vkb_tx_tb> top;
-  explicit Dut(uint64_t seed) : context(new VerilatedContext) {
-    context->fatalOnError(false);
-    context->errorLimit(1000000);
-    context->randReset(2);
-    context->randSeed(int(seed));
+  explicit Dut(uint64_t seed) : context(tx::new_context(seed)) {
     top.reset(new Vkb_tx_tb(context.get()));
     top->clk = 0;
     top->rst_n = 0;
@@ -529,14 +542,8 @@ bool run_traffic(const TestConfig& config, Totals* result = nullptr) {
 // block start and once for one whose header ends in the next word.
 bool run_justify_disable() {
   Log log{"justify-disable"};
-  TestConfig pilot;
-  pilot.name = "justify-disable";
-  pilot.seed = 17;
-  pilot.client.kind = ClientConfig::kRate;
-  pilot.client.num = 9515;
-  pilot.client.den = 9748;
+  TestConfig pilot = slow_traffic("justify-disable", 17, 16);
   pilot.client.start = kPreload - 10;
-  pilot.blocks = 16;
   pilot.quiet = true;
   Totals reference;
   if (!run_traffic(pilot, &reference)) {
@@ -673,36 +680,21 @@ bool run_vectors() {
   Vkb_tx_tb& top = *dut.top;
   const uint64_t first_start = 10;
   std::vector<LineWord> line;
-  int credits = kCredits;
-  size_t next_block = 0;
-  int next_row = 0;
-  uint64_t started = 0;
-  uint64_t last_send = 0;
+  tx::RowSource source(kRows, sent.size(), first_start, kb::Pacing::block_start);
   uint64_t run_until = first_start + uint64_t(blocks) * kb::kPaceLong + 200;
   for (uint64_t cycle = 0; cycle < run_until; ++cycle) {
     top.rst_n = cycle >= kResetCycles;
     top.tx_enable = 1;
     top.direct = 1;
-    bool start = cycle >= first_start && cycle - first_start == kb::Pacing::block_start(started);
-    top.direct_block_start = start;
-    if (start) ++started;
-    bool send = next_block < sent.size() && next_block < started && credits > 0 &&
-                (next_row > 0 || (cycle > first_start + kb::Pacing::block_start(next_block) && cycle >= last_send + 2));
+    top.direct_block_start = source.start(cycle);
+    bool send = source.send(cycle);
     top.direct_info_valid = send;
     if (send) {
-      put_wide(top.direct_info_data, sent[next_block].row(next_row), kInfo);
-      top.direct_info_row = next_row;
+      put_wide(top.direct_info_data, sent[source.block()].row(source.row()), kInfo);
+      top.direct_info_row = source.row();
     }
     top.eval();
-    if (top.rst_n && top.direct_info_credit) ++credits;
-    if (send) {
-      last_send = cycle;
-      --credits;
-      if (++next_row == kRows) {
-        next_row = 0;
-        ++next_block;
-      }
-    }
+    source.update(cycle, top.rst_n && top.direct_info_credit, send);
     if (top.m_line_valid) line.push_back({cycle, get_line(top.m_line_data)});
     dut.edge();
   }
@@ -748,76 +740,40 @@ bool run_vectors() {
 
 std::vector<TestConfig> short_tests() {
   std::vector<TestConfig> tests;
+  tests.push_back(traffic("random", 11, ClientConfig::kRandom, 5));
+  tests.push_back(traffic("constant", 12, ClientConfig::kRate, 5));
 
-  TestConfig random;
-  random.name = "random";
-  random.seed = 11;
-  random.client.kind = ClientConfig::kRandom;
-  random.client.valid_probability = 0.99;
-  random.blocks = 5;
-  tests.push_back(random);
-
-  TestConfig constant;
-  constant.name = "constant";
-  constant.seed = 12;
-  constant.client.kind = ClientConfig::kRate;
-  constant.blocks = 5;
-  tests.push_back(constant);
-
-  // 951.5 words per block interval from a short preload: justified about
-  // every other block once the fifo has drained below the threshold
-  TestConfig slow;
-  slow.name = "slow";
-  slow.seed = 13;
-  slow.client.kind = ClientConfig::kRate;
-  slow.client.num = 9515;
-  slow.client.den = 9748;
+  // from a short preload, justified about every other block once the fifo has
+  // drained below the threshold
+  TestConfig slow = slow_traffic("slow", 13, 10);
   slow.client.start = kPreload - 10;
-  slow.blocks = 10;
   slow.min_justified = 3;
   tests.push_back(slow);
 
-  TestConfig stall;
-  stall.name = "stall";
-  stall.seed = 14;
-  stall.client.kind = ClientConfig::kRate;
+  TestConfig stall = traffic("stall", 14, ClientConfig::kRate, 6);
   stall.client.stall_from = 1500;
   stall.client.stall_to = 3500;
-  stall.blocks = 6;
   stall.expect_fills = true;
   tests.push_back(stall);
 
   // disable while the framer takes fill words for a stalled client
-  TestConfig stall_disable;
+  TestConfig stall_disable = stall;
   stall_disable.name = "stall-disable";
   stall_disable.seed = 18;
-  stall_disable.client.kind = ClientConfig::kRate;
-  stall_disable.client.stall_from = 1500;
-  stall_disable.client.stall_to = 3500;
   stall_disable.disable_at = 2300;
   stall_disable.disable_cycles = 40;
-  stall_disable.blocks = 6;
-  stall_disable.expect_fills = true;
   stall_disable.expect_cut_fills = true;
   tests.push_back(stall_disable);
 
-  TestConfig reset;
-  reset.name = "reset";
-  reset.seed = 15;
-  reset.client.kind = ClientConfig::kRandom;
+  TestConfig reset = traffic("reset", 15, ClientConfig::kRandom, 6);
   reset.client.valid_probability = 0.995;
   reset.reset_at = 2600;
-  reset.blocks = 6;
   reset.first_transfer = true;
   tests.push_back(reset);
 
-  TestConfig disable;
-  disable.name = "disable";
-  disable.seed = 16;
-  disable.client.kind = ClientConfig::kRate;
+  TestConfig disable = traffic("disable", 16, ClientConfig::kRate, 6);
   disable.disable_at = 2300;
   disable.disable_cycles = 40;
-  disable.blocks = 6;
   tests.push_back(disable);
 
   return tests;
@@ -826,21 +782,11 @@ std::vector<TestConfig> short_tests() {
 std::vector<TestConfig> long_tests() {
   std::vector<TestConfig> tests;
 
-  TestConfig constant;
-  constant.name = "constant-long";
-  constant.seed = 21;
-  constant.client.kind = ClientConfig::kRate;
-  constant.blocks = 240;
+  TestConfig constant = traffic("constant-long", 21, ClientConfig::kRate, 240);
   constant.min_justified = 1;
   tests.push_back(constant);
 
-  TestConfig slow;
-  slow.name = "slow-long";
-  slow.seed = 22;
-  slow.client.kind = ClientConfig::kRate;
-  slow.client.num = 9515;
-  slow.client.den = 9748;
-  slow.blocks = 100;
+  TestConfig slow = slow_traffic("slow-long", 22, 100);
   slow.min_justified = 30;
   tests.push_back(slow);
 
