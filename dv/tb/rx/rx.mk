@@ -12,12 +12,13 @@ RXSYNC_SOURCES := $(shell sed -n 's/^rtl/rtl/p' rtl/rx/kb_rxsync.f) rtl/common/k
 OUT_SOURCES := $(shell sed -n 's/^rtl/rtl/p' rtl/rx/kb_out.f) rtl/common/kb_fifo_chk.sv \
 	rtl/rx/kb_out_chk.sv
 
-$(RX_BUILD)/rxsync/Vkb_rxsync: $(RXSYNC_SOURCES) $(RX_TB)/tb_rxsync.cpp rtl/include/kb_defs.vh
+$(RX_BUILD)/rxsync/Vkb_rxsync: $(RXSYNC_SOURCES) $(RX_TB)/tb_rxsync.cpp $(RX_TB)/rx_bench.h \
+		rtl/include/kb_defs.vh
 	mkdir -p $(RX_BUILD)/rxsync
 	verilator $(RX_FLAGS) $(call coverage_exe,kb_rxsync) --top-module kb_rxsync --Mdir $(RX_BUILD)/rxsync -o Vkb_rxsync \
 		$(RXSYNC_SOURCES) $(abspath $(RX_TB)/tb_rxsync.cpp)
 
-$(RX_BUILD)/out/Vkb_out: $(OUT_SOURCES) $(RX_TB)/tb_out.cpp dv/model/kb_model.cpp \
+$(RX_BUILD)/out/Vkb_out: $(OUT_SOURCES) $(RX_TB)/tb_out.cpp $(RX_TB)/rx_bench.h dv/model/kb_model.cpp \
 		dv/model/kb_model.h rtl/include/kb_defs.vh
 	mkdir -p $(RX_BUILD)/out
 	verilator $(RX_FLAGS) $(call coverage_exe,kb_out) -CFLAGS -I$(abspath dv/model) --top-module kb_out \
