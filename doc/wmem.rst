@@ -144,7 +144,7 @@ A result judged in cycle t has its toggles written by cycle t + 26. kb_supd judg
 Memories
 --------
 
-The RAMs are reached through the wrappers ``kb_ram_1p`` and ``kb_ram_1r1w``. A wrapper keeps an array of 4,096 bits or fewer in flops and tiles a larger one over the platform macros of the right kind (fakeram7 for single-port, fakeregfile for 1R1W) that give the smallest total area. The list of macros a wrapper can use is ``rtl/ram/macros.txt``, and their simulation models are in ``rtl/ram/models``. At full size one carrier uses the arrays below, 24 fakeram7_256x256 and 256 fakeregfile_128x64 in all.
+The RAMs are reached through the wrappers ``kb_ram_1p`` and ``kb_ram_1r1w``. A wrapper keeps an array of 4,096 bits or fewer in flops and tiles a larger one over the platform macros of the right kind (fakeram7 for single-port, fakeregfile for 1R1W) that give the smallest total area. The list of macros a wrapper can use is ``rtl/ram/macros.txt``, and their simulation models are in ``rtl/ram/models``. Both wrappers take the flop limit, the macro table (words, bits and LEF area of each macro) and the choice of macro from ``rtl/include/kb_ram_macros.vh``. The macro fakeram7_64x256 is never chosen, because four fakeram7_128x64 hold the same bits in less area. When the table was moved there from the two wrappers, a Yosys equivalence check (``equiv_make``, ``equiv_simple`` and ``equiv_induct`` on each wrapper flattened, with the macros as black boxes whose pins become ports) found the wrappers before and after the move equivalent, with the same macro instances, at 24 parameter sets: every size in kb_top and its units, the sizes of ``make test-ram``, the default size, one address wider than needed and one size for each macro that can be chosen. At full size one carrier uses the arrays below, 24 fakeram7_256x256 and 256 fakeregfile_128x64 in all.
 
 =================================  ===========  ============  ======  =========================
 array                              wrapper      words x bits  count   macros per array

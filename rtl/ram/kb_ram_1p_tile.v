@@ -11,7 +11,7 @@ module kb_ram_1p_tile #(
     output wire [ WIDTH-1:0] rdata
 );
 
-  // indices follow the macro table of kb_ram_1p
+  // indices follow the macro table in kb_ram_macros.vh
   generate
     case (MACRO)
       0: begin : g_macro

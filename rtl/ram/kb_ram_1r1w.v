@@ -1,4 +1,3 @@
-// macros: fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 module kb_ram_1r1w #(
     parameter WIDTH  = 32,
     parameter DEPTH  = 256,
@@ -13,66 +12,9 @@ module kb_ram_1r1w #(
     output wire [ WIDTH-1:0] rdata
 );
 
-  localparam FLOP_BITS = 4096;
-  localparam MACROS = 3;
+  localparam ONE_PORT = 0;
 
-  // macro table: words, bits and area in units of 0.01 um2 from the platform LEF
-  function integer macro_depth;
-    input integer index;
-    begin
-      case (index)
-        0: macro_depth = 128;
-        1: macro_depth = 64;
-        default: macro_depth = 32;
-      endcase
-    end
-  endfunction
-
-  function integer macro_width;
-    input integer index;
-    begin
-      case (index)
-        0: macro_width = 64;
-        1: macro_width = 64;
-        default: macro_width = 46;
-      endcase
-    end
-  endfunction
-
-  function integer macro_area;
-    input integer index;
-    begin
-      case (index)
-        0: macro_area = 28090;
-        1: macro_area = 23408;
-        default: macro_area = 10214;
-      endcase
-    end
-  endfunction
-
-  function integer tiles;
-    input integer index;
-    begin
-      tiles = ((WIDTH + macro_width(index) - 1) / macro_width(index)) *
-          ((DEPTH + macro_depth(index) - 1) / macro_depth(index));
-    end
-  endfunction
-
-  // smallest total area, the first entry on a tie
-  function integer best_macro;
-    input integer count;
-    integer index;
-    integer best;
-    begin
-      best = 0;
-      for (index = 1; index < count; index = index + 1) begin
-        if (tiles(index) * macro_area(index) < tiles(best) * macro_area(best)) begin
-          best = index;
-        end
-      end
-      best_macro = best;
-    end
-  endfunction
+  `include "kb_ram_macros.vh"
 
   genvar row;
   genvar column;
@@ -94,16 +36,6 @@ module kb_ram_1r1w #(
 
       assign rdata = rdata_reg;
     end else begin : g_macros
-      localparam MACRO = best_macro(MACROS);
-      localparam TILE_WIDTH = macro_width(MACRO);
-      localparam TILE_DEPTH = macro_depth(MACRO);
-      localparam TILE_ADDR_W = $clog2(TILE_DEPTH);
-      localparam COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
-      localparam BANKS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
-      localparam BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
-      localparam WORD_W = COLUMNS * TILE_WIDTH;
-      localparam PAD_ADDR_W = (ADDR_W > TILE_ADDR_W + BANK_W) ? ADDR_W : TILE_ADDR_W + BANK_W;
-
       /* verilator lint_off UNUSEDSIGNAL */
       // high address bits beyond the array and the pad columns of the last tile are unused
       wire [  PAD_ADDR_W-1:0] waddr_pad;

@@ -1,5 +1,5 @@
 module kb_ram_1r1w_tile #(
-    parameter MACRO  = 0,
+    parameter MACRO  = 9,
     parameter WIDTH  = 64,
     parameter ADDR_W = 7
 ) (
@@ -15,10 +15,10 @@ module kb_ram_1r1w_tile #(
   // every bit is written, so the mask is tied high
   wire [WIDTH-1:0] mask = {WIDTH{1'b1}};
 
-  // indices follow the macro table of kb_ram_1r1w
+  // indices follow the macro table in kb_ram_macros.vh
   generate
     case (MACRO)
-      0: begin : g_macro
+      9: begin : g_macro
         fakeregfile_128x64 u_macro (
             .rclk     (clk),
             .wclk     (clk),
@@ -31,7 +31,7 @@ module kb_ram_1r1w_tile #(
             .wmask_in (mask)
         );
       end
-      1: begin : g_macro
+      10: begin : g_macro
         fakeregfile_64x64 u_macro (
             .rclk     (clk),
             .wclk     (clk),
@@ -44,7 +44,7 @@ module kb_ram_1r1w_tile #(
             .wmask_in (mask)
         );
       end
-      2: begin : g_macro
+      11: begin : g_macro
         fakeregfile_32x46 u_macro (
             .rclk     (clk),
             .wclk     (clk),

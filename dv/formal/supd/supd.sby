@@ -59,6 +59,7 @@ setundef -anyseq
 [files]
 kb_defs.vh rtl/include/kb_defs.vh
 kb_rom_h_stub.v dv/formal/supd/kb_rom_h_stub.v
+kb_ram_macros.vh rtl/include/kb_ram_macros.vh
 kb_ram_1r1w.v rtl/ram/kb_ram_1r1w.v
 kb_supd_derive.v rtl/core/kb_supd_derive.v
 kb_supd_results.v rtl/core/kb_supd_results.v

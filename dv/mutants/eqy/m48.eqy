@@ -1,7 +1,7 @@
 # kb_supd_results at its own defaults (16 lanes), with the result RAM as a black box that
 # both designs share
 [gold]
-read_verilog -sv -lib gold/rtl/ram/kb_ram_1r1w.v
+read_verilog -sv -lib -I gold/rtl/include gold/rtl/ram/kb_ram_1r1w.v
 read_verilog -sv -I gold/rtl/include gold/rtl/core/kb_supd_results.v
 prep -top kb_supd_results
 flatten
@@ -9,7 +9,7 @@ opt_dff
 dffinit -ff $sdff Q SRST_VALUE -ff $sdffe Q SRST_VALUE -ff $sdffce Q SRST_VALUE kb_supd_results
 
 [gate]
-read_verilog -sv -lib gate/rtl/ram/kb_ram_1r1w.v
+read_verilog -sv -lib -I gate/rtl/include gate/rtl/ram/kb_ram_1r1w.v
 read_verilog -sv -I gate/rtl/include gate/rtl/core/kb_supd_results.v
 prep -top kb_supd_results
 flatten

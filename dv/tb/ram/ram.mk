@@ -4,12 +4,13 @@ VERILATOR_JOBS ?= 2
 RAM_TB := dv/tb/ram
 RAM_BUILD := $(BUILD)/ram
 RAM_SOURCES := $(wildcard rtl/ram/*.v rtl/ram/models/*.v)
-RAM_VERILATOR := verilator --cc --exe --build --assert -Wall -O2 $(VERILATOR_CFLAGS) \
+RAM_INCLUDES := rtl/include/kb_ram_macros.vh
+RAM_VERILATOR := verilator --cc --exe --build --assert -Wall -O2 $(VERILATOR_CFLAGS) +incdir+rtl/include \
 	--x-assign unique --x-initial unique -j $(VERILATOR_JOBS)
 
 # $(1) build name, $(2) wrapper, $(3) one port, $(4) depth, $(5) width, $(6) address bits
 define ram_build
-$(RAM_BUILD)/$(1)/V$(2): $(RAM_SOURCES) $(RAM_TB)/tb_ram.cpp
+$(RAM_BUILD)/$(1)/V$(2): $(RAM_SOURCES) $(RAM_INCLUDES) $(RAM_TB)/tb_ram.cpp
 	mkdir -p $(RAM_BUILD)/$(1)
 	$(RAM_VERILATOR) --top-module $(2) $(RAM_SOURCES) $(RAM_TB)/tb_ram.cpp \
 		-GDEPTH=$(4) -GWIDTH=$(5) -GADDR_W=$(6) \
