@@ -7,6 +7,7 @@
 #include <cstdlib>
 #include <cstring>
 #include <memory>
+#include <random>
 #include <string>
 #include <vector>
 
@@ -55,28 +56,58 @@ struct Log {
   }
 };
 
-// the design under test in a context of its own, with random initial state
+// One model in a context of its own with random initial state, and the log, cycle count,
+// reset and random source of the testbench around it.
 template <class Model>
-class Dut {
+class UnitBench {
  public:
-  explicit Dut(uint64_t seed) : context_(std::make_unique<VerilatedContext>()) {
+  UnitBench(const std::string& name, uint64_t seed, uint64_t cycle_limit)
+      : watchdog(cycle_limit), rng_(seed), context_(std::make_unique<VerilatedContext>()) {
+    log.test = name;
     context_->fatalOnError(false);
     context_->randReset(2);
     context_->randSeed(int(seed & 0x7fffffff));
     top_ = std::make_unique<Model>(context_.get());
   }
-  ~Dut() { top_->final(); }
+  ~UnitBench() { top_->final(); }
 
-  Model& top() { return *top_; }
+  Log log;
+  uint64_t cycle = 0;
+  uint64_t watchdog;
+  bool reset = true;
 
-  // checker failures are collected after every cycle
-  void collect_errors() {
+  bool assertion_failed() const { return assertion_failed_; }
+  std::mt19937_64& rng() { return rng_; }
+
+ protected:
+  // the model at the start of a cycle; a hung test ends the run
+  Model& begin_cycle() {
+    if (cycle >= watchdog) log.watchdog(cycle);
+    return *top_;
+  }
+
+  // rising edge, then the checker failures of the cycle
+  void end_cycle() {
+    top_->clk = 1;
+    top_->eval();
+    ++cycle;
     if (context_->gotError()) {
       assertion_failed_ = true;
       context_->gotError(false);
     }
   }
-  bool assertion_failed() const { return assertion_failed_; }
+
+  // reset held for a number of steps of the testbench
+  template <class Step>
+  void hold_reset(int cycles, Step step) {
+    reset = true;
+    reset_start_ = cycle;
+    for (int k = 0; k < cycles; ++k) step();
+    reset = false;
+  }
+
+  std::mt19937_64 rng_;
+  uint64_t reset_start_ = 0;
 
  private:
   std::unique_ptr<VerilatedContext> context_;

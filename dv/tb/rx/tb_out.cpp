@@ -91,17 +91,12 @@ struct ClientWord {
   bool user;
 };
 
-class OutBench {
+class OutBench : public UnitBench<Vkb_out> {
  public:
-  OutBench(const std::string& name, uint64_t seed) : dut_(seed), rng_(seed), tx_(code()) {
-    log.test = name;
+  OutBench(const std::string& name, uint64_t seed) : UnitBench(name, seed, 100000), tx_(code()) {
     log.shown = 12;
   }
 
-  Log log;
-  uint64_t cycle = 0;
-  uint64_t watchdog = 100000;
-  bool reset = true;
   uint16_t bp_limit = 64;
   std::function<bool(uint64_t)> ready = [](uint64_t) { return true; };
   std::vector<ClientWord> client;
@@ -165,8 +160,7 @@ class OutBench {
   void flush_at(uint64_t c) { flushes_.push_back(c); }
 
   void step() {
-    if (cycle >= watchdog) log.watchdog(cycle);
-    auto& t = dut_.top();
+    auto& t = begin_cycle();
     t.rst_n = !reset;
     t.bp_limit = bp_limit;
 
@@ -214,17 +208,11 @@ class OutBench {
       sample(t, take);
     }
 
-    t.clk = 1;
-    t.eval();
-    ++cycle;
-    dut_.collect_errors();
+    end_cycle();
   }
 
   void apply_reset(int cycles) {
-    reset = true;
-    reset_start_ = cycle;
-    for (int k = 0; k < cycles; ++k) step();
-    reset = false;
+    hold_reset(cycles, [this] { step(); });
     reads_.clear();
     guards_.clear();
     returns_.clear();
@@ -235,10 +223,8 @@ class OutBench {
     while (cycle < end) step();
   }
 
-  bool assertion_failed() const { return dut_.assertion_failed(); }
   uint64_t unread() const { return reads_.size(); }
   uint64_t bad_reads() const { return bad_reads_; }
-  std::mt19937_64& rng() { return rng_; }
   const std::vector<uint64_t>& flush_cycles() const { return flush_cycles_; }
 
  private:
@@ -311,8 +297,6 @@ class OutBench {
     headers_seen.back() = t.rx_header;
   }
 
-  Dut<Vkb_out> dut_;
-  std::mt19937_64 rng_;
   kb::Transmitter tx_;
   std::deque<Mark> marks_;
   std::deque<Read> reads_;
@@ -322,7 +306,6 @@ class OutBench {
   std::vector<uint64_t> flush_cycles_;
   uint64_t next_block_ = 0;
   uint64_t episode_base_ = 0;
-  uint64_t reset_start_ = 0;
   uint64_t bad_reads_ = 0;
 };
 

@@ -212,16 +212,10 @@ std::vector<Episode> expected_episodes(const std::vector<int>& errors, int first
   return out;
 }
 
-class Bench {
+class Bench : public UnitBench<Vkb_rxsync> {
  public:
-  explicit Bench(const std::string& name, uint64_t seed) : dut_(seed), rng_(seed) {
-    log.test = name;
-  }
+  Bench(const std::string& name, uint64_t seed) : UnitBench(name, seed, 200000) {}
 
-  Log log;
-  uint64_t cycle = 0;
-  uint64_t watchdog = 200000;
-  bool reset = true;
   bool enable = false;
   bool random_ready = true;
   bool clearing_pulses = false;
@@ -246,8 +240,7 @@ class Bench {
   void set_line(Line* l) { driver_ = l; line = l; }
 
   void step() {
-    if (cycle >= watchdog) log.watchdog(cycle);
-    auto& t = dut_.top();
+    auto& t = begin_cycle();
     t.rst_n = !reset;
     t.rx_enable = enable && !reset;
     uint32_t data[10];
@@ -299,17 +292,11 @@ class Bench {
       clear_until_ = cycle + 1 + kClearCycles;
       episode_ = -1;
     }
-    t.clk = 1;
-    t.eval();
-    ++cycle;
-    dut_.collect_errors();
+    end_cycle();
   }
 
   void apply_reset(int cycles) {
-    reset = true;
-    reset_start_ = cycle;
-    for (int k = 0; k < cycles; ++k) step();
-    reset = false;
+    hold_reset(cycles, [this] { step(); });
     clear_until_ = cycle + kClearCycles;
     episode_ = -1;
   }
@@ -335,8 +322,6 @@ class Bench {
     if (row.index == kRows - 1 && !row.block0) block_gap_until_ = row.cycle + kActivationGap;
   }
 
-  bool assertion_failed() const { return dut_.assertion_failed(); }
-
   bool row_matches(const Row& row, const Stream& stream, uint64_t start) const {
     for (int b = 0; b < kRows; ++b) {
       bool got = (row.data[b >> 5] >> (b & 31)) & 1;
@@ -345,15 +330,10 @@ class Bench {
     return true;
   }
 
-  std::mt19937_64& rng() { return rng_; }
-
  private:
-  Dut<Vkb_rxsync> dut_;
-  std::mt19937_64 rng_;
   Line* driver_ = nullptr;
   uint64_t clear_until_ = 0;
   uint64_t pulse_until_ = 0;
-  uint64_t reset_start_ = 0;
   uint64_t block_gap_until_ = 0;
   uint64_t episode_rows_ = 0;
   int episode_ = -1;
