@@ -27,7 +27,7 @@ inline uint64_t read_offset(int r) { return uint64_t(kRetireNum) * r / kRetireDe
 inline int passed = 0;
 inline int failed = 0;
 
-// checks of one test; the first shown failures are printed
+// checks of one test, of which the first failures are printed
 struct Log {
   std::string test;
   int shown = 10;
@@ -80,7 +80,7 @@ class UnitBench {
   std::mt19937_64& rng() { return rng_; }
 
  protected:
-  // the model at the start of a cycle; a hung test ends the run
+  // the model at the start of a cycle, or the end of the run past the watchdog
   Model& begin_cycle() {
     if (cycle >= watchdog) log.watchdog(cycle);
     return *top_;

@@ -244,7 +244,7 @@ class OutBench : public UnitBench<Vkb_out> {
     port[15] &= (1u << (kRows - 15 * 32)) - 1;
   }
 
-  // a strobe or its absence against the head of its schedule; returns whether an entry was taken
+  // a strobe or its absence against the head of its schedule, which is taken when due or strobed
   bool strobe(std::deque<Read>& schedule, bool valid, unsigned slot, unsigned row, const char* what,
               Read* taken) {
     bool due = !schedule.empty() && schedule.front().cycle == cycle;
@@ -312,8 +312,9 @@ class OutBench : public UnitBench<Vkb_out> {
 // marker words at the transmit pacing 975, 975, 975, 975, 974
 uint64_t pace(uint64_t k) { return k % 5 == 4 ? 974 : 975; }
 
-// a new lock and its blocks, the first marker word lead cycles from now and block justified
-// with the justification bit; returns the cycle after the last marker word
+// A new lock and count blocks after it, the first marker word lead cycles from now. Block
+// justified (none when negative) carries the justification bit. The cycle after the last
+// marker word is returned.
 uint64_t lock_blocks(OutBench& bench, uint64_t lead, int count, int errors, int justified = -1) {
   bench.lock();
   uint64_t t = bench.cycle + lead;

@@ -472,7 +472,7 @@ void send_all(Bench& bench, const Line& line, uint64_t tail, uint64_t limit = UI
   bench.run(tail);
 }
 
-// a line stop after the last row of the stream ends the episode; returns the flush cycle
+// the episode ended by a line stop after the last row of the stream, and the cycle of that flush
 uint64_t check_stream_end(Bench& bench, const Stream& stream, int lock_marker) {
   check_flushes(bench, {kLineStop});
   uint64_t stop = bench.flushes.empty() ? bench.cycle : bench.flushes[0].cycle;
