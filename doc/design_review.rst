@@ -301,4 +301,4 @@ The architecture was reviewed before design work by reviewers who had no part in
      - The plan said that win_leave would reach only flop inputs, but through the ready flags, the work of the lanes, the eligible carriers and the refill shift it still reaches refill_reg and cap_reg of kb_sched_arb in the same cycle. It also called the path of win_leave_next from the kb_syn registers through kb_wmem into the queue registers of kb_sched close to that of win_leave without a run that times it whole.
      - low
      - doc/sched.rst names the path of win_leave into the refill registers, unchanged by the fix, and says which run times which part: make syn-sched times kb_sched with the input budget of syn/constraints.sdc on win_leave_next, the kb_wmem part is timed only in make synth, and no run times the whole path. win_leave_next keeps the full compare of slot and generation, so it equals the OR of the select_leave of the lane banks by construction, without a further assumption on kb_syn.
-     - make syn-sched (slack in the README and doc/known_issues.rst), make lint-kb_wmem
+     - make syn-sched on the RTL of commit c1b0e9e (533,277 cells, worst setup slack +408.6 ps from head_valid to u_arb remaining, +549.3 ps from an input, win_active to u_arb/cap_reg, against +360.3 ps before the change, with no path from win_leave_next among the worst groups), make lint-kb_wmem

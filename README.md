@@ -48,7 +48,7 @@ The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP 
 | carrier 0 at 4.0e-3 with skipping on and weight 0 beside three saturated random-payload carriers of weight 255 | 65 clean blocks with exact CORR_ONES and CORR_ZEROS, 0 to 2,024 slots per interval, longest wait of a ready codeword 157 cycles against the bound of 768 | make test-top-isolation-saturated-skip |
 | spare slots of four saturated carriers, weights 1, 2, 5 and 8, over 64 intervals | -0.04%, +0.06%, -0.01% and -0.03% of 5,400 W_c / (W_0 + W_1 + W_2 + W_3) | make test-top-sharing |
 | the same with weights 0, 255, 8 and 32 | no spare slot to the weight-0 carrier in 64 intervals (2,550 slots in each), the others within -0.04% to +0.04%, and no spare grant of any carrier in a lane without another ranked carrier's checked head (commit c1b0e9e; 1 spare slot to the weight-0 carrier before the notice of a leave) | make test-top-sharing-extreme |
-| the same with weights 1, 255, 1 and 255 | weight 1: 700 and 672 spare slots against 675 (+3.70% and -0.44%), weight 255 within 0.02% (commit 79de9e8; 728, +7.85%, before the leave removal) | make test-top-sharing-weights-1-255 |
+| the same with weights 1, 255, 1 and 255 | weight 1: 685 and 685 spare slots against 675 (+1.48% each), weight 255 within 0.03% (commit c1b0e9e; 700 and 672 on commit 79de9e8, and 728, +7.85%, before the leave removal) | make test-top-sharing-weights-1-255 |
 | carrier 0 with light work at 4.0e-3 and skipping on for 34 blocks, then saturated, weights all 255 | banked deficit 1,020 (the cap), spare slots of the next 64 intervals within 0.03% | make test-top-sharing-after-light |
 | the same after a weight changes in service (1, 16, 5, 8), over 24 intervals | within 0.25% | make test-top-weights-in-service |
 | one carrier at 4.0e-3 with skipping off, 70 intervals | 0.545 judged results per cycle on average, at most 4 in a cycle, credit_ok low in 9,467 cycles, fewest slots in an interval 12,016 (8,752 with release turns of a shared port, 9,488 before the release turns and the result RAM), no floor slot lost | make test-top-rate |
@@ -119,6 +119,7 @@ The whole netlist is too large to time in one process on this machine, so each u
 | kb_top at full size, RTL of commit 622c364 | 4,165,207 cells, 1,120,579 um2, 526,406 flops, 1,232 macros (554,836 um2) and 565,744 um2 of standard cells; no worst slack, because the timing step did not finish | make synth, stopped in its timing step |
 | kb_sched alone at full size, RTL of commit 622c364 | 492,633 cells, 65,142 um2, 62,013 flops, no macro, worst setup slack -28.2 ps (+282.6 ps from register to register), timing 48 minutes at 2.8 GB | make syn-sched |
 | kb_sched alone at full size, RTL of commit 26f8720 | 499,500 cells, 65,910 um2, 62,109 flops, no macro, worst setup slack +230.4 ps (win_active to u_arb/deficit_reg, 36 logic levels), +481.6 ps from register to register (head_valid to u_arb/deficit_reg), timing 18 minutes at 2.8 GB | make syn-sched |
+| kb_sched alone at full size, RTL of commit c1b0e9e (with the notice of a leave) | 533,277 cells, 70,356 um2, 62,301 flops, no macro, worst setup slack +408.6 ps (head_valid to u_arb remaining, 42 logic levels), +549.3 ps from an input (win_active to u_arb/cap_reg), timing 30 minutes at 3.0 GB | make syn-sched |
 | kb_sched alone at full size, RTL of commit de1bfd9 (with the leave removal of the scan) | 527,174 cells, worst setup slack +360.3 ps (win_active to u_arb/deficit_reg), +465.2 ps from register to register, timing 21 minutes at 3.0 GB | make syn-sched |
 | kb_supd alone at full size | no figure, stopped after 45 minutes in abc's mapping of kb_supd_carrier (the kb_supd netlist of make synth is timed below) | make syn-supd |
 | kb_supd alone, one carrier at 64 rows, RTL of commit b0395bc (before its pipelining) | 128,875 cells, 16,806 um2, 9,008 flops, 15 macros, worst setup slack -775.8 ps (60 levels, win_forming input to u_results.skid_data_reg), -124.6 ps from register to register; mapping 13 minutes at 1.6 GB, timing 6 minutes | syn/synth.sh with the settings of the row below, which make syn-supd could not yet take |
