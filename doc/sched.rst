@@ -272,7 +272,7 @@ cov_deficit_clipped         a positive deficit cleared at the end of an interval
 cov_weight_restart          a nonzero deficit cleared by a new nonzero weight (kb_sched_arb_chk)
 ==========================  ====================================================================
 
-The tests reached cov_candidate_dropped through a head whose set had left, and the removal of a leaving slot's candidates takes that way away (on the design that removed them at the strobe, ``make COVERAGE=1 test-sched`` hit it 0 times at all three sizes and cov_leave_removes_queued 3,095 times, and this was not measured again on the removal one cycle ahead). A candidate taken with the stamps of a flush cycle was a second way, which the flush mask of the scan closes (design review finding 57). Whether any other way reaches it was not worked out, so it stays in the checker but is not one of the cover points that ``make coverage`` requires.
+The tests reached cov_candidate_dropped through a head whose set had left, and the removal of a leaving slot's candidates takes that way away (on the design that removed them at the strobe, ``make COVERAGE=1 test-sched`` hit it 0 times at all three sizes and cov_leave_removes_queued 3,095 times, and on the removal one cycle ahead the coverage build of test-sched-proof, the proof size alone run with the arguments of that target, hit them 0 and 216 times, while the middle and full sizes were not measured again). A candidate taken with the stamps of a flush cycle was a second way, which the flush mask of the scan closes (design review finding 57). Whether any other way reaches it was not worked out, so it stays in the checker but is not one of the cover points that ``make coverage`` requires.
 
 Formal
 ~~~~~~
