@@ -337,7 +337,6 @@ module kb_sched #(
   reg [LANES*SIDE_W-1:0] issue_side;
   integer lane;
   integer carrier;
-  integer stage;
 
   always @(*) begin
     issue_valid   = {LANES{1'b0}};
@@ -365,7 +364,8 @@ module kb_sched #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : valid_pipe
+    integer stage;
     if (!rst_n) begin
       for (stage = 0; stage <= RD_LAT; stage = stage + 1) begin
         pipe_valid_reg[stage] <= {LANES{1'b0}};
@@ -378,7 +378,8 @@ module kb_sched #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : side_pipe
+    integer stage;
     pipe_side_reg[0] <= issue_side;
     iss_carrier_reg  <= issue_carrier;
     iss_addr_reg     <= issue_addr;

@@ -234,9 +234,9 @@ module kb_sched_lane #(
   reg [POSITIONS-1:0] scan_bits;
   reg [POSITIONS-1:0] leave_bits;
   reg [POSITIONS-1:0] depart_bits;
-  integer slot;
 
-  always @(*) begin
+  always @(*) begin : slot_masks
+    integer slot;
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       active_bits[slot*RPL+:RPL] = {RPL{slot_active[slot]}};
       scan_bits[slot*RPL+:RPL]   = {RPL{scan_active[slot]}};
@@ -250,28 +250,34 @@ module kb_sched_lane #(
   wire [POSITIONS-1:0] open = EXISTS & scan_bits & ~inflight_reg & ~held_reg & (dirty_reg | {POSITIONS{scan_skip}});
 
   // take: the first registered slot at or after the pointer, else the first
-  // slot of a wrapped scan
-  reg [SLOT_W-1:0] found_slot;
-  reg [Q_W-1:0] found_row;
-  reg found_upper;
-  integer pick;
-
-  always @(*) begin
-    found_slot  = {SLOT_W{1'b0}};
-    found_row   = {Q_W{1'b0}};
-    found_upper = |upper_any_reg;
-    for (pick = SLOTS - 1; pick >= 0; pick = pick - 1) begin
-      if (found_upper ? upper_any_reg[pick] : wrap_any_reg[pick]) begin
-        found_slot = pick[SLOT_W-1:0];
-        found_row  = found_upper ? upper_row_reg[pick*Q_W+:Q_W] : wrap_row_reg[pick*Q_W+:Q_W];
+  // slot of a wrapped scan, and its registered row
+  function [ADDR_W-1:0] first_position;
+    input [SLOTS-1:0] upper;
+    input [SLOTS-1:0] wrap;
+    input [SLOTS*Q_W-1:0] upper_rows;
+    input [SLOTS*Q_W-1:0] wrap_rows;
+    integer pick;
+    reg from_upper;
+    begin
+      from_upper = |upper;
+      first_position = {ADDR_W{1'b0}};
+      for (pick = SLOTS - 1; pick >= 0; pick = pick - 1) begin
+        if (from_upper ? upper[pick] : wrap[pick]) begin
+          first_position = {pick[SLOT_W-1:0], from_upper ? upper_rows[pick*Q_W+:Q_W] : wrap_rows[pick*Q_W+:Q_W]};
+        end
       end
     end
-  end
+  endfunction
+
+  wire [ADDR_W-1:0] found_addr = first_position(upper_any_reg, wrap_any_reg, upper_row_reg, wrap_row_reg);
+  wire [SLOT_W-1:0] found_slot = found_addr[ADDR_W-1-:SLOT_W];
+  wire [Q_W-1:0] found_row = found_addr[Q_W-1:0];
 
   // the take of a notice cycle, with the oldest slot masked
   reg [SLOTS-1:0] oldest_slots;
 
-  always @(*) begin
+  always @(*) begin : oldest_mask
+    integer slot;
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       oldest_slots[slot] = oldest_reg == slot[SLOT_W-1:0];
     end
@@ -279,21 +285,9 @@ module kb_sched_lane #(
 
   wire [SLOTS-1:0] spared_upper = upper_any_reg & ~oldest_slots;
   wire [SLOTS-1:0] spared_wrap = wrap_any_reg & ~oldest_slots;
-  reg [SLOT_W-1:0] spared_slot;
-  reg [Q_W-1:0] spared_row;
-  reg spared_from_upper;
-
-  always @(*) begin
-    spared_slot = {SLOT_W{1'b0}};
-    spared_row = {Q_W{1'b0}};
-    spared_from_upper = |spared_upper;
-    for (pick = SLOTS - 1; pick >= 0; pick = pick - 1) begin
-      if (spared_from_upper ? spared_upper[pick] : spared_wrap[pick]) begin
-        spared_slot = pick[SLOT_W-1:0];
-        spared_row = spared_from_upper ? upper_row_reg[pick*Q_W+:Q_W] : wrap_row_reg[pick*Q_W+:Q_W];
-      end
-    end
-  end
+  wire [ADDR_W-1:0] spared_addr = first_position(spared_upper, spared_wrap, upper_row_reg, wrap_row_reg);
+  wire [SLOT_W-1:0] spared_slot = spared_addr[ADDR_W-1-:SLOT_W];
+  wire [Q_W-1:0] spared_row = spared_addr[Q_W-1:0];
 
   // candidates of the oldest slot, removed at the end of a notice cycle
   reg [DEPTH-1:0] entry_oldest;
@@ -312,8 +306,6 @@ module kb_sched_lane #(
   wire push_steady = found_any & ~entry_valid_reg[DEPTH-1];
   wire push_depart = spared_any & ~&(entry_valid_reg & ~entry_oldest);
   wire push = depart ? push_depart : push_steady;
-  wire [ADDR_W-1:0] found_addr = {found_slot, found_row};
-  wire [ADDR_W-1:0] spared_addr = {spared_slot, spared_row};
   wire [ADDR_W-1:0] take_addr = depart ? spared_addr : found_addr;
   wire [SLOT_W-1:0] take_slot = take_addr[ADDR_W-1-:SLOT_W];
   wire [POSITIONS-1:0] push_bits;
@@ -335,7 +327,8 @@ module kb_sched_lane #(
   reg [SLOTS-1:0] first_any;
   reg [SLOTS*Q_W-1:0] first_row;
 
-  always @(*) begin
+  always @(*) begin : first_open
+    integer slot;
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       first_any[slot] = |open[slot*RPL+:RPL];
       first_row[slot*Q_W+:Q_W] = encode(lowest(open[slot*RPL+:RPL]));
@@ -444,7 +437,8 @@ module kb_sched_lane #(
   reg [GEN_W-1:0] take_gen;
   reg [RPL-1:0] leave_column;
 
-  always @(*) begin
+  always @(*) begin : slot_selects
+    integer slot;
     head_window_gen = {GEN_W{1'b0}};
     head_slot_active = 1'b0;
     take_gen = {GEN_W{1'b0}};
