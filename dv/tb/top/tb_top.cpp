@@ -6,6 +6,7 @@
 #include <map>
 #include <memory>
 #include <string>
+#include <tuple>
 
 #include "kb_link.h"
 #include "kb_regs.h"
@@ -795,6 +796,15 @@ constexpr int kRowsPerLane = 32;
 // a ready codeword waits at most for every other position of its lane, each granted within one
 // turn of the floor-group rotation
 constexpr uint64_t kReadyWait = uint64_t(kCarriers) * 6 * kRowsPerLane;
+// same-bit meetings that test-top-contention needs to see the lane order in
+constexpr uint64_t kMeetingsShown = 20;
+// cycles from the issue of a column codeword to the issue of the row that its flip makes
+// correctable, as measured on the design. A change of the pipeline moves the meetings of
+// test-top-contention, and the case then fails on too few of them.
+constexpr int kMeetingLag = 22;
+// carrier 0 of test-top-contention starts its line this much after the looped carriers, so that
+// its sets become active between their busiest cycles and its scan seldom loses a grant
+constexpr uint64_t kMeetingPhase = 650;
 
 // one scheduling interval as kb_sched reports it to kb_stat and kb_supd sees it
 struct IntervalRecord {
@@ -2452,9 +2462,73 @@ std::vector<int> retired_miscorrection(uint64_t seed, kb::Decode* wrong) {
   return {};
 }
 
-// carrier 0 with skipping off and injected patterns, the others at the target rate
+// poll PENDING after a write of a shadow register until its bit clears
+struct Apply {
+  bool pending = false;
+  uint64_t last_pending = 0;
+  uint64_t cleared = kNever;
+};
+
+Apply poll_pending(Bench& b, int c, uint32_t mask, uint64_t budget) {
+  Apply a;
+  a.pending = b.read(KB_CARRIER_REG(c, KB_REG_PENDING)) & mask;
+  a.last_pending = b.cycle();
+  uint64_t end = b.cycle() + budget;
+  while (b.cycle() < end) {
+    if (!(b.read(KB_CARRIER_REG(c, KB_REG_PENDING)) & mask)) {
+      a.cleared = b.cycle();
+      break;
+    }
+    a.last_pending = b.cycle();
+  }
+  return a;
+}
+
+// Rows of four errors whose columns hold one error each, laid out so that the row and column
+// codewords through a bit are issued in one cycle. The columns fill every row q of lanes 6, 7
+// and 8, so that the column codewords of the next set are issued in order of q, one per lane and
+// cycle, once that set is active. A meeting row has one column at rank a and three at rank
+// a + lag. The first makes it correctable, and the row is issued lag cycles later, with the
+// three. The other columns go four at a time, in four ranks, to rows that clear as they apply.
+std::vector<std::pair<int, int>> meeting_rows(int lag) {
+  const int y_lanes[3] = {6, 7, 8};
+  const int x_lanes[6] = {0, 9, 2, 11, 4, 13};
+  const int filler_lanes[6] = {1, 3, 5, 10, 12, 14};
+  const int ranks = kRowsPerLane;
+  auto column = [&](int rank, int y) { return kLanes * rank + y_lanes[y]; };
+  std::vector<std::pair<int, int>> bits;
+  std::vector<std::vector<bool>> used(ranks, std::vector<bool>(3, false));
+  for (int a = 0; a + lag < ranks; ++a) {
+    int row = kLanes * (a / 6) + x_lanes[a % 6];
+    bits.emplace_back(row, column(a, a % 3));
+    used[a][a % 3] = true;
+    for (int y = 0; y < 3; ++y) {
+      bits.emplace_back(row, column(a + lag, y));
+      used[a + lag][y] = true;
+    }
+  }
+  // every fourth free column, in order of rank, so that a row's columns lie in four ranks
+  std::vector<int> free;
+  for (int rank = 0; rank < ranks; ++rank) {
+    for (int y = 0; y < 3; ++y) {
+      if (!used[rank][y]) free.push_back(column(rank, y));
+    }
+  }
+  const int fillers = int(free.size()) / 4;
+  for (int f = 0; f < fillers; ++f) {
+    int row = kLanes * (f / 6) + filler_lanes[f % 6];
+    for (int k = 0; k < 4; ++k) bits.emplace_back(row, free[f + k * fillers]);
+  }
+  return bits;
+}
+
+// carrier 0 with injected patterns, the others at the target rate
 void test_contention(VerilatedContext* context, Results& r) {
-  const uint64_t seed = 1501;
+  // +seed=N replaces the seed of the case's channels and data
+  const char* seed_arg = context->commandArgsPlusMatch("seed=");
+  const uint64_t seed =
+      seed_arg && *seed_arg ? std::strtoull(std::strchr(seed_arg, '=') + 1, nullptr, 10) : 1501;
+  r.note("seed %llu", (unsigned long long)seed);
   const uint64_t lock = 2;
 
   // block 1 after lock: a miscorrection into the guarded rows of block 0, which retires first
@@ -2482,13 +2556,12 @@ void test_contention(VerilatedContext* context, Results& r) {
     }
   };
 
-  // block 8 after lock: 40 rows of four errors each, every error alone in its column, so each
-  // row decodes only once set 9 has corrected its columns and both codewords meet on its bits
+  // blocks 6, 8, 10 and 12 after lock: rows of four errors that meet their columns
+  const std::vector<uint64_t> meeting_blocks = {6, 8, 10, 12};
+  const std::vector<std::pair<int, int>> meeting = meeting_rows(kMeetingLag);
   auto crossings = [=](uint64_t k, kb::Block* m) {
-    if (k != lock + 8) return;
-    for (int i = 0; i < 40; ++i) {
-      for (int j = 0; j < 4; ++j) m->flip(5 + 12 * i, (37 * (4 * i + j) + 11) % kb::kRows);
-    }
+    if (std::count(meeting_blocks.begin(), meeting_blocks.end(), k - lock) == 0) return;
+    for (const auto& bit : meeting) m->flip(bit.first, bit.second);
   };
   auto inject = [=](uint64_t k, kb::Block* m) {
     if (k == lock + 1) {
@@ -2531,16 +2604,15 @@ void test_contention(VerilatedContext* context, Results& r) {
   pool->traced = 0;
   pool->watched = codeword(1, wrong_row);
   reset_and_identify(b, r);
-  const std::array<uint32_t, kCarriers> rx_cfg = {KB_RX_CFG_ENABLE | KB_RX_CFG_SKIP_OFF,
-                                                  KB_RX_CFG_ENABLE, KB_RX_CFG_ENABLE,
-                                                  KB_RX_CFG_ENABLE};
+  const std::array<uint32_t, kCarriers> rx_cfg = {KB_RX_CFG_ENABLE, KB_RX_CFG_ENABLE,
+                                                  KB_RX_CFG_ENABLE, KB_RX_CFG_ENABLE};
   if (!bring_up(b, rx_cfg, 0xE)) return;
   set_skip(pool.get(), rx_cfg);
   ImpairConfig impair;
   impair.seed = seed;
   impair.inject = inject;
   impair.offset = 1000;
-  auto* source = new CodedSource(impair, seed + 1, b.cycle() + 16, nullptr);
+  auto* source = new CodedSource(impair, seed + 1, b.cycle() + 16 + kMeetingPhase, nullptr);
   b.line[0].reset(source);
   Impairment* im = source->impairment();
   uint64_t predicted = predict_lock([&](uint64_t k) { return im->marker_errors(k); }, 0, 20);
@@ -2548,6 +2620,26 @@ void test_contention(VerilatedContext* context, Results& r) {
           (unsigned long long)predicted);
 
   const uint64_t budget = (lock + kPriming + delivered + 8) * kb::kPaceLong + kDelay;
+
+  // skipping off once the last planted set has cleared, so that carrier 0 is owed its floor in
+  // the intervals that remain
+  const uint64_t cleared = lock + meeting_blocks.back() + 2;
+  if (!b.run_until(
+          [&] {
+            uint64_t marker = im->marker_cycle(cleared);
+            return marker != kNever && b.cycle() >= marker + 300;
+          },
+          budget, "carrier 0: the last planted set decoded")) {
+    return;
+  }
+  b.write(KB_CARRIER_REG(0, KB_REG_RX_CFG), KB_RX_CFG_ENABLE | KB_RX_CFG_SKIP_OFF);
+  pool->skip[0] = Skip::kUnknown;
+  Apply skip_off = poll_pending(b, 0, KB_PENDING_RX_CFG, 2 * kb::kPaceLong);
+  pool->skip[0] = Skip::kOff;
+  r.check(skip_off.pending && skip_off.cleared != kNever,
+          "carrier 0: skipping off applied at cycle %llu, after the last planted set",
+          (unsigned long long)skip_off.cleared);
+
   std::array<Taken, kCarriers> taken;
   for (int c = 0; c < kCarriers; ++c) {
     if (!take_delivered(b, c, delivered, budget, &taken[c])) return;
@@ -2591,43 +2683,61 @@ void test_contention(VerilatedContext* context, Results& r) {
   r.check(n.uncorr >= 8 && n.lock_loss == 0, "carrier 0: UNCORR %u (at least 8), LOCK_LOSS %u",
           n.uncorr, n.lock_loss);
 
-  // the row and column codewords through each bit of the four-error rows as they leave kb_supd:
-  // set 8 after lock sits in syndrome slot 2 and set 9 in slot 3
-  std::multimap<std::pair<int, uint32_t>, const PoolProbe::Release*> by_codeword;
-  for (const PoolProbe::Release& e : pool->releases) {
-    by_codeword.emplace(std::make_pair(e.lane, e.addr), &e);
-  }
-  uint64_t same_cycle = 0;
-  uint64_t same_cycle_discarded = 0;
-  uint64_t near = 0;
-  for (int i = 0; i < 40; ++i) {
-    auto rows = by_codeword.equal_range(codeword(8 % 6, 5 + 12 * i));
-    for (int j = 0; j < 4; ++j) {
-      auto columns = by_codeword.equal_range(codeword(9 % 6, (37 * (4 * i + j) + 11) % kb::kRows));
-      for (auto row = rows.first; row != rows.second; ++row) {
-        for (auto column = columns.first; column != columns.second; ++column) {
-          uint64_t row_cycle = row->second->cycle;
-          uint64_t column_cycle = column->second->cycle;
-          uint64_t apart = row_cycle > column_cycle ? row_cycle - column_cycle
-                                                    : column_cycle - row_cycle;
-          if (apart == 0) {
-            ++same_cycle;
-            same_cycle_discarded += row->second->discarded != column->second->discarded;
-          } else if (apart <= 16) {
-            ++near;
-          }
-        }
-      }
+  // A codeword is a lane, an address and the set after lock that held its slot then. Set j holds
+  // slot j mod 6 from the marker of block j, when its slot starts forming, to the marker of block
+  // j + 6, after it has left.
+  using Codeword = std::tuple<int, uint32_t, int>;
+  auto set_at = [&](uint32_t addr, uint64_t cycle) {
+    const int slot = int(addr / kRowsPerLane);
+    for (int j = slot; j < 64; j += 6) {
+      if (cycle >= im->marker_cycle(lock + j) && cycle < im->marker_cycle(lock + j + 6)) return j;
+    }
+    return -1;
+  };
+  auto codeword_of = [&](int set, int row) {
+    const auto lane_addr = codeword(set % 6, row);
+    return Codeword{lane_addr.first, lane_addr.second, set};
+  };
+
+  // every planted bit with its row codeword (set k) and column codeword (set k + 1)
+  struct Crossing {
+    uint64_t block;
+    int row;
+    int column;
+    Codeword row_cw;
+    Codeword column_cw;
+  };
+  std::vector<Crossing> bits;
+  for (uint64_t k : meeting_blocks) {
+    for (const auto& bit : meeting) {
+      bits.push_back(Crossing{k, bit.first, bit.second, codeword_of(int(k), bit.first),
+                              codeword_of(int(k) + 1, bit.second)});
     }
   }
-  // Both codewords through one bit returned corrected in the same cycle, each with that bit, are
-  // judged in lane order. The one in the lower lane is applied, and the other is discarded,
-  // because the crossing delta of the first reached its syndrome after its issue. The lower one
-  // is itself discarded instead when a result earlier in the order, returned after its issue,
-  // was applied with a flip that crosses into it, and the other is then not judged here.
-  auto release_after = [&](int lane, uint32_t addr, uint64_t cycle) -> const PoolProbe::Release* {
+  auto describe = [](const Crossing& bit) {
+    return "bit (" + std::to_string(bit.row) + ", " + std::to_string(bit.column) + ") of block " +
+           std::to_string(bit.block) + " after lock";
+  };
+
+  // issues, engine results and releases of carrier 0 by codeword
+  std::multimap<Codeword, const PoolProbe::Release*> by_codeword;
+  for (const PoolProbe::Release& e : pool->releases) {
+    by_codeword.emplace(Codeword{e.lane, e.addr, set_at(e.addr, e.cycle)}, &e);
+  }
+  std::multimap<Codeword, const PoolProbe::Return*> returns_of;
+  std::multimap<uint64_t, const PoolProbe::Return*> returned;
+  for (const PoolProbe::Return& e : pool->returns) {
+    returns_of.emplace(Codeword{e.lane, e.addr, set_at(e.addr, e.cycle)}, &e);
+    returned.emplace(e.cycle, &e);
+  }
+  std::multimap<Codeword, uint64_t> issues_of;
+  for (const auto& e : pool->traced_issues) {
+    issues_of.emplace(Codeword{e.first.first, e.first.second, set_at(e.first.second, e.second)},
+                      e.second);
+  }
+  auto release_after = [&](const Codeword& cw, uint64_t cycle) -> const PoolProbe::Release* {
     const PoolProbe::Release* found = nullptr;
-    auto range = by_codeword.equal_range(std::make_pair(lane, addr));
+    auto range = by_codeword.equal_range(cw);
     for (auto e = range.first; e != range.second; ++e) {
       if (e->second->cycle >= cycle && (!found || e->second->cycle < found->cycle)) {
         found = e->second;
@@ -2635,133 +2745,175 @@ void test_contention(VerilatedContext* context, Results& r) {
     }
     return found;
   };
+  auto issued_after = [&](const Codeword& cw, uint64_t cycle) {
+    auto range = issues_of.equal_range(cw);
+    for (auto e = range.first; e != range.second; ++e) {
+      if (e->second > cycle) return true;
+    }
+    return false;
+  };
   auto holds = [](const PoolProbe::Return& e, int position) {
     return e.pos[0] == position || e.pos[1] == position || e.pos[2] == position;
   };
-  std::multimap<uint64_t, const PoolProbe::Return*> returned;
-  for (const PoolProbe::Return& e : pool->returns) returned.emplace(e.cycle, &e);
-  uint64_t meetings = 0;
-  uint64_t meetings_stale = 0;
-  uint64_t outcome_wrong = 0;
-  std::string first_wrong = "none";
-  for (int i = 0; i < 40; ++i) {
-    const int row = 5 + 12 * i;
-    const auto row_cw = codeword(8 % 6, row);
-    for (int j = 0; j < 4; ++j) {
-      const int column = (37 * (4 * i + j) + 11) % kb::kRows;
-      const auto column_cw = codeword(9 % 6, column);
-      for (const PoolProbe::Return& e : pool->returns) {
-        if (e.lane != row_cw.first || e.addr != row_cw.second ||
-            !holds(e, kb::kRows - 1 - column)) {
-          continue;
-        }
-        auto same = returned.equal_range(e.cycle);
-        for (auto o = same.first; o != same.second; ++o) {
-          const PoolProbe::Return& f = *o->second;
-          if (f.lane != column_cw.first || f.addr != column_cw.second ||
-              !holds(f, 2 * kb::kRows - 1 - row)) {
-            continue;
-          }
-          ++meetings;
-          const PoolProbe::Return& early = e.lane < f.lane ? e : f;
-          const PoolProbe::Return& late = e.lane < f.lane ? f : e;
-          const PoolProbe::Release* early_rel = release_after(early.lane, early.addr, e.cycle);
-          const PoolProbe::Release* late_rel = release_after(late.lane, late.addr, e.cycle);
+  auto outcome = [](const PoolProbe::Release* rel) {
+    return std::string(rel ? (rel->discarded ? "discarded" : "applied") : "unreleased");
+  };
 
-          // the issue of the lower-lane result, and an applied result earlier in the order that
-          // returned after it with a flip crossing into its codeword
-          uint64_t issued = 0;
-          auto issues = pool->traced_issues.equal_range(std::make_pair(early.lane, early.addr));
-          for (auto i = issues.first; i != issues.second; ++i) {
-            if (i->second <= e.cycle) issued = std::max(issued, i->second);
-          }
-          const bool early_is_row = early.lane == row_cw.first && early.addr == row_cw.second;
-          const int source_slot = early_is_row ? 9 % 6 : 8 % 6;
-          const int crossing = early_is_row ? 2 * kb::kRows - 1 - row : kb::kRows - 1 - column;
-          std::string stale_by;
-          for (const PoolProbe::Return& g : pool->returns) {
-            const bool before = g.cycle < e.cycle || (g.cycle == e.cycle && g.lane < early.lane);
-            if (!before || g.cycle < issued || int(g.addr / kRowsPerLane) != source_slot ||
-                !holds(g, crossing)) {
-              continue;
-            }
-            const PoolProbe::Release* rel = release_after(g.lane, g.addr, g.cycle);
-            if (!rel || rel->discarded) continue;
-            stale_by = "lane " + std::to_string(g.lane) + " address " + std::to_string(g.addr) +
-                       " returned in cycle " + std::to_string(g.cycle) + " and applied in cycle " +
-                       std::to_string(rel->cycle) + ", after the issue in cycle " +
-                       std::to_string(issued);
-          }
-          if (!stale_by.empty()) {
-            ++meetings_stale;
-            if (early_rel && early_rel->discarded) {
-              r.note("carrier 0: meeting at bit (%d, %d) in cycle %llu: lane %d discarded, stale "
-                     "by the crossing result of %s, lane %d %s",
-                     row, column, (unsigned long long)e.cycle, early.lane, stale_by.c_str(),
-                     late.lane,
-                     late_rel ? (late_rel->discarded ? "discarded" : "applied") : "unreleased");
-              continue;
-            }
-          } else if (early_rel && late_rel && !early_rel->discarded && late_rel->discarded) {
-            continue;
-          }
-          if (!outcome_wrong++) {
-            first_wrong = "bit (" + std::to_string(row) + ", " + std::to_string(column) +
-                          ") of block 8 after lock, returned in cycle " + std::to_string(e.cycle) +
-                          ": lane " + std::to_string(early.lane) + " " +
-                          (early_rel ? (early_rel->discarded ? "discarded" : "applied") : "unreleased") +
-                          ", lane " + std::to_string(late.lane) + " " +
-                          (late_rel ? (late_rel->discarded ? "discarded" : "applied") : "unreleased");
-          }
+  // the row and column codewords through each planted bit as they leave kb_supd
+  uint64_t same_cycle = 0;
+  uint64_t same_cycle_discarded = 0;
+  uint64_t near = 0;
+  for (const Crossing& bit : bits) {
+    auto rows = by_codeword.equal_range(bit.row_cw);
+    auto columns = by_codeword.equal_range(bit.column_cw);
+    for (auto row = rows.first; row != rows.second; ++row) {
+      for (auto column = columns.first; column != columns.second; ++column) {
+        uint64_t row_cycle = row->second->cycle;
+        uint64_t column_cycle = column->second->cycle;
+        uint64_t apart =
+            row_cycle > column_cycle ? row_cycle - column_cycle : column_cycle - row_cycle;
+        if (apart == 0) {
+          ++same_cycle;
+          same_cycle_discarded += row->second->discarded != column->second->discarded;
+        } else if (apart <= 16) {
+          ++near;
         }
       }
     }
   }
-  // Over the whole run every such bit is flipped by exactly one applied result, whichever of its
-  // two codewords returned first, and every other corrected result holding it is discarded.
-  uint64_t bits_seen = 0;
+
+  // Both codewords through one bit returned corrected in the same cycle, each with that bit, are
+  // judged in lane order. The one in the lower lane is applied, and the other is discarded,
+  // because the crossing delta of the first reached its syndrome after its issue, and it is
+  // issued again. The lower one is itself discarded instead when a result earlier in the order,
+  // returned after its issue, was applied with a flip that crosses into it, and such a meeting
+  // does not show the order.
+  uint64_t meetings = 0;
+  uint64_t meetings_stale = 0;
+  uint64_t meetings_lower_row = 0;
+  uint64_t outcome_wrong = 0;
+  std::map<uint64_t, uint64_t> shown_in_block;
+  std::string first_wrong = "none";
+  for (const Crossing& bit : bits) {
+    const int row_position = kb::kRows - 1 - bit.column;
+    const int column_position = 2 * kb::kRows - 1 - bit.row;
+    auto row_returns = returns_of.equal_range(bit.row_cw);
+    for (auto it = row_returns.first; it != row_returns.second; ++it) {
+      const PoolProbe::Return& e = *it->second;
+      if (!holds(e, row_position)) continue;
+      auto same = returned.equal_range(e.cycle);
+      for (auto o = same.first; o != same.second; ++o) {
+        const PoolProbe::Return& f = *o->second;
+        if (Codeword{f.lane, f.addr, set_at(f.addr, f.cycle)} != bit.column_cw ||
+            !holds(f, column_position)) {
+          continue;
+        }
+        ++meetings;
+        const bool row_first = e.lane < f.lane;
+        const Codeword& early_cw = row_first ? bit.row_cw : bit.column_cw;
+        const Codeword& late_cw = row_first ? bit.column_cw : bit.row_cw;
+        const int early_lane = std::get<0>(early_cw);
+        const int late_lane = std::get<0>(late_cw);
+        const PoolProbe::Release* early_rel = release_after(early_cw, e.cycle);
+        const PoolProbe::Release* late_rel = release_after(late_cw, e.cycle);
+
+        // the issue of the lower-lane result, and an applied result earlier in the order that
+        // returned after it with a flip crossing into its codeword
+        uint64_t issued = 0;
+        auto issues = issues_of.equal_range(early_cw);
+        for (auto i = issues.first; i != issues.second; ++i) {
+          if (i->second <= e.cycle) issued = std::max(issued, i->second);
+        }
+        const int source_set = row_first ? int(bit.block) + 1 : int(bit.block);
+        const int crossing = row_first ? column_position : row_position;
+        std::string stale_by;
+        for (const PoolProbe::Return& g : pool->returns) {
+          const bool before = g.cycle < e.cycle || (g.cycle == e.cycle && g.lane < early_lane);
+          if (!before || g.cycle < issued || set_at(g.addr, g.cycle) != source_set ||
+              !holds(g, crossing)) {
+            continue;
+          }
+          const PoolProbe::Release* rel =
+              release_after(Codeword{g.lane, g.addr, source_set}, g.cycle);
+          if (!rel || rel->discarded) continue;
+          stale_by = "lane " + std::to_string(g.lane) + " address " + std::to_string(g.addr) +
+                     " returned in cycle " + std::to_string(g.cycle) + " and applied in cycle " +
+                     std::to_string(rel->cycle) + ", after the issue in cycle " +
+                     std::to_string(issued);
+        }
+        if (!stale_by.empty()) {
+          ++meetings_stale;
+          if (early_rel && early_rel->discarded) {
+            r.note("carrier 0: meeting at %s in cycle %llu: lane %d discarded, stale by the "
+                   "crossing result of %s, lane %d %s",
+                   describe(bit).c_str(), (unsigned long long)e.cycle, early_lane,
+                   stale_by.c_str(), late_lane, outcome(late_rel).c_str());
+            continue;
+          }
+        } else if (early_rel && late_rel && !early_rel->discarded && late_rel->discarded &&
+                   issued_after(late_cw, late_rel->cycle)) {
+          meetings_lower_row += row_first;
+          ++shown_in_block[bit.block];
+          continue;
+        }
+        if (!outcome_wrong++) {
+          first_wrong = describe(bit) + ", returned in cycle " + std::to_string(e.cycle) +
+                        ": lane " + std::to_string(early_lane) + " " + outcome(early_rel) +
+                        ", lane " + std::to_string(late_lane) + " " + outcome(late_rel) +
+                        (late_rel && issued_after(late_cw, late_rel->cycle)
+                             ? ""
+                             : ", the discarded one not issued again");
+        }
+      }
+    }
+  }
+
+  // Over the whole run every planted bit is flipped by exactly one applied result, whichever of
+  // its two codewords returned first, and every other corrected result holding it is discarded.
   uint64_t bits_wrong = 0;
   uint64_t holders = 0;
   std::string first_bit = "none";
-  for (int i = 0; i < 40; ++i) {
-    const int row = 5 + 12 * i;
-    const auto row_cw = codeword(8 % 6, row);
-    for (int j = 0; j < 4; ++j) {
-      const int column = (37 * (4 * i + j) + 11) % kb::kRows;
-      const auto column_cw = codeword(9 % 6, column);
-      uint64_t applied = 0;
-      uint64_t held = 0;
-      for (const PoolProbe::Return& e : pool->returns) {
-        const bool by_row = e.lane == row_cw.first && e.addr == row_cw.second &&
-                            holds(e, kb::kRows - 1 - column);
-        const bool by_column = e.lane == column_cw.first && e.addr == column_cw.second &&
-                               holds(e, 2 * kb::kRows - 1 - row);
-        if (!by_row && !by_column) continue;
+  for (const Crossing& bit : bits) {
+    const int row_position = kb::kRows - 1 - bit.column;
+    const int column_position = 2 * kb::kRows - 1 - bit.row;
+    uint64_t applied = 0;
+    uint64_t held = 0;
+    for (const auto* cw : {&bit.row_cw, &bit.column_cw}) {
+      const int position = cw == &bit.row_cw ? row_position : column_position;
+      auto range = returns_of.equal_range(*cw);
+      for (auto it = range.first; it != range.second; ++it) {
+        if (!holds(*it->second, position)) continue;
         ++held;
-        const PoolProbe::Release* rel = release_after(e.lane, e.addr, e.cycle);
+        const PoolProbe::Release* rel = release_after(*cw, it->second->cycle);
         applied += rel && !rel->discarded;
       }
-      ++bits_seen;
-      holders += held;
-      if (applied != 1 && !bits_wrong++) {
-        first_bit = "bit (" + std::to_string(row) + ", " + std::to_string(column) + "): " +
-                    std::to_string(applied) + " applied of " + std::to_string(held);
-      }
+    }
+    holders += held;
+    if (applied != 1 && !bits_wrong++) {
+      first_bit = describe(bit) + ": " + std::to_string(applied) + " applied of " +
+                  std::to_string(held);
     }
   }
   r.check(bits_wrong == 0,
-          "carrier 0: each of the %llu bits of the four-error rows flipped by exactly one applied "
-          "result (%llu corrected results held them, %llu bits otherwise, first: %s)",
-          (unsigned long long)bits_seen, (unsigned long long)holders,
-          (unsigned long long)bits_wrong, first_bit.c_str());
-  // a meeting whose lower lane was already stale does not show the lane order, so at least one
-  // other is needed
-  r.check(meetings > meetings_stale && outcome_wrong == 0,
-          "carrier 0: both codewords through one bit returned corrected in one cycle %llu times "
-          "(%llu with the lower lane stale by an earlier crossing), the lower lane applied and the "
-          "other discarded, or the stale lower lane discarded, in every one (%llu otherwise, first: "
-          "%s)",
-          (unsigned long long)meetings, (unsigned long long)meetings_stale,
+          "carrier 0: each of the %zu planted bits of the four-error rows flipped by exactly one "
+          "applied result (%llu corrected results held them, %llu bits otherwise, first: %s)",
+          bits.size(), (unsigned long long)holders, (unsigned long long)bits_wrong,
+          first_bit.c_str());
+  const uint64_t shown = meetings - meetings_stale - outcome_wrong;
+  std::string per_block;
+  for (uint64_t k : meeting_blocks) {
+    per_block += (per_block.empty() ? "" : ", ") + std::to_string(shown_in_block[k]) +
+                 " in block " + std::to_string(k);
+  }
+  r.check(shown >= kMeetingsShown && outcome_wrong == 0,
+          "carrier 0: both codewords through one bit returned corrected in one cycle %llu times, "
+          "%llu of them showing the lane order (at least %llu: %s, %llu with the row codeword in "
+          "the lower lane) and %llu with the lower lane stale by an earlier crossing. The lower "
+          "lane applied and the other discarded and issued again, or the stale lower lane "
+          "discarded, in every one (%llu otherwise, first: %s)",
+          (unsigned long long)meetings, (unsigned long long)shown,
+          (unsigned long long)kMeetingsShown, per_block.c_str(),
+          (unsigned long long)meetings_lower_row, (unsigned long long)meetings_stale,
           (unsigned long long)outcome_wrong, first_wrong.c_str());
 
   // the row with the five errors, from the activation of set 1 until set 2 becomes active with
@@ -2770,7 +2922,7 @@ void test_contention(VerilatedContext* context, Results& r) {
   // zeroes the row's syndrome, and block 0 is a priming block that is never delivered.
   uint64_t wrong_applied = 0;
   uint64_t wrong_discarded = 0;
-  auto wrong_codeword = by_codeword.equal_range(codeword(1, wrong_row));
+  auto wrong_codeword = by_codeword.equal_range(codeword_of(1, wrong_row));
   for (auto e = wrong_codeword.first; e != wrong_codeword.second; ++e) {
     if (e->second->cycle >= im->marker_cycle(lock + 3)) continue;
     ++(e->second->discarded ? wrong_discarded : wrong_applied);
@@ -2784,7 +2936,7 @@ void test_contention(VerilatedContext* context, Results& r) {
           "(%llu applied, %llu discarded)",
           wrong_row, (unsigned long long)wrong_issues, (unsigned long long)wrong_applied,
           (unsigned long long)wrong_discarded);
-  r.note("carrier 0: bits of the four-error rows whose two codewords left kb_supd in one cycle "
+  r.note("carrier 0: planted bits whose two codewords left kb_supd in one cycle "
          "%llu (one applied and one discarded in %llu), within 16 cycles %llu",
          (unsigned long long)same_cycle, (unsigned long long)same_cycle_discarded,
          (unsigned long long)near);
@@ -3357,28 +3509,6 @@ void test_weights_in_service(VerilatedContext* context, Results& r) {
   }
   check_floor_rule(r, *pool, stop, "weights in service");
   check_protocol(b, r);
-}
-
-// poll PENDING after a write of a shadow register until its bit clears
-struct Apply {
-  bool pending = false;
-  uint64_t last_pending = 0;
-  uint64_t cleared = kNever;
-};
-
-Apply poll_pending(Bench& b, int c, uint32_t mask, uint64_t budget) {
-  Apply a;
-  a.pending = b.read(KB_CARRIER_REG(c, KB_REG_PENDING)) & mask;
-  a.last_pending = b.cycle();
-  uint64_t end = b.cycle() + budget;
-  while (b.cycle() < end) {
-    if (!(b.read(KB_CARRIER_REG(c, KB_REG_PENDING)) & mask)) {
-      a.cleared = b.cycle();
-      break;
-    }
-    a.last_pending = b.cycle();
-  }
-  return a;
 }
 
 // Carrier 0 keeps light work below its floor (the target rate with skipping on) beside three
