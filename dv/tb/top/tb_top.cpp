@@ -2745,12 +2745,14 @@ void test_contention(VerilatedContext* context, Results& r) {
     }
     return found;
   };
-  auto issued_after = [&](const Codeword& cw, uint64_t cycle) {
+  // the first issue of a codeword after a cycle, kNever when none
+  auto issue_after = [&](const Codeword& cw, uint64_t cycle) {
+    uint64_t first = kNever;
     auto range = issues_of.equal_range(cw);
     for (auto e = range.first; e != range.second; ++e) {
-      if (e->second > cycle) return true;
+      if (e->second > cycle) first = std::min(first, e->second);
     }
-    return false;
+    return first;
   };
   auto holds = [](const PoolProbe::Return& e, int position) {
     return e.pos[0] == position || e.pos[1] == position || e.pos[2] == position;
@@ -2793,6 +2795,7 @@ void test_contention(VerilatedContext* context, Results& r) {
   uint64_t meetings_lower_row = 0;
   uint64_t outcome_wrong = 0;
   std::map<uint64_t, uint64_t> shown_in_block;
+  uint64_t reissue_wait = 0;
   std::string first_wrong = "none";
   for (const Crossing& bit : bits) {
     const int row_position = kb::kRows - 1 - bit.column;
@@ -2851,18 +2854,21 @@ void test_contention(VerilatedContext* context, Results& r) {
             continue;
           }
         } else if (early_rel && late_rel && !early_rel->discarded && late_rel->discarded &&
-                   issued_after(late_cw, late_rel->cycle)) {
+                   issue_after(late_cw, late_rel->cycle) - late_rel->cycle <= kInterval) {
           meetings_lower_row += row_first;
           ++shown_in_block[bit.block];
+          reissue_wait =
+              std::max(reissue_wait, issue_after(late_cw, late_rel->cycle) - late_rel->cycle);
           continue;
         }
         if (!outcome_wrong++) {
           first_wrong = describe(bit) + ", returned in cycle " + std::to_string(e.cycle) +
                         ": lane " + std::to_string(early_lane) + " " + outcome(early_rel) +
                         ", lane " + std::to_string(late_lane) + " " + outcome(late_rel) +
-                        (late_rel && issued_after(late_cw, late_rel->cycle)
+                        (late_rel && issue_after(late_cw, late_rel->cycle) - late_rel->cycle <=
+                                         kInterval
                              ? ""
-                             : ", the discarded one not issued again");
+                             : ", the discarded one not issued again within an interval");
         }
       }
     }
@@ -2909,12 +2915,14 @@ void test_contention(VerilatedContext* context, Results& r) {
           "carrier 0: both codewords through one bit returned corrected in one cycle %llu times, "
           "%llu of them showing the lane order (at least %llu: %s, %llu with the row codeword in "
           "the lower lane) and %llu with the lower lane stale by an earlier crossing. The lower "
-          "lane applied and the other discarded and issued again, or the stale lower lane "
-          "discarded, in every one (%llu otherwise, first: %s)",
+          "lane applied and the other discarded and issued again within an interval (at most "
+          "%llu cycles later), or the stale lower lane discarded, in every one (%llu otherwise, "
+          "first: %s)",
           (unsigned long long)meetings, (unsigned long long)shown,
           (unsigned long long)kMeetingsShown, per_block.c_str(),
           (unsigned long long)meetings_lower_row, (unsigned long long)meetings_stale,
-          (unsigned long long)outcome_wrong, first_wrong.c_str());
+          (unsigned long long)reissue_wait, (unsigned long long)outcome_wrong,
+          first_wrong.c_str());
 
   // the row with the five errors, from the activation of set 1 until set 2 becomes active with
   // the marker of block 3 after lock. Rows 0 to 15 of block 0 count as retired only from 27
