@@ -311,6 +311,23 @@ void test_tx_match(VerilatedContext* context, Results& r) {
   check_protocol(b, r);
 }
 
+// errors of a run of received blocks: all of them, those received as 1, and the blocks with any
+struct Received {
+  uint64_t injected = 0;
+  uint64_t ones = 0;
+  uint64_t noisy = 0;
+};
+
+Received received_errors(Impairment* im, uint64_t first, uint64_t count) {
+  Received e;
+  for (uint64_t k = first; k < first + count; ++k) {
+    e.injected += im->injected(k);
+    e.ones += im->ones(k);
+    e.noisy += im->injected(k) != 0;
+  }
+  return e;
+}
+
 void run_correct(VerilatedContext* context, Results& r, uint64_t seed) {
   ImpairConfig impair;
   impair.ber = kTargetBer;
@@ -360,14 +377,7 @@ void run_correct(VerilatedContext* context, Results& r, uint64_t seed) {
   auto sent = [&](uint64_t k) { return sent_words(b.tx[0], k); };
   uint64_t first = first_delivered(r, b.rx[0], 0, lock + kPriming, sent);
   Impairment* im = b.line[0]->impairment();
-  uint64_t injected = 0;
-  uint64_t ones = 0;
-  uint64_t noisy = 0;
-  for (uint64_t k = first; k < first + delivered; ++k) {
-    injected += im->injected(k);
-    ones += im->ones(k);
-    noisy += im->injected(k) != 0;
-  }
+  const auto [injected, ones, noisy] = received_errors(im, first, delivered);
   r.note("lock predicted at transmit block %llu, %llu errors injected into the delivered blocks",
          (unsigned long long)lock, (unsigned long long)injected);
 
@@ -596,6 +606,20 @@ class InvariantTracker {
   std::vector<bool> retired_seen_;
   std::array<int, 3> reads_{-1, -1, -1};
 };
+
+// an invariant tracker on the testbench view of every carrier's kb_wmem
+bool track_all(Bench& b, Results& r, std::vector<std::unique_ptr<InvariantTracker>>* trackers) {
+  for (int c = 0; c < kCarriers; ++c) {
+    std::string missing;
+    std::unique_ptr<WindowView> view = bind_window_view(b.top(), c, &missing);
+    if (!r.check(view != nullptr, "carrier %d: testbench view of kb_wmem bound (missing: %s)", c,
+                 missing.empty() ? "none" : missing.c_str())) {
+      return false;
+    }
+    trackers->emplace_back(new InvariantTracker(std::move(view)));
+  }
+  return true;
+}
 
 void test_syndrome_invariant(VerilatedContext* context, Results& r) {
   const uint64_t seed = 401;
@@ -1558,14 +1582,7 @@ uint64_t check_looped(Bench& b, Results& r, int c, uint64_t lock, const Taken& t
   size_t delivered = taken.delivered;
   uint64_t first = first_delivered(r, b.rx[c], 0, lock + kPriming, sent);
   Impairment* im = b.line[c]->impairment();
-  uint64_t injected = 0;
-  uint64_t ones = 0;
-  uint64_t noisy = 0;
-  for (uint64_t k = first; k < first + delivered; ++k) {
-    injected += im->injected(k);
-    ones += im->ones(k);
-    noisy += im->injected(k) != 0;
-  }
+  const auto [injected, ones, noisy] = received_errors(im, first, delivered);
   Delivery d = compare_delivered(b.rx[c], 0, delivered, [&](size_t j) { return sent(first + j); });
   if (corrected) {
     report_delivery(r, d, delivered, what.c_str());
@@ -1639,15 +1656,7 @@ void test_correct4(VerilatedContext* context, Results& r) {
 
   // syndromes against H times the stored bits at the window boundaries of the run
   std::vector<std::unique_ptr<InvariantTracker>> trackers;
-  for (int c = 0; c < kCarriers; ++c) {
-    std::string missing;
-    std::unique_ptr<WindowView> view = bind_window_view(b.top(), c, &missing);
-    if (!r.check(view != nullptr, "carrier %d: testbench view of kb_wmem bound (missing: %s)", c,
-                 missing.empty() ? "none" : missing.c_str())) {
-      return;
-    }
-    trackers.emplace_back(new InvariantTracker(std::move(view)));
-  }
+  if (!track_all(b, r, &trackers)) return;
   b.after_edge.push_back([&] {
     if (!b.top()->rst_n) return;
     for (auto& t : trackers) t->step();
@@ -1866,17 +1875,37 @@ std::array<int, kCarriers> read_deficits(Bench& b, Results& r) {
   return out;
 }
 
+// a clean line of coded data at an offset of its own, and a client within the spare cycles
+void clean_line(Bench& b, int c, uint64_t seed) {
+  ImpairConfig clean;
+  clean.seed = seed + c;
+  clean.offset = 97 * c;
+  b.line[c].reset(new CodedSource(clean, seed + c, 0, nullptr));
+  b.sink[c].configure(client_sink(), seed + 20 + c);
+}
+
+// every carrier saturated with skipping off at the given weights, with five active sets each
+bool saturate(Bench& b, Results& r, PoolProbe* pool, const std::array<uint32_t, kCarriers>& w) {
+  reset_and_identify(b, r);
+  for (int c = 0; c < kCarriers; ++c) b.write(KB_CARRIER_REG(c, KB_REG_WEIGHT), w[c]);
+  const uint32_t saturated = KB_RX_CFG_ENABLE | KB_RX_CFG_SKIP_OFF;
+  if (!bring_up(b, {saturated, saturated, saturated, saturated}, 0)) return false;
+  set_skip(pool, {saturated, saturated, saturated, saturated});
+  for (int c = 0; c < kCarriers; ++c) {
+    if (!b.run_until([&] { return (status(b, c) & KB_STATUS_ACTIVE) != 0; },
+                     6 * kb::kPaceLong, "carrier active")) {
+      return false;
+    }
+  }
+  b.run(7 * kb::kPaceLong);
+  return true;
+}
+
 // spare slots under saturation against the programmed weights
 void run_sharing(VerilatedContext* context, Results& r, const std::array<uint32_t, kCarriers>& w,
                  uint64_t seed) {
   Bench b(context, &r, seed, 120000);
-  for (int c = 0; c < kCarriers; ++c) {
-    ImpairConfig clean;
-    clean.seed = seed + c;
-    clean.offset = 97 * c;
-    b.line[c].reset(new CodedSource(clean, seed + c, 0, nullptr));
-    b.sink[c].configure(client_sink(), seed + 20 + c);
-  }
+  for (int c = 0; c < kCarriers; ++c) clean_line(b, c, seed);
   std::unique_ptr<PoolProbe> pool = attach_pool(b, r);
   if (!pool) return;
   // spare slots of each carrier, and those taken in a lane where no other ranked carrier had a
@@ -1964,20 +1993,7 @@ void run_sharing(VerilatedContext* context, Results& r, const std::array<uint32_
       }
     }
   });
-  reset_and_identify(b, r);
-  for (int c = 0; c < kCarriers; ++c) b.write(KB_CARRIER_REG(c, KB_REG_WEIGHT), w[c]);
-  const uint32_t saturated = KB_RX_CFG_ENABLE | KB_RX_CFG_SKIP_OFF;
-  if (!bring_up(b, {saturated, saturated, saturated, saturated}, 0)) return;
-  set_skip(pool.get(), {saturated, saturated, saturated, saturated});
-
-  // five active sets on every carrier
-  for (int c = 0; c < kCarriers; ++c) {
-    if (!b.run_until([&] { return (status(b, c) & KB_STATUS_ACTIVE) != 0; },
-                     6 * kb::kPaceLong, "carrier active")) {
-      return;
-    }
-  }
-  b.run(7 * kb::kPaceLong);
+  if (!saturate(b, r, pool.get(), w)) return;
 
   uint64_t from = pool->next_start(b.cycle() + 8);
   uint64_t to = from + kSharedIntervals * kInterval;
@@ -2138,15 +2154,7 @@ void test_syndrome_invariant4(VerilatedContext* context, Results& r) {
   const uint64_t seed = 1101;
   Bench b(context, &r, seed, 40000);
   std::vector<std::unique_ptr<InvariantTracker>> trackers;
-  for (int c = 0; c < kCarriers; ++c) {
-    std::string missing;
-    std::unique_ptr<WindowView> view = bind_window_view(b.top(), c, &missing);
-    if (!r.check(view != nullptr, "carrier %d: testbench view of kb_wmem bound (missing: %s)", c,
-                 missing.empty() ? "none" : missing.c_str())) {
-      return;
-    }
-    trackers.emplace_back(new InvariantTracker(std::move(view)));
-  }
+  if (!track_all(b, r, &trackers)) return;
   for (int c = 0; c < kCarriers; ++c) {
     ImpairConfig impair;
     impair.ber = kTargetBer;
@@ -2433,6 +2441,39 @@ void test_rate(VerilatedContext* context, Results& r) {
   check_protocol(b, r);
 }
 
+// errors received in the delivered blocks of a coded source, and those left as received
+struct Residue {
+  uint64_t injected = 0;
+  uint64_t ones = 0;
+  uint64_t left = 0;
+  uint64_t left_ones = 0;
+};
+
+// delivered blocks of carrier 0 against the received blocks with only the bits of a mask left
+// uncorrected
+Delivery compare_residue(const RxMonitor& rx, CodedSource* source, uint64_t first, size_t count,
+                         const std::function<void(uint64_t, kb::Block*)>& mask,
+                         Residue* residue) {
+  Impairment* im = source->impairment();
+  return compare_delivered(rx, 0, count, [&](size_t j) {
+    uint64_t k = first + j;
+    residue->injected += im->injected(k);
+    residue->ones += im->ones(k);
+    kb::Block received = source->block(k);
+    kb::Block m(kb::kRows);
+    mask(k, &m);
+    for (int row = 0; row < kb::kRows; ++row) {
+      for (int col = 0; col < kb::kRows; ++col) {
+        if (!m.get(row, col)) continue;
+        ++residue->left;
+        residue->left_ones += !received.get(row, col);
+        received.flip(row, col);
+      }
+    }
+    return kb::block_client_words(received);
+  });
+}
+
 // five errors in the right half of one row whose syndrome decodes to three positions, one of them
 // in rows 0 to 15 of the left half, so the decode is a miscorrection into retired rows
 std::vector<int> retired_miscorrection(uint64_t seed, kb::Decode* wrong) {
@@ -2651,32 +2692,13 @@ void test_contention(VerilatedContext* context, Results& r) {
   uint64_t first = first_delivered(r, b.rx[0], 0, lock + kPriming,
                                    [&](uint64_t k) { return source->words(k); });
   size_t got = taken[0].delivered;
-  uint64_t injected = 0;
-  uint64_t ones = 0;
-  uint64_t stalled = 0;
-  uint64_t stalled_ones = 0;
-  Delivery d = compare_delivered(b.rx[0], 0, got, [&](size_t j) {
-    uint64_t k = first + j;
-    injected += im->injected(k);
-    ones += im->ones(k);
-    kb::Block received = source->block(k);
-    kb::Block m(kb::kRows);
-    stall(k, &m);
-    for (int row = 0; row < kb::kRows; ++row) {
-      for (int col = 0; col < kb::kRows; ++col) {
-        if (!m.get(row, col)) continue;
-        ++stalled;
-        stalled_ones += !received.get(row, col);
-        received.flip(row, col);
-      }
-    }
-    return kb::block_client_words(received);
-  });
+  Residue e;
+  Delivery d = compare_residue(b.rx[0], source, first, got, stall, &e);
   report_delivery(r, d, got, "carrier 0: stall left as received, every other error corrected");
-  r.check(n.corr_ones + n.corr_zeros == injected - stalled && n.corr_ones == ones - stalled_ones,
+  r.check(n.corr_ones + n.corr_zeros == e.injected - e.left && n.corr_ones == e.ones - e.left_ones,
           "carrier 0: CORR_ONES %u and CORR_ZEROS %u equal the corrected errors (%llu and %llu)",
-          n.corr_ones, n.corr_zeros, (unsigned long long)(ones - stalled_ones),
-          (unsigned long long)(injected - stalled - ones + stalled_ones));
+          n.corr_ones, n.corr_zeros, (unsigned long long)(e.ones - e.left_ones),
+          (unsigned long long)(e.injected - e.left - e.ones + e.left_ones));
   r.check(n.nonzero == model.stats.nonzero && n.nonzero == 8,
           "carrier 0: NONZERO %u equals the model (%llu) and the 8 stalled codewords", n.nonzero,
           (unsigned long long)model.stats.nonzero);
@@ -2974,6 +2996,19 @@ void test_contention(VerilatedContext* context, Results& r) {
 // client that takes every word, so that every block keeps the fixed latency
 void always_ready(Bench& b, int c, uint64_t seed) { b.sink[c].configure(SinkConfig(), seed); }
 
+// carrier c looped back at the target rate with errors through the given number of delivered
+// blocks and a client that is always ready, and the block at which it locks
+uint64_t loop_ready(Bench& b, int c, uint64_t seed, size_t delivered) {
+  ImpairConfig impair;
+  impair.ber = kTargetBer;
+  impair.seed = seed + c;
+  const uint64_t lock = predicted_lock(impair);
+  impair.error_last = lock + kPriming + delivered - 1;
+  loop_carrier(b, c, impair, seed + 10 * c);
+  always_ready(b, c, seed + 20 + c);
+  return lock;
+}
+
 size_t first_block_after(const RxMonitor& rx, uint64_t cycle) {
   size_t index = 0;
   while (index < rx.blocks().size() && rx.blocks()[index].first_cycle < cycle) ++index;
@@ -3189,15 +3224,7 @@ void test_relock(VerilatedContext* context, Results& r, bool lol_cycle) {
   // relock-lol runs six losses
   Bench b(context, &r, seed, lol_cycle ? 120000 : 60000);
   std::array<uint64_t, kCarriers> lock{};
-  for (int c = 1; c < kCarriers; ++c) {
-    ImpairConfig impair;
-    impair.ber = kTargetBer;
-    impair.seed = seed + c;
-    lock[c] = predicted_lock(impair);
-    impair.error_last = lock[c] + kPriming + others - 1;
-    loop_carrier(b, c, impair, seed + 10 * c);
-    always_ready(b, c, seed + 20 + c);
-  }
+  for (int c = 1; c < kCarriers; ++c) lock[c] = loop_ready(b, c, seed, others);
   always_ready(b, relocking, seed + 20);
   std::unique_ptr<PoolProbe> pool = attach_pool(b, r);
   if (!pool) return;
@@ -3429,27 +3456,10 @@ void test_weights_in_service(VerilatedContext* context, Results& r) {
   after[changed] = weight;
 
   Bench b(context, &r, seed, 120000);
-  for (int c = 0; c < kCarriers; ++c) {
-    ImpairConfig clean;
-    clean.seed = seed + c;
-    clean.offset = 97 * c;
-    b.line[c].reset(new CodedSource(clean, seed + c, 0, nullptr));
-    b.sink[c].configure(client_sink(), seed + 20 + c);
-  }
+  for (int c = 0; c < kCarriers; ++c) clean_line(b, c, seed);
   std::unique_ptr<PoolProbe> pool = attach_pool(b, r);
   if (!pool) return;
-  reset_and_identify(b, r);
-  for (int c = 0; c < kCarriers; ++c) b.write(KB_CARRIER_REG(c, KB_REG_WEIGHT), before[c]);
-  const uint32_t saturated = KB_RX_CFG_ENABLE | KB_RX_CFG_SKIP_OFF;
-  if (!bring_up(b, {saturated, saturated, saturated, saturated}, 0)) return;
-  set_skip(pool.get(), {saturated, saturated, saturated, saturated});
-  for (int c = 0; c < kCarriers; ++c) {
-    if (!b.run_until([&] { return (status(b, c) & KB_STATUS_ACTIVE) != 0; },
-                     6 * kb::kPaceLong, "carrier active")) {
-      return;
-    }
-  }
-  b.run(7 * kb::kPaceLong);
+  if (!saturate(b, r, pool.get(), before)) return;
 
   // shares under the first weights
   std::array<uint64_t, kCarriers> start_slots;
@@ -3540,13 +3550,7 @@ void test_sharing_after_light(VerilatedContext* context, Results& r) {
   Bench b(context, &r, seed, span * kb::kPaceLong + kDelay + 12000);
   loop_carrier(b, 0, impair, seed);
   b.sink[0].configure(SinkConfig(), seed + 2);
-  for (int c = 1; c < kCarriers; ++c) {
-    ImpairConfig clean;
-    clean.seed = seed + c;
-    clean.offset = 97 * c;
-    b.line[c].reset(new CodedSource(clean, seed + c, 0, nullptr));
-    b.sink[c].configure(client_sink(), seed + 20 + c);
-  }
+  for (int c = 1; c < kCarriers; ++c) clean_line(b, c, seed);
   std::unique_ptr<PoolProbe> pool = attach_pool(b, r);
   if (!pool) return;
   reset_and_identify(b, r);
@@ -3655,14 +3659,7 @@ void test_rx_reconfig(VerilatedContext* context, Results& r) {
   Bench b(context, &r, seed, 60000);
   std::array<uint64_t, kCarriers> lock{};
   for (int c = 0; c < kCarriers; ++c) {
-    if (c == moved) continue;
-    ImpairConfig impair;
-    impair.ber = kTargetBer;
-    impair.seed = seed + c;
-    lock[c] = predicted_lock(impair);
-    impair.error_last = lock[c] + kPriming + others - 1;
-    loop_carrier(b, c, impair, seed + 10 * c);
-    always_ready(b, c, seed + 20 + c);
+    if (c != moved) lock[c] = loop_ready(b, c, seed, others);
   }
   always_ready(b, moved, seed + 20);
   std::unique_ptr<PoolProbe> pool = attach_pool(b, r);
@@ -4331,33 +4328,14 @@ void test_miscorrection_retired(VerilatedContext* context, Results& r) {
   // delivered blocks equal the received bits with only the stuck ones left
   uint64_t first = first_delivered(r, b.rx[0], 0, lock + kPriming,
                                    [&](uint64_t k) { return source->words(k); });
-  uint64_t injected = 0;
-  uint64_t ones = 0;
-  uint64_t left = 0;
-  uint64_t left_ones = 0;
-  Delivery d = compare_delivered(b.rx[0], 0, taken.delivered, [&](size_t j) {
-    uint64_t k = first + j;
-    injected += im->injected(k);
-    ones += im->ones(k);
-    kb::Block received = source->block(k);
-    kb::Block m(kb::kRows);
-    stuck(k, &m);
-    for (int row = 0; row < kb::kRows; ++row) {
-      for (int col = 0; col < kb::kRows; ++col) {
-        if (!m.get(row, col)) continue;
-        ++left;
-        left_ones += !received.get(row, col);
-        received.flip(row, col);
-      }
-    }
-    return kb::block_client_words(received);
-  });
+  Residue e;
+  Delivery d = compare_residue(b.rx[0], source, first, taken.delivered, stuck, &e);
   report_delivery(r, d, taken.delivered,
                   "block 4 after lock untouched, only the stuck bits of blocks 5 and 6 left");
-  r.check(c.corr_ones + c.corr_zeros == injected - left && c.corr_ones == ones - left_ones,
+  r.check(c.corr_ones + c.corr_zeros == e.injected - e.left && c.corr_ones == e.ones - e.left_ones,
           "CORR_ONES %u and CORR_ZEROS %u equal the corrected errors (%llu and %llu)",
-          c.corr_ones, c.corr_zeros, (unsigned long long)(ones - left_ones),
-          (unsigned long long)(injected - left - ones + left_ones));
+          c.corr_ones, c.corr_zeros, (unsigned long long)(e.ones - e.left_ones),
+          (unsigned long long)(e.injected - e.left - e.ones + e.left_ones));
   r.check(c.nonzero == model.stats.nonzero, "NONZERO %u equals the model (%llu)", c.nonzero,
           (unsigned long long)model.stats.nonzero);
 
