@@ -311,23 +311,6 @@ void test_tx_match(VerilatedContext* context, Results& r) {
   check_protocol(b, r);
 }
 
-// errors of a run of received blocks: all of them, those received as 1, and the blocks with any
-struct Received {
-  uint64_t injected = 0;
-  uint64_t ones = 0;
-  uint64_t noisy = 0;
-};
-
-Received received_errors(Impairment* im, uint64_t first, uint64_t count) {
-  Received e;
-  for (uint64_t k = first; k < first + count; ++k) {
-    e.injected += im->injected(k);
-    e.ones += im->ones(k);
-    e.noisy += im->injected(k) != 0;
-  }
-  return e;
-}
-
 void run_correct(VerilatedContext* context, Results& r, uint64_t seed) {
   ImpairConfig impair;
   impair.ber = kTargetBer;
@@ -377,7 +360,7 @@ void run_correct(VerilatedContext* context, Results& r, uint64_t seed) {
   auto sent = [&](uint64_t k) { return sent_words(b.tx[0], k); };
   uint64_t first = first_delivered(r, b.rx[0], 0, lock + kPriming, sent);
   Impairment* im = b.line[0]->impairment();
-  const auto [injected, ones, noisy] = received_errors(im, first, delivered);
+  const auto [injected, ones, noisy] = im->errors(first, delivered);
   r.note("lock predicted at transmit block %llu, %llu errors injected into the delivered blocks",
          (unsigned long long)lock, (unsigned long long)injected);
 
@@ -1582,7 +1565,7 @@ uint64_t check_looped(Bench& b, Results& r, int c, uint64_t lock, const Taken& t
   size_t delivered = taken.delivered;
   uint64_t first = first_delivered(r, b.rx[c], 0, lock + kPriming, sent);
   Impairment* im = b.line[c]->impairment();
-  const auto [injected, ones, noisy] = received_errors(im, first, delivered);
+  const auto [injected, ones, noisy] = im->errors(first, delivered);
   Delivery d = compare_delivered(b.rx[c], 0, delivered, [&](size_t j) { return sent(first + j); });
   if (corrected) {
     report_delivery(r, d, delivered, what.c_str());
@@ -1792,12 +1775,9 @@ void run_isolation(VerilatedContext* context, Results& r, Aggressors kind) {
 
   // with skipping on, exact counts, and the floor through the floor rule and the ready waits
   if (skipping) {
-    uint64_t injected = 0;
-    uint64_t ones = 0;
-    for (uint64_t k = first; k < first + delivered; ++k) {
-      injected += im->injected(k);
-      ones += im->ones(k);
-    }
+    const Received e = im->errors(first, delivered);
+    const uint64_t injected = e.injected;
+    const uint64_t ones = e.ones;
     r.check(n.corr_ones + n.corr_zeros == injected && n.corr_ones == ones,
             "carrier 0: CORR_ONES %u and CORR_ZEROS %u equal the errors received as 1 and as 0 "
             "(%llu, %llu)",
@@ -4390,12 +4370,9 @@ void check_source(Results& r, Bench& b, int c, CodedSource* source, uint64_t loc
   uint64_t first = first_delivered(r, b.rx[c], 0, lock + kPriming,
                                    [&](uint64_t k) { return source->words(k); });
   Impairment* im = source->impairment();
-  uint64_t injected = 0;
-  uint64_t ones = 0;
-  for (uint64_t k = first; k < first + taken.delivered; ++k) {
-    injected += im->injected(k);
-    ones += im->ones(k);
-  }
+  const Received e = im->errors(first, taken.delivered);
+  const uint64_t injected = e.injected;
+  const uint64_t ones = e.ones;
   Delivery d = compare_delivered(b.rx[c], 0, taken.delivered,
                                  [&](size_t j) { return source->words(first + j); });
   report_delivery(r, d, taken.delivered, what);

@@ -238,12 +238,9 @@ void check_clean(Bench& b, Results& r, int c, uint64_t lock, const Counters& n,
   uint64_t first = first_delivered(r, b.rx[c], 0, lock + kPriming, sent, what);
   check_blocks(r, b.rx[c], 0, delivered, [&](size_t j) { return sent(first + j); }, what);
   Impairment* im = b.line[c]->impairment();
-  uint64_t injected = 0;
-  uint64_t ones = 0;
-  for (uint64_t k = first; k < first + delivered; ++k) {
-    injected += im->injected(k);
-    ones += im->ones(k);
-  }
+  const Received e = im->errors(first, delivered);
+  const uint64_t injected = e.injected;
+  const uint64_t ones = e.ones;
   r.check(delivered >= at_least, "%s: %zu blocks delivered (at least %zu)", what.c_str(),
           delivered, at_least);
   r.check(n.corr_ones == ones && n.corr_zeros == injected - ones,
@@ -610,12 +607,9 @@ void test_bp_limit(VerilatedContext* context, Results& r) {
   r.check(clean == count - 2, "carrier 1: the other %zu delivered blocks clean (%zu)", count - 2,
           clean);
   Impairment* im = b.line[held]->impairment();
-  uint64_t injected = 0;
-  uint64_t ones = 0;
-  for (uint64_t k = first; k < first + count; ++k) {
-    injected += im->injected(k);
-    ones += im->ones(k);
-  }
+  const Received e = im->errors(first, count);
+  const uint64_t injected = e.injected;
+  const uint64_t ones = e.ones;
   r.check(n.corr_ones == ones && n.corr_zeros == injected - ones && n.blocks == count &&
               n.lock_loss == 0 && n.nonzero == 0,
           "carrier 1: CORR_ONES %u CORR_ZEROS %u (expect %llu %llu), BLOCKS %u (expect %zu), "
@@ -731,12 +725,9 @@ void test_tx_underrun(VerilatedContext* context, Results& r) {
 
   // the receive side of carrier 2 sees an ordinary line
   Impairment* im = b.line[starved]->impairment();
-  uint64_t injected = 0;
-  uint64_t ones = 0;
-  for (uint64_t j = first; j < first + count; ++j) {
-    injected += im->injected(j);
-    ones += im->ones(j);
-  }
+  const Received e = im->errors(first, count);
+  const uint64_t injected = e.injected;
+  const uint64_t ones = e.ones;
   r.check(n.corr_ones == ones && n.corr_zeros == injected - ones && n.blocks == count &&
               n.lock_loss == 0 && n.client_drop == 0,
           "carrier 2: CORR_ONES %u CORR_ZEROS %u (expect %llu %llu), BLOCKS %u (expect %zu), "
@@ -1379,12 +1370,9 @@ void test_reset_traffic(VerilatedContext* context, Results& r) {
     count[c] = b.rx[c].blocks().size() - held[c];
     check_blocks(r, b.rx[c], held[c], count[c], [&](size_t j) { return sent(first + j); }, what);
     Impairment* im = b.line[c]->impairment();
-    uint64_t injected = 0;
-    uint64_t ones = 0;
-    for (uint64_t k = first; k < first + count[c]; ++k) {
-      injected += im->injected(k);
-      ones += im->ones(k);
-    }
+    const Received e = im->errors(first, count[c]);
+    const uint64_t injected = e.injected;
+    const uint64_t ones = e.ones;
     r.check(n[c].corr_ones == ones && n[c].corr_zeros == injected - ones &&
                 n[c].blocks == count[c] && n[c].priming == kPriming && n[c].lock_loss == 0,
             "%s: CORR_ONES %u CORR_ZEROS %u (expect %llu %llu), BLOCKS %u (expect %zu), PRIMING "
@@ -1535,12 +1523,9 @@ void test_carrier_disable(VerilatedContext* context, Results& r) {
           "a zero word with tlast and tuser",
           cuts);
   check_latencies(r, lat, "carrier 1 across both disables");
-  uint64_t injected = 0;
-  uint64_t ones = 0;
-  for (uint64_t k = lock[moved] + kPriming; k < lock[moved] + kPriming + 2; ++k) {
-    injected += im->injected(k);
-    ones += im->ones(k);
-  }
+  const Received e = im->errors(lock[moved] + kPriming, 2);
+  const uint64_t injected = e.injected;
+  const uint64_t ones = e.ones;
   r.check(n.corr_ones == ones && n.corr_zeros == injected - ones && n.lock_loss == 2 &&
               n.priming == 3 * kPriming && n.nonzero == 0,
           "carrier 1: CORR_ONES %u CORR_ZEROS %u (expect %llu %llu), LOCK_LOSS %u (expect 2), "

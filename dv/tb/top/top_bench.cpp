@@ -140,6 +140,16 @@ Word320 Impairment::take(uint64_t cycle) {
   return word;
 }
 
+Received Impairment::errors(uint64_t first, uint64_t count) {
+  Received e;
+  for (uint64_t k = first; k < first + count; ++k) {
+    e.injected += injected(k);
+    e.ones += ones(k);
+    e.noisy += injected(k) != 0;
+  }
+  return e;
+}
+
 uint64_t Impairment::marker_cycle(uint64_t block) const {
   return block < marker_cycles_.size() ? marker_cycles_[block] : kNever;
 }

@@ -73,6 +73,13 @@ struct ImpairConfig {
   std::function<void(uint64_t, kb::Block*)> inject;
 };
 
+// errors in a run of blocks: all of them, those received as 1, and the blocks with any
+struct Received {
+  uint64_t injected = 0;
+  uint64_t ones = 0;
+  uint64_t noisy = 0;
+};
+
 class Impairment {
  public:
   explicit Impairment(const ImpairConfig& config);
@@ -85,6 +92,7 @@ class Impairment {
   const kb::Block& mask(uint64_t block);
   uint64_t injected(uint64_t block) { return count_(block).injected; }
   uint64_t ones(uint64_t block) { return count_(block).ones; }
+  Received errors(uint64_t first, uint64_t count);
   int marker_errors(uint64_t block) { return count_(block).marker; }
   uint64_t marker_cycle(uint64_t block) const;
   int offset() const { return config_.offset; }
