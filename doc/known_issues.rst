@@ -46,7 +46,7 @@ Verification notes
 
 * The fifteen slot-counting cases (sharing, sharing-extreme, sharing-weights-1-255, sharing-after-light, weights-in-service, isolation, isolation-random, isolation-saturated, isolation-saturated-skip, three-flip-victim, contention, line-stop, relock, rx-reconfig and correct4) were run on the RTL of commit 79de9e8, with the fix of design review finding 46, and are listed with their figures in doc/test_plan.rst. All pass except isolation-saturated and sharing-extreme, listed above, and contention, whose only same-bit meeting there did not show the lane order. The case now plants its meetings and passes (doc/test_plan.rst). The other top-level cases were not run on that commit.
 * Every top-level case of ``dv/tb/top/top.mk`` ran in the CI run of commit 4284903 (README), with the removal of a leaving set's candidates in kb_sched, the pipelined kb_supd and every check of the harness. All pass except isolation-saturated and sharing-extreme, listed above.
-* The floor rule of the specification owes the floor only in intervals where every lane holds at least three ready codewords of the carrier in every cycle. No carrier met that condition with skipping on in any interval of the slot-counting cases run on the design of this list (carrier 1 of rx-reconfig was owed 3 intervals while its SKIP_OFF applied, and met them), so for carriers with skipping on the rule asks nothing and the ready-codeword bound of Ranking is what they are checked against. The bound holds on every carrier of every slot-counting case. The longest wait is 641 counted cycles of the 768 (carrier 0 of test-top-isolation-saturated, skipping off), and carriers with skipping off beside saturated carriers all wait more than 600. A carrier that kept skipping on waits at most 165 (carrier 1 of test-top-contention). The contention case now plants its meetings (testbench of commit 2220957), and there the carriers that keep skipping on wait at most 113 and carrier 0, whose skipping is turned off for the last intervals, at most 160.
+* The floor rule of the specification owes the floor only in intervals where every lane holds at least three ready codewords of the carrier in every cycle. No carrier met that condition with skipping on in any interval of the slot-counting cases run on the design of this list (carrier 1 of rx-reconfig was owed 3 intervals while its SKIP_OFF applied, and met them), so for carriers with skipping on the rule asks nothing and the ready-codeword bound of Ranking is what they are checked against. The bound holds on every carrier of every slot-counting case. The longest wait is 641 counted cycles of the 768 (carrier 0 of test-top-isolation-saturated, skipping off), and carriers with skipping off beside saturated carriers all wait more than 600. A carrier that kept skipping on waits at most 165 (carrier 1 of test-top-contention). The contention case now plants its meetings (testbench of commit 2338852, ``make test-top-contention``), and there the carriers that keep skipping on wait at most 113 and carrier 0, whose skipping is turned off for the last intervals, at most 160.
 * Verilator 5.052 can evaluate ``$past``, ``$stable``, ``$rose``, ``$fell``, ``$changed`` and the antecedent of ``|=>`` with the first iteration's value when the operand is a wire or register declared inside a generate loop, and such a property can then miss a fault on any other iteration. Port bits indexed by the genvar and ``##N`` delays are evaluated correctly. Every bound checker of kb_sched and kb_supd was read again for this pattern on the merged design: ``kb_sched_chk.sv`` (kb_sched_chk and kb_sched_lane_chk), ``kb_sched_arb_chk.sv``, ``kb_supd_chk.sv`` (kb_supd_chk and kb_supd_top_chk), ``kb_supd_carrier_chk.sv``, ``kb_supd_judge_chk.sv``, ``kb_supd_apply_chk.sv`` and ``kb_supd_wqueue_chk.sv``. None of them has the pattern, so nothing was changed. The only sampled-value functions and ``|=>`` are a_pointer_moves_past and a_set_beats_clear in kb_sched_lane_chk and the flip credit hold in kb_supd_chk, and each sits at module level of a checker bound to every instance. The properties inside generate loops use ``|->`` on port bits or compare registered copies of each iteration (grant_reg in kb_sched_chk, expected_reg and bound_reg in the refill part of kb_sched_arb_chk, sent_reg in kb_supd_apply_chk). A small model run in Verilator 5.052 showed the difference: ``$past`` of a wire declared in a generate loop failed on every iteration once the iterations carried different values, while the same check at module level of a module instantiated in the loop, and a registered copy compared under ``|->``, failed only on the iteration with the planted fault.
 * The waiver of m11 rests on reasoning rather than a proof.
 * The supd window-edge case runs only at 64 rows with one carrier.
