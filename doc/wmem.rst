@@ -83,10 +83,11 @@ win_oldest       out    SLOT_W               slot of the oldest active set
 win_retire_slot  out    SLOT_W               block slot of the guard block
 win_retire_ng    out    ROW_W + 1            rows of the guard block that count as retired (NG, below ROWS)
 win_leave        out    1                    win_forming becomes active and, when five sets are active, win_oldest leaves
+win_leave_next   out    1                    win_leave follows in the next cycle unless a flush comes then
 win_clearing     out    1                    the syndrome store clear is running
 ===============  =====  ===================  ======================================================================
 
-All outputs except row_ready and win_leave come from registers. row_ready depends on row_index, row_block0 and the retirement read (ret_valid, ret_slot, ret_row) of the same cycle. win_leave is high in the cycle in which the delta of the last row of the forming block is written, while win_forming, win_oldest and win_gen still show the old window. The new window shows from the next cycle. A flush in the same cycle cancels it.
+All outputs except row_ready, win_leave and win_leave_next come from registers. row_ready depends on row_index, row_block0 and the retirement read (ret_valid, ret_slot, ret_row) of the same cycle. win_leave is high in the cycle in which the delta of the last row of the forming block is written, while win_forming, win_oldest and win_gen still show the old window. The new window shows from the next cycle. A flush in the same cycle cancels it. win_leave_next is high in the cycle before, when the kb_syn delta of the last row of the forming block, with the generation of that slot, is taken into a lane bank outside the store clear and a flush. It is formed from the kb_syn outputs and the window registers, and kb_sched uses it to empty its candidate queues of the leaving slot one cycle ahead.
 
 Window control
 --------------
@@ -144,7 +145,7 @@ A result judged in cycle t has its toggles written by cycle t + 26. kb_supd judg
 Memories
 --------
 
-The RAMs are reached through the wrappers ``kb_ram_1p`` and ``kb_ram_1r1w``. A wrapper keeps an array of 4,096 bits or fewer in flops and tiles a larger one over the platform macros of the right kind (fakeram7 for single-port, fakeregfile for 1R1W) that give the smallest total area. The list of macros a wrapper can use is ``rtl/ram/macros.txt``, and their simulation models are in ``rtl/ram/models``. At full size one carrier uses the arrays below, 24 fakeram7_256x256 and 256 fakeregfile_128x64 in all.
+The RAMs are reached through the wrappers ``kb_ram_1p`` and ``kb_ram_1r1w``. A wrapper keeps an array of 4,096 bits or fewer in flops and tiles a larger one over the platform macros of the right kind (fakeram7 for single-port, fakeregfile for 1R1W) that give the smallest total area. The list of macros a wrapper can use is ``rtl/ram/macros.txt``, and their simulation models are in ``rtl/ram/models``. Both wrappers take the flop limit, the macro table (words, bits and LEF area of each macro) and the choice of macro from ``rtl/include/kb_ram_macros.vh``. The macro fakeram7_64x256 is never chosen, because four fakeram7_128x64 hold the same bits in less area. When the table was moved there from the two wrappers, a Yosys equivalence check (``equiv_make``, ``equiv_simple`` and ``equiv_induct`` on each wrapper flattened, with the macros as black boxes whose pins become ports) found the wrappers before and after the move equivalent, with the same macro instances, at 24 parameter sets: every size in kb_top and its units, the sizes of ``make test-ram``, the default size, one address wider than needed and one size for each macro that can be chosen. At full size one carrier uses the arrays below, 24 fakeram7_256x256 and 256 fakeregfile_128x64 in all.
 
 =================================  ===========  ============  ======  =========================
 array                              wrapper      words x bits  count   macros per array
