@@ -177,7 +177,7 @@ Every carrier has its own judged release port in each lane (Issue and results), 
      - as sharing with weights 1, 255, 1 and 255
      - runs
    * - contention
-     - carrier 0 with injected patterns while carriers 1 to 3 run at 4.0e-3 with skipping on: five errors in row 77 of block 1 after lock whose decode points into rows 0 to 15 of block 0 (not yet retired, because rows count as retired only from 27 cycles before their reads), the 4 x 4 stall of the stall case, and in each of blocks 6, 8, 10 and 12 after lock 24 rows of four errors whose 96 columns carry one error each. Carrier 0 has skipping on until 300 cycles after the marker of block 14 after lock, when the last of these sets has been decoded, and then skipping off, so that the floor rule owes it its floor in the intervals that remain. The stall stays as received, NONZERO equals the model's 8, every other error is corrected once (exact CORR_ONES and CORR_ZEROS), the decodes of row 77 of set 1 before set 2 is active give exactly one applied result and no discarded one (block 0 is a priming block and is not delivered), and every corrected result that kb_supd discards (a release on port 1 with rel_dirty) is issued again unless its set has left first. The other carriers deliver clean. The rows are laid out so that the two codewords through a bit are issued in one cycle. The columns fill every row of lanes 6, 7 and 8 and no other lane, so when their set becomes active the column codewords of each of these lanes are issued in row order, one per cycle. Each of ten rows in lanes 0, 2, 4, 9, 11 and 13 has one column at rank a (0 to 9) and three at rank a + 22. The first column makes the row correctable once it is applied, and the row is issued 22 cycles after that column, which is the time from an issue to the issue of the codeword that its flip makes correctable (measured on the design), together with its other three columns. The other 14 rows, in lanes 1, 3, 5, 10, 12 and 14, hold the remaining columns and clear as those are applied. Carrier 0 starts its line 650 cycles after the looped carriers, so that its sets become active between their busiest cycles. Where the engines return both codewords through one planted bit as corrected results in the same cycle, each with that bit among its positions (``res_valid``, ``res_pos0`` to ``res_pos2`` and ``res_side`` at kb_supd), the one in the lower lane is first in the validation order and must be applied, and the other must be discarded (its release on port 1 carries rel_dirty) and issued again within an interval. The lower-lane result is instead discarded when a result earlier in the order, returned after its issue, was applied with a flip that crosses into it, and such a meeting does not show the lane order. At least 20 meetings must show it, and every other meeting must follow the same rule. Over the whole run each of the 384 planted bits is flipped by exactly one applied result, and every other corrected result holding it is discarded. A grant that a looped carrier wins in lane 6, 7 or 8 delays the rest of that lane by a cycle and loses its later meetings, so their number depends on the channels of the other carriers, and ``+seed=N`` replaces the seed 1501 of the case. The case also reports how often both left kb_supd in one cycle, and a meeting in one judging cycle stays with the cover point cov_same_bit of kb_supd_chk. On the RTL of commit 5ed7ad7 with the testbench of commit 2338852, and with the same output on the merged tree of commit 49e4d37 (RTL of commit 1e0c713), ``make test-top-contention`` shows the lane order in 57 meetings (10, 9, 11 and 27 in blocks 6, 8, 10 and 12, 27 of them with the row codeword in the lower lane), and the discarded codeword is issued again at most 5 cycles later. With ``TOP_ARGS=+seed=1601`` and ``TOP_ARGS=+seed=1701`` it shows it in 41 and 51 meetings, and at 1701 two more meetings have the lower lane stale. Each run passes all 59 checks in 11 to 13 s of harness time, and carrier 0 is owed its floor with skipping off in 4, 5 and 4 intervals and meets it in each.
+     - carrier 0 with injected patterns while carriers 1 to 3 run at 4.0e-3 with skipping on: five errors in row 77 of block 1 after lock whose decode points into rows 0 to 15 of block 0 (not yet retired, because rows count as retired only from 27 cycles before their reads), the 4 x 4 stall of the stall case, and in each of blocks 6, 8, 10 and 12 after lock 24 rows of four errors whose 96 columns carry one error each. Carrier 0 has skipping on until 300 cycles after the marker of block 14 after lock, when the last of these sets has been decoded, and then skipping off, so that the floor rule owes it its floor in the intervals that remain. The stall stays as received, NONZERO equals the model's 8, every other error is corrected once (exact CORR_ONES and CORR_ZEROS), the decodes of row 77 of set 1 before set 2 is active give exactly one applied result and no discarded one (block 0 is a priming block and is not delivered), and every corrected result that kb_supd discards (a release on port 1 with rel_dirty) is issued again unless its set has left first. The other carriers deliver clean. The rows are laid out so that the two codewords through a bit are issued in one cycle. The columns fill every row of lanes 6, 7 and 8 and no other lane, so when their set becomes active the column codewords of each of these lanes are issued in row order, one per cycle. Each of ten rows in lanes 0, 2, 4, 9, 11 and 13 has one column at rank a (0 to 9) and three at rank a + 22. The first column makes the row correctable once it is applied, and the row is issued 22 cycles after that column, which is the time from an issue to the issue of the codeword that its flip makes correctable (measured on the design), together with its other three columns. The other 14 rows, in lanes 1, 3, 5, 10, 12 and 14, hold the remaining columns and clear as those are applied. Carrier 0 starts its line 650 cycles after the looped carriers, so that its sets become active between their busiest cycles. Where the engines return both codewords through one planted bit as corrected results in the same cycle, each with that bit among its positions (``res_valid``, ``res_pos0`` to ``res_pos2`` and ``res_side`` at kb_supd), the one in the lower lane is first in the validation order and must be applied, and the other must be discarded (its release on port 1 carries rel_dirty) and issued again within an interval. The lower-lane result is instead discarded when a result earlier in the order, returned after its issue, was applied with a flip that crosses into it, and such a meeting does not show the lane order. At least 20 meetings must show it, and every other meeting must follow the same rule. Over the whole run each of the 384 planted bits is flipped by exactly one applied result, and every other corrected result holding it is discarded. A grant that a looped carrier wins in lane 6, 7 or 8 delays the rest of that lane by a cycle and loses its later meetings, so their number depends on the channels of the other carriers, and ``+seed=N`` replaces the seed 1501 of the case. The case also reports how often both left kb_supd in one cycle, and a meeting in one judging cycle stays with the cover point cov_same_bit of kb_supd_chk. On the RTL of commit 5ed7ad7 with the testbench of commit 2338852, and with the same meetings and waits on the merged tree of commit 49e4d37 (RTL of commit 1e0c713, where carrier 0 receives all 15,600 slots in its owed intervals against 15,589 before), ``make test-top-contention`` shows the lane order in 57 meetings (10, 9, 11 and 27 in blocks 6, 8, 10 and 12, 27 of them with the row codeword in the lower lane), and the discarded codeword is issued again at most 5 cycles later. With ``TOP_ARGS=+seed=1601`` and ``TOP_ARGS=+seed=1701`` it shows it in 41 and 51 meetings, and at 1701 two more meetings have the lower lane stale. Each run passes all 59 checks in 11 to 13 s of harness time, and carrier 0 is owed its floor with skipping off in 4, 5 and 4 intervals and meets it in each.
      - runs
    * - syndrome-invariant4
      - the checks of syndrome-invariant on all four carriers at once, looped back at 4.0e-3, 12 window boundaries each
