@@ -55,7 +55,7 @@ The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP 
 | marker word to first client word | 5,860 cycles (K_OUT = 10) for every delivered block on four carriers, clean and at 4.0e-3, and on carrier 0 in the isolation case | make test-top-latency4 |
 | syndromes against H times the stored bits, 12 window boundaries on each of four carriers | 50 active sets and 7 leaving sets per carrier, no row differs | make test-top-syndrome-invariant4 |
 | syndromes against H times the stored bits at every window boundary of a 65-block run on four carriers | 73 boundaries per carrier (355 active sets, 68 leaving sets), no row differs, 0.09 to 0.13 s of harness time per boundary and carrier | make test-top-correct4 |
-| longest wait of a ready codeword, in cycles with credit_ok at least 32 slots below the floor, against the bound of 768 | 641 (skipping off, beside saturated carriers), 165 with skipping on | make test-top-isolation-saturated, make test-top-contention |
+| longest wait of a ready codeword, in cycles with credit_ok at least 32 slots below the floor, against the bound of 768 | 641 (skipping off, beside saturated carriers), 165 with skipping on (the contention case before its meetings were planted, commit 79de9e8), 113 in the planted contention case | make test-top-isolation-saturated, make test-top-contention |
 | cycles without a complete row before a line stop | 63 give none, 64 give one, and the epoch of kb_wmem changes 4 cycles after the 64th | make test-top-line-stop |
 | loss of lock at the fourth bad marker, six times, E the cycle of the line word with its last bit (E = T three times, E = T + 1 three times) | flush in E + 6 as specified: STATUS and ALARM.LOL change between accesses in E + 5 and E + 6, LOCK_LOSS between snapshots of E + 5 and E + 6, IRQ_STATUS.LOL and irq between E + 6 and E + 7, and the epoch of kb_wmem is new from E + 7 | make test-top-relock-lol |
 | 4 x 4 stall at the top | stays uncorrected, NONZERO = UNCORR = 8, no hang | make test-top-stall |
