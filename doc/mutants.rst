@@ -29,7 +29,7 @@ unit test                  narrower target                                      
 test-bch                   test-bch-small, the random run of the 8-row engine          m01 m16 m17 m18 m34 m38
 test-syn                   test-syn-rows8, the 8-row build                             m19 m20 m35
 test-wmem                  test-wmem-proof, the build of 8 rows and 4 lanes            m02 m03 m21 m22 m39
-test-sched                 test-sched-proof, the proof size (2 carriers, 4 lanes,      m44 m45 m46 m47
+test-sched                 test-sched-proof, the proof size (2 carriers, 4 lanes,      m45 m46 m47 m49
                            8 rows) without the set-leave case
 test-supd                  test-supd-proof-stale, the case ``stale discard sets        m40
                            dirty, offset 0`` of the proof-size build (2 carriers,
@@ -134,7 +134,7 @@ The lane map, the apply register of the changed field and the unmasked data are 
 Results
 -------
 
-Five rows of the first draw (m05, m07, m08, m09 and m27) left the table because their lines were gone: they were drawn while kb_supd and kb_enc were still being written. Five rows were added by ``draw --add 5`` (m31 to m35). The redesign of kb_supd removed the lines of m06 and m31, and the pipelined kb_sched those of m04 and m23, so those four rows left the table and ``draw --add 4`` added m36 to m39. The hold stage added in front of the client buffer of kb_out removed the line of m13, so that row left the table, and no row has been drawn in its place yet. ``draw --add 4 --units kb_supd`` then added m40 to m43 in kb_supd, and ``draw --add 4 --units kb_sched`` m44 to m47 in kb_sched, each committed before its run. The pipelining of kb_supd for 2.5 ns moved the skid entries of its result queue by pointer and removed the line of m41, so that row left the table, and ``draw --add 1 --units kb_supd`` added m48, committed before its run. test-supd-reduced did not kill m48, and eqy proves it equivalent (``dv/mutants/eqy/m48.eqy``): it adds all ones less the lane's left bit instead of the bit, which changes the count of results left by a multiple of 2^LEFT_W whenever the number of lanes is a power of two, as it is at every size built. The table holds 17 control and 20 data mutants. Rows whose lines moved keep their text and follow the new line number.
+Five rows of the first draw (m05, m07, m08, m09 and m27) left the table because their lines were gone: they were drawn while kb_supd and kb_enc were still being written. Five rows were added by ``draw --add 5`` (m31 to m35). The redesign of kb_supd removed the lines of m06 and m31, and the pipelined kb_sched those of m04 and m23, so those four rows left the table and ``draw --add 4`` added m36 to m39. The hold stage added in front of the client buffer of kb_out removed the line of m13, so that row left the table, and no row has been drawn in its place yet. ``draw --add 4 --units kb_supd`` then added m40 to m43 in kb_supd, and ``draw --add 4 --units kb_sched`` m44 to m47 in kb_sched, each committed before its run. The pipelining of kb_supd for 2.5 ns moved the skid entries of its result queue by pointer and removed the line of m41, so that row left the table, and ``draw --add 1 --units kb_supd`` added m48, committed before its run. One function now picks both takes of kb_sched_lane, which removed the line of m44, so that row left the table and ``draw --add 1 --units kb_sched`` added m49, committed before its run. test-sched-mid, the target the draw gave it, killed it in 135 s, and test-sched-proof in 10 s, which is now its target. test-supd-reduced did not kill m48, and eqy proves it equivalent (``dv/mutants/eqy/m48.eqy``): it adds all ones less the lane's left bit instead of the bit, which changes the count of results left by a multiple of 2^LEFT_W whenever the number of lanes is a power of two, as it is at every size built. The table holds 17 control and 20 data mutants. Rows whose lines moved keep their text and follow the new line number.
 
 Each row was run once with ``python3 scripts/mutants.py run``, and ``make mutants`` runs them all in CI. Every row whose target was later narrowed was run again against its new target with ``python3 scripts/mutants.py run`` and killed, on a loaded machine. The case ``stale discard sets dirty, offset 0`` on the two-carrier build of 64 rows killed m40 in 185 s, by an assertion of the bound checker in the first cycles, and m41 in 196 s, by the case's limit of 50,000 cycles without progress, both times mostly in the build of the model. The same case on the proof-size build, which compiles in about two thirds of the time, kills both in the same way, and test-supd-proof-stale killed m40 in 37 s and m41 in 19 s, with objects of an earlier build of the m41 copy in ccache. test-sched-proof killed m44 to m47 in 12 to 18 s each, test-wmem-proof killed m02, m03, m21, m22 and m39 in 21 to 40 s each, and the other narrower targets killed their rows in 4 to 21 s each. ``make mutants JOBS=3`` with ``EQY_JOBS=2`` and an empty ccache folder ran all 37 rows on commit 06d39ac, where m40 and m41 still ran against the 64-row build, in 10 minutes 57 seconds of wall time and 1,580 s of CPU time (1,279 s user and 301 s system), while other jobs loaded the machine (load 15 to 20 on its eight cores). It reported 33 killed, 3 proved equivalent and m11 surviving as waived. The three proofs took 242 s (m42), 307 s (m43) and 593 s (m32) of wall time, m40 took 297 s and m41, which started after it, 97 s. In the run of ``make ci JOBS=4`` on commit 9be56d7 described in the README, m40 took 144 s against test-supd-proof-stale, m41 39 s, the other killed rows 4 to 46 s each and the proofs 138 s to 298 s, 1,370 s in all.
 
@@ -144,7 +144,7 @@ unit        rows                                   outcome
 kb_bch      m01 m16 m17 m18 m34 m38                all killed
 kb_syn      m19 m20 m35                            all killed
 kb_wmem     m02 m03 m21 m22 m39                    all killed
-kb_sched    m44 m45 m46 m47                        all killed
+kb_sched    m45 m46 m47 m49                        all killed
 kb_supd     m40 m42 m43 m48                        m40 killed, m42, m43 and m48 proved equivalent
 kb_txfrm    m24                                    killed
 kb_enc      m25 m26                                all killed
