@@ -1,7 +1,7 @@
 Update network (kb_supd)
 ========================
 
-kb_supd applies the engine results of all carriers to their windows. Each carrier has its own apply path (``kb_supd_carrier``), and the paths share nothing except the flip budget (``kb_supd_flip``). An apply path holds the carrier's corrected results in a result queue, judges up to four of them per cycle in the serial order, and puts every write of an applied result into a per-bank write queue in kb_supd, from which the writes leave for kb_wmem one per bank and cycle. Results without a correction release their codeword on port 0 two cycles after res_valid, and the release marks the codeword dirty when its carrier has skip_off set in the cycle after res_valid.
+kb_supd applies the engine results of all carriers to their windows. Each carrier has its own apply path (``kb_supd_carrier``), and the paths share nothing except the flip budget (``kb_supd_flip``). An apply path holds the carrier's corrected results in a result queue, judges up to four of them per cycle in the serial order, and puts every write of an applied result into a per-bank write queue in kb_supd, from which the writes leave for kb_wmem one per bank and cycle. Every lane bank and flip bank of an apply path is one ``kb_supd_bank``, which routes the writes of the apply stage for its bank into its queue, keeps the kb_wmem credits of the bank and gives the judgment the room left in it. Only a lane bank also reports a delta for the issued codeword that is still on its way (see Change bits). Results without a correction release their codeword on port 0 two cycles after res_valid, and the release marks the codeword dirty when its carrier has skip_off set in the cycle after res_valid.
 
 Parameters and constants
 ------------------------
@@ -125,10 +125,10 @@ Every write of a result applied by the end of a cycle is in the apply stage, a q
 =================================================  =========================  ==============================================================
 name                                               width                      content
 =================================================  =========================  ==============================================================
-``g_lane[l].u_queue.entry_valid_reg``              4                          occupied entries of the delta queue of lane bank l
-``g_lane[l].u_queue.entry_data_reg``               4 x (ADDR_W + GEN_W + 32)  delta entries
-``g_flip[k].u_queue.entry_valid_reg``              4                          occupied entries of the toggle queue of flip bank k
-``g_flip[k].u_queue.entry_data_reg``               4 x (GEN_W + 2 ROW_W)      toggle entries
+``g_lane[l].u_bank.u_queue.entry_valid_reg``       4                          occupied entries of the delta queue of lane bank l
+``g_lane[l].u_bank.u_queue.entry_data_reg``        4 x (ADDR_W + GEN_W + 32)  delta entries
+``g_flip[k].u_bank.u_queue.entry_valid_reg``       4                          occupied entries of the toggle queue of flip bank k
+``g_flip[k].u_bank.u_queue.entry_data_reg``        4 x (GEN_W + 2 ROW_W)      toggle entries
 ``u_apply.own_valid_reg``                          4                          applied results in the apply stage
 ``u_apply.own_lane_reg``                           4 x LANE_W                 lane of each result
 ``u_apply.own_addr_reg``                           4 x ADDR_W                 bank address of each result
@@ -175,4 +175,6 @@ The unit task checks the whole unit with the harness checker only, as a bounded 
 Each task runs on one core. On the design with the window registered at the judgment they took 2 minutes 39 seconds of wall time together (apply 6 s, judge 19 s, the queues 1 s each or less, unit 46 s, reach 82 s), with a load average near 12 on the machine's eight cores. The cover steps above are the same as on the design before that change.
 
 The unit is not proved for every reachable state, and its bound does not reach full queues. A bound of 7 cycles did not finish within 20 minutes (btormc), with or without the payloads cut free, and on the design before the judged release port per carrier and lane it did not finish within 3 minutes with ABC's bmc3. On that design, two proofs by k-induction of the whole unit with the invariants of the checkers above ran for more than 30 and 15 minutes without a result (yices, depths 1 and 2). With the parts proved and their properties assumed in the unit, and the payloads, stored results and change bits cut free, inductions of depth 2 and 3 ran for more than 15 minutes without a result (yices and bitwuzla), with two carriers and with one. Cutting the outputs of the judgment and of the apply stage free as well, constrained only by the assumed properties of those parts, left inductions of depth 2 without a result after 30 minutes, and a bounded check of that abstraction did not finish step 6 within 7 minutes. A PDR run (ABC) over the whole unit did not get past the translation of the design within 5 minutes. Note that a result whose slot field is 6 or 7, which kb_sched never issues, names a flip bank above 23 that no queue serves, so the harness counts its toggles neither as sent nor as held.
+
+The move of the bank queues of kb_supd_carrier into ``kb_supd_bank`` was shown not to change the carrier by an equivalence check in Yosys outside make, which flattens the old and the new carrier, pairs their flip-flops by name and proves by SAT that equal states and inputs give equal outputs and next states, at the proof size (8 rows, four lanes, 4 result queue entries) and at 64 rows with 16 lanes and 4 entries.
 

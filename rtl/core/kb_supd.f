@@ -12,5 +12,6 @@ rtl/core/kb_supd_judge.v
 rtl/core/kb_supd_apply.v
 rtl/core/kb_supd_wqueue.v
 rtl/core/kb_supd_flip.v
+rtl/core/kb_supd_bank.v
 rtl/core/kb_supd_carrier.v
 rtl/core/kb_supd.v

@@ -378,141 +378,78 @@ module kb_supd_carrier #(
   genvar b;
   generate
     for (b = 0; b < LANES; b = b + 1) begin : g_lane
-      reg  [ SD_SOURCES-1:0] push;
-      reg  [     ROOM_W-1:0] incoming;
-      wire [     ROOM_W-1:0] used;
-      wire [       SD_W-1:0] out_data;
-      wire                   probe_hit;
-      reg                    staged_hit;
-      reg  [SD_CREDIT_W-1:0] credit_reg;
+      wire [SD_W-1:0] out_data;
 
-      // The room counts the writes of the apply stage before the flush gate, to keep the flush
-      // off the judgment. A flush cycle judges nothing and empties the queue.
-      always @(*) begin : route
-        integer source;
-        reg bank;
-        incoming   = {ROOM_W{1'b0}};
-        staged_hit = 1'b0;
-        for (source = 0; source < SD_SOURCES; source = source + 1) begin
-          bank = (sd_src_lane[source*LANE_W+:LANE_W] == b[LANE_W-1:0]);
-          push[source] = sd_src_valid[source] && bank;
-          incoming = incoming + {{(ROOM_W - 1) {1'b0}}, sd_src_held[source] && bank};
-          if (push[source] && (sd_src_data[source*SD_W+:ADDR_W] == issue_addr[b*ADDR_W+:ADDR_W])) begin
-            staged_hit = 1'b1;
-          end
-        end
-      end
-
-      kb_supd_wqueue #(
-          .WIDTH  (SD_W),
-          .DEPTH  (DEPTH),
-          .PTR_W  (DEPTH_W),
-          .SOURCES(SD_SOURCES),
-          .KEY_W  (ADDR_W)
-      ) u_queue (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .clear     (flush),
-          .push_valid(push),
-          .push_data (sd_src_data),
-          .out_valid (sd_valid[b]),
-          .out_data  (out_data),
-          .used      (used),
-          .probe_key (issue_addr[b*ADDR_W+:ADDR_W]),
-          .probe_hit (probe_hit)
+      kb_supd_bank #(
+          .WIDTH   (SD_W),
+          .SOURCES (SD_SOURCES),
+          .BANK_W  (LANE_W),
+          .DEPTH   (DEPTH),
+          .DEPTH_W (DEPTH_W),
+          .CREDITS (SD_CREDITS),
+          .CREDIT_W(SD_CREDIT_W),
+          .KEY_W   (ADDR_W),
+          .PROBE   (1)
+      ) u_bank (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .flush        (flush),
+          .bank         (b[LANE_W-1:0]),
+          .src_valid    (sd_src_valid),
+          .src_bank     (sd_src_lane),
+          .src_data     (sd_src_data),
+          .src_held     (sd_src_held),
+          .out_valid    (sd_valid[b]),
+          .out_data     (out_data),
+          .credit_return(sd_credit[b]),
+          .room         (sd_room[b*ROOM_W+:ROOM_W]),
+          .held         (sd_held[b*ROOM_W+:ROOM_W]),
+          .probe_key    (issue_addr[b*ADDR_W+:ADDR_W]),
+          .pending      (delta_pending[b])
       );
 
       assign sd_addr[b*ADDR_W+:ADDR_W] = out_data[0+:ADDR_W];
       assign sd_gen[b*GEN_W+:GEN_W] = out_data[ADDR_W+:GEN_W];
       assign sd_delta[b*SYN_W+:SYN_W] = out_data[ADDR_W+GEN_W+:SYN_W];
-      assign delta_pending[b] = probe_hit || staged_hit;
-
-      // a write takes a credit when it leaves for kb_wmem
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          credit_reg <= SD_CREDITS[SD_CREDIT_W-1:0];
-        end else begin
-          credit_reg <= credit_reg + {{(SD_CREDIT_W - 1) {1'b0}}, sd_credit[b]} -
-              {{(SD_CREDIT_W - 1) {1'b0}}, sd_valid[b]};
-        end
-      end
-
-      // queued and staged writes hold their credit, and S_LAT bounds the queue
-      wire [SD_CREDIT_W+ROOM_W-1:0] held = {{SD_CREDIT_W{1'b0}}, used} +
-          {{SD_CREDIT_W{1'b0}}, incoming};
-      wire [SD_CREDIT_W+ROOM_W-1:0] credit = {{ROOM_W{1'b0}}, credit_reg};
-      wire [SD_CREDIT_W+ROOM_W-1:0] limit = (credit < DEPTH) ? credit : DEPTH;
-      wire [SD_CREDIT_W+ROOM_W-1:0] room = (limit > held) ? limit - held : {(SD_CREDIT_W + ROOM_W) {1'b0}};
-      assign sd_room[b*ROOM_W+:ROOM_W] = room[ROOM_W-1:0];
-      assign sd_held[b*ROOM_W+:ROOM_W] = held[ROOM_W-1:0];
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [SD_CREDIT_W-1:0] room_high = room[SD_CREDIT_W+ROOM_W-1:ROOM_W];
-      /* verilator lint_on UNUSEDSIGNAL */
     end
 
     for (b = 0; b < FT_BANKS; b = b + 1) begin : g_flip
-      reg  [      FLIPS-1:0] push;
-      reg  [     ROOM_W-1:0] incoming;
-      wire [     ROOM_W-1:0] used;
-      wire [       FT_W-1:0] out_data;
-      reg  [FT_CREDIT_W-1:0] credit_reg;
+      wire [FT_W-1:0] out_data;
       /* verilator lint_off UNUSEDSIGNAL */
-      wire                   probe_unused;
+      wire            pending_unused;
       /* verilator lint_on UNUSEDSIGNAL */
 
-      always @(*) begin : route
-        integer source;
-        reg bank;
-        incoming = {ROOM_W{1'b0}};
-        for (source = 0; source < FLIPS; source = source + 1) begin
-          bank = (ft_src_bank[source*BANK_W+:BANK_W] == b[BANK_W-1:0]);
-          push[source] = ft_src_valid[source] && bank;
-          incoming = incoming + {{(ROOM_W - 1) {1'b0}}, ft_src_held[source] && bank};
-        end
-      end
-
-      kb_supd_wqueue #(
-          .WIDTH  (FT_W),
-          .DEPTH  (DEPTH),
-          .PTR_W  (DEPTH_W),
-          .SOURCES(FLIPS),
-          .KEY_W  (1)
-      ) u_queue (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .clear     (flush),
-          .push_valid(push),
-          .push_data (ft_src_data),
-          .out_valid (ft_valid[b]),
-          .out_data  (out_data),
-          .used      (used),
-          .probe_key (1'b0),
-          .probe_hit (probe_unused)
+      kb_supd_bank #(
+          .WIDTH   (FT_W),
+          .SOURCES (FLIPS),
+          .BANK_W  (BANK_W),
+          .DEPTH   (DEPTH),
+          .DEPTH_W (DEPTH_W),
+          .CREDITS (FT_CREDITS),
+          .CREDIT_W(FT_CREDIT_W),
+          .KEY_W   (1),
+          .PROBE   (0)
+      ) u_bank (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .flush        (flush),
+          .bank         (b[BANK_W-1:0]),
+          .src_valid    (ft_src_valid),
+          .src_bank     (ft_src_bank),
+          .src_data     (ft_src_data),
+          .src_held     (ft_src_held),
+          .out_valid    (ft_valid[b]),
+          .out_data     (out_data),
+          .credit_return(ft_credit[b]),
+          .room         (ft_room[b*ROOM_W+:ROOM_W]),
+          .held         (ft_held[b*ROOM_W+:ROOM_W]),
+          .probe_key    (1'b0),
+          .pending      (pending_unused)
       );
 
       assign ft_row[b*ROW_W+:ROW_W] = out_data[0+:ROW_W];
       assign ft_col[b*ROW_W+:ROW_W] = out_data[ROW_W+:ROW_W];
       assign ft_gen[b*GEN_W+:GEN_W] = out_data[2*ROW_W+:GEN_W];
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          credit_reg <= FT_CREDITS[FT_CREDIT_W-1:0];
-        end else begin
-          credit_reg <= credit_reg + {{(FT_CREDIT_W - 1) {1'b0}}, ft_credit[b]} -
-              {{(FT_CREDIT_W - 1) {1'b0}}, ft_valid[b]};
-        end
-      end
-
-      wire [FT_CREDIT_W+ROOM_W-1:0] held = {{FT_CREDIT_W{1'b0}}, used} +
-          {{FT_CREDIT_W{1'b0}}, incoming};
-      wire [FT_CREDIT_W+ROOM_W-1:0] credit = {{ROOM_W{1'b0}}, credit_reg};
-      wire [FT_CREDIT_W+ROOM_W-1:0] limit = (credit < DEPTH) ? credit : DEPTH;
-      wire [FT_CREDIT_W+ROOM_W-1:0] room = (limit > held) ? limit - held : {(FT_CREDIT_W + ROOM_W) {1'b0}};
-      assign ft_room[b*ROOM_W+:ROOM_W] = room[ROOM_W-1:0];
-      assign ft_held[b*ROOM_W+:ROOM_W] = held[ROOM_W-1:0];
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [FT_CREDIT_W-1:0] room_high = room[FT_CREDIT_W+ROOM_W-1:ROOM_W];
-      /* verilator lint_on UNUSEDSIGNAL */
     end
   endgenerate
 

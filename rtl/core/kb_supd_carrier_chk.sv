@@ -1,7 +1,7 @@
 `include "kb_defs.vh"
 
-// Invariants of one apply path. The credit registers sit in the generate blocks of the bank
-// queues and are reached by name.
+// Invariants of one apply path. The credit registers sit in the kb_supd_bank instance of each
+// bank and are reached by name.
 module kb_supd_carrier_chk #(
     parameter LANES      = `KB_LANES,
     parameter SD_CREDITS = `KB_SD_CREDITS,
@@ -109,8 +109,8 @@ module kb_supd_carrier_chk #(
   genvar bank;
   generate
     for (bank = 0; bank < LANES; bank = bank + 1) begin : g_lane
-      wire [SD_CREDIT_W-1:0] credit = kb_supd_carrier.g_lane[bank].credit_reg;
-      wire [SD_HELD_W-1:0] held_bits = kb_supd_carrier.g_lane[bank].held;
+      wire [SD_CREDIT_W-1:0] credit = kb_supd_carrier.g_lane[bank].u_bank.credit_reg;
+      wire [SD_HELD_W-1:0] held_bits = kb_supd_carrier.g_lane[bank].u_bank.total;
       wire [31:0] held = {{(32 - SD_HELD_W) {1'b0}}, held_bits};
 
       a_credit_range :
@@ -121,8 +121,8 @@ module kb_supd_carrier_chk #(
     end
 
     for (bank = 0; bank < FT_BANKS; bank = bank + 1) begin : g_flip_bank
-      wire [FT_CREDIT_W-1:0] credit = kb_supd_carrier.g_flip[bank].credit_reg;
-      wire [FT_HELD_W-1:0] held_bits = kb_supd_carrier.g_flip[bank].held;
+      wire [FT_CREDIT_W-1:0] credit = kb_supd_carrier.g_flip[bank].u_bank.credit_reg;
+      wire [FT_HELD_W-1:0] held_bits = kb_supd_carrier.g_flip[bank].u_bank.total;
       wire [31:0] held = {{(32 - FT_HELD_W) {1'b0}}, held_bits};
 
       a_credit_range :

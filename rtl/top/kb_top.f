@@ -52,6 +52,7 @@ rtl/core/kb_supd_judge.v
 rtl/core/kb_supd_apply.v
 rtl/core/kb_supd_wqueue.v
 rtl/core/kb_supd_flip.v
+rtl/core/kb_supd_bank.v
 rtl/core/kb_supd_carrier.v
 rtl/core/kb_supd.v
 rtl/ctrl/kb_regs.v

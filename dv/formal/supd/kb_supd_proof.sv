@@ -170,7 +170,7 @@ module kb_supd_proof #(
     for (carrier = 0; carrier < CARRIERS; carrier = carrier + 1) begin : g_balance
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
         localparam INDEX = carrier * LANES + lane;
-        wire [SD_CREDIT_W-1:0] credit = u_supd.g_carrier[carrier].u_carrier.g_lane[lane].credit_reg;
+        wire [SD_CREDIT_W-1:0] credit = u_supd.g_carrier[carrier].u_carrier.g_lane[lane].u_bank.credit_reg;
 
         assign sd_unbalanced[INDEX] = {{(4 - SD_CREDIT_W) {1'b0}}, credit} + sd_taken_reg[INDEX]
             != SD_CREDITS;
@@ -178,7 +178,7 @@ module kb_supd_proof #(
 
       for (lane = 0; lane < FT_BANKS; lane = lane + 1) begin : g_flip
         localparam INDEX = carrier * FT_BANKS + lane;
-        wire [FT_CREDIT_W-1:0] credit = u_supd.g_carrier[carrier].u_carrier.g_flip[lane].credit_reg;
+        wire [FT_CREDIT_W-1:0] credit = u_supd.g_carrier[carrier].u_carrier.g_flip[lane].u_bank.credit_reg;
 
         assign ft_unbalanced[INDEX] = {{(4 - FT_CREDIT_W) {1'b0}}, credit} + ft_taken_reg[INDEX]
             != FT_CREDITS;
@@ -199,8 +199,8 @@ module kb_supd_proof #(
   localparam [2:0] QUEUE_FULL = `KB_WRITE_DEPTH;
 
   wire [RESULT_COUNT_W-1:0] results_held = u_supd.g_carrier[0].u_carrier.entry_count;
-  wire [2:0] lane_queue_used = u_supd.g_carrier[0].u_carrier.g_lane[0].used;
-  wire [2:0] flip_queue_used = u_supd.g_carrier[0].u_carrier.g_flip[0].used;
+  wire [2:0] lane_queue_used = u_supd.g_carrier[0].u_carrier.g_lane[0].u_bank.used;
+  wire [2:0] flip_queue_used = u_supd.g_carrier[0].u_carrier.g_flip[0].u_bank.used;
 
   wire [`KB_FT_BANKS*3-1:0] toggles_held = u_supd.g_carrier[0].u_carrier.ft_held;
   wire [LANES*3-1:0] deltas_held = u_supd.g_carrier[0].u_carrier.sd_held;

@@ -40,8 +40,8 @@ lanequeue: chformal -assert2assume c:*a_no_overflow
 flipqueue: chformal -assert2assume c:*a_no_overflow
 
 # the whole unit
-unit: read_slang -I . kb_rom_h_stub.v kb_ram_1r1w.v kb_supd_derive.v kb_supd_results.v kb_supd_judge.v kb_supd_apply.v kb_supd_wqueue.v kb_supd_flip.v kb_supd_carrier.v kb_supd.v kb_supd_proof_chk.sv kb_supd_proof.sv --top kb_supd_proof
-reach: read_slang -I . kb_rom_h_stub.v kb_ram_1r1w.v kb_supd_derive.v kb_supd_results.v kb_supd_judge.v kb_supd_apply.v kb_supd_wqueue.v kb_supd_flip.v kb_supd_carrier.v kb_supd.v kb_supd_proof_chk.sv kb_supd_proof.sv --top kb_supd_proof
+unit: read_slang -I . kb_rom_h_stub.v kb_ram_1r1w.v kb_supd_derive.v kb_supd_results.v kb_supd_judge.v kb_supd_apply.v kb_supd_wqueue.v kb_supd_flip.v kb_supd_bank.v kb_supd_carrier.v kb_supd.v kb_supd_proof_chk.sv kb_supd_proof.sv --top kb_supd_proof
+reach: read_slang -I . kb_rom_h_stub.v kb_ram_1r1w.v kb_supd_derive.v kb_supd_results.v kb_supd_judge.v kb_supd_apply.v kb_supd_wqueue.v kb_supd_flip.v kb_supd_bank.v kb_supd_carrier.v kb_supd.v kb_supd_proof_chk.sv kb_supd_proof.sv --top kb_supd_proof
 unit: prep -top kb_supd_proof
 reach: prep -top kb_supd_proof
 reach: chformal -remove -assert
@@ -66,6 +66,7 @@ kb_supd_judge.v rtl/core/kb_supd_judge.v
 kb_supd_apply.v rtl/core/kb_supd_apply.v
 kb_supd_wqueue.v rtl/core/kb_supd_wqueue.v
 kb_supd_flip.v rtl/core/kb_supd_flip.v
+kb_supd_bank.v rtl/core/kb_supd_bank.v
 kb_supd_carrier.v rtl/core/kb_supd_carrier.v
 kb_supd.v rtl/core/kb_supd.v
 kb_supd_proof_chk.sv dv/formal/supd/kb_supd_proof_chk.sv

@@ -239,7 +239,7 @@ class WmemProbe {
       f.modify_addr = at(bank + "modify_addr_reg");
       f.modify_col = at(bank + "modify_col_reg");
       f.zero_valid = at(bank + "zero_valid_reg");
-      std::string queue = supd + ".g_flip[" + std::to_string(k) + "].u_queue.";
+      std::string queue = supd + ".g_flip[" + std::to_string(k) + "].u_bank.u_queue.";
       f.supd_valid = at(queue + "entry_valid_reg");
       f.supd_data = at(queue + "entry_data_reg");
     }
@@ -256,7 +256,7 @@ class WmemProbe {
       b.modify_addr = at(bank + "modify_addr_reg");
       b.modify_gen = at(bank + "modify_gen_reg");
       b.modify_delta = at(bank + "modify_delta_reg");
-      std::string queue = supd + ".g_lane[" + std::to_string(l) + "].u_queue.";
+      std::string queue = supd + ".g_lane[" + std::to_string(l) + "].u_bank.u_queue.";
       b.supd_valid = at(queue + "entry_valid_reg");
       b.supd_data = at(queue + "entry_data_reg");
     }
