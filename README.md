@@ -21,7 +21,7 @@ The specification is doc/interface.rst. The window memory, the scheduler, the pr
 
 All units are written and wired into kb_top (rtl/top) with its final ports for four carriers. The update network (kb_supd) judges up to four corrected results per carrier and cycle against credits and a changed-since-issue bit per codeword, with per-bank write queues, a flip credit per carrier, a result queue in a RAM macro with a two-entry skid FIFO, and a judged release port of its own per carrier and lane in kb_sched. The scheduler (kb_sched) is pipelined, with a two-stage scan per carrier and lane, candidates stamped with epoch and generation, and floor grants that stop exactly at the floor. The retirement guard is stated in cycles and runs across block boundaries and read gaps. The RAM wrappers map every array over 4,096 bits to the ASAP7 fakeram7 and fakeregfile macros, with simulation models in rtl/ram/models, and every test runs on them. The arrays that stay in flops are listed with their reasons in doc/interface.rst.
 
-The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP and client model, and an APB host. Four carriers at the recorded input error rate deliver clean blocks with exact corrected-bit counts, a carrier at that rate keeps its floor beside three aggressor carriers, every block on every carrier sees the same latency, and the register map, alarms, snapshots, resets, loss of lock and client backpressure are exercised at the top. Spare slots divide by weight within 5% for weights 1, 2, 5 and 8 and for 1, 255, 1 and 255, after a weight change in service and after a light carrier becomes saturated, but a weight-0 carrier beside saturated carriers takes one spare slot in 64 intervals where it is owed none. Two top-level cases and three kb_sched targets fail and are listed in doc/known_issues.rst. In synthesis at full size, on the RTL of commit 622c364, every unit met 2.5 ns except kb_sched and kb_supd. kb_sched meets it since (+360 ps with the leave rule of the scan), and the pipelined kb_supd meets it with one carrier at full size (+321 ps) and with four carriers at 64 rows (+305 ps), but the four-carrier kb_supd at full size has not been timed. make synth has no slack for kb_top as a whole, the gate-level checks do not run on this machine, and kb_regs, kb_stat, kb_txfrm and kb_bch have been laid out (see Synthesis, Layout and doc/known_issues.rst).
+The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP and client model, and an APB host. Four carriers at the recorded input error rate deliver clean blocks with exact corrected-bit counts, a carrier at that rate keeps its floor beside three aggressor carriers, every block on every carrier sees the same latency, and the register map, alarms, snapshots, resets, loss of lock and client backpressure are exercised at the top. Spare slots divide by weight within 5% for weights 1, 2, 5 and 8 and for 1, 255, 1 and 255, after a weight change in service and after a light carrier becomes saturated, and a weight-0 carrier beside saturated carriers gets exactly its floor. One top-level case and two kb_sched targets fail and are listed in doc/known_issues.rst. In synthesis at full size, on the RTL of commit 622c364, every unit met 2.5 ns except kb_sched and kb_supd. Both meet it since: kb_sched with +409 ps (with the notice of a leave) and the pipelined kb_supd with four carriers at full size with +291 ps. make synth has no slack for kb_top as a whole, the gate-level checks do not run on this machine, and kb_regs, kb_stat, kb_txfrm and kb_bch have been laid out (see Synthesis, Layout and doc/known_issues.rst).
 
 | unit | own test | what the test covers |
 | --- | --- | --- |
