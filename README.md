@@ -126,6 +126,7 @@ The whole netlist is too large to time in one process on this machine, so each u
 | kb_supd alone, one carrier at 64 rows, RTL of commit 6ff1788 (pipelined) | 124,636 cells, 16,416 um2, 9,085 flops, 15 macros, worst setup slack +397.5 ps (46 levels, result RAM read data to u_results.skid_count_reg), inputs +619.9 ps, outputs +689.0 ps; mapping 13 minutes at 1.1 GB, timing 5 minutes | make syn-supd SUPD_PARAMS="CARRIERS=1 LANES=16 ROWS=64" SUPD_KEEP= |
 | kb_supd alone, one carrier at full size, RTL of commit 62913cc (pipelined) | 174,507 cells, 23,179 um2, 12,277 flops, 16 macros, worst setup slack +321.0 ps (45 levels, result RAM read data to u_results.skid_count_reg), apply stage +363.2 ps, change bits +395.9 ps, inputs +641.2 ps, outputs +691.8 ps; mapping 22 minutes at 1.4 GB, timing 9 minutes | make syn-supd SUPD_PARAMS="CARRIERS=1 LANES=16 ROWS=510" SUPD_KEEP= |
 | kb_supd alone, four carriers at 64 rows, RTL of commit 473d2fe (pipelined) | 487,791 cells, 64,128 um2, 33,702 flops, 60 macros, worst setup slack +304.7 ps (45 levels, apply stage of a carrier through its judgment and the flip budget to flip_credit), +312.6 ps inside a carrier slice; mapping 9 minutes at 1.2 GB, timing 17 minutes at 2.9 GB | make syn-supd SUPD_PARAMS="CARRIERS=4 LANES=16 ROWS=64" |
+| kb_supd alone, four carriers at full size, RTL of commit 5ed7ad7 (pipelined) | 689,231 cells, 46,182 flops, 64 macros, worst setup slack +290.9 ps (45 levels, result RAM read data to u_results.skid_count_reg of a carrier), flip budget +345.6 ps (apply stage into flip_credit), inputs +544.2 ps, outputs +696.6 ps, carrier mapping 56 minutes at 1.4 GB, timing 25 minutes at 4.3 GB | make syn-supd SUPD_PARAMS="CARRIERS=4 LANES=16 ROWS=510" |
 
 The units of that `make synth` run are below, with every copy counted. The slack is that of one copy timed alone after buffering by gain, and the worst path is given by its start and end groups. `make synth` timed kb_bch and kb_regs itself before it was stopped. The other unit netlists of the run were timed one at a time with syn/synth_timing.tcl and the environment syn/synth.sh sets, and kb_sched comes from `make syn-sched` on the same RTL, whose own elaboration gives 616 fewer cells.
 
