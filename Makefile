@@ -147,32 +147,71 @@ pnr:
 pnr-report:
 	$(PYTHON) syn/pnr/report.py $(PNR_WORK) $(or $(PNR_UNITS),$(shell sed -n 's/^\(kb_[a-z_]*\).*/\1/p' syn/pnr/units.txt))
 
-# kb_top from X in Icarus: the make synth netlist on the flow's ASAP7 cell models and the
-# macro models (gl-reset), or the RTL (gl-reset-rtl); outside CI
+# kb_top in Icarus, outside CI: from X on a netlist of make gl-synth with the flow's ASAP7
+# cell models and the macro models (gl-reset), the same on the RTL (gl-reset-rtl), and a
+# line loopback with corrected errors and the client words, latency and counters checked
+# (gl-loop, gl-loop-rtl). GL_PARAMS is the size of both benches and of gl-synth, and
+# GL_NETLIST the netlist folder. The full-size netlist of make synth is too large for
+# Icarus on this machine (doc/known_issues.rst).
 ASAP7_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-GL_NETLIST ?= $(BUILD)/synth/netlist
+GL_PARAMS ?= CARRIERS=2 LANES=4 ROWS=320 INTERVAL=975 FLOOR=1600
+GL_SYNTH ?= $(BUILD)/gl/synth
+GL_NETLIST ?= $(GL_SYNTH)/netlist
+GL_BLOCKS ?= 2
 GL_MACROS := $(sort $(wildcard rtl/ram/models/*.v))
-# Icarus memory is capped, so a netlist too large for the machine fails the run at once
-# instead of starving the other jobs
+GL_RTL = $(shell grep -v '^\s*\(//\|+\|$$\)' rtl/top/kb_top.f)
+gl_bench_params = $(foreach param,$(GL_PARAMS),-P$(1).$(param))
+# Icarus and Yosys memory is capped, so a netlist too large for the machine fails the run
+# at once instead of starving the other jobs
 GL_MEMORY_KB ?= 8000000
-.PHONY: gl-reset gl-reset-rtl
-gl-reset:
-	@test -n "$(FLOW_HOME)" || { echo "gl-reset: FLOW_HOME is not set"; exit 1; }
-	@ls $(GL_NETLIST)/*.v > /dev/null || { echo "gl-reset: no netlist in $(GL_NETLIST), run make synth"; exit 1; }
+GL_SYNTH_MEMORY_KB ?= 9000000
+
+# check_gl_netlist(target): the tools and a finished netlist must be there
+define check_gl_netlist
+	@test -n "$(FLOW_HOME)" || { echo "$(1): FLOW_HOME is not set"; exit 1; }
+	@test -n "$(strip $(ASAP7_CELLS))" || { echo "$(1): no ASAP7 cell models under FLOW_HOME"; exit 1; }
+	@test -s $(GL_NETLIST)/kb_top.v || { echo "$(1): no kb_top netlist in $(GL_NETLIST), run make gl-synth"; exit 1; }
 	@mkdir -p $(BUILD)/gl
-	ulimit -v $(GL_MEMORY_KB) && iverilog -g2005 -I rtl/include -o $(BUILD)/gl/reset dv/gl/tb_gl_reset.v \
-	  $(GL_NETLIST)/*.v $(ASAP7_CELLS) $(GL_MACROS)
-	ulimit -v $(GL_MEMORY_KB) && vvp -n $(BUILD)/gl/reset > $(BUILD)/gl/reset.log; status=$$?; \
-	  cat $(BUILD)/gl/reset.log; test $$status = 0
-	@grep -q "^gl-reset: pass" $(BUILD)/gl/reset.log
+endef
+
+# run_gl(name, log, pass line): a bench binary, its log and the pass line it must print
+define run_gl
+	ulimit -v $(GL_MEMORY_KB) && /usr/bin/time -v -o $(BUILD)/gl/$(1).time vvp -n $(BUILD)/gl/$(1) \
+	  > $(BUILD)/gl/$(1).log; status=$$?; cat $(BUILD)/gl/$(1).log; \
+	  grep -h "Elapsed\|Maximum resident" $(BUILD)/gl/$(1).time; test $$status = 0
+	@grep -q "^$(2): pass" $(BUILD)/gl/$(1).log
+endef
+
+.PHONY: gl-synth gl-reset gl-reset-rtl gl-loop gl-loop-rtl
+gl-synth:
+	@mkdir -p $(GL_SYNTH)
+	ulimit -v $(GL_SYNTH_MEMORY_KB) && DESIGN_NAME=kb_top KB_PARAMS="$(GL_PARAMS)" sh syn/synth.sh $(GL_SYNTH)
+
+gl-reset:
+	$(call check_gl_netlist,gl-reset)
+	ulimit -v $(GL_MEMORY_KB) && iverilog -g2005 -DGL_NETLIST -I rtl/include $(call gl_bench_params,tb_gl_reset) \
+	  -s tb_gl_reset -o $(BUILD)/gl/reset dv/gl/tb_gl_reset.v $(GL_NETLIST)/*.v $(ASAP7_CELLS) $(GL_MACROS)
+	$(call run_gl,reset,gl-reset)
 
 gl-reset-rtl:
 	@mkdir -p $(BUILD)/gl
-	iverilog -g2005 -DSYNTHESIS -I rtl/include -o $(BUILD)/gl/reset-rtl dv/gl/tb_gl_reset.v \
-	  $(shell grep -v '^\s*\(//\|+\|$$\)' rtl/top/kb_top.f)
-	vvp -n $(BUILD)/gl/reset-rtl | tee $(BUILD)/gl/reset-rtl.log
-	@grep -q "^gl-reset: pass" $(BUILD)/gl/reset-rtl.log
+	iverilog -g2005 -DSYNTHESIS -I rtl/include $(call gl_bench_params,tb_gl_reset) -s tb_gl_reset \
+	  -o $(BUILD)/gl/reset-rtl dv/gl/tb_gl_reset.v $(GL_RTL)
+	$(call run_gl,reset-rtl,gl-reset)
+
+gl-loop:
+	$(call check_gl_netlist,gl-loop)
+	ulimit -v $(GL_MEMORY_KB) && iverilog -g2005 -DGL_NETLIST -I rtl/include $(call gl_bench_params,tb_gl_loop) \
+	  -Ptb_gl_loop.BLOCKS=$(GL_BLOCKS) -s tb_gl_loop -o $(BUILD)/gl/loop dv/gl/tb_gl_loop.v dv/gl/tb_gl_carrier.v \
+	  $(GL_NETLIST)/*.v $(ASAP7_CELLS) $(GL_MACROS)
+	$(call run_gl,loop,gl-loop)
+
+gl-loop-rtl:
+	@mkdir -p $(BUILD)/gl
+	iverilog -g2005 -DSYNTHESIS -I rtl/include $(call gl_bench_params,tb_gl_loop) -Ptb_gl_loop.BLOCKS=$(GL_BLOCKS) \
+	  -s tb_gl_loop -o $(BUILD)/gl/loop-rtl dv/gl/tb_gl_loop.v dv/gl/tb_gl_carrier.v $(GL_RTL)
+	$(call run_gl,loop-rtl,gl-loop)
 
 # mutants of the units whose tests pass, each run on a plain build of a copy of the tree
 MUTANT_UNITS ?= kb_bch,kb_syn,kb_wmem,kb_sched,kb_supd,kb_txfrm,kb_enc,kb_rxsync,kb_out,kb_regs,kb_stat
