@@ -159,9 +159,13 @@ GL_PARAMS ?= CARRIERS=2 LANES=4 ROWS=320 INTERVAL=975 FLOOR=1600
 GL_SYNTH ?= $(BUILD)/gl/synth
 GL_NETLIST ?= $(GL_SYNTH)/netlist
 GL_BLOCKS ?= 2
+# carriers looped back, the first GL_LOOPED of them (all unless set)
+GL_LOOPED ?=
 GL_MACROS := $(sort $(wildcard rtl/ram/models/*.v))
 GL_RTL = $(shell grep -v '^\s*\(//\|+\|$$\)' rtl/top/kb_top.f)
 gl_bench_params = $(foreach param,$(GL_PARAMS),-P$(1).$(param))
+GL_LOOP_PARAMS = $(call gl_bench_params,tb_gl_loop) -Ptb_gl_loop.BLOCKS=$(GL_BLOCKS) \
+  $(if $(GL_LOOPED),-Ptb_gl_loop.LOOPED=$(GL_LOOPED))
 # Icarus and Yosys memory is capped, so a netlist too large for the machine fails the run
 # at once instead of starving the other jobs
 GL_MEMORY_KB ?= 8000000
@@ -202,15 +206,14 @@ gl-reset-rtl:
 
 gl-loop:
 	$(call check_gl_netlist,gl-loop)
-	ulimit -v $(GL_MEMORY_KB) && iverilog -g2005 -DGL_NETLIST -I rtl/include $(call gl_bench_params,tb_gl_loop) \
-	  -Ptb_gl_loop.BLOCKS=$(GL_BLOCKS) -s tb_gl_loop -o $(BUILD)/gl/loop dv/gl/tb_gl_loop.v dv/gl/tb_gl_carrier.v \
-	  $(GL_NETLIST)/*.v $(ASAP7_CELLS) $(GL_MACROS)
+	ulimit -v $(GL_MEMORY_KB) && iverilog -g2005 -DGL_NETLIST -I rtl/include $(GL_LOOP_PARAMS) -s tb_gl_loop \
+	  -o $(BUILD)/gl/loop dv/gl/tb_gl_loop.v dv/gl/tb_gl_carrier.v $(GL_NETLIST)/*.v $(ASAP7_CELLS) $(GL_MACROS)
 	$(call run_gl,loop,gl-loop)
 
 gl-loop-rtl:
 	@mkdir -p $(BUILD)/gl
-	iverilog -g2005 -DSYNTHESIS -I rtl/include $(call gl_bench_params,tb_gl_loop) -Ptb_gl_loop.BLOCKS=$(GL_BLOCKS) \
-	  -s tb_gl_loop -o $(BUILD)/gl/loop-rtl dv/gl/tb_gl_loop.v dv/gl/tb_gl_carrier.v $(GL_RTL)
+	iverilog -g2005 -DSYNTHESIS -I rtl/include $(GL_LOOP_PARAMS) -s tb_gl_loop -o $(BUILD)/gl/loop-rtl \
+	  dv/gl/tb_gl_loop.v dv/gl/tb_gl_carrier.v $(GL_RTL)
 	$(call run_gl,loop-rtl,gl-loop)
 
 # mutants of the units whose tests pass, each run on a plain build of a copy of the tree

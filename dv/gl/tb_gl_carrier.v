@@ -31,7 +31,8 @@ module tb_gl_carrier #(
     output reg        done,
     output reg [31:0] errors,
     output reg [31:0] delivered,
-    output reg [31:0] injected
+    output reg [31:0] injected,
+    output reg [31:0] following
 );
 
   localparam LINE_W = `KB_LINE_W;
@@ -88,13 +89,19 @@ module tb_gl_carrier #(
   integer first_cycle;
   reg     started;
 
-  integer offset;
+  integer first_bit;
   integer block;
   integer row;
   integer column;
   integer position;
   integer search;
+  integer justify_bit;
+  integer justify_block;
+  integer marker_end;
+  integer marker_block;
   reg     [LINE_W-1:0] word;
+  reg     [LINE_W-1:0] previous;
+  reg     [2*LINE_W-1:0] window;
 
   task report;
     input [8*96-1:0] message;
@@ -113,6 +120,7 @@ module tb_gl_carrier #(
     errors = 0;
     delivered = 0;
     injected = 0;
+    following = 0;
     line_words = 0;
     blocks_seen = 0;
     block_first[0] = 0;
@@ -122,11 +130,12 @@ module tb_gl_carrier #(
     expected = 0;
     current = 0;
     word_in_block = 0;
-    if (BLOCK_BITS % LINE_W != 0) begin
-      $display("gl-loop: the bench needs blocks of whole line words, and ROWS = %0d gives %0d bits",
-               ROWS, BLOCK_BITS);
-      errors = 1;
-    end
+    justify_bit = -1;
+    justify_block = 0;
+    marker_end = -1;
+    marker_block = 0;
+    previous = {LINE_W{1'b0}};
+    for (block = 0; block < MAX_BLOCKS; block = block + 1) block_errors[block] = 0;
   end
 
   // inputs change at the falling edge, and outputs are sampled 1 ns later
@@ -138,18 +147,39 @@ module tb_gl_carrier #(
     // line loop with the errors of each row that this word holds
     word = m_line_data;
     if (m_line_valid) begin
-      offset = (line_words * LINE_W) % BLOCK_BITS;
-      block  = (line_words * LINE_W) / BLOCK_BITS;
-      if (block < MAX_BLOCKS && offset == 0) begin
+      first_bit = line_words * LINE_W;
+
+      // a block starts in this word, and its header may end in the next
+      block = (first_bit + LINE_W - 1) / BLOCK_BITS;
+      if (block * BLOCK_BITS >= first_bit && block < MAX_BLOCKS) begin
         block_cycle[block] = cycle;
-        block_words[block] = BLOCK_WORDS - m_line_data[JUSTIFY_BIT];
-        block_first[block+1] = block_first[block] + block_words[block];
-        block_errors[block] = 0;
-        blocks_seen = block + 1;
+        justify_bit = block * BLOCK_BITS + JUSTIFY_BIT;
+        justify_block = block;
+        marker_end = block * BLOCK_BITS + `KB_MARKER_W - 1;
+        marker_block = block;
       end
-      for (row = offset / ROWS; row <= (offset + LINE_W - 1) / ROWS && row < ROWS; row = row + 1) begin
-        column = error_column(block, row);
-        position = row * ROWS + column - offset;
+
+      // the transmitter must place every marker exactly one block after the previous one
+      if (marker_end >= first_bit && marker_end < first_bit + LINE_W) begin
+        window = {m_line_data, previous};
+        if (window[marker_end-first_bit+LINE_W-`KB_MARKER_W+1+:`KB_MARKER_W] !== `KB_MARKER) begin
+          report("no marker on the line where the transmit block starts");
+          if (errors <= MAX_ERRORS_SHOWN)
+            $display("  transmit block %0d, stream bit %0d", marker_block, marker_block * BLOCK_BITS);
+        end
+      end
+      previous = m_line_data;
+      if (justify_bit >= first_bit && justify_bit < first_bit + LINE_W) begin
+        block_words[justify_block] = BLOCK_WORDS - m_line_data[justify_bit-first_bit];
+        block_first[justify_block+1] = block_first[justify_block] + block_words[justify_block];
+        blocks_seen = justify_block + 1;
+      end
+
+      // rows are numbered from the first bit sent, ROWS per block
+      for (row = first_bit / ROWS; row <= (first_bit + LINE_W - 1) / ROWS; row = row + 1) begin
+        block = row / ROWS;
+        column = error_column(block, row % ROWS);
+        position = row * ROWS + column - first_bit;
         if (column >= 0 && position >= 0 && position < LINE_W) begin
           word[position] = ~word[position];
           if (block < MAX_BLOCKS) block_errors[block] = block_errors[block] + 1;
@@ -209,7 +239,10 @@ module tb_gl_carrier #(
         injected = injected + block_errors[current];
         current = current + 1;
         word_in_block = 0;
-        if (delivered == BLOCKS) done = 1'b1;
+        if (delivered == BLOCKS) begin
+          following = block_errors[current];
+          done = 1'b1;
+        end
       end
     end
   end

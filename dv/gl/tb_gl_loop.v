@@ -8,7 +8,9 @@ module tb_gl_loop;
   parameter INTERVAL = `KB_INTERVAL;
   parameter FLOOR = 5 * ROWS;
   parameter BLOCKS = 2;
+  parameter LOOPED = CARRIERS;
   parameter MAX_CYCLES = (16 + BLOCKS) * `KB_PACE_LONG;
+  parameter STOP_ERRORS = 3;
 
   localparam LINE_W = `KB_LINE_W;
   localparam CLIENT_W = `KB_CLIENT_W;
@@ -63,6 +65,7 @@ module tb_gl_loop;
   wire [CARRIERS*32-1:0] carrier_errors;
   wire [CARRIERS*32-1:0] delivered;
   wire [CARRIERS*32-1:0] injected;
+  wire [CARRIERS*32-1:0] following;
 
   // the netlist has its size built in, and PARAM is read to check it
 `ifdef GL_NETLIST
@@ -128,7 +131,8 @@ module tb_gl_loop;
           .done(done[c]),
           .errors(carrier_errors[c*32+:32]),
           .delivered(delivered[c*32+:32]),
-          .injected(injected[c*32+:32])
+          .injected(injected[c*32+:32]),
+          .following(following[c*32+:32])
       );
     end
   endgenerate
@@ -208,8 +212,13 @@ module tb_gl_loop;
     end
   endtask
 
-  // every control output stays known from the first cycle after reset
+  // every control output stays known from the first cycle after reset, and a line every
+  // 1,000 cycles shows the progress of a long netlist run
   always @(negedge clk) begin
+    if (cycle % 1000 == 0 && cycle > 0) begin
+      $display("gl-loop: cycle %0d", cycle);
+      $fflush;
+    end
     if (rst_n === 1'b1) begin
       #1;
       if (^{m_line_valid, s_axis_tready, m_axis_tvalid, m_axis_tlast, m_axis_tuser, pready, pslverr, irq} === 1'bx) begin
@@ -220,17 +229,21 @@ module tb_gl_loop;
   end
 
   integer carrier;
+  integer failures;
   reg [CARRIERS-1:0] checked;
+  reg [DATA_W-1:0] ones;
+  reg [DATA_W-1:0] zeros;
 
   initial begin
     errors = 0;
     unknown = 0;
-    checked = {CARRIERS{1'b0}};
+    for (carrier = 0; carrier < CARRIERS; carrier = carrier + 1) checked[carrier] = carrier >= LOOPED;
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
     paddr = {ADDR_W{1'b0}};
     pwdata = {DATA_W{1'b0}};
+    if (LOOPED < 1 || LOOPED > CARRIERS) fail("LOOPED must name 1 to CARRIERS carriers");
     rst_n = 1'b0;
     repeat (RESET_CYCLES) @(negedge clk);
     rst_n = 1'b1;
@@ -242,26 +255,38 @@ module tb_gl_loop;
       errors = errors + 1;
     end
 
-    // both directions of every carrier, skipping on
-    for (carrier = 0; carrier < CARRIERS; carrier = carrier + 1) begin
+    // both directions of the looped carriers, skipping on, and the others left disabled
+    for (carrier = 0; carrier < LOOPED; carrier = carrier + 1) begin
       apb_write(REG_CARRIER * (carrier + 1) + RX_CFG, 32'd1);
       apb_write(REG_CARRIER * (carrier + 1) + TX_CFG, 32'd1);
     end
 
     // counters of each carrier from a snapshot taken once it has delivered its blocks,
     // before the next block retires
-    while (checked != {CARRIERS{1'b1}} && cycle < MAX_CYCLES) begin
+    failures = 0;
+    while (checked != {CARRIERS{1'b1}} && cycle < MAX_CYCLES && failures < STOP_ERRORS) begin
       @(negedge clk);
+      failures = 0;
+      for (carrier = 0; carrier < LOOPED; carrier = carrier + 1)
+        failures = failures + carrier_errors[carrier*32+:32];
       for (carrier = 0; carrier < CARRIERS; carrier = carrier + 1) begin
         if (done[carrier] && !checked[carrier]) begin
           checked[carrier] = 1'b1;
           apb_write(REG_CTRL, 32'd1);
           expect_counter(carrier, BLOCKS_DELIVERED, delivered[carrier*32+:32], "BLOCKS");
           expect_counter(carrier, PRIMING, `KB_PRIMING_BLOCKS, "PRIMING");
-          apb_read(REG_CARRIER * (carrier + 1) + CORR_ONES, value);
-          expect_counter(carrier, CORR_ZEROS, injected[carrier*32+:32] - value, "CORR_ZEROS");
-          $display("gl-loop: carrier %0d CORR_ONES %0d, %0d errors injected in the delivered blocks", carrier,
-                   value, injected[carrier*32+:32]);
+
+          // The first rows of the next block can retire before the snapshot, at full size
+          // 8 cycles after the last word, so their corrections may be counted as well.
+          apb_read(REG_CARRIER * (carrier + 1) + CORR_ONES, ones);
+          apb_read(REG_CARRIER * (carrier + 1) + CORR_ZEROS, zeros);
+          $display("gl-loop: carrier %0d CORR_ONES %0d CORR_ZEROS %0d, %0d errors in the delivered blocks, %0d in the next",
+                   carrier, ones, zeros, injected[carrier*32+:32], following[carrier*32+:32]);
+          if (ones + zeros < injected[carrier*32+:32] ||
+              ones + zeros > injected[carrier*32+:32] + following[carrier*32+:32]) begin
+            errors = errors + 1;
+            $display("gl-loop: carrier %0d corrected bits outside that range", carrier);
+          end
           expect_counter(carrier, NONZERO, 0, "NONZERO");
           expect_counter(carrier, CLIENT_DROP, 0, "CLIENT_DROP");
           expect_counter(carrier, TX_UNDERRUN, 0, "TX_UNDERRUN");
@@ -270,14 +295,15 @@ module tb_gl_loop;
       end
     end
 
-    for (carrier = 0; carrier < CARRIERS; carrier = carrier + 1) begin
+    for (carrier = 0; carrier < LOOPED; carrier = carrier + 1) begin
       errors = errors + carrier_errors[carrier*32+:32];
       $display("gl-loop: carrier %0d delivered %0d blocks, %0d check failures", carrier,
                delivered[carrier*32+:32], carrier_errors[carrier*32+:32]);
     end
-    if (checked != {CARRIERS{1'b1}}) fail("watchdog: not every carrier delivered its blocks");
+    if (failures >= STOP_ERRORS) fail("stopped after the check failures above");
+    else if (checked != {CARRIERS{1'b1}}) fail("watchdog: not every carrier delivered its blocks");
     errors = errors + unknown;
-    if (errors == 0) $display("gl-loop: pass, %0d blocks per carrier in %0d cycles", BLOCKS, cycle);
+    if (errors == 0) $display("gl-loop: pass, %0d blocks on each of %0d carriers in %0d cycles", BLOCKS, LOOPED, cycle);
     else $display("gl-loop: fail, %0d errors", errors);
     $finish;
   end
