@@ -40,9 +40,31 @@ module tb_gl_carrier #(
   localparam BLOCK_BITS = ROWS * ROWS;
   localparam BLOCK_WORDS = (ROWS * (ROWS - `KB_PARITY) - `KB_OVERHEAD) / CLIENT_W;
   localparam JUSTIFY_BIT = `KB_MARKER_W + 16;
-  localparam ROW_STRIDE = 7;
+  localparam ROW_STRIDE = coprime_stride(ROWS);
   localparam BLOCK_STRIDE = 11 + 2 * CARRIER;
   localparam MAX_ERRORS_SHOWN = 10;
+
+  // the first stride from 7 up that shares no factor with the rows
+  function integer coprime_stride;
+    input integer rows;
+    integer a;
+    integer b;
+    integer t;
+    begin
+      coprime_stride = 7;
+      a = 0;
+      while (a != 1) begin
+        a = rows;
+        b = coprime_stride;
+        while (b != 0) begin
+          t = a % b;
+          a = b;
+          b = t;
+        end
+        if (a != 1) coprime_stride = coprime_stride + 2;
+      end
+    end
+  endfunction
 
   // client word n of this carrier; bits 31:0 hold n so that the first delivered word
   // can be placed in the sent stream
@@ -59,8 +81,8 @@ module tb_gl_carrier #(
     end
   endfunction
 
-  // The error of row r of block k sits in column (7 r + 11 k + 2 CARRIER + 5) mod ROWS,
-  // a permutation of the columns, so every codeword of a set holds exactly one error in
+  // The error of row r of block k sits in column (s r + 11 k + 2 CARRIER + 5) mod ROWS,
+  // with s coprime to ROWS a permutation of the columns, so no codeword of a set holds more than one error in
   // each half. Row 0 keeps its marker and header clean, because the lock and the
   // justification read them before decoding.
   function integer error_column;

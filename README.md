@@ -147,7 +147,17 @@ The run mapped every unit in 1 to 25 minutes at up to 1.2 GB per Yosys process, 
 
 ### Gate level
 
-`make gl-reset` runs kb_top from X in Icarus on the netlist of `make synth`, with the flow's ASAP7 cell models and the macro models of rtl/ram/models. Every input is held at a known value, reset is held for 32 cycles, and every control output (m_line_valid, s_axis_tready, m_axis_tvalid, m_axis_tlast, m_axis_tuser, pready, pslverr and irq) must be known in each of the 256 cycles after it. `make gl-reset-rtl` runs the same bench on the RTL, and passes (4 minutes, 0.5 GB). On the netlist of kb_top the Icarus compiler runs out of the 8 GB it is given (`GL_MEMORY_KB`), so `make gl-reset` fails, and no gate-level run of a top-level test has been made (doc/known_issues.rst).
+The gate-level checks run kb_top in Icarus at a reduced size, two carriers, four lanes and 320 rows (interval 975, floor 1,600), which is the smallest size that elaborates (doc/known_issues.rst). `GL_PARAMS` sets the size of all four targets and `GL_NETLIST` the netlist folder. `make gl-synth` runs syn/synth.sh on kb_top at that size with the memory of Yosys capped (`GL_SYNTH_MEMORY_KB`). `make gl-reset` starts the netlist from X on the flow's ASAP7 cell models and the macro models of rtl/ram/models, holds every input at a known value and reset for 32 cycles, requires every control output (m_line_valid, s_axis_tready, m_axis_tvalid, m_axis_tlast, m_axis_tuser, pready, pslverr and irq) to be known in each of the 256 cycles after it, and then reads PARAM to check the size of the netlist. `make gl-loop` is a self-checking top-level test that needs no model. It enables both directions of every carrier over APB, sends numbered client words, loops each carrier's line output back into its line input with one bit error in most rows, placed so that no codeword holds more than two, and compares every delivered word, tlast and tuser with the words sent. It checks that the first word of every delivered block comes 5,850 + 10 cycles after the line word that holds the block's marker (doc/interface.rst, Retirement), that each transmit block has its marker exactly one block after the last, and, from a snapshot, BLOCKS, PRIMING, NONZERO, CLIENT_DROP, TX_UNDERRUN, LOCK_LOSS and the corrected-bit count, with every control output known in every cycle. `GL_BLOCKS` sets the delivered blocks per carrier (2) and `GL_LOOPED` the number of looped carriers. `make gl-reset-rtl` and `make gl-loop-rtl` run the same benches on the RTL. Every target fails when a tool, the netlist or its pass line is missing, and Icarus is capped at `GL_MEMORY_KB` (8 GB).
+
+| check | result | make target |
+| --- | --- | --- |
+| kb_top at 320 rows, two carriers and four lanes, RTL of commit 5ed7ad7 | 1,454,068 cells (1,152 fakeram7_64x21, 336 fakeregfile_128x64 and 34 fakeregfile_32x46 macros), 45 minutes, 3.9 GB peak, timing step stopped | make gl-synth |
+| reset from X on that netlist | not run, because the Icarus compile needs about 14.5 GB | make gl-reset |
+| loopback on that netlist | not run, for the same reason | make gl-loop |
+| reset from X on the RTL at 320 rows | passes, 9 seconds, 0.12 GB | make gl-reset-rtl |
+| loopback on the RTL at 320 rows | fails, the transmitter sends one row fewer than a block between two markers and the receiver never locks, 3 minutes 15 seconds | make gl-loop-rtl |
+
+No gate-level check has passed on this machine, and the full-size netlist of `make synth` is out of reach for Icarus here (about 40 GB to compile).
 
 ## Layout
 
