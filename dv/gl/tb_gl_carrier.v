@@ -95,41 +95,42 @@ module tb_gl_carrier #(
   endfunction
 
   // transmit block k as the bench sees it on the line
-  integer block_cycle[0:MAX_BLOCKS-1];
-  integer block_first[0:MAX_BLOCKS];
-  integer block_words[0:MAX_BLOCKS-1];
-  integer block_errors[0:MAX_BLOCKS-1];
-  integer line_words;
-  integer blocks_seen;
+  integer                block_cycle   [0:MAX_BLOCKS-1];
+  integer                block_first   [  0:MAX_BLOCKS];
+  integer                block_words   [0:MAX_BLOCKS-1];
+  integer                block_errors  [0:MAX_BLOCKS-1];
+  integer                line_words;
+  integer                blocks_seen;
 
   // client source and sink state
-  integer sent;
-  reg     taken;
-  integer expected;
-  integer current;
-  integer word_in_block;
-  integer first_cycle;
-  reg     started;
+  integer                sent;
+  reg                    taken;
+  integer                expected;
+  integer                current;
+  integer                word_in_block;
+  integer                first_cycle;
+  reg                    started;
 
-  integer first_bit;
-  integer block;
-  integer row;
-  integer column;
-  integer position;
-  integer search;
-  integer justify_bit;
-  integer justify_block;
-  integer marker_end;
-  integer marker_block;
-  reg     [LINE_W-1:0] word;
-  reg     [LINE_W-1:0] previous;
+  integer                first_bit;
+  integer                block;
+  integer                row;
+  integer                column;
+  integer                position;
+  integer                search;
+  integer                justify_bit;
+  integer                justify_block;
+  integer                marker_end;
+  integer                marker_block;
+  reg     [  LINE_W-1:0] word;
+  reg     [  LINE_W-1:0] previous;
   reg     [2*LINE_W-1:0] window;
 
   task report;
     input [8*96-1:0] message;
     begin
       errors = errors + 1;
-      if (errors <= MAX_ERRORS_SHOWN) $display("gl-loop: carrier %0d cycle %0d: %0s", CARRIER, cycle, message);
+      if (errors <= MAX_ERRORS_SHOWN)
+        $display("gl-loop: carrier %0d cycle %0d: %0s", CARRIER, cycle, message);
     end
   endtask
 
@@ -163,7 +164,7 @@ module tb_gl_carrier #(
   // inputs change at the falling edge, and outputs are sampled 1 ns later
   always @(negedge clk) begin
     if (taken) sent = sent + 1;
-    s_axis_tdata  = client_word(sent);
+    s_axis_tdata = client_word(sent);
     s_axis_tvalid = 1'b1;
 
     // line loop with the errors of each row that this word holds
@@ -187,7 +188,9 @@ module tb_gl_carrier #(
         if (window[marker_end-first_bit+LINE_W-`KB_MARKER_W+1+:`KB_MARKER_W] !== `KB_MARKER) begin
           report("no marker on the line where the transmit block starts");
           if (errors <= MAX_ERRORS_SHOWN)
-            $display("  transmit block %0d, stream bit %0d", marker_block, marker_block * BLOCK_BITS);
+            $display(
+                "  transmit block %0d, stream bit %0d", marker_block, marker_block * BLOCK_BITS
+            );
         end
       end
       previous = m_line_data;
@@ -221,9 +224,9 @@ module tb_gl_carrier #(
       report("unknown client control output");
     end else if (m_axis_tvalid && !done) begin
       if (!started) begin
-        started = 1'b1;
+        started  = 1'b1;
         expected = m_axis_tdata[31:0];
-        current = -1;
+        current  = -1;
         for (search = 0; search < blocks_seen; search = search + 1) begin
           if (block_first[search] == expected) current = search;
         end
@@ -235,28 +238,41 @@ module tb_gl_carrier #(
       end
       if (word_in_block == 0) begin
         first_cycle = cycle;
-        if (expected != block_first[current]) report("a delivered block starts at the wrong client word");
+        if (expected != block_first[current])
+          report("a delivered block starts at the wrong client word");
         if (cycle - block_cycle[current] != LATENCY) begin
           report("latency differs from the fixed latency");
           if (errors <= MAX_ERRORS_SHOWN)
-            $display("  block %0d: marker taken in cycle %0d, first word in cycle %0d, latency %0d, expected %0d",
-                     current, block_cycle[current], cycle, cycle - block_cycle[current], LATENCY);
+            $display(
+                "  block %0d: marker taken in cycle %0d, first word in cycle %0d, latency %0d, expected %0d",
+                current,
+                block_cycle[current],
+                cycle,
+                cycle - block_cycle[current],
+                LATENCY
+            );
         end
       end
       if (m_axis_tdata !== client_word(expected)) begin
         report("delivered word differs from the word sent");
         if (errors <= MAX_ERRORS_SHOWN)
-          $display("  block %0d word %0d (client word %0d): got %h", current, word_in_block, expected,
-                   m_axis_tdata);
+          $display(
+              "  block %0d word %0d (client word %0d): got %h",
+              current,
+              word_in_block,
+              expected,
+              m_axis_tdata
+          );
       end
       if (m_axis_tlast !== (word_in_block == block_words[current] - 1)) report("tlast misplaced");
       if (m_axis_tuser !== 1'b0) report("tuser set on a delivered block");
       expected = expected + 1;
       word_in_block = word_in_block + 1;
       if (word_in_block == block_words[current]) begin
-        $display("gl-loop: carrier %0d block %0d delivered, %0d words from cycle %0d, latency %0d, %0d errors injected",
-                 CARRIER, current, block_words[current], first_cycle, first_cycle - block_cycle[current],
-                 block_errors[current]);
+        $display(
+            "gl-loop: carrier %0d block %0d delivered, %0d words from cycle %0d, latency %0d, %0d errors injected",
+            CARRIER, current, block_words[current], first_cycle,
+            first_cycle - block_cycle[current], block_errors[current]);
         delivered = delivered + 1;
         injected = injected + block_errors[current];
         current = current + 1;
