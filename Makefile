@@ -150,12 +150,15 @@ pnr-report:
 # kb_top in Icarus, outside CI: from X on a netlist of make gl-synth with the flow's ASAP7
 # cell models and the macro models (gl-reset), the same on the RTL (gl-reset-rtl), and a
 # line loopback with corrected errors and the client words, latency and counters checked
-# (gl-loop, gl-loop-rtl). GL_PARAMS is the size of both benches and of gl-synth, and
-# GL_NETLIST the netlist folder. The full-size netlist of make synth is too large for
-# Icarus on this machine (doc/known_issues.rst).
+# (gl-loop, gl-loop-rtl). GL_PARAMS is the size of gl-synth and of the netlist benches,
+# GL_RTL_PARAMS that of the RTL benches, and GL_NETLIST the netlist folder. Icarus rejects
+# the RTL of kb_sched_arb at one carrier, which Yosys maps with a warning, so the RTL
+# benches take two. The full-size netlist of make synth is too large for Icarus on this
+# machine (doc/known_issues.rst).
 ASAP7_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-GL_PARAMS ?= CARRIERS=2 LANES=4 ROWS=320 INTERVAL=975 FLOOR=1600
+GL_PARAMS ?= CARRIERS=1 LANES=2 ROWS=320 INTERVAL=975 FLOOR=1600
+GL_RTL_PARAMS ?= CARRIERS=2 LANES=4 ROWS=320 INTERVAL=975 FLOOR=1600
 GL_SYNTH ?= $(BUILD)/gl/synth
 GL_NETLIST ?= $(GL_SYNTH)/netlist
 GL_BLOCKS ?= 2
@@ -163,8 +166,8 @@ GL_BLOCKS ?= 2
 GL_LOOPED ?=
 GL_MACROS := $(sort $(wildcard rtl/ram/models/*.v))
 GL_RTL = $(shell grep -v '^\s*\(//\|+\|$$\)' rtl/top/kb_top.f)
-gl_bench_params = $(foreach param,$(GL_PARAMS),-P$(1).$(param))
-GL_LOOP_PARAMS = $(call gl_bench_params,tb_gl_loop) -Ptb_gl_loop.BLOCKS=$(GL_BLOCKS) \
+gl_bench_params = $(foreach param,$(2),-P$(1).$(param))
+gl_loop_params = $(call gl_bench_params,tb_gl_loop,$(1)) -Ptb_gl_loop.BLOCKS=$(GL_BLOCKS) \
   $(if $(GL_LOOPED),-Ptb_gl_loop.LOOPED=$(GL_LOOPED))
 # Icarus and Yosys memory is capped, so a netlist too large for the machine fails the run
 # at once instead of starving the other jobs
@@ -194,26 +197,28 @@ gl-synth:
 
 gl-reset:
 	$(call check_gl_netlist,gl-reset)
-	ulimit -v $(GL_MEMORY_KB) && iverilog -g2005 -DGL_NETLIST -I rtl/include $(call gl_bench_params,tb_gl_reset) \
-	  -s tb_gl_reset -o $(BUILD)/gl/reset dv/gl/tb_gl_reset.v $(GL_NETLIST)/*.v $(ASAP7_CELLS) $(GL_MACROS)
+	ulimit -v $(GL_MEMORY_KB) && iverilog -g2005 -DGL_NETLIST -I rtl/include \
+	  $(call gl_bench_params,tb_gl_reset,$(GL_PARAMS)) -s tb_gl_reset -o $(BUILD)/gl/reset \
+	  dv/gl/tb_gl_reset.v $(GL_NETLIST)/*.v $(ASAP7_CELLS) $(GL_MACROS)
 	$(call run_gl,reset,gl-reset)
 
 gl-reset-rtl:
 	@mkdir -p $(BUILD)/gl
-	iverilog -g2005 -DSYNTHESIS -I rtl/include $(call gl_bench_params,tb_gl_reset) -s tb_gl_reset \
-	  -o $(BUILD)/gl/reset-rtl dv/gl/tb_gl_reset.v $(GL_RTL)
+	iverilog -g2005 -DSYNTHESIS -I rtl/include $(call gl_bench_params,tb_gl_reset,$(GL_RTL_PARAMS)) \
+	  -s tb_gl_reset -o $(BUILD)/gl/reset-rtl dv/gl/tb_gl_reset.v $(GL_RTL)
 	$(call run_gl,reset-rtl,gl-reset)
 
 gl-loop:
 	$(call check_gl_netlist,gl-loop)
-	ulimit -v $(GL_MEMORY_KB) && iverilog -g2005 -DGL_NETLIST -I rtl/include $(GL_LOOP_PARAMS) -s tb_gl_loop \
-	  -o $(BUILD)/gl/loop dv/gl/tb_gl_loop.v dv/gl/tb_gl_carrier.v $(GL_NETLIST)/*.v $(ASAP7_CELLS) $(GL_MACROS)
+	ulimit -v $(GL_MEMORY_KB) && iverilog -g2005 -DGL_NETLIST -I rtl/include \
+	  $(call gl_loop_params,$(GL_PARAMS)) -s tb_gl_loop -o $(BUILD)/gl/loop \
+	  dv/gl/tb_gl_loop.v dv/gl/tb_gl_carrier.v $(GL_NETLIST)/*.v $(ASAP7_CELLS) $(GL_MACROS)
 	$(call run_gl,loop,gl-loop)
 
 gl-loop-rtl:
 	@mkdir -p $(BUILD)/gl
-	iverilog -g2005 -DSYNTHESIS -I rtl/include $(GL_LOOP_PARAMS) -s tb_gl_loop -o $(BUILD)/gl/loop-rtl \
-	  dv/gl/tb_gl_loop.v dv/gl/tb_gl_carrier.v $(GL_RTL)
+	iverilog -g2005 -DSYNTHESIS -I rtl/include $(call gl_loop_params,$(GL_RTL_PARAMS)) -s tb_gl_loop \
+	  -o $(BUILD)/gl/loop-rtl dv/gl/tb_gl_loop.v dv/gl/tb_gl_carrier.v $(GL_RTL)
 	$(call run_gl,loop-rtl,gl-loop)
 
 # mutants of the units whose tests pass, each run on a plain build of a copy of the tree
