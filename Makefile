@@ -197,9 +197,10 @@ gl-synth:
 
 gl-reset:
 	$(call check_gl_netlist,gl-reset)
-	ulimit -v $(GL_MEMORY_KB) && iverilog -g2005 -DGL_NETLIST -I rtl/include \
-	  $(call gl_bench_params,tb_gl_reset,$(GL_PARAMS)) -s tb_gl_reset -o $(BUILD)/gl/reset \
-	  dv/gl/tb_gl_reset.v $(GL_NETLIST)/*.v $(ASAP7_CELLS) $(GL_MACROS)
+	ulimit -v $(GL_MEMORY_KB) && /usr/bin/time -v -o $(BUILD)/gl/reset-compile.time iverilog -g2005 -DGL_NETLIST \
+	  -I rtl/include $(call gl_bench_params,tb_gl_reset,$(GL_PARAMS)) -s tb_gl_reset -o $(BUILD)/gl/reset \
+	  dv/gl/tb_gl_reset.v $(GL_NETLIST)/*.v $(ASAP7_CELLS) $(GL_MACROS); status=$$?; \
+	  grep -h "Elapsed\|Maximum resident" $(BUILD)/gl/reset-compile.time; test $$status = 0
 	$(call run_gl,reset,gl-reset)
 
 gl-reset-rtl:
@@ -210,9 +211,10 @@ gl-reset-rtl:
 
 gl-loop:
 	$(call check_gl_netlist,gl-loop)
-	ulimit -v $(GL_MEMORY_KB) && iverilog -g2005 -DGL_NETLIST -I rtl/include \
-	  $(call gl_loop_params,$(GL_PARAMS)) -s tb_gl_loop -o $(BUILD)/gl/loop \
-	  dv/gl/tb_gl_loop.v dv/gl/tb_gl_carrier.v $(GL_NETLIST)/*.v $(ASAP7_CELLS) $(GL_MACROS)
+	ulimit -v $(GL_MEMORY_KB) && /usr/bin/time -v -o $(BUILD)/gl/loop-compile.time iverilog -g2005 -DGL_NETLIST \
+	  -I rtl/include $(call gl_loop_params,$(GL_PARAMS)) -s tb_gl_loop -o $(BUILD)/gl/loop \
+	  dv/gl/tb_gl_loop.v dv/gl/tb_gl_carrier.v $(GL_NETLIST)/*.v $(ASAP7_CELLS) $(GL_MACROS); status=$$?; \
+	  grep -h "Elapsed\|Maximum resident" $(BUILD)/gl/loop-compile.time; test $$status = 0
 	$(call run_gl,loop,gl-loop)
 
 gl-loop-rtl:
