@@ -147,17 +147,20 @@ The run mapped every unit in 1 to 25 minutes at up to 1.2 GB per Yosys process, 
 
 ### Gate level
 
-The gate-level checks run kb_top in Icarus at a reduced size, two carriers, four lanes and 320 rows (interval 975, floor 1,600), which is the smallest size that elaborates (doc/known_issues.rst). `GL_PARAMS` sets the size of all four targets and `GL_NETLIST` the netlist folder. `make gl-synth` runs syn/synth.sh on kb_top at that size with the memory of Yosys capped (`GL_SYNTH_MEMORY_KB`). `make gl-reset` starts the netlist from X on the flow's ASAP7 cell models and the macro models of rtl/ram/models, holds every input at a known value and reset for 32 cycles, requires every control output (m_line_valid, s_axis_tready, m_axis_tvalid, m_axis_tlast, m_axis_tuser, pready, pslverr and irq) to be known in each of the 256 cycles after it, and then reads PARAM to check the size of the netlist. `make gl-loop` is a self-checking top-level test that needs no model. It enables both directions of every carrier over APB, sends numbered client words, loops each carrier's line output back into its line input with one bit error in most rows, placed so that no codeword holds more than two, and compares every delivered word, tlast and tuser with the words sent. It checks that the first word of every delivered block comes 5,850 + 10 cycles after the line word that holds the block's marker (doc/interface.rst, Retirement), that each transmit block has its marker exactly one block after the last, and, from a snapshot, BLOCKS, PRIMING, NONZERO, CLIENT_DROP, TX_UNDERRUN, LOCK_LOSS and the corrected-bit count, with every control output known in every cycle. `GL_BLOCKS` sets the delivered blocks per carrier (2) and `GL_LOOPED` the number of looped carriers. `make gl-reset-rtl` and `make gl-loop-rtl` run the same benches on the RTL. Every target fails when a tool, the netlist or its pass line is missing, and Icarus is capped at `GL_MEMORY_KB` (8 GB).
+The gate-level checks run kb_top in Icarus at a reduced size, one carrier, two lanes and 320 rows (interval 975, floor 1,600), the smallest size that Yosys elaborates. `GL_PARAMS` sets that size for `make gl-synth`, `make gl-reset` and `make gl-loop`, and `GL_NETLIST` the netlist folder. The RTL benches `make gl-reset-rtl` and `make gl-loop-rtl` run with two carriers and four lanes (`GL_RTL_PARAMS`), because Icarus rejects kb_sched_arb at one carrier (doc/known_issues.rst).
+
+`make gl-synth` runs syn/synth.sh on kb_top at that size with the memory of Yosys capped (`GL_SYNTH_MEMORY_KB`). `make gl-reset` starts the netlist from X on the flow's ASAP7 cell models and the macro models of rtl/ram/models, holds every input at a known value and reset for 32 cycles, requires every control output (m_line_valid, s_axis_tready, m_axis_tvalid, m_axis_tlast, m_axis_tuser, pready, pslverr and irq) to be known in each of the 256 cycles after it, and then reads PARAM to check the size of the netlist. `make gl-loop` is a self-checking top-level test that needs no model. It enables both directions of every carrier over APB, sends numbered client words, loops each carrier's line output back into its line input with one bit error in most rows, placed so that no codeword holds more than two, and compares every delivered word, tlast and tuser with the words sent. It checks that the first word of every delivered block comes 5,850 + 10 cycles after the line word that holds the block's marker (doc/interface.rst, Retirement), that each transmit block has its marker exactly one block after the last, and, from a snapshot, BLOCKS, PRIMING, NONZERO, CLIENT_DROP, TX_UNDERRUN, LOCK_LOSS and the corrected-bit count, with every control output known in every cycle. `GL_BLOCKS` sets the delivered blocks per carrier (2) and `GL_LOOPED` the number of looped carriers. Every target fails when a tool, the netlist or its pass line is missing, and Icarus is capped at `GL_MEMORY_KB` (8 GB). The netlist of the reduced size compiles in Icarus in 2.6 minutes at 7.2 GB, about 10 kB per cell (`make gl-loop`).
 
 | check | result | make target |
 | --- | --- | --- |
-| kb_top at 320 rows, two carriers and four lanes, RTL of commit 5ed7ad7 | 1,454,068 cells (1,152 fakeram7_64x21, 336 fakeregfile_128x64 and 34 fakeregfile_32x46 macros), 45 minutes, 3.9 GB peak, timing step stopped | make gl-synth |
-| reset from X on that netlist | not run, because the Icarus compile needs about 14.5 GB | make gl-reset |
-| loopback on that netlist | not run, for the same reason | make gl-loop |
-| reset from X on the RTL at 320 rows | passes, 9 seconds, 0.12 GB | make gl-reset-rtl |
-| loopback on the RTL at 320 rows | fails, the transmitter sends one row fewer than a block between two markers and the receiver never locks, 3 minutes 15 seconds | make gl-loop-rtl |
+| kb_top at one carrier, two lanes and 320 rows, RTL of commit 5ed7ad7 | 694,613 cells (576 fakeram7_64x21, 168 fakeregfile_128x64 and 12 fakeregfile_32x46 macros), 12 minutes, 3.8 GB peak in the statistics step, timing step stopped because the checks need none | make gl-synth |
+| reset from X on that netlist | passes, run 2 minutes at 2.7 GB | make gl-reset |
+| loopback on that netlist | fails as on the RTL (no marker at stream bits 102,400, 204,800 and 307,200), stopped after 3,939 cycles, run 14.5 minutes at 2.7 GB | make gl-loop |
+| reset from X on the RTL, two carriers, four lanes, 320 rows | passes, 9 seconds, 0.12 GB | make gl-reset-rtl |
+| loopback on the RTL, same size | fails, the transmitter sends one row fewer than a block between two markers and the receiver never locks, 3 minutes 15 seconds | make gl-loop-rtl |
+| loopback on the RTL, two carriers, eight lanes, 510 rows, carrier 0 looped, one block | passes, one delivered block of 952 words, latency 5,860 cycles, 509 errors corrected, 38 minutes at 0.13 GB | make gl-loop-rtl GL_RTL_PARAMS="CARRIERS=2 LANES=8 ROWS=510 INTERVAL=975 FLOOR=2550" GL_LOOPED=1 GL_BLOCKS=1 |
 
-No gate-level check has passed on this machine, and the full-size netlist of `make synth` is out of reach for Icarus here (about 40 GB to compile).
+No top-level test has passed on a netlist, because the loopback needs full block size and the full-size netlist of `make synth` is out of reach for Icarus here (about 40 GB to compile).
 
 ## Layout
 
