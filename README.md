@@ -149,12 +149,12 @@ The run mapped every unit in 1 to 25 minutes at up to 1.2 GB per Yosys process, 
 
 The gate-level checks run kb_top in Icarus at a reduced size, one carrier, two lanes and 320 rows (interval 975, floor 1,600), the smallest size that Yosys elaborates. `GL_PARAMS` sets that size for `make gl-synth`, `make gl-reset` and `make gl-loop`, and `GL_NETLIST` the netlist folder. The RTL benches `make gl-reset-rtl` and `make gl-loop-rtl` run with two carriers and four lanes (`GL_RTL_PARAMS`), because Icarus rejects kb_sched_arb at one carrier (doc/known_issues.rst).
 
-`make gl-synth` runs syn/synth.sh on kb_top at that size with the memory of Yosys capped (`GL_SYNTH_MEMORY_KB`). `make gl-reset` starts the netlist from X on the flow's ASAP7 cell models and the macro models of rtl/ram/models, holds every input at a known value and reset for 32 cycles, requires every control output (m_line_valid, s_axis_tready, m_axis_tvalid, m_axis_tlast, m_axis_tuser, pready, pslverr and irq) to be known in each of the 256 cycles after it, and then reads PARAM to check the size of the netlist. `make gl-loop` is a self-checking top-level test that needs no model. It enables both directions of every carrier over APB, sends numbered client words, loops each carrier's line output back into its line input with one bit error in most rows, placed so that no codeword holds more than two, and compares every delivered word, tlast and tuser with the words sent. It checks that the first word of every delivered block comes 5,850 + 10 cycles after the line word that holds the block's marker (doc/interface.rst, Retirement), that each transmit block has its marker exactly one block after the last, and, from a snapshot, BLOCKS, PRIMING, NONZERO, CLIENT_DROP, TX_UNDERRUN, LOCK_LOSS and the corrected-bit count, with every control output known in every cycle. `GL_BLOCKS` sets the delivered blocks per carrier (2) and `GL_LOOPED` the number of looped carriers. Every target fails when a tool, the netlist or its pass line is missing, and Icarus is capped at `GL_MEMORY_KB` (8 GB). The netlist of the reduced size compiles in Icarus in 2.6 minutes at 7.2 GB, about 10 kB per cell (`make gl-loop`).
+`make gl-synth` runs syn/synth.sh on kb_top at that size with the memory of Yosys capped (`GL_SYNTH_MEMORY_KB`). `make gl-reset` starts the netlist from X on the flow's ASAP7 cell models and the macro models of rtl/ram/models, holds every input at a known value and reset for 32 cycles, requires every control output (m_line_valid, s_axis_tready, m_axis_tvalid, m_axis_tlast, m_axis_tuser, pready, pslverr and irq) to be known in each of the 256 cycles after it, and then reads PARAM to check the size of the netlist. `make gl-loop` is a self-checking top-level test that needs no model. It enables both directions of every carrier over APB, sends numbered client words, loops each carrier's line output back into its line input with one bit error in most rows, placed so that no codeword holds more than two, and compares every delivered word, tlast and tuser with the words sent. It checks that the first word of every delivered block comes 5,850 + 10 cycles after the line word that holds the block's marker (doc/interface.rst, Retirement), that each transmit block has its marker exactly one block after the last, and, from a snapshot, BLOCKS, PRIMING, NONZERO, CLIENT_DROP, TX_UNDERRUN, LOCK_LOSS and the corrected-bit count, with every control output known in every cycle. `GL_BLOCKS` sets the delivered blocks per carrier (2) and `GL_LOOPED` the number of looped carriers. Every target fails when a tool, the netlist or its pass line is missing, and Icarus is capped at `GL_MEMORY_KB` (8 GB). The netlist of the reduced size needs 7.2 GB to compile in Icarus, about 10 kB per cell. Icarus reports that it does not support ifnone on edge-sensitive paths in three flop models of the flow, which has no effect because it ignores specify paths unless given -gspecify.
 
 | check | result | make target |
 | --- | --- | --- |
 | kb_top at one carrier, two lanes and 320 rows, RTL of commit 5ed7ad7 | 694,613 cells (576 fakeram7_64x21, 168 fakeregfile_128x64 and 12 fakeregfile_32x46 macros), 12 minutes, 3.8 GB peak in the statistics step, timing step stopped because the checks need none | make gl-synth |
-| reset from X on that netlist | passes, run 2 minutes at 2.7 GB | make gl-reset |
+| reset from X on that netlist | passes, compile 1.8 minutes at 7.2 GB, run 1.3 minutes at 2.7 GB | make gl-reset |
 | loopback on that netlist | fails as on the RTL (no marker at stream bits 102,400, 204,800 and 307,200), stopped after 3,939 cycles, run 14.5 minutes at 2.7 GB | make gl-loop |
 | reset from X on the RTL, two carriers, four lanes, 320 rows | passes, 9 seconds, 0.12 GB | make gl-reset-rtl |
 | loopback on the RTL, same size | fails, the transmitter sends one row fewer than a block between two markers and the receiver never locks, 3 minutes 15 seconds | make gl-loop-rtl |
