@@ -211,16 +211,17 @@ module kb_out #(
   reg [RET_LAT-1:0] back_valid_reg;
   reg [RET_LAT-1:0] back_deliver_reg;
   reg [ROW_W-1:0] back_row_reg[0:RET_LAT-1];
-  integer stage;
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : row_delay
+    integer stage;
     back_row_reg[0] <= ret_row;
     for (stage = 1; stage < RET_LAT; stage = stage + 1) begin
       back_row_reg[stage] <= back_row_reg[stage-1];
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : valid_delay
+    integer stage;
     if (!rst_n || flush) begin
       back_valid_reg   <= {RET_LAT{1'b0}};
       back_deliver_reg <= {RET_LAT{1'b0}};
@@ -296,10 +297,10 @@ module kb_out #(
   // bit counts of delivered rows
   reg [SUMS*SUM_W-1:0] ones_sum_next;
   reg [SUMS*SUM_W-1:0] zeros_sum_next;
-  integer sum;
-  integer part;
 
-  always @* begin
+  always @* begin : group_sums
+    integer sum;
+    integer part;
     for (sum = 0; sum < SUMS; sum = sum + 1) begin
       ones_sum_next[sum*SUM_W+:SUM_W]  = {SUM_W{1'b0}};
       zeros_sum_next[sum*SUM_W+:SUM_W] = {SUM_W{1'b0}};
@@ -319,7 +320,8 @@ module kb_out #(
   reg [COUNT_W-1:0] ones_total;
   reg [COUNT_W-1:0] zeros_total;
 
-  always @* begin
+  always @* begin : row_totals
+    integer sum;
     ones_total  = {COUNT_W{1'b0}};
     zeros_total = {COUNT_W{1'b0}};
     for (sum = 0; sum < SUMS; sum = sum + 1) begin

@@ -78,9 +78,9 @@ module kb_rxsync_search #(
 
   // hunt stage 1: group matches
   reg [OFFSETS*GROUPS-1:0] group_match;
-  integer offset;
-  integer group;
-  always @* begin
+  always @* begin : group_compare
+    integer offset;
+    integer group;
     for (offset = 0; offset < OFFSETS; offset = offset + 1) begin
       for (group = 0; group < GROUPS; group = group + 1) begin
         group_match[offset*GROUPS+group] =
@@ -96,7 +96,8 @@ module kb_rxsync_search #(
 
   // hunt stage 2: full matches; offsets that start in the previous word need one
   reg [       OFFSETS-1:0] match_next;
-  always @* begin
+  always @* begin : full_match
+    integer offset;
     for (offset = 0; offset < OFFSETS; offset = offset + 1) begin
       match_next[offset] = &group_match_reg[offset*GROUPS+:GROUPS] &&
           (tail_valid1_reg || (offset >= TAIL_W));
@@ -113,8 +114,8 @@ module kb_rxsync_search #(
 
   reg [SECTIONS-1:0] section_any_next;
   reg [SECTIONS*SECTION_BITS-1:0] section_first_next;
-  integer section;
-  always @* begin
+  always @* begin : section_first
+    integer section;
     for (section = 0; section < SECTIONS; section = section + 1) begin
       section_any_next[section] = |match_padded[section*SECTION_W+:SECTION_W];
       section_first_next[section*SECTION_BITS+:SECTION_BITS] =
@@ -130,7 +131,8 @@ module kb_rxsync_search #(
   // hunt stage 4: first section
   reg found_next;
   reg [8:0] found_position_next;
-  always @* begin
+  always @* begin : found_select
+    integer section;
     found_next = 1'b0;
     found_position_next = 9'd0;
     for (section = SECTIONS - 1; section >= 0; section = section - 1) begin
@@ -170,8 +172,8 @@ module kb_rxsync_search #(
 
   // compare stage 1: coarse select
   reg [COARSE_W-1:0] coarse_next;
-  integer step;
-  always @* begin
+  always @* begin : coarse_select
+    integer step;
     coarse_next = {COARSE_W{1'b0}};
     for (step = 0; step < COARSE_STEPS; step = step + 1) begin
       if (compare_position[8:4] == step[4:0]) begin
@@ -186,7 +188,8 @@ module kb_rxsync_search #(
 
   // compare stage 2: fine select and difference
   reg [MARKER_W-1:0] field_next;
-  always @* begin
+  always @* begin : fine_select
+    integer step;
     field_next = {MARKER_W{1'b0}};
     for (step = 0; step < FINE_STEPS; step = step + 1) begin
       if (fine_reg == step[3:0]) begin
@@ -200,8 +203,8 @@ module kb_rxsync_search #(
 
   // compare stage 3: byte counts
   reg     [ BYTES*4-1:0] byte_count_next;
-  integer                byte_index;
-  always @* begin
+  always @* begin : byte_counts
+    integer byte_index;
     for (byte_index = 0; byte_index < BYTES; byte_index = byte_index + 1) begin
       byte_count_next[byte_index*4+:4] = ones8(difference_reg[byte_index*8+:8]);
     end
@@ -212,7 +215,8 @@ module kb_rxsync_search #(
 
   // compare stage 4: total against the tolerance
   reg [COUNT_W-1:0] mismatches;
-  always @* begin
+  always @* begin : mismatch_total
+    integer byte_index;
     mismatches = {COUNT_W{1'b0}};
     for (byte_index = 0; byte_index < BYTES; byte_index = byte_index + 1) begin
       mismatches = mismatches + {3'd0, byte_count_reg[byte_index*4+:4]};
