@@ -58,6 +58,10 @@ module kb_sched_arb #(
   reg                 interval_start_reg;
   reg  [CARRIERS-1:0] rotate_reg;
 
+  // the shifts keep the rotation legal for a single carrier
+  localparam [CARRIERS-1:0] ROTATE_FIRST = 1;
+  wire [CARRIERS-1:0] rotate_next = (rotate_reg << 1) | (rotate_reg >> (CARRIERS - 1));
+
   wire                interval_end = (cycle_reg == INTERVAL_END);
 
   // grants of the next cycle are read in the next interval
@@ -67,11 +71,11 @@ module kb_sched_arb #(
     if (!rst_n) begin
       cycle_reg          <= {CYCLE_W{1'b0}};
       interval_start_reg <= 1'b0;
-      rotate_reg         <= {{(CARRIERS - 1) {1'b0}}, 1'b1};
+      rotate_reg         <= ROTATE_FIRST;
     end else begin
       cycle_reg          <= interval_end ? {CYCLE_W{1'b0}} : cycle_reg + 1'b1;
       interval_start_reg <= interval_end;
-      rotate_reg         <= {rotate_reg[CARRIERS-2:0], rotate_reg[CARRIERS-1]};
+      rotate_reg         <= rotate_next;
     end
   end
 
