@@ -151,14 +151,14 @@ pnr-report:
 # cell models and the macro models (gl-reset), the same on the RTL (gl-reset-rtl), and a
 # line loopback with corrected errors and the client words, latency and counters checked
 # (gl-loop, gl-loop-rtl). GL_PARAMS is the size of gl-synth and of the netlist benches,
-# GL_RTL_PARAMS that of the RTL benches, and GL_NETLIST the netlist folder. Icarus rejects
-# the RTL of kb_sched_arb at one carrier, which Yosys maps with a warning, so the RTL
-# benches take two. The full-size netlist of make synth is too large for Icarus on this
-# machine (doc/known_issues.rst).
+# GL_RTL_PARAMS that of the RTL benches, and GL_NETLIST the netlist folder. A block must
+# hold whole client words (kb_txfrm_chk) and kb_rxsync needs 320 rows or more, so 354 rows
+# is the smallest size that carries traffic. The full-size netlist of make synth is too
+# large for Icarus on this machine (doc/known_issues.rst).
 ASAP7_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-GL_PARAMS ?= CARRIERS=1 LANES=2 ROWS=320 INTERVAL=975 FLOOR=1600
-GL_RTL_PARAMS ?= CARRIERS=2 LANES=4 ROWS=320 INTERVAL=975 FLOOR=1600
+GL_PARAMS ?= CARRIERS=1 LANES=2 ROWS=354 INTERVAL=975 FLOOR=1600
+GL_RTL_PARAMS ?= $(GL_PARAMS)
 GL_SYNTH ?= $(BUILD)/gl/synth
 GL_NETLIST ?= $(GL_SYNTH)/netlist
 GL_BLOCKS ?= 2
