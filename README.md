@@ -21,7 +21,7 @@ The specification is doc/interface.rst. The window memory, the scheduler, the pr
 
 All units are written and wired into kb_top (rtl/top) with its final ports for four carriers. The update network (kb_supd) judges up to four corrected results per carrier and cycle against credits and a changed-since-issue bit per codeword, with per-bank write queues, a flip credit per carrier, a result queue in a RAM macro with a two-entry skid FIFO, and a judged release port of its own per carrier and lane in kb_sched. The scheduler (kb_sched) is pipelined, with a two-stage scan per carrier and lane, candidates stamped with epoch and generation, and floor grants that stop exactly at the floor. The retirement guard is stated in cycles and runs across block boundaries and read gaps. The RAM wrappers map every array over 4,096 bits to the ASAP7 fakeram7 and fakeregfile macros, with simulation models in rtl/ram/models, and every test runs on them. The arrays that stay in flops are listed with their reasons in doc/interface.rst.
 
-The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP and client model, and an APB host. Four carriers at the recorded input error rate deliver clean blocks with exact corrected-bit counts, a carrier at that rate keeps its floor beside three aggressor carriers, every block on every carrier sees the same latency, and the register map, alarms, snapshots, resets, loss of lock and client backpressure are exercised at the top. Spare slots divide by weight within 5% for weights 1, 2, 5 and 8 and for 1, 255, 1 and 255, after a weight change in service and after a light carrier becomes saturated, and a weight-0 carrier beside saturated carriers gets exactly its floor. One top-level case and two kb_sched targets fail and are listed in doc/known_issues.rst. In synthesis at full size, on the RTL of commit 622c364, every unit met 2.5 ns except kb_sched and kb_supd. Both meet it since: kb_sched with +409 ps (with the notice of a leave) and the pipelined kb_supd with four carriers at full size with +291 ps. make synth has no slack for kb_top as a whole, the gate-level checks do not run on this machine, and kb_regs, kb_stat, kb_txfrm and kb_bch have been laid out (see Synthesis, Layout and doc/known_issues.rst).
+The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP and client model, and an APB host. Four carriers at the recorded input error rate deliver clean blocks with exact corrected-bit counts, a carrier at that rate keeps its floor beside three aggressor carriers, every block on every carrier sees the same latency, and the register map, alarms, snapshots, resets, loss of lock and client backpressure are exercised at the top. Spare slots divide by weight within 5% for weights 1, 2, 5 and 8 and for 1, 255, 1 and 255, after a weight change in service and after a light carrier becomes saturated, and a weight-0 carrier beside saturated carriers gets exactly its floor. One top-level case and two kb_sched targets fail and are listed in doc/known_issues.rst. In synthesis at full size, on the RTL of commit 622c364, every unit met 2.5 ns except kb_sched and kb_supd. Both meet it since: kb_sched with +409 ps (with the notice of a leave) and the pipelined kb_supd with four carriers at full size with +291 ps. make synth has no slack for kb_top as a whole. A netlist of kb_top at one carrier, two lanes and 354 rows leaves reset with every control output known in Icarus, but no top-level test has passed on a netlist yet. kb_regs, kb_stat, kb_txfrm, kb_bch, kb_enc and kb_out have been laid out clean (see Synthesis, Gate level, Layout and doc/known_issues.rst).
 
 | unit | own test | what the test covers |
 | --- | --- | --- |
@@ -79,7 +79,7 @@ The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP 
 | macros of one carrier's window memory | 24 fakeram7_256x256 (data plane), 256 fakeregfile_128x64 (flip plane and two syndrome copies) | rtl/ram wrappers, make test-ram |
 | kb_top at full size, RTL of commit 622c364 | 4,165,207 cells, 526,406 flops, 1,232 macros; every unit meets 2.5 ns except kb_sched (-28.2 ps) and kb_supd (-832.9 ps), see Synthesis | make synth, stopped in its timing step |
 | mutants | 32 killed, 4 proved equivalent with eqy, 1 waived, of 37 | make mutants, python3 scripts/mutants.py run |
-| line and branch coverage of the shipped RTL over the unit tests (test-supd at its 64-row size only), and the 18 cover points over the unit and top-level tests | 94.0% of lines, 98.0% of branches, every cover point hit (commit f8baa0b) | scripts/coverage.py of make coverage, on the data of an instrumented test run (make ci) |
+| line and branch coverage of the shipped RTL over the unit tests (test-supd at its 64-row size only), and the 18 cover points over the unit and top-level tests | 97.0% of lines, 98.5% of branches, every cover point hit (commit b84f94b) | scripts/coverage.py of make coverage, on the data of an instrumented test run (make ci) |
 
 ## Test
 
@@ -93,7 +93,7 @@ The mutants target applies each of the 37 deliberate one-line faults (deliberate
 
 The checks need Verilator 5 with verilator_coverage, slang, Yosys with read_slang, SymbiYosys with yices, bitwuzla, btormc (Boolector's model checker) and yosys-abc, g++ and Python 3 with the packages in dv/model/requirements.txt. The test part ends with a line of the form `N passed, N failed`. Tests listed in dv/known_failures.txt run and are reported but do not fail the run, and so does a coverage miss listed there.
 
-`bash .ci/run` on a clean clone with an empty HOME took 18 minutes 6 seconds of wall time and 6,540 s of CPU time (6,096 s user and 444 s system) on this machine's eight cores (commit 4284903, 154 jobs, with a two-thread layout running beside it), and passed with the five known failures, 93.9% of lines and 98.0% of branches. The run before the cuts below took 27 minutes 24 seconds and 8,703 s of CPU time (commit f8baa0b, 153 jobs). Its mutant jobs took 3,185 s of that, because most mutants built every size of their unit test and m41 ran every case of test-supd-reduced to its cycle watchdog (802 s). Each mutant now runs against the one size or case of its unit test that kills it, and the copies after the first of a target take their unchanged objects from ccache (doc/mutants.rst). `/usr/bin/time -v make ci JOBS=4` with `EQY_JOBS=2` and an empty ccache folder then took 37 minutes 1 second of wall time and 7,019 s of CPU time (6,529 s user and 491 s system, about 117 CPU-minutes) on commit 9be56d7, while other jobs loaded the machine (load 8 to 13 on its eight cores). It passed with the five known failures and the same coverage as before. Its mutant jobs took 1,370 s, 695 s of them in the three eqy proofs. The largest parts are now the unit model builds (2,151 s, of which the four kb_supd builds take 1,332 s), the top-level cases (1,585 s) and the top-level model build (555 s on four cores). On two cores, `bash .ci/run` under `taskset -c 0,1` on a clean clone with an empty HOME took 55 minutes 24 seconds of wall time and 6,292 s of CPU time (5,868 s user and 425 s system) on commit 021cc85, with 153 jobs, while other builds and a layout shared the machine. It passed with the five known failures of that commit, 93.7% of lines and 98.0% of branches.
+`bash .ci/run` on a clean clone with an empty HOME took 16 minutes 35 seconds of wall time and 4,844 s of CPU time (4,427 s user and 417 s system) on this machine's eight cores (commit b84f94b, 154 jobs, with a gate-level run in Icarus beside it), and passed with the three known failures, 97.0% of lines and 98.5% of branches. The line figure rose from 93.9% on commit 4284903 (18 minutes 6 seconds, 6,540 s of CPU time), and the change was not traced to its source. A mutant copy now keeps only its log once its run ends, and the run as a whole takes about 5 GB of disk, which .ci/run checks for (10 GB free) before it starts. The run before the cuts below took 27 minutes 24 seconds and 8,703 s of CPU time (commit f8baa0b, 153 jobs). Its mutant jobs took 3,185 s of that, because most mutants built every size of their unit test and m41 ran every case of test-supd-reduced to its cycle watchdog (802 s). Each mutant now runs against the one size or case of its unit test that kills it, and the copies after the first of a target take their unchanged objects from ccache (doc/mutants.rst). `/usr/bin/time -v make ci JOBS=4` with `EQY_JOBS=2` and an empty ccache folder then took 37 minutes 1 second of wall time and 7,019 s of CPU time (6,529 s user and 491 s system, about 117 CPU-minutes) on commit 9be56d7, while other jobs loaded the machine (load 8 to 13 on its eight cores). It passed with the five known failures and the same coverage as before. Its mutant jobs took 1,370 s, 695 s of them in the three eqy proofs. The largest parts are now the unit model builds (2,151 s, of which the four kb_supd builds take 1,332 s), the top-level cases (1,585 s) and the top-level model build (555 s on four cores). On two cores, `bash .ci/run` under `taskset -c 0,1` on a clean clone with an empty HOME took 55 minutes 24 seconds of wall time and 6,292 s of CPU time (5,868 s user and 425 s system) on commit 021cc85, with 153 jobs, while other builds and a layout shared the machine. It passed with the five known failures of that commit, 93.7% of lines and 98.0% of branches.
 
 Other targets, outside CI: `make model` (Murphi, needs the rumur package), `make ber`, `make synth`, `make syn-bch`, `make syn-syn`, `make syn-sched`, `make syn-supd`, `make pnr` and `make pnr-report` (need the OpenROAD flow scripts in `$FLOW_HOME`).
 
@@ -149,20 +149,20 @@ The run mapped every unit in 1 to 25 minutes at up to 1.2 GB per Yosys process, 
 
 ### Gate level
 
-The gate-level checks run kb_top in Icarus at a reduced size, one carrier, two lanes and 320 rows (interval 975, floor 1,600), the smallest size that Yosys elaborates. `GL_PARAMS` sets that size for `make gl-synth`, `make gl-reset` and `make gl-loop`, and `GL_NETLIST` the netlist folder. The RTL benches `make gl-reset-rtl` and `make gl-loop-rtl` run with two carriers and four lanes (`GL_RTL_PARAMS`), because Icarus rejects kb_sched_arb at one carrier (doc/known_issues.rst).
+The gate-level checks run kb_top in Icarus at a reduced size, one carrier, two lanes and 354 rows (interval 975, floor 1,600). kb_rxsync needs at least 320 rows, and 354 is the smallest row count from there whose block holds whole client words, as the framer requires. `GL_PARAMS` sets the size for `make gl-synth`, `make gl-reset` and `make gl-loop`, `GL_NETLIST` the netlist folder, and the RTL benches `make gl-reset-rtl` and `make gl-loop-rtl` take the same size unless `GL_RTL_PARAMS` is set.
 
-`make gl-synth` runs syn/synth.sh on kb_top at that size with the memory of Yosys capped (`GL_SYNTH_MEMORY_KB`). `make gl-reset` starts the netlist from X on the flow's ASAP7 cell models and the macro models of rtl/ram/models, holds every input at a known value and reset for 32 cycles, requires every control output (m_line_valid, s_axis_tready, m_axis_tvalid, m_axis_tlast, m_axis_tuser, pready, pslverr and irq) to be known in each of the 256 cycles after it, and then reads PARAM to check the size of the netlist. `make gl-loop` is a self-checking top-level test that needs no model. It enables both directions of every carrier over APB, sends numbered client words, loops each carrier's line output back into its line input with one bit error in most rows, placed so that no codeword holds more than two, and compares every delivered word, tlast and tuser with the words sent. It checks that the first word of every delivered block comes 5,850 + 10 cycles after the line word that holds the block's marker (doc/interface.rst, Retirement), that each transmit block has its marker exactly one block after the last, and, from a snapshot, BLOCKS, PRIMING, NONZERO, CLIENT_DROP, TX_UNDERRUN, LOCK_LOSS and the corrected-bit count, with every control output known in every cycle. `GL_BLOCKS` sets the delivered blocks per carrier (2) and `GL_LOOPED` the number of looped carriers. Every target fails when a tool, the netlist or its pass line is missing, and Icarus is capped at `GL_MEMORY_KB` (8 GB). The netlist of the reduced size needs 7.2 GB to compile in Icarus, about 10 kB per cell. Icarus reports that it does not support ifnone on edge-sensitive paths in three flop models of the flow, which has no effect because it ignores specify paths unless given -gspecify.
+`make gl-synth` runs syn/synth.sh on kb_top at that size with the memory of Yosys capped (`GL_SYNTH_MEMORY_KB`). `make gl-reset` starts the netlist from X on the flow's ASAP7 cell models and the macro models of rtl/ram/models, holds every input at a known value and reset for 32 cycles, requires every control output (m_line_valid, s_axis_tready, m_axis_tvalid, m_axis_tlast, m_axis_tuser, pready, pslverr and irq) to be known in each of the 256 cycles after it, and then reads PARAM to check the size of the netlist. `make gl-loop` is a self-checking top-level test that needs no model. It enables both directions of every carrier over APB, sends numbered client words, loops each carrier's line output back into its line input with one bit error in most rows, placed so that no codeword holds more than two, and compares every delivered word, tlast and tuser with the words sent. It checks that the first word of every delivered block comes 5,850 + 10 cycles after the line word that holds the block's marker (doc/interface.rst, Retirement), that each transmit block has its marker exactly one block after the last, and, from a snapshot, BLOCKS, PRIMING, NONZERO, CLIENT_DROP, TX_UNDERRUN, LOCK_LOSS and the corrected-bit count, with every control output known in every cycle. `GL_BLOCKS` sets the delivered blocks per carrier (2) and `GL_LOOPED` the number of looped carriers. Every target fails when a tool, the netlist or its pass line is missing, and Icarus is capped at `GL_MEMORY_KB` (8 GB). The netlist of the reduced size needs 7.7 GB to compile in Icarus, about 10 kB per cell. Icarus reports that it does not support ifnone on edge-sensitive paths in three flop models of the flow, which has no effect because it ignores specify paths unless given -gspecify.
 
 | check | result | make target |
 | --- | --- | --- |
-| kb_top at one carrier, two lanes and 320 rows, RTL of commit 5ed7ad7 | 694,613 cells (576 fakeram7_64x21, 168 fakeregfile_128x64 and 12 fakeregfile_32x46 macros), 12 minutes, 3.8 GB peak in the statistics step, timing step stopped because the checks need none | make gl-synth |
-| reset from X on that netlist | passes, compile 1.8 minutes at 7.2 GB, run 1.3 minutes at 2.7 GB | make gl-reset |
-| loopback on that netlist | fails as on the RTL (no marker at stream bits 102,400, 204,800 and 307,200), stopped after 3,939 cycles, run 14.5 minutes at 2.7 GB | make gl-loop |
-| reset from X on the RTL, two carriers, four lanes, 320 rows | passes, 9 seconds, 0.12 GB | make gl-reset-rtl |
-| loopback on the RTL, same size | fails, the transmitter sends one row fewer than a block between two markers and the receiver never locks, 3 minutes 15 seconds | make gl-loop-rtl |
-| loopback on the RTL, two carriers, eight lanes, 510 rows, carrier 0 looped, one block | passes, one delivered block of 952 words, latency 5,860 cycles, 509 errors corrected, 38 minutes at 0.13 GB | make gl-loop-rtl GL_RTL_PARAMS="CARRIERS=2 LANES=8 ROWS=510 INTERVAL=975 FLOOR=2550" GL_LOOPED=1 GL_BLOCKS=1 |
+| kb_top at one carrier, two lanes and 354 rows, RTL of commit 75bdaf3 | 747,253 cells (816 macros) | make gl-synth |
+| reset from X on that netlist | passes, compile 3 minutes 40 seconds at 7.7 GB, run 2 minutes 17 seconds at 2.9 GB | make gl-reset GL_MEMORY_KB=10000000 |
+| loopback on that netlist | no check failure in its first 9,000 cycles (about 50 minutes), still running when this was written; the first delivered block is due at cycle 11,747, and the run has no result yet | make gl-loop GL_MEMORY_KB=10000000 |
+| reset from X on the RTL, same size, commit b84f94b | passes, 1.3 seconds | make gl-reset-rtl |
+| loopback on the RTL, same size, commit b84f94b | both blocks delivered intact (445 words each, 707 errors corrected, counters equal), but the first word of each comes 5,861 cycles after its marker against the 5,860 of the full size, so the bench fails (18 minutes 30 seconds) | make gl-loop-rtl |
+| loopback on the RTL, two carriers, eight lanes, 510 rows, carrier 0 looped, one block, commit 5ed7ad7 | passes, one delivered block of 952 words, latency 5,860 cycles, 509 errors corrected, 38 minutes at 0.13 GB | make gl-loop-rtl GL_RTL_PARAMS="CARRIERS=2 LANES=8 ROWS=510 INTERVAL=975 FLOOR=2550" GL_LOOPED=1 GL_BLOCKS=1 |
 
-No top-level test has passed on a netlist, because the loopback needs full block size and the full-size netlist of `make synth` is out of reach for Icarus here (about 40 GB to compile).
+No top-level test has passed on a netlist. At 354 rows the loopback carries every word, but the latency constant of the specification is stated for the full size, one cycle below what the reduced size gives (doc/known_issues.rst), and the full-size netlist of `make synth` is out of reach for Icarus here (about 40 GB to compile).
 
 ## Layout
 
@@ -175,13 +175,14 @@ No top-level test has passed on a netlist, because the loopback needs full block
 | kb_rxsync | full | 45,391 cells, just past 40,000, and it does not elaborate below 320 rows |
 | kb_syn, kb_enc | 64 rows per block | 337,442 and 276,122 cells at full size |
 | kb_wmem | 256 rows, 4 lanes | the smallest size at which every array is still a macro (48 fakeram7_128x64, 24 fakeregfile_128x64 and 96 fakeregfile_64x64). At 64 and 128 rows the arrays fall below the macro limit and go to flops. |
-| kb_sched, kb_supd | not laid out | both now meet 2.5 ns in synthesis, and their layouts were not run in the time there was |
+| kb_sched | four carriers, 4 lanes, 8 rows, interval 975, floor 637 | 28,441 cells in the flow's synthesis (527,174 at full size, 42,309 at 16 rows), keeping the four carriers, the full interval and the full-size worst path (win_active to u_arb/deficit_reg) |
+| kb_supd | not laid out | no size under 40,000 cells: one carrier at 4 lanes and 8 rows still maps to 94,098 cells, because the judged results, flips and bank queues per carrier are fixed by kb_defs.vh, so it is timed in synthesis only (make syn-supd) |
 
 `make pnr-report` (syn/pnr/report.py) reads the flow's reports of each unit and prints its cells, area, utilization, worst setup and hold slack at each corner, routed nets and router DRC count. The corner figures come from syn/pnr/corners.tcl, which the flow runs after its final report with the extracted parasitics, and are the worst path over all path groups. The report fails on a missing report or field, a metric that is not a number, an unparsed line, a corner without a constrained path, a router report whose violations disagree with the router's own count, a report older than the step before it (left from an earlier run after a failed resume) or a unit that is not clean.
 
 kb_regs was laid out before commit 0d3f90d, and its RTL has not changed since. Its detailed route was twice stopped by the out-of-memory killer while other builds held the machine, and was resumed from the global route with two threads (`RESUME=1 NUM_CORES=2`). The router took 44 minutes and 2.7 GB, and reached no violation in its fifth pass.
 
-The other units are laid out from commit 6d89158 or later, one after the other with two threads (`make pnr PNR_UNITS=... NUM_CORES=2`), beside the tests and synthesis runs of the shared machine. The RTL of kb_stat, kb_txfrm and kb_bch has not changed since 6d89158. kb_stat is laid out clean in 88 minutes, of which global routing took 20 and detailed routing 60, with the router at a peak of 6.3 GB. kb_txfrm (33,475 cells from synthesis) is laid out clean in about 2 hours, of which global routing took 13 minutes and detailed routing 87, with the router at a peak of 11.0 GB. kb_bch is laid out clean, its detailed route resumed from the global route of an earlier run (`RESUME=1`) and taking 90 minutes at a peak of 11.2 GB. kb_out (from commit b0395bc) stopped in the clock tree step: hold repair reached the resizer's buffer limit after 7,582 hold buffers with a worst hold slack of -162.5 ps at the fast corner into `corrected_reg`, whose inputs come from the retirement read ports with the 50 ps minimum input delay of the SDC, shorter than the insertion delay of the clock tree. kb_rxsync did not elaborate at 64 rows (the gearbox needs at least one line word of 320 bits per row), so it now runs at full size. kb_enc was then laid out at 64 rows from commit 1e0c713 with the port delays taken from a register's clock pin (see the first paragraph of this section), with eight threads, clean in 39 minutes, with no hold buffer at all, of which detailed routing took 15 minutes at a peak of 13.0 GB. The units above it were laid out with the earlier SDC, which measured the port delays from the clock root. kb_rxsync, kb_wmem, kb_syn and kb_sched have not been laid out.
+The other units are laid out from commit 6d89158 or later, one after the other with two threads (`make pnr PNR_UNITS=... NUM_CORES=2`), beside the tests and synthesis runs of the shared machine. The RTL of kb_stat, kb_txfrm and kb_bch has not changed since 6d89158. kb_stat is laid out clean in 88 minutes, of which global routing took 20 and detailed routing 60, with the router at a peak of 6.3 GB. kb_txfrm (33,475 cells from synthesis) is laid out clean in about 2 hours, of which global routing took 13 minutes and detailed routing 87, with the router at a peak of 11.0 GB. kb_bch is laid out clean, its detailed route resumed from the global route of an earlier run (`RESUME=1`) and taking 90 minutes at a peak of 11.2 GB. kb_out (from commit b0395bc) stopped in the clock tree step with the earlier SDC: hold repair reached the resizer's buffer limit after 7,582 hold buffers with a worst hold slack of -162.5 ps at the fast corner into `corrected_reg`, whose inputs come from the retirement read ports with the 50 ps minimum input delay measured from the clock root, shorter than the insertion delay of the clock tree. With the port delays taken from a register's clock pin (commit 5ed7ad7), the clock tree step of kb_out found 53 endpoints with hold violations and inserted 47 hold buffers. Its detailed route was stopped twice by the out-of-memory killer while CI runs and a gate-level compile held the machine (at 14.6 GB with eight threads and at 9.6 GB with four), and a third run from its global route with eight threads finished clean in 21 minutes at a peak of 14.8 GB. kb_rxsync did not elaborate at 64 rows (the gearbox needs at least one line word of 320 bits per row), so it now runs at full size. kb_enc was then laid out at 64 rows from commit 1e0c713 with the port delays taken from a register's clock pin (see the first paragraph of this section), with eight threads, clean in 39 minutes, with no hold buffer at all, of which detailed routing took 15 minutes at a peak of 13.0 GB. The units above it were laid out with the earlier SDC, which measured the port delays from the clock root. kb_rxsync, kb_wmem, kb_syn and kb_sched have not been laid out.
 
 | unit | instances | area um2 | utilization | WC setup | WC hold | BC setup | BC hold | nets routed | DRC | commit | measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -190,5 +191,6 @@ The other units are laid out from commit 6d89158 or later, one after the other w
 | kb_txfrm | 38,271 | 5,083 | 43.7% | +503.9 ps | +89.9 ps | +770.9 ps | +45.1 ps | 36,665 of 36,665 | 0 | 6d89158 | make pnr PNR_UNITS=kb_txfrm, make pnr-report |
 | kb_bch | 16,038 | 1,692 | 41.9% | +994.8 ps | +61.5 ps | +1,425.7 ps | +29.4 ps | 15,396 of 15,396 | 0 | 6d89158 | make pnr PNR_UNITS=kb_bch, make pnr-report |
 | kb_enc (64 rows) | 39,572 | 5,248 | 40.9% | +393.5 ps | +58.9 ps | +874.9 ps | +35.9 ps | 37,659 of 37,659 | 0 | 1e0c713 | make pnr PNR_UNITS=kb_enc, make pnr-report |
+| kb_out | 37,907 | 6,613 | 41.6% | +790.6 ps | +58.1 ps | +882.3 ps | +27.0 ps | 37,376 of 37,376 | 0 | 5ed7ad7 | make pnr PNR_UNITS=kb_out, make pnr-report |
 
-The instance counts include the tap cells and the hold buffers of the clock tree step (174 in kb_regs, 2,128 in kb_stat, 3,877 in kb_txfrm, 747 in kb_bch). In kb_regs the worst setup path at the slow corner runs from the APB address register to PRDATA, and the worst hold path at both corners from an alarm input into the interrupt status register. In kb_stat 1,174 of the hold buffers sit behind the count inputs (interval_slots, corr_ones, corr_zeros and the others), whose 50 ps minimum input delay is shorter than the insertion delay of the clock tree. The 4,171 buffers of timing repair, the hold buffers among them, raise its utilization from the 40% of the floorplan to 45.7%. Its worst setup path at both corners runs from the snap input into the transmit underrun counter of carrier 0, and its worst hold path at the fast corner from the low half of a split slot counter into its value register. In kb_txfrm the worst setup path at both corners runs from the tx_enable input to the tx_block_start output, and the worst hold path from one stage of the header delay line into the next. In kb_bch the worst setup path at both corners runs from the syndrome input into the first stage of the error locator, and the worst hold paths run between stages of the pipeline.
+The instance counts include the tap cells and the hold buffers of the clock tree step (174 in kb_regs, 2,128 in kb_stat, 3,877 in kb_txfrm, 747 in kb_bch, none in kb_enc and 47 in kb_out). In kb_regs the worst setup path at the slow corner runs from the APB address register to PRDATA, and the worst hold path at both corners from an alarm input into the interrupt status register. In kb_stat 1,174 of the hold buffers sit behind the count inputs (interval_slots, corr_ones, corr_zeros and the others), whose 50 ps minimum input delay is shorter than the insertion delay of the clock tree. The 4,171 buffers of timing repair, the hold buffers among them, raise its utilization from the 40% of the floorplan to 45.7%. Its worst setup path at both corners runs from the snap input into the transmit underrun counter of carrier 0, and its worst hold path at the fast corner from the low half of a split slot counter into its value register. In kb_txfrm the worst setup path at both corners runs from the tx_enable input to the tx_block_start output, and the worst hold path from one stage of the header delay line into the next. In kb_bch the worst setup path at both corners runs from the syndrome input into the first stage of the error locator, and the worst hold paths run between stages of the pipeline.
