@@ -177,7 +177,19 @@ Retirement
 
 Retirement runs on a timer per carrier and never waits for decoding. When the line word that holds bit 0 of a block's marker is taken (at cycle T), a timer is armed for that block. Row r of the block is read at cycle T + 5850 + floor(19 r / 10) + K_READ, where K_READ is a fixed pipeline constant of the design of at most 4 cycles. A larger constant would let arriving rows at the nominal rate pile up in the ingress buffer. Row 509 is read 967 cycles after row 0, so the reads of one block end before those of the next begin.
 
-The block whose rows are being read is the retiring block. The read of row r of a retiring block always comes before the write of row r of the block that arrives in the same slot. The first client word of block n is presented at T + 5850 + K_OUT for every block n >= 2, where K_OUT = 10 is a fixed constant of the design, as long as the client buffer holds no word of an earlier block when that word is due. After backpressure the buffer drains by 23 words per block interval (975 - 952) with the client always ready, so a full buffer delays at most the three blocks that follow. The constant is given in the README with the test that measured it.
+The block whose rows are being read is the retiring block. The read of row r of a retiring block always comes before the write of row r of the block that arrives in the same slot.
+
+The first client word of a block is complete once the row that holds its last bit (payload bit 255) has been read. Row 0 carries ROWS - 100 payload bits and every later row ROWS - 32, so that row is r1 = 0 when ROWS - 100 is at least 256, and otherwise the smallest r1 for which (ROWS - 100) + r1 (ROWS - 32) is at least 256. The first client word of block n is presented at T + 5850 + floor(19 r1 / 10) + K_OUT for every block n >= 2, where K_OUT = 10 is a fixed constant of the design, as long as the client buffer holds no word of an earlier block when that word is due. The delay of 5,850 cycles, the row pacing and K_OUT are the same at every block dimension, so only r1 follows the size.
+
+=====  ==  ==================  ==============================================================================
+ROWS   r1  first client word   measured by
+=====  ==  ==================  ==============================================================================
+510    0   T + 5860            ``make test-top-latency4``
+354    1   T + 5861            ``make gl-loop-rtl``
+126    3   T + 5865            not built, because kb_rxsync needs 320 rows and kb_txfrm 256 information bits per row
+=====  ==  ==================  ==============================================================================
+
+After backpressure the buffer drains by 23 words per block interval (975 - 952) with the client always ready, so a full buffer delays at most the three blocks that follow.
 
 A row counts as retired from a fixed number of cycles before its read. With t_r the read cycle of row r of a block, the row is retired in every cycle t >= t_r - L, with the guard L = 27 cycles given under Guard. This holds for every block whose timer is armed, so the retired rows keep moving through the cycles between the reads of two blocks (about 8 at the nominal rate, more when the DSP holds valid low), and the first rows of the next block become retired while the last rows of the retiring block are still being read. A correction that would flip a retired bit is rejected whole.
 

@@ -17,7 +17,8 @@ module tb_gl_loop;
   localparam ADDR_W = `KB_APB_ADDR_W;
   localparam DATA_W = `KB_APB_DATA_W;
   localparam RESET_CYCLES = 8;
-  localparam LATENCY = `KB_DELAY + 10;
+  localparam K_OUT = 10;
+  localparam LATENCY = `KB_DELAY + `KB_RETIRE_NUM * first_word_row(ROWS) / `KB_RETIRE_DEN + K_OUT;
   localparam [24:0] PARAM_VALUE = ROWS * 65536 + LANES * 256 + CARRIERS;
 
   // registers
@@ -34,6 +35,20 @@ module tb_gl_loop;
   localparam CLIENT_DROP = 12'h44;
   localparam TX_UNDERRUN = 12'h48;
   localparam LOCK_LOSS = 12'h50;
+
+  // row that holds the last bit of the first client word of a block
+  function integer first_word_row;
+    input integer rows;
+    integer bits;
+    begin
+      first_word_row = 0;
+      bits = rows - `KB_PARITY - `KB_OVERHEAD;
+      while (bits < CLIENT_W) begin
+        first_word_row = first_word_row + 1;
+        bits = bits + rows - `KB_PARITY;
+      end
+    end
+  endfunction
 
   reg clk;
   reg rst_n;

@@ -474,6 +474,18 @@ void Window::run_until(uint64_t cycle) {
   while (now_ < cycle) step(now_++);
 }
 
+int first_word_row(int rows) {
+  const int info = rows - kParity;
+  const int in_first_row = info - kOverhead;
+  const int last = kClientWidth - 1;
+  return last < in_first_row ? 0 : 1 + (last - in_first_row) / info;
+}
+
+uint64_t first_word_latency(const WindowConfig& config) {
+  const uint64_t r = first_word_row(config.rows);
+  return config.delay + uint64_t(config.retire_num) * r / config.retire_den + config.k_out;
+}
+
 uint64_t Window::read_cycle(uint64_t block, int r) const {
   const Stored& s = blocks_[block % blocks_.size()];
   return s.marker + config_.delay +

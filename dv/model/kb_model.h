@@ -212,6 +212,7 @@ struct WindowConfig {
   int retire_num = 19;
   int retire_den = 10;
   int k_read = 0;
+  int k_out = 10;  // K_OUT of the first client word, K_READ included
   int decode_latency = 24;
   int priming = 3;
   int ingress_rows = 8;
@@ -220,6 +221,11 @@ struct WindowConfig {
   bool check_invariants = false;
   bool keep_client_words = false;
 };
+
+// row of a block of the given size that holds the last bit of its first client word
+int first_word_row(int rows);
+// cycles from the marker word of a block to its first client word
+uint64_t first_word_latency(const WindowConfig& config);
 
 struct DeliveredBlock {
   uint64_t number = 0;

@@ -359,6 +359,34 @@ std::string block_summary(const LinkResult& r) {
   return s;
 }
 
+// first client word of a block: the row that ends it, counted bit by bit at every size that
+// gives whole client words, and the latencies of Retirement
+void test_first_word() {
+  bool rows_ok = true;
+  for (int rows = kParity + kOverhead + 1; rows <= kRows; ++rows) {
+    if ((rows * (rows - kParity) - kOverhead) % kClientWidth != 0) continue;
+    int row = 0;
+    int bits = rows - kParity - kOverhead;
+    while (bits < kClientWidth) {
+      bits += rows - kParity;
+      ++row;
+    }
+    rows_ok &= first_word_row(rows) == row;
+  }
+  const int sizes[] = {510, 354, 126};
+  const uint64_t expected[] = {5860, 5861, 5865};
+  std::string seen;
+  bool latency_ok = true;
+  for (int i = 0; i < 3; ++i) {
+    WindowConfig w;
+    w.rows = sizes[i];
+    uint64_t latency = first_word_latency(w);
+    latency_ok &= latency == expected[i];
+    seen += format("%s%d rows %llu", i ? ", " : "", sizes[i], (unsigned long long)latency);
+  }
+  check(rows_ok && latency_ok, "first client word row and latency at 510, 354 and 126 rows", seen);
+}
+
 void test_clean(const Code& code) {
   LinkConfig c;
   c.window = small_config();
@@ -681,6 +709,7 @@ int main(int argc, char** argv) {
   test_scrambler();
   test_transmitter(code);
   test_pacing();
+  test_first_word();
 
   test_clean(code);
   test_stall(code);

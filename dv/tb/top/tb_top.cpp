@@ -27,7 +27,8 @@ constexpr double kTargetBer = 4.0e-3;
 constexpr int kDeliveredTarget = 64;
 constexpr int kLanes = 16;
 
-constexpr int64_t kOut = 10;
+// marker word to first client word at the product size, by the rule of the model
+const int64_t kLatency = int64_t(kb::first_word_latency(kb::WindowConfig()));
 // cycles from the marker word of a block in LOCK to the cycle in which its boundary is confirmed
 // and a receive setting applies
 constexpr uint64_t kMarkLat = 16;
@@ -238,10 +239,9 @@ bool check_latencies(Results& r, const std::vector<int64_t>& values, const char*
   for (size_t i = 0; i < values.size() && i < 16; ++i) {
     list += (i ? " " : "") + std::to_string(values[i]);
   }
-  int64_t constant = values.empty() ? -1 : values.front() - int64_t(kDelay);
-  return r.check(equal && constant == kOut,
-                 "%s: every delivered block has the latency 5850 + K_OUT with K_OUT %lld (%s)",
-                 what, (long long)kOut, list.c_str());
+  return r.check(equal && values.front() == kLatency,
+                 "%s: every delivered block has the latency %lld (%s)", what,
+                 (long long)kLatency, list.c_str());
 }
 
 // tests

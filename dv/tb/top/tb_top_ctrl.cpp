@@ -21,7 +21,7 @@ constexpr uint64_t kPace = kb::kPaceLong;
 constexpr uint64_t kInterval = kb::kPaceLong;
 constexpr uint64_t kApplyBudget = 3 * kPace;
 constexpr uint64_t kDelay = 5850;
-constexpr int64_t kOut = 10;
+const int64_t kLatency = int64_t(kb::first_word_latency(kb::WindowConfig()));
 constexpr uint64_t kPriming = 3;
 constexpr double kTargetBer = 4.0e-3;
 constexpr uint64_t kStartLag = 16;
@@ -170,9 +170,9 @@ std::string list(const std::vector<int64_t>& values) {
 
 bool check_latencies(Results& r, const std::vector<int64_t>& values, const std::string& what) {
   bool fixed = !values.empty();
-  for (int64_t v : values) fixed &= v == int64_t(kDelay) + kOut;
-  return r.check(fixed, "%s: %zu delivered blocks, each at the latency 5850 + K_OUT (%s)",
-                 what.c_str(), values.size(), list(values).c_str());
+  for (int64_t v : values) fixed &= v == kLatency;
+  return r.check(fixed, "%s: %zu delivered blocks, each at the latency %lld (%s)", what.c_str(),
+                 values.size(), (long long)kLatency, list(values).c_str());
 }
 
 // delivered blocks from index on against expected words
@@ -622,12 +622,11 @@ void test_bp_limit(VerilatedContext* context, Results& r) {
   std::vector<int64_t> before(lat.begin(), lat.begin() + short_block + 1);
   check_latencies(r, before, "carrier 1 up to the first stall");
   size_t settled = long_block + 1;
-  while (settled < lat.size() && lat[settled] != int64_t(kDelay) + kOut) ++settled;
+  while (settled < lat.size() && lat[settled] != kLatency) ++settled;
   std::vector<int64_t> after(lat.begin() + std::min(settled, lat.size()), lat.end());
   r.check(settled <= long_block + 4 && !after.empty(),
-          "carrier 1: latency back to 5850 + K_OUT at delivered block %zu, %zu after the long "
-          "stall (%s)",
-          settled, settled - long_block,
+          "carrier 1: latency back to %lld at delivered block %zu, %zu after the long stall (%s)",
+          (long long)kLatency, settled, settled - long_block,
           list(std::vector<int64_t>(lat.begin() + long_block, lat.end())).c_str());
   check_latencies(r, after, "carrier 1 after the buffer drained");
   check_tx(r, b.tx[held], first + count, name(held));
@@ -1592,7 +1591,7 @@ void test_flush_full(VerilatedContext* context, Results& r) {
   const uint64_t relock = predict_lock([&](uint64_t k) { return im->marker_errors(k); }, hunt,
                                        hunt + 20);
   const uint64_t first_after = relock + kPriming;
-  const uint64_t stall_to = marker_of(first_after) + kDelay + uint64_t(kOut) + kept_after;
+  const uint64_t stall_to = marker_of(first_after) + uint64_t(kLatency) + kept_after;
   b.sink[moved].hold(stall_from, stall_to);
   r.check(rx.blocks().size() == cut_index,
           "carrier 1: no packet ends while the client is stalled (%zu, expect %zu)",
