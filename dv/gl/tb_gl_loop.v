@@ -259,6 +259,14 @@ module tb_gl_loop;
     paddr = {ADDR_W{1'b0}};
     pwdata = {DATA_W{1'b0}};
     if (LOOPED < 1 || LOOPED > CARRIERS) fail("LOOPED must name 1 to CARRIERS carriers");
+
+    // the checkers that reject other sizes are not bound here, and such a size never locks
+    if (ROWS < 320 || (ROWS * (ROWS - `KB_PARITY) - `KB_OVERHEAD) % CLIENT_W != 0) begin
+      $display("gl-loop: %0d rows, the bench needs 320 or more and whole client words per block", ROWS);
+      $display("gl-loop: fail, 1 errors");
+      $finish;
+    end
+
     rst_n = 1'b0;
     repeat (RESET_CYCLES) @(negedge clk);
     rst_n = 1'b1;
