@@ -21,7 +21,9 @@ module kb_supd_apply_chk #(
     input wire [         JUDGE+FLIPS-1:0] sd_src_valid,
     input wire [(JUDGE+FLIPS)*LANE_W-1:0] sd_src_lane,
     input wire [               FLIPS-1:0] ft_src_valid,
-    input wire [ FLIPS*`KB_FT_BANK_W-1:0] ft_src_bank
+    input wire [ FLIPS*`KB_FT_BANK_W-1:0] ft_src_bank,
+    input wire [         JUDGE+FLIPS-1:0] sd_src_held,
+    input wire [               FLIPS-1:0] ft_src_held
 );
 
   localparam BANK_W = `KB_FT_BANK_W;
@@ -70,6 +72,17 @@ module kb_supd_apply_chk #(
   assert property (@(posedge clk) !rst_n || (live_reg && !flush)
       || (sd_src_valid == {SOURCES{1'b0}} && ft_src_valid == {FLIPS{1'b0}}));
 
+  // the stage holds nothing after a reset or a flush, and a write is offered while it is held
+  // and no flush comes
+  a_held_quiet :
+  assert property (@(posedge clk) !rst_n || live_reg
+      || (sd_src_held == {SOURCES{1'b0}} && ft_src_held == {FLIPS{1'b0}}));
+
+  a_held_offered :
+  assert property (@(posedge clk) !rst_n
+      || (sd_src_valid == (sd_src_held & {SOURCES{!flush}})
+          && ft_src_valid == (ft_src_held & {FLIPS{!flush}})));
+
   // toggles per flip bank
   genvar bank;
   generate
@@ -78,18 +91,22 @@ module kb_supd_apply_chk #(
 
       reg [COUNT_W-1:0] sent;
       reg [COUNT_W-1:0] offered;
+      reg [COUNT_W-1:0] held;
       reg [COUNT_W-1:0] sent_reg;
       integer source;
 
       always @(*) begin
         sent = {COUNT_W{1'b0}};
         offered = {COUNT_W{1'b0}};
+        held = {COUNT_W{1'b0}};
         for (source = 0; source < JUDGE * 3; source = source + 1) begin
           sent = sent + {{(COUNT_W - 1) {1'b0}}, applied[source/3] && flip_valid[source]
               && tog_bank[source*BANK_W+:BANK_W] == BANK};
         end
         for (source = 0; source < FLIPS; source = source + 1) begin
           offered = offered + {{(COUNT_W - 1) {1'b0}}, ft_src_valid[source]
+              && ft_src_bank[source*BANK_W+:BANK_W] == BANK};
+          held = held + {{(COUNT_W - 1) {1'b0}}, ft_src_held[source]
               && ft_src_bank[source*BANK_W+:BANK_W] == BANK};
         end
       end
@@ -100,6 +117,10 @@ module kb_supd_apply_chk #(
 
       a_flips_routed :
       assert property (@(posedge clk) !rst_n || (!routed_reg || flush || offered == sent_reg));
+
+      // also in a flush cycle, where the bank room still counts them
+      a_flips_held :
+      assert property (@(posedge clk) !rst_n || (!routed_reg || held == sent_reg));
     end
 
     // own and crossing deltas per syndrome lane
@@ -108,12 +129,14 @@ module kb_supd_apply_chk #(
 
       reg [COUNT_W-1:0] sent;
       reg [COUNT_W-1:0] offered;
+      reg [COUNT_W-1:0] held;
       reg [COUNT_W-1:0] sent_reg;
       integer source;
 
       always @(*) begin
         sent = {COUNT_W{1'b0}};
         offered = {COUNT_W{1'b0}};
+        held = {COUNT_W{1'b0}};
         for (source = 0; source < JUDGE; source = source + 1) begin
           sent = sent + {{(COUNT_W - 1) {1'b0}}, applied[source]
               && own_lane[source*LANE_W+:LANE_W] == LANE};
@@ -125,6 +148,8 @@ module kb_supd_apply_chk #(
         for (source = 0; source < SOURCES; source = source + 1) begin
           offered = offered + {{(COUNT_W - 1) {1'b0}}, sd_src_valid[source]
               && sd_src_lane[source*LANE_W+:LANE_W] == LANE};
+          held = held + {{(COUNT_W - 1) {1'b0}}, sd_src_held[source]
+              && sd_src_lane[source*LANE_W+:LANE_W] == LANE};
         end
       end
 
@@ -134,6 +159,9 @@ module kb_supd_apply_chk #(
 
       a_deltas_routed :
       assert property (@(posedge clk) !rst_n || (!routed_reg || flush || offered == sent_reg));
+
+      a_deltas_held :
+      assert property (@(posedge clk) !rst_n || (!routed_reg || held == sent_reg));
     end
   endgenerate
 
@@ -156,5 +184,7 @@ bind kb_supd_apply kb_supd_apply_chk #(
     .sd_src_valid(sd_src_valid),
     .sd_src_lane (sd_src_lane),
     .ft_src_valid(ft_src_valid),
-    .ft_src_bank (ft_src_bank)
+    .ft_src_bank (ft_src_bank),
+    .sd_src_held (sd_src_held),
+    .ft_src_held (ft_src_held)
 );

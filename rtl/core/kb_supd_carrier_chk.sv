@@ -175,3 +175,21 @@ bind kb_supd_carrier kb_supd_judge_chk #(
     .flip_credit    (flip_credit),
     .flip_spend     (flip_spend)
 );
+
+bind kb_supd_carrier kb_supd_candidate_chk u_kb_supd_candidate_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .cand_valid_reg     (cand_valid_reg),
+    .cand_count         (cand_count),
+    .cand_flip_valid_reg(cand_flip_valid_reg),
+    .head_valid         (head_valid)
+);
+
+bind kb_supd_flip kb_supd_flip_chk #(
+    .CARRIERS(CARRIERS),
+    .FLIP_W  (FLIP_W)
+) u_kb_supd_flip_chk (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .credit(credit)
+);

@@ -120,3 +120,75 @@ module kb_supd_judge_chk #(
   endgenerate
 
 endmodule
+
+// The flip credit of every carrier stays within FLIP_BANK, whatever the carriers spend.
+/* verilator lint_off DECLFILENAME */
+module kb_supd_flip_chk #(
+    parameter CARRIERS = `KB_CARRIERS,
+    parameter FLIP_W   = 3
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [CARRIERS*FLIP_W-1:0] credit
+);
+
+  localparam [FLIP_W-1:0] FLIP_BANK = `KB_FLIP_BANK;
+
+  reg in_range;
+
+  always @(*) begin : range
+    integer carrier;
+    in_range = 1'b1;
+    for (carrier = 0; carrier < CARRIERS; carrier = carrier + 1) begin
+      if (credit[carrier*FLIP_W+:FLIP_W] > FLIP_BANK) in_range = 1'b0;
+    end
+  end
+
+  a_flip_bank :
+  assert property (@(posedge clk) !rst_n || in_range);
+
+endmodule
+
+// The candidates are a prefix of the serial order and each one flips as many bits as it counts,
+// fed by a prefix of head results. a_candidates_prefix and a_flips_counted of
+// kb_supd_carrier_chk say the same, in a form that the proofs of kb_supd cannot read.
+module kb_supd_candidate_chk (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [  `KB_JUDGE-1:0] cand_valid_reg,
+    input wire [`KB_JUDGE*2-1:0] cand_count,
+    input wire [`KB_JUDGE*3-1:0] cand_flip_valid_reg,
+    input wire [  `KB_JUDGE-1:0] head_valid
+);
+
+  localparam V = `KB_JUDGE;
+
+  a_head_prefix :
+  assert property (@(posedge clk) !rst_n || (head_valid & (head_valid + 1'b1)) == {V{1'b0}});
+
+  a_cand_prefix :
+  assert property (@(posedge clk) !rst_n
+      || (cand_valid_reg & (cand_valid_reg + 1'b1)) == {V{1'b0}});
+
+  reg counted;
+
+  always @(*) begin : count_check
+    integer index;
+    integer flip;
+    counted = 1'b1;
+    for (index = 0; index < V; index = index + 1) begin
+      for (flip = 0; flip < 3; flip = flip + 1) begin
+        if (cand_valid_reg[index]
+            && cand_flip_valid_reg[index*3+flip] != (cand_count[index*2+:2] > flip[1:0])) begin
+          counted = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_cand_flips_counted :
+  assert property (@(posedge clk) !rst_n || counted);
+
+endmodule
