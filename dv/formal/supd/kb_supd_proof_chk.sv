@@ -30,73 +30,95 @@ module kb_supd_proof_chk #(
   localparam BANK_W = `KB_FT_BANK_W;
   localparam SUM_W = ROOM_W + 4;
 
-  reg [SUM_W-1:0] ft_in[0:FT_BANKS-1];
-  reg [SUM_W-1:0] sd_in[0:LANES-1];
+  // flips of the applied results
   reg [SUM_W-1:0] flips;
 
-  integer bank;
-  integer index;
-  integer flip;
-
-  always @(*) begin
-    flips = 0;
-    for (bank = 0; bank < FT_BANKS; bank = bank + 1) ft_in[bank] = 0;
-    for (bank = 0; bank < LANES; bank = bank + 1) sd_in[bank] = 0;
+  always @(*) begin : flip_count
+    integer index;
+    flips = {SUM_W{1'b0}};
     for (index = 0; index < V; index = index + 1) begin
       if (applied[index]) begin
-        flips = flips + cand_count[index*2+:2];
-        sd_in[cand_lane[index*LANE_W+:LANE_W]] = sd_in[cand_lane[index*LANE_W+:LANE_W]] + 1'b1;
-        for (flip = 0; flip < 3; flip = flip + 1) begin
-          if (cand_flip_valid_reg[index*3+flip]) begin
-            ft_in[cand_tog_bank_reg[(index*3+flip)*BANK_W+:BANK_W]] =
-                ft_in[cand_tog_bank_reg[(index*3+flip)*BANK_W+:BANK_W]] + 1'b1;
-          end
-          if (cross_exists[index*3+flip]) begin
-            sd_in[cand_cross_lane_reg[(index*3+flip)*LANE_W+:LANE_W]] =
-                sd_in[cand_cross_lane_reg[(index*3+flip)*LANE_W+:LANE_W]] + 1'b1;
-          end
-        end
+        flips = flips + {{(SUM_W - 2) {1'b0}}, cand_count[index*2+:2]};
       end
     end
   end
 
-  // what each bank must hold in the next cycle
-  reg [SUM_W-1:0] ft_expect_reg    [0:FT_BANKS-1];
-  reg [SUM_W-1:0] sd_expect_reg    [   0:LANES-1];
-  reg             check_reg = 1'b0;
+  reg check_reg = 1'b0;
 
   always @(posedge clk) begin
     check_reg <= rst_n && !flush;
-    for (bank = 0; bank < FT_BANKS; bank = bank + 1) begin
-      ft_expect_reg[bank] <= ft_held[bank*ROOM_W+:ROOM_W] + ft_in[bank] - ft_valid[bank];
-    end
-    for (bank = 0; bank < LANES; bank = bank + 1) begin
-      sd_expect_reg[bank] <= sd_held[bank*ROOM_W+:ROOM_W] + sd_in[bank] - sd_valid[bank];
-    end
   end
 
-  // one property per kind for all banks, because the bounded engine checks each property on
-  // its own
-  reg one_for_one;
-  reg within_depth;
+  // what each bank must hold in the next cycle: what it holds, plus what the applied results
+  // send there, less what leaves on its port
+  wire [FT_BANKS-1:0] ft_kept;
+  wire [FT_BANKS-1:0] ft_within;
+  wire [LANES-1:0] sd_kept;
+  wire [LANES-1:0] sd_within;
 
+  genvar bank;
+  generate
+    for (bank = 0; bank < FT_BANKS; bank = bank + 1) begin : g_flip_bank
+      localparam [BANK_W-1:0] BANK = bank;
+
+      wire [SUM_W-1:0] held = {{(SUM_W - ROOM_W) {1'b0}}, ft_held[bank*ROOM_W+:ROOM_W]};
+      reg  [SUM_W-1:0] sent;
+      reg  [SUM_W-1:0] expect_reg;
+
+      always @(*) begin : count
+        integer source;
+        sent = {SUM_W{1'b0}};
+        for (source = 0; source < V * 3; source = source + 1) begin
+          sent = sent + {{(SUM_W - 1) {1'b0}}, applied[source/3] && cand_flip_valid_reg[source]
+              && cand_tog_bank_reg[source*BANK_W+:BANK_W] == BANK};
+        end
+      end
+
+      always @(posedge clk) begin
+        expect_reg <= held + sent - {{(SUM_W - 1) {1'b0}}, ft_valid[bank]};
+      end
+
+      assign ft_kept[bank]   = held == expect_reg;
+      assign ft_within[bank] = held <= `KB_WRITE_DEPTH;
+    end
+
+    for (bank = 0; bank < LANES; bank = bank + 1) begin : g_lane
+      localparam [LANE_W-1:0] LANE = bank;
+
+      wire [SUM_W-1:0] held = {{(SUM_W - ROOM_W) {1'b0}}, sd_held[bank*ROOM_W+:ROOM_W]};
+      reg  [SUM_W-1:0] sent;
+      reg  [SUM_W-1:0] expect_reg;
+
+      always @(*) begin : count
+        integer source;
+        sent = {SUM_W{1'b0}};
+        for (source = 0; source < V; source = source + 1) begin
+          sent = sent + {{(SUM_W - 1) {1'b0}}, applied[source]
+              && cand_lane[source*LANE_W+:LANE_W] == LANE};
+        end
+        for (source = 0; source < V * 3; source = source + 1) begin
+          sent = sent + {{(SUM_W - 1) {1'b0}}, applied[source/3] && cross_exists[source]
+              && cand_cross_lane_reg[source*LANE_W+:LANE_W] == LANE};
+        end
+      end
+
+      always @(posedge clk) begin
+        expect_reg <= held + sent - {{(SUM_W - 1) {1'b0}}, sd_valid[bank]};
+      end
+
+      assign sd_kept[bank]   = held == expect_reg;
+      assign sd_within[bank] = held <= `KB_WRITE_DEPTH;
+    end
+  endgenerate
+
+  // one property per kind for all banks
   always @(*) begin
-    one_for_one  = 1'b1;
-    within_depth = 1'b1;
-    for (bank = 0; bank < FT_BANKS; bank = bank + 1) begin
-      if (ft_held[bank*ROOM_W+:ROOM_W] != ft_expect_reg[bank]) one_for_one = 1'b0;
-      if (ft_held[bank*ROOM_W+:ROOM_W] > `KB_WRITE_DEPTH) within_depth = 1'b0;
-    end
-    for (bank = 0; bank < LANES; bank = bank + 1) begin
-      if (sd_held[bank*ROOM_W+:ROOM_W] != sd_expect_reg[bank]) one_for_one = 1'b0;
-      if (sd_held[bank*ROOM_W+:ROOM_W] > `KB_WRITE_DEPTH) within_depth = 1'b0;
-    end
     if (rst_n) begin
       a_flips_within_bank : assert (flips <= `KB_FLIP_BANK);
-      a_within_depth : assert (within_depth);
+      a_within_depth : assert (&{ft_within, sd_within});
     end
     if (check_reg && rst_n && !flush) begin
-      a_one_for_one : assert (one_for_one);
+      a_one_for_one : assert (&{ft_kept, sd_kept});
     end
   end
 
