@@ -34,11 +34,11 @@ Missed targets and weaknesses
 * The result credit register of kb_supd runs one cycle behind the grant stage of kb_sched and keeps one credit for the decision of the current cycle, where the architecture places the register in the grant stage itself.
 * The flip budget of 8 per cycle is a rate. Each carrier banks up to 4 flips, so the four carriers together can apply up to 16 flips in one cycle, and at most 8 N + 16 in any N cycles.
 * With skipping on, a loaded carrier at 4.0e-3 has credit_ok low in about half of its cycles in its first blocks after lock (``test-top-line-stop``: 948 to 1,753 slots per interval, credit_ok low in 3,180 cycles of 8 intervals; ``test-top-relock``: 0 to 1,884 slots per interval after the relock, credit_ok low in 1,172 cycles of 9 intervals). Those carriers deliver clean blocks, and every ready codeword of theirs is issued within the bound of Ranking in the cycles that it counts, but the bound counts only cycles with credit_ok, so a carrier held by credit_ok with ready work is measured only by the floor rule, which does not owe it the floor at that load.
-* ``make formal-supd`` misses its target, which is an unbounded proof that kb_supd neither loses nor duplicates a flip or a syndrome delta. The apply stage, the judgment and the write queues are each proved alone for every reachable state, but the whole unit only by a bounded check of 6 cycles from reset. That bound reaches the first deltas but no toggle (step 6 of the cover task), no full write queue (step 7) and no full result RAM (step 9), so the fallback target of a bounded check that reaches full queues is missed as well. Every proof by k-induction of the whole unit ran for more than 15 minutes without a result, with the parts proved and assumed, with the outputs of the apply stage and of the judgment cut free, and with one carrier, and a bound of 7 cycles did not finish within 20 minutes (doc/supd.rst, Formal). Full queues are checked in simulation only, by kb_supd_chk and the checkers of the parts. ``make formal-sched`` proves the floor by k-induction for every interval after reset, but it still assumes the readiness of every lane at the candidate level (a checked head of the carrier in every lane from cycle 3 after reset) instead of deriving it from the bitmaps and the releases, so a fault that starves a candidate queue is caught only in simulation (a_floor_met in kb_sched_chk).
+* ``make formal-supd`` proves that kb_supd neither loses nor duplicates a flip or a syndrome delta for every reachable state by assume-guarantee over the parts of an apply path, but one assumption is not discharged by a proof. The bank proofs assume that kb_wmem returns a credit only for a write it holds or takes in the same cycle, because kb_wmem has no proof. The same rule is checked in simulation only, by kb_wmem_chk in every build of ``make test-supd`` (doc/supd.rst, Formal). ``make formal-sched`` proves the floor by k-induction for every interval after reset, but it still assumes the readiness of every lane at the candidate level (a checked head of the carrier in every lane from cycle 3 after reset) instead of deriving it from the bitmaps and the releases, so a fault that starves a candidate queue is caught only in simulation (a_floor_met in kb_sched_chk).
 * Coverage. The top-level model counts cover points only, because its line-instrumented build took over an hour on this machine, so the line and branch figures of ``make coverage`` come from the unit tests alone. The four-carrier and full-size kb_supd models count cover points only as well, because their line-instrumented builds were the longest of the unit tests.
 * The ingress buffer of kb_rxsync (8 rows of 520 bits, 4,160 bits) is an array above 4,096 bits that stays in flops. No 1R1W macro of 8 words exists, so ``syn/config.mk`` raises the flow's memory limit (``SYNTH_MEMORY_MAX_BITS``) to exactly that size.
 * The first delivered block is the weakest block after lock. The model itself leaves residual errors in it at 4.0e-3 for 10 of 600 seeds with two priming blocks, and for seed 210 at some line offsets, through a miscorrection that ping-pongs with the crossing codewords until the row retires. With three priming blocks it leaves none of 600 seeds (``make ber``).
-* Mutants m42 and m43 of kb_supd are proved equivalent with eqy on kb_supd_apply alone, behind a mask of the data of every source whose valid is low and with the column table replaced by a stub. That the rest of kb_supd never reads such data rests on reading kb_supd_wqueue and kb_supd_carrier, not on a proof (doc/mutants.rst).
+* Mutants m42 and m43 of kb_supd are proved equivalent with eqy on kb_supd_apply alone, behind a mask of the data of every source whose valid is low and with the column table replaced by a stub. That the write queues and their probe never read such data is proved by ``make formal-supd``, but that kb_supd_carrier routes the sources of the apply stage to nothing but its banks rests on reading kb_supd_carrier, not on a proof (doc/mutants.rst).
 
 Verification notes
 ------------------

@@ -127,7 +127,7 @@ m43    kb_supd      kb_supd_apply behind a valid mask, sequential, one partition
 
 In m32 the good count is cleared on the entry into CONFIRM and read only in CONFIRM, so its reset value is never observed. The proof is at ROWS 510. The good count, the receive state and their next-state nets are left unmatched, and the matched nets that depend on them (``rx_state``, ``speculating_reg``, ``gear_start_reg``, ``leave``, ``lock_now``, ``mark_count_reg``, ``mark_now``, ``bad_next`` and ``abort``) are grouped into one partition. A combinational proof of that partition fails, because the good counts differ right after reset. Every synchronous-reset register of kb_rxsync is given its own reset value as initial value, so the sequential proof starts from the reset state of each design. PDR then proves the partition for unbounded depth, with no induction depth to choose. The other partitions pass with the sat strategy.
 
-In m42 and m43 a flip lane that no applied result fills takes all ones in place of zeros for its crossing position (m42) or its toggle column (m43). The lane keeps its valid low, so the field reaches the apply registers and the syndrome delta or toggle data of a source whose valid is low. The write queues of kb_supd_carrier store the data of a source only in a cycle where its valid is high, and nothing else in kb_supd reads these fields, so nothing that kb_supd stores or presents with a valid can change. The proofs take kb_supd_apply at the parameters of the kb_supd proof (four lanes, 8 rows, so a lane number of 2 bits and an address of 4 bits, with the four judges and four flip lanes of every build) inside the wrapper ``kb_supd_apply_seen``, which masks the data of each syndrome and toggle source with its valid as the queues do. They leave out the queues themselves, so the statement that a queue writes only valid data rests on reading kb_supd_wqueue and the routing of kb_supd_carrier, not on the proof. The column table is replaced by the stub of the kb_supd proof, which passes the position through as its column. The table is a function of the position, so equal positions under a valid give equal columns with the real table too.
+In m42 and m43 a flip lane that no applied result fills takes all ones in place of zeros for its crossing position (m42) or its toggle column (m43). The lane keeps its valid low, so the field reaches the apply registers and the syndrome delta or toggle data of a source whose valid is low. The write queues of kb_supd store the data of a source only in a cycle where its valid is high, and their probe for pending deltas reads only valid entries and pushed writes. This is asserted by a_valid_data_only and a_probe_valid_only of ``kb_supd_wqueue_chk`` and a_pending_valid_only of ``kb_supd_bank_chk``, which the lanebank and flipbank tasks of ``make formal-supd`` prove for every reachable state (doc/supd.rst, Formal). Nothing else in kb_supd reads these fields, so nothing that kb_supd stores or presents with a valid can change. The proofs take kb_supd_apply at the parameters of the kb_supd proof (four lanes, 8 rows, so a lane number of 2 bits and an address of 4 bits, with the four judges and four flip lanes of every build) inside the wrapper ``kb_supd_apply_seen``, which masks the data of each syndrome and toggle source with its valid as the queues do. They leave out the queues themselves, which the proved assertions above cover. That kb_supd_carrier routes the sources of the apply stage to its banks and to nothing else rests on reading kb_supd_carrier, not on a proof. The column table is replaced by the stub of the kb_supd proof, which passes the position through as its column. The table is a function of the position, so equal positions under a valid give equal columns with the real table too.
 
 The lane map, the apply register of the changed field and the unmasked data are left unmatched, and the masked data, its valid, the flip valid register and, in m42, the crossing flag register are grouped into one partition. As in m32, the synchronous-reset registers start from their reset values and PDR proves the partition for unbounded depth, so the proof holds from reset onward. ``opt_dff`` also takes the constant branch of some data registers without a reset (bits of ``flip_owner_reg``) for a synchronous reset, so these start from that constant in both designs as well. They are read only under a flip valid, which starts low. The other partitions pass with the sat strategy. The wall times of m42 and m43 in the table are those of ``prove.sh`` and of ``python3 scripts/mutants.py run m42 m43`` with ``EQY_JOBS=4`` on a shared machine (53 s to 133 s).
 
@@ -154,4 +154,4 @@ kb_regs     m30                                    killed
 kb_stat     none
 ==========  =====================================  ===================================================
 
-A row that has a proof in ``dv/mutants/eqy`` runs only that proof in ``make mutants``, since no test can kill an equivalent mutant, and it counts as survived unless eqy proves it again. In all, 32 mutants are killed, 4 are proved equivalent and 1 is waived (``dv/mutants/waivers.tsv``). Against their first targets, test-supd-reduced killed m40 in 163 s and m41 in 740 s, and test-sched-mid killed m44 to m47 in 90 to 104 s each, on a loaded machine. The rows of kb_supd and kb_sched were drawn from their own candidate lines after their redesigns. The proofs of m42 and m43 stand on kb_supd_apply alone, and that nothing outside it reads the data of a source whose valid is low rests on reading kb_supd_wqueue and kb_supd_carrier, not on a proof. The waiver of m11 rests on reasoning and not on a proof: the marker countdown restarts from all ones instead of zero after a loss of lock, reaches its due value 30 cycles later, and a mark needs the LOCK state, which takes at least two block intervals to regain. The eqy configuration of m32 rejects a real fault of the same partition. ``dv/mutants/eqy/prove.sh --reject m32`` applies the deliberate test bug of ``dv/mutants/eqy/m32.reject`` (the good count starts from all ones instead of zero on the entry into CONFIRM, so lock takes more good compares) to the gate copy instead of the mutant and passes only when PDR finds the partition not equivalent. It did so for the partition of ``speculating_reg`` in about 10 minutes on a loaded machine, while every other partition was still proved equivalent. The configurations of m42 and m43 are checked the same way. The deliberate test bug of ``dv/mutants/eqy/m42.reject`` makes a crossing take the column of the flip's own position instead of its crossing position, and PDR found the crossing partition not equivalent in 28 s (55 s on the pipelined kb_supd). That of ``dv/mutants/eqy/m43.reject`` makes a toggle carry its row in place of its column, and PDR found the toggle partition not equivalent in 69 s (71 s on the pipelined kb_supd). Since the pipelining, kb_supd_apply also gives the write valids of the apply stage before the flush gate (``sd_src_held``, ``ft_src_held``), and both configurations group them with the valids and data they gate, because as separate match points they cut the masked data of an idle source from its valid. The deliberate test bug of ``dv/mutants/eqy/m48.reject`` leaves lane 0 out of the count of results left, and the bounded SAT strategy found the count's partition, which holds no state, not equivalent in 41 s. ``prove.sh --reject`` accepts such a result only for a partition without registers or memories, where the bounded check is exact, and otherwise only a counterexample of PDR. These checks run outside ``make mutants``.
+A row that has a proof in ``dv/mutants/eqy`` runs only that proof in ``make mutants``, since no test can kill an equivalent mutant, and it counts as survived unless eqy proves it again. In all, 32 mutants are killed, 4 are proved equivalent and 1 is waived (``dv/mutants/waivers.tsv``). Against their first targets, test-supd-reduced killed m40 in 163 s and m41 in 740 s, and test-sched-mid killed m44 to m47 in 90 to 104 s each, on a loaded machine. The rows of kb_supd and kb_sched were drawn from their own candidate lines after their redesigns. The proofs of m42 and m43 stand on kb_supd_apply alone. That the write queues and their probe read no data of a source whose valid is low is proved by the bank tasks of ``make formal-supd``, and that nothing else reads it rests on reading the routing of kb_supd_carrier. The waiver of m11 rests on reasoning and not on a proof: the marker countdown restarts from all ones instead of zero after a loss of lock, reaches its due value 30 cycles later, and a mark needs the LOCK state, which takes at least two block intervals to regain. The eqy configuration of m32 rejects a real fault of the same partition. ``dv/mutants/eqy/prove.sh --reject m32`` applies the deliberate test bug of ``dv/mutants/eqy/m32.reject`` (the good count starts from all ones instead of zero on the entry into CONFIRM, so lock takes more good compares) to the gate copy instead of the mutant and passes only when PDR finds the partition not equivalent. It did so for the partition of ``speculating_reg`` in about 10 minutes on a loaded machine, while every other partition was still proved equivalent. The configurations of m42 and m43 are checked the same way. The deliberate test bug of ``dv/mutants/eqy/m42.reject`` makes a crossing take the column of the flip's own position instead of its crossing position, and PDR found the crossing partition not equivalent in 28 s (55 s on the pipelined kb_supd). That of ``dv/mutants/eqy/m43.reject`` makes a toggle carry its row in place of its column, and PDR found the toggle partition not equivalent in 69 s (71 s on the pipelined kb_supd). Since the pipelining, kb_supd_apply also gives the write valids of the apply stage before the flush gate (``sd_src_held``, ``ft_src_held``), and both configurations group them with the valids and data they gate, because as separate match points they cut the masked data of an idle source from its valid. The deliberate test bug of ``dv/mutants/eqy/m48.reject`` leaves lane 0 out of the count of results left, and the bounded SAT strategy found the count's partition, which holds no state, not equivalent in 41 s. ``prove.sh --reject`` accepts such a result only for a partition without registers or memories, where the bounded check is exact, and otherwise only a counterexample of PDR. These checks run outside ``make mutants``.

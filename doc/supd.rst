@@ -157,24 +157,61 @@ Four more checkers hold the invariants that the proof of the apply path rests on
 Formal
 ------
 
-``make formal-supd`` checks kb_supd at the proof size (two carriers, four lanes, 8 rows per set, 4 result queue entries) with every input free, except that kb_wmem returns a credit only for a write it holds (``dv/formal/supd``). A checker bound to each apply path (``kb_supd_proof_chk``) asserts that every bank holds exactly the flips and deltas of the applied results that have not yet left on its port, one for one, that no bank holds more than 4 writes and that an apply stage never carries more than 4 flips. The harness asserts that no bank is sent more writes than it has credits and that every credit of a bank is either in its credit register or held by kb_wmem. Each of these is one assertion over all banks, because the bounded engine checks every assertion on its own. The column table is replaced by a stand-in, because the proof counts writes and never reads a delta.
+``make formal-supd`` proves at the proof size (two carriers, four lanes, 8 rows per set, 4 result queue entries) that kb_supd neither loses nor duplicates a flip or a syndrome delta, for every reachable state (``dv/formal/supd``). The proof is assume-guarantee. Every part of an apply path and the flip budget is proved alone, and a part assumes only properties of its inputs that the proof of the part driving them asserts. The properties of the whole apply path are then proved with every part replaced by what its own proof asserts. The carriers share only the flip budget and kb_supd passes the inputs of every carrier through unchanged, so the properties hold for every apply path of the unit. The column table is replaced by a stand-in, because the proofs count writes and never read a delta.
 
-The proof is split into the parts of the apply path and the unit around them. Each part is proved alone with every input free, for every reachable state:
+The properties of the whole apply path sit in ``kb_supd_proof_chk``, which is bound to the apply path in the proofs only:
 
-==========  ============================================  =====================================================================  ======================
-task        part                                          assertions                                                             method
-==========  ============================================  =====================================================================  ======================
-apply       kb_supd_apply                                 ``kb_supd_apply_chk`` without a_flips_fit                              k-induction, depth 2
-judge       kb_supd_judge                                 ``kb_supd_judge_chk``                                                  PDR
-lanequeue   kb_supd_wqueue with 8 sources (a lane queue)  ``kb_supd_wqueue_chk``, with a_no_overflow assumed                     PDR
-flipqueue   kb_supd_wqueue with 4 sources (a flip queue)  ``kb_supd_wqueue_chk``, with a_no_overflow assumed                     PDR
-==========  ============================================  =====================================================================  ======================
+=====================  ===================================================================================
+assertion              property
+=====================  ===================================================================================
+a_one_for_one          every bank holds exactly the flips and deltas of the applied results that have not yet left on its port, one for one
+a_within_depth         no bank holds more than KB_WRITE_DEPTH writes
+a_flips_within_bank    the results applied in one cycle flip at most KB_FLIP_BANK bits
+=====================  ===================================================================================
 
-The unit task checks the whole unit with the harness checker only, as a bounded model check of 6 cycles from reset (btormc). The cover task reach checks the same unit to depth 12 and shows where that bound stands. Carrier 0 holds its first delta in step 5 and its first toggle in step 6, its toggle and delta queues are full in step 7 and its result RAM (4 entries) in step 9, counted in cycles from the reset cycle. The bound of 6 therefore checks the writes of the first applied results, which carry no flip yet, but no toggle, no full write queue and no full result RAM. A full queue is covered only within the parts above, whose proofs hold for any push pattern. A task that fails, times out (15 minutes, ``SUPD_FORMAL_TIMEOUT``) or ends undecided fails the target.
+The harness of each bank proof asserts the credits of the bank toward kb_wmem: kb_wmem never holds more writes of the bank than its credits (a_credits_held), and every credit is either in the credit register of the bank or held by kb_wmem (a_credits_balanced).
 
-Each task runs on one core. On the design with the window registered at the judgment they took 2 minutes 39 seconds of wall time together (apply 6 s, judge 19 s, the queues 1 s each or less, unit 46 s, reach 82 s), with a load average near 12 on the machine's eight cores. The cover steps above are the same as on the design before that change.
+==========  ===========================================================  =====================================================================================  =====================
+task        part                                                         asserted                                                                               method
+==========  ===========================================================  =====================================================================================  =====================
+apply       kb_supd_apply                                                ``kb_supd_apply_chk`` without a_flips_fit                                              k-induction, depth 2
+judge       kb_supd_judge                                                ``kb_supd_judge_chk``                                                                  PDR
+flip        kb_supd_flip at two carriers                                 ``kb_supd_flip_chk``                                                                   PDR
+carrier     kb_supd_carrier with the judgment and the result RAM cut     ``kb_supd_candidate_chk``                                                              PDR
+room        kb_supd_carrier with the judgment and the result RAM cut     a_flips_fit, a_flips_within_bank and a_bank_room_kept of every bank                    k-induction, depth 2
+lanebank    kb_supd_bank with 8 sources (a lane bank), any bank number   ``kb_supd_bank_chk`` without a_bank_room_kept, ``kb_supd_wqueue_chk``, the credits     PDR
+flipbank    kb_supd_bank with 4 sources (a flip bank), any bank number   as lanebank                                                                            PDR
+glue        kb_supd_carrier with the judgment and the result RAM cut     a_one_for_one and a_within_depth                                                       k-induction, depth 2
+==========  ===========================================================  =====================================================================================  =====================
 
-The unit is not proved for every reachable state, and its bound does not reach full queues. A bound of 7 cycles did not finish within 20 minutes (btormc), with or without the payloads cut free, and on the design before the judged release port per carrier and lane it did not finish within 3 minutes with ABC's bmc3. On that design, two proofs by k-induction of the whole unit with the invariants of the checkers above ran for more than 30 and 15 minutes without a result (yices, depths 1 and 2). With the parts proved and their properties assumed in the unit, and the payloads, stored results and change bits cut free, inductions of depth 2 and 3 ran for more than 15 minutes without a result (yices and bitwuzla), with two carriers and with one. Cutting the outputs of the judgment and of the apply stage free as well, constrained only by the assumed properties of those parts, left inductions of depth 2 without a result after 30 minutes, and a bounded check of that abstraction did not finish step 6 within 7 minutes. A PDR run (ABC) over the whole unit did not get past the translation of the design within 5 minutes. Note that a result whose slot field is 6 or 7, which kb_sched never issues, names a flip bank above 23 that no queue serves, so the harness counts its toggles neither as sent nor as held.
+The apply stage holds a result only when its flips fit the flip lanes, so a_flips_fit is the condition of the routing assertions of ``kb_supd_apply_chk`` in the apply task and is proved in the room task. In the carrier, room and glue tasks the outputs of the judgment (judged, applied, judge_count and, in room and glue, cross_exists) and the word read from the result RAM are cut free. The judgment and the word read are then constrained only by the assumptions below, and the proofs hold for any content of the RAM.
+
+=====================================================================================================================================================================================  ===================  =================================================================================
+assumption                                                                                                                                                                             assumed in           discharged by
+=====================================================================================================================================================================================  ===================  =================================================================================
+the judged results are a prefix of the valid candidates, judge_count counts them and every applied result is judged                                                                    carrier, room, glue  a_judged_prefix, a_judge_count and a_applied_judged (judge)
+every crossing belongs to a flip, and the applied results fit the flip credit and the room of every bank                                                                               room, glue           a_crossing_flips, a_flips_credited, a_lane_room_kept and a_flip_room_kept (judge)
+the flip credit never passes KB_FLIP_BANK                                                                                                                                              carrier, room, glue  a_flip_bank (flip)
+the head results and the candidates are prefixes, and every candidate flips as many bits as it counts                                                                                  room, glue           a_head_prefix, a_cand_prefix and a_cand_flips_counted (carrier)
+the apply stage holds and offers what the results applied in the cycle before sent to each bank, holds nothing after a reset or a flush, and offers a held write unless a flush comes  room, glue           ``kb_supd_apply_chk`` without a_flips_fit (apply)
+the applied flips fit the flip lanes                                                                                                                                                   glue                 a_flips_fit (room)
+the apply stage offers a held write unless a flush comes                                                                                                                               lanebank, flipbank   a_held_offered (apply)
+the apply stage holds for a bank no more than the room the bank gave in the cycle before, and nothing after a reset or a flush                                                         lanebank, flipbank   a_bank_room_kept (room)
+the bank counts and credits                                                                                                                                                            glue                 ``kb_supd_bank_chk`` (lanebank, flipbank)
+kb_wmem returns a credit only for a write it holds or takes in the same cycle                                                                                                          lanebank, flipbank   no proof (see below)
+=====================================================================================================================================================================================  ===================  =================================================================================
+
+kb_wmem has no proof, so its credit return is assumed and not discharged by a proof. The same rule is asserted in simulation by ``kb_wmem_chk`` (a lane or flip bank whose credits, counted from the writes sent and the credits returned, would exceed SD_CREDITS or FT_CREDITS fails with "credit returned twice"), which runs in every build of ``make test-supd``.
+
+The write queues store the data of a source only in a cycle in which its valid is high, and the probe for pending deltas reads only valid entries and pushed writes. a_valid_data_only and a_probe_valid_only of ``kb_supd_wqueue_chk`` and a_pending_valid_only of ``kb_supd_bank_chk`` assert this, and the lanebank and flipbank tasks prove it for every reachable state.
+
+Every assertion above is also a concurrent assertion of a bound checker that runs in every Verilator build of the unit, except those of ``kb_supd_proof_chk`` and the bank harness, which compare against the proof's own count of the writes held by kb_wmem. ``kb_supd_candidate_chk`` states a_candidates_prefix and a_flips_counted of ``kb_supd_carrier_chk`` in a form that the proofs can read, because Yosys does not elaborate the loops of ``kb_supd_carrier_chk``. A task that fails, times out (15 minutes, ``SUPD_FORMAL_TIMEOUT``) or ends undecided fails the target.
+
+Each task runs on one core. ``make formal-supd`` took 127 s of CPU time (123 s user and 4 s system) and 5 minutes 48 seconds of wall time, with a load average near 17 on the machine's eight cores. The solver and Yosys processes of the tasks took apply 7 s, judge 16 s, flip 1 s, carrier 16 s, room 28 s, lanebank 10 s, flipbank 4 s and glue 37 s.
+
+The reach task of ``dv/formal/supd/supd.sby`` runs the glue configuration in cover mode (``sby -f dv/formal/supd/supd.sby reach``, outside ``make formal-supd``) and shows that its assumptions are not vacuous: under them carrier 0 holds a toggle in step 5 and has a full lane queue and a full flip queue in step 6, counted in cycles from the reset cycle.
+
+``dv/formal/supd/reject.sh`` applies the deliberate test bug of ``dv/formal/supd/lost_toggle.reject`` to a copy of the tree and passes only when the flipbank task finds a counterexample. The bug keeps the entry of the last source of a push invalid while the write pointer moves past it, so a flip queue loses the toggle of the fourth flip lane. PDR found a counterexample in step 4 that fails a_bank_one_for_one, a_count_tracked and a_contiguous, in 6 s of wall time. The script runs outside ``make formal-supd``.
 
 The move of the bank queues of kb_supd_carrier into ``kb_supd_bank`` was shown not to change the carrier by an equivalence check in Yosys outside make, which flattens the old and the new carrier, pairs their flip-flops by name and proves by SAT that equal states and inputs give equal outputs and next states, at the proof size (8 rows, four lanes, 4 result queue entries) and at 64 rows with 16 lanes and 4 entries.
 
