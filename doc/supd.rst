@@ -205,7 +205,7 @@ kb_wmem has no proof, so its credit return is assumed and not discharged by a pr
 
 The write queues store the data of a source only in a cycle in which its valid is high, and the probe for pending deltas reads only valid entries and pushed writes. a_valid_data_only and a_probe_valid_only of ``kb_supd_wqueue_chk`` and a_pending_valid_only of ``kb_supd_bank_chk`` assert this, and the lanebank and flipbank tasks prove it for every reachable state.
 
-Every assertion above is also a concurrent assertion of a bound checker that runs in every Verilator build of the unit, except those of ``kb_supd_proof_chk`` and the bank harness, which compare against the proof's own count of the writes held by kb_wmem. ``kb_supd_candidate_chk`` states a_candidates_prefix and a_flips_counted of ``kb_supd_carrier_chk`` in a form that the proofs can read, because Yosys does not elaborate the loops of ``kb_supd_carrier_chk``. A task that fails, times out (15 minutes, ``SUPD_FORMAL_TIMEOUT``) or ends undecided fails the target.
+Every assertion of the parts is a concurrent assertion of a bound checker that runs in every Verilator build of the unit. ``kb_supd_proof_chk`` is written the same way but is read by the proofs only, and the bank harness counts the writes held by kb_wmem itself. In simulation, ``kb_supd_chk`` checks the same properties of the whole path against its own record of the validated writes: every bank holds exactly the writes validated and not yet offered, no bank holds more than KB_WRITE_DEPTH, and no bank has more writes out than credits. ``kb_supd_candidate_chk`` states a_candidates_prefix and a_flips_counted of ``kb_supd_carrier_chk`` in a form that the proofs can read, because Yosys does not elaborate the loops of ``kb_supd_carrier_chk``. A task that fails, times out (15 minutes, ``SUPD_FORMAL_TIMEOUT``) or ends undecided fails the target.
 
 Each task runs on one core. ``make formal-supd`` took 127 s of CPU time (123 s user and 4 s system) and 5 minutes 48 seconds of wall time, with a load average near 17 on the machine's eight cores. The solver and Yosys processes of the tasks took apply 7 s, judge 16 s, flip 1 s, carrier 16 s, room 28 s, lanebank 10 s, flipbank 4 s and glue 37 s.
 

@@ -43,7 +43,7 @@ module kb_supd_proof_chk #(
     end
   end
 
-  reg check_reg = 1'b0;
+  reg check_reg;
 
   always @(posedge clk) begin
     check_reg <= rst_n && !flush;
@@ -112,15 +112,14 @@ module kb_supd_proof_chk #(
   endgenerate
 
   // one property per kind for all banks
-  always @(*) begin
-    if (rst_n) begin
-      a_flips_within_bank : assert (flips <= `KB_FLIP_BANK);
-      a_within_depth : assert (&{ft_within, sd_within});
-    end
-    if (check_reg && rst_n && !flush) begin
-      a_one_for_one : assert (&{ft_kept, sd_kept});
-    end
-  end
+  a_flips_within_bank :
+  assert property (@(posedge clk) !rst_n || flips <= `KB_FLIP_BANK);
+
+  a_within_depth :
+  assert property (@(posedge clk) !rst_n || (&{ft_within, sd_within}));
+
+  a_one_for_one :
+  assert property (@(posedge clk) !rst_n || !check_reg || flush || (&{ft_kept, sd_kept}));
 
 endmodule
 
