@@ -171,18 +171,18 @@ a_flips_within_bank    the results applied in one cycle flip at most KB_FLIP_BAN
 
 The harness of each bank proof asserts the credits of the bank toward kb_wmem: kb_wmem never holds more writes of the bank than its credits (a_credits_held), and every credit is either in the credit register of the bank or held by kb_wmem (a_credits_balanced).
 
-==========  ===========================================================  =====================================================================================  =====================
-task        part                                                         asserted                                                                               method
-==========  ===========================================================  =====================================================================================  =====================
-apply       kb_supd_apply                                                ``kb_supd_apply_chk`` without a_flips_fit                                              k-induction, depth 2
-judge       kb_supd_judge                                                ``kb_supd_judge_chk``                                                                  PDR
-flip        kb_supd_flip at two carriers                                 ``kb_supd_flip_chk``                                                                   PDR
-carrier     kb_supd_carrier with the judgment and the result RAM cut     ``kb_supd_candidate_chk``                                                              PDR
-room        kb_supd_carrier with the judgment and the result RAM cut     a_flips_fit, a_flips_within_bank and a_bank_room_kept of every bank                    k-induction, depth 2
-lanebank    kb_supd_bank with 8 sources (a lane bank), any bank number   ``kb_supd_bank_chk`` without a_bank_room_kept, ``kb_supd_wqueue_chk``, the credits     PDR
-flipbank    kb_supd_bank with 4 sources (a flip bank), any bank number   as lanebank                                                                            PDR
-glue        kb_supd_carrier with the judgment and the result RAM cut     a_one_for_one and a_within_depth                                                       k-induction, depth 2
-==========  ===========================================================  =====================================================================================  =====================
+========  ==========================================================  ============================================================================================================  ====================
+task      part                                                        asserted                                                                                                      method
+========  ==========================================================  ============================================================================================================  ====================
+apply     kb_supd_apply                                               ``kb_supd_apply_chk`` without a_flips_fit                                                                     k-induction, depth 2
+judge     kb_supd_judge                                               ``kb_supd_judge_chk``                                                                                         PDR
+flip      kb_supd_flip at two carriers                                ``kb_supd_flip_chk``                                                                                          PDR
+carrier   kb_supd_carrier with the judgment and the result RAM cut    ``kb_supd_candidate_chk``                                                                                     PDR
+room      kb_supd_carrier with the judgment and the result RAM cut    a_flips_fit, a_flips_within_bank and a_bank_room_kept of every bank                                           k-induction, depth 2
+lanebank  kb_supd_bank with 8 sources (a lane bank), any bank number  ``kb_supd_bank_chk`` without a_bank_room_kept, ``kb_supd_wqueue_chk``, a_credits_held and a_credits_balanced  PDR
+flipbank  kb_supd_bank with 4 sources (a flip bank), any bank number  as lanebank                                                                                                   PDR
+glue      kb_supd_carrier with the judgment and the result RAM cut    a_one_for_one and a_within_depth                                                                              k-induction, depth 2
+========  ==========================================================  ============================================================================================================  ====================
 
 The apply stage holds a result only when its flips fit the flip lanes, so a_flips_fit is the condition of the routing assertions of ``kb_supd_apply_chk`` in the apply task and is proved in the room task. In the carrier, room and glue tasks the outputs of the judgment (judged, applied, judge_count and, in room and glue, cross_exists) and the word read from the result RAM are cut free. The judgment and the word read are then constrained only by the assumptions below, and the proofs hold for any content of the RAM.
 
