@@ -207,7 +207,7 @@ The write queues store the data of a source only in a cycle in which its valid i
 
 Every assertion of the parts is a concurrent assertion of a bound checker that runs in every Verilator build of the unit. ``kb_supd_proof_chk`` is written the same way but is read by the proofs only, and the bank harness counts the writes held by kb_wmem itself. In simulation, ``kb_supd_chk`` checks the same properties of the whole path against its own record of the validated writes: every bank holds exactly the writes validated and not yet offered, no bank holds more than KB_WRITE_DEPTH, and no bank has more writes out than credits. ``kb_supd_candidate_chk`` states a_candidates_prefix and a_flips_counted of ``kb_supd_carrier_chk`` in a form that the proofs can read, because Yosys does not elaborate the loops of ``kb_supd_carrier_chk``. A task that fails, times out (15 minutes, ``SUPD_FORMAL_TIMEOUT``) or ends undecided fails the target.
 
-Each task runs on one core. ``make formal-supd`` took 127 s of CPU time (123 s user and 4 s system) and 5 minutes 48 seconds of wall time, with a load average near 17 on the machine's eight cores. The solver and Yosys processes of the tasks took apply 7 s, judge 16 s, flip 1 s, carrier 16 s, room 28 s, lanebank 10 s, flipbank 4 s and glue 37 s.
+Each task runs on one core. ``make formal-supd`` took 119 s of CPU time (114 s user and 4 s system) and 2 minutes 15 seconds of wall time, with a load average near 16 on the machine's eight cores. The solver and Yosys processes of the tasks took apply 8 s, judge 13 s, flip 1 s, carrier 17 s, room 22 s, lanebank 11 s, flipbank 4 s and glue 36 s.
 
 The reach task of ``dv/formal/supd/supd.sby`` runs the glue configuration in cover mode (``sby -f dv/formal/supd/supd.sby reach``, outside ``make formal-supd``) and shows that its assumptions are not vacuous: under them carrier 0 holds a toggle in step 5 and has a full lane queue and a full flip queue in step 6, counted in cycles from the reset cycle.
 
