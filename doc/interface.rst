@@ -339,6 +339,18 @@ The correction target holds for a carrier with skipping on (RX_CFG.SKIP_OFF clea
 
 With skipping off a carrier issues every active codeword in turn, clean or not, so its floor buys about one decode of each active codeword per interval, and a correction that depends on another waits for the scan to come round. The floor-budget model with skipping off does not reach the correction target. On channel seed 801 at 4.0e-3 it leaves residual errors in 26 to 55 of 65 delivered blocks (79 to 504 bits) over 39 phases of the line against the scheduling interval, 25 cycles apart (``kb_replay --seed 801 --skip-off --offset``), where with skipping on it leaves none at any of them. Skipping off is meant for measuring the floor and sharing rules under saturation.
 
+The rate that the floor budget alone corrects with skipping off, 2.5e-3, was fixed with the reference model before any RTL run, by ``make ber``. The model ran one carrier with skipping off, the floor budget only (2,550 decodes per scheduling interval), a decode latency of 24 cycles and the retirement and guard of this document, on the channel stream of the top-level testbench (``kb_replay``). Each run locks, passes its three priming blocks and delivers 65 blocks, the 64 of the correction target and the one more that the top-level cases take. A run is clean when every delivered bit equals the transmitted bit, no codeword of a delivered set leaves the window with a nonzero syndrome (NONZERO 0), and the corrected-bit counts equal the errors received as 1 and as 0. The result depends on the line phase against the scheduling interval, so every channel seed (801 to 805) runs at 39 fixed phases, 0 to 950 cycles in steps of 25, at each point of a grid from 2.5e-3 to 4.0e-3 in steps of 0.25e-3. The recorded rate is the largest grid value at which every run of every seed and phase is clean, with every smaller grid value doing the same.
+
+=========  ===========================================  ======================================  =====================
+input BER  runs not clean of 39 phases, seeds 801-805   delivered blocks with residual errors   residual bits, total
+=========  ===========================================  ======================================  =====================
+2.50e-3    0 0 0 0 0                                    0                                       0
+2.75e-3    0 0 0 0 1                                    0                                       0
+3.00e-3    0 2 38 33 1                                  31                                      31
+=========  ===========================================  ======================================  =====================
+
+The run of 2.75e-3 that is not clean is seed 805 at phase 100, where one codeword leaves with a nonzero syndrome (NONZERO 1) and every delivered bit is correct.
+
 A carrier with skipping off is owed:
 
 * 2,550 slots in every interval in which the floor rule under Decode and update owes its floor;

@@ -4,11 +4,13 @@
 // seeded with the seed (errors up to block lock + priming + 64), the rate client seeded with seed + 1
 // (no block justified), lock from the marker errors, and line word w of the loopback taken
 // at offset + Pacing::word_cycle(w) after the start of a scheduling interval (16 + 12 + 1).
+#include <atomic>
 #include <cstdio>
 #include <cstdlib>
 #include <map>
 #include <stdexcept>
 #include <string>
+#include <thread>
 #include <vector>
 
 #include "kb_model.h"
@@ -191,10 +193,84 @@ Outcome run(const Code& code, const Options& o, bool report) {
   return out;
 }
 
+// the grid of the skip-off figure: fixed seeds and line phases at every grid value
+struct Grid {
+  double from = 0.0, to = 0.0, step = 0.0;
+  uint64_t first_seed = 801, last_seed = 805;
+  int phases = 39;
+  uint64_t phase_step = 25;
+  int jobs = 2;
+};
+
+int run_grid(const Code& code, const Options& o, const Grid& g) {
+  std::vector<double> bers;
+  for (int n = 0;; ++n) {
+    const double p = g.from + n * g.step;
+    if (p > g.to + g.step / 1000) break;
+    bers.push_back(p);
+  }
+  const uint64_t seeds = g.last_seed - g.first_seed + 1;
+  const size_t per_ber = size_t(seeds) * size_t(g.phases);
+  std::vector<Outcome> outcomes(bers.size() * per_ber);
+  std::vector<char> failed(outcomes.size(), 0);
+  std::atomic<size_t> next{0};
+  auto worker = [&]() {
+    for (size_t n = next++; n < outcomes.size(); n = next++) {
+      Options p = o;
+      p.ber = bers[n / per_ber];
+      p.seed = g.first_seed + (n % per_ber) / uint64_t(g.phases);
+      p.offset = uint64_t(n % uint64_t(g.phases)) * g.phase_step;
+      try {
+        outcomes[n] = run(code, p, false);
+      } catch (const std::exception&) {
+        failed[n] = 1;
+      }
+    }
+  };
+  std::vector<std::thread> threads;
+  for (int j = 0; j < g.jobs; ++j) threads.emplace_back(worker);
+  for (auto& t : threads) t.join();
+
+  std::printf("%s budget%s, %d delivered blocks, seeds %llu to %llu, %d phases %llu cycles apart\n",
+              o.unlimited ? "unlimited" : (std::to_string(floor_slots(o)) + " slot").c_str(),
+              o.skip_off ? ", skipping off" : "", o.delivered, (unsigned long long)g.first_seed,
+              (unsigned long long)g.last_seed, g.phases, (unsigned long long)g.phase_step);
+  std::printf("%-9s phases with residual errors per seed   blocks   bits\n", "BER");
+  double recorded = 0.0;
+  bool broken = false;
+  for (size_t b = 0; b < bers.size(); ++b) {
+    bool clean = true;
+    uint64_t blocks = 0, bits = 0;
+    std::string row;
+    for (uint64_t s = 0; s < seeds; ++s) {
+      int bad = 0;
+      for (int f = 0; f < g.phases; ++f) {
+        const size_t n = b * per_ber + size_t(s) * size_t(g.phases) + size_t(f);
+        const Outcome& r = outcomes[n];
+        const bool ok = !failed[n] && r.bad_bits == 0 && r.nonzero == 0 && r.corr_ones == r.ones &&
+                        r.corr_ones + r.corr_zeros == r.injected;
+        bad += !ok;
+        blocks += r.bad_blocks;
+        bits += r.bad_bits;
+      }
+      clean &= bad == 0;
+      row += " " + std::to_string(bad);
+    }
+    std::printf("%-9.3e %-36s %6llu %6llu\n", bers[b], row.c_str(), (unsigned long long)blocks,
+                (unsigned long long)bits);
+    if (!clean) broken = true;
+    if (clean && !broken) recorded = bers[b];
+  }
+  if (recorded > 0.0) std::printf("recorded BER %.3e\n", recorded);
+  else std::printf("recorded BER none: the first grid value already has residual errors\n");
+  return 0;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
   Options o;
+  Grid grid;
   int from = 0, to = -1;
   for (int i = 1; i < argc; ++i) {
     const std::string a = argv[i];
@@ -210,14 +286,31 @@ int main(int argc, char** argv) {
     else if (a == "--follow" && i + 2 < argc) o.follow_block = std::atoi(argv[++i]), o.follow_row = std::atoi(argv[++i]);
     else if (a == "--sweep" && i + 2 < argc) from = std::atoi(argv[++i]), to = std::atoi(argv[++i]);
     else if (a == "--expect-clean") o.expect_clean = true;
+    else if (a == "--grid" && i + 3 < argc) {
+      grid.from = std::atof(argv[++i]);
+      grid.to = std::atof(argv[++i]);
+      grid.step = std::atof(argv[++i]);
+    } else if (a == "--seeds" && i + 2 < argc) {
+      grid.first_seed = std::strtoull(argv[++i], nullptr, 0);
+      grid.last_seed = std::strtoull(argv[++i], nullptr, 0);
+    } else if (a == "--phases" && i + 2 < argc) {
+      grid.phases = std::atoi(argv[++i]);
+      grid.phase_step = std::strtoull(argv[++i], nullptr, 0);
+    } else if (a == "--jobs" && more) grid.jobs = std::atoi(argv[++i]);
     else {
       std::fprintf(stderr, "usage: kb_replay [--seed N] [--ber P] [--unlimited] [--skip-off] [--floor N] "
                            "[--offset C] [--lock K] "
-                           "[--blocks N] [--follow BLOCK ROW] [--sweep FROM TO] [--expect-clean]\n");
+                           "[--blocks N] [--follow BLOCK ROW] [--sweep FROM TO] [--expect-clean]\n"
+                           "       [--grid FROM TO STEP] [--seeds FIRST LAST] [--phases N STEP] "
+                           "[--jobs N]\n");
       return 2;
     }
   }
   Code code;
+  if (grid.step > 0.0) {
+    if (grid.last_seed < grid.first_seed || grid.phases < 1 || grid.jobs < 1) return 2;
+    return run_grid(code, o, grid);
+  }
   if (to < from) {
     Outcome r = run(code, o, true);
     const bool clean = r.bad_bits == 0 && r.nonzero == 0 && r.corr_ones == r.ones &&

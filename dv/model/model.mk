@@ -21,7 +21,7 @@ $(REFMODEL_BUILD)/ber_sweep: $(REFMODEL_LIB_SRC) $(REFMODEL_DIR)/ber_sweep.cpp $
 
 $(REFMODEL_BUILD)/kb_replay: $(REFMODEL_LIB_SRC) $(REFMODEL_DIR)/kb_replay.cpp $(REFMODEL_HDR)
 	@mkdir -p $(REFMODEL_BUILD)
-	$(REFMODEL_CXX) $(REFMODEL_CXXFLAGS) -I$(REFMODEL_DIR) $(REFMODEL_DIR)/kb_model.cpp $(REFMODEL_DIR)/kb_replay.cpp -o $@
+	$(REFMODEL_CXX) $(REFMODEL_CXXFLAGS) -pthread -I$(REFMODEL_DIR) $(REFMODEL_DIR)/kb_model.cpp $(REFMODEL_DIR)/kb_replay.cpp -o $@
 
 # the channel of test-top-correct (seed 201) on the model, both budgets, and the channel of the
 # isolation cases (seed 801) on the floor alone: the specified decoder delivers them clean
@@ -33,8 +33,10 @@ test-model-replay: $(REFMODEL_BUILD)/kb_replay
 test-model: $(REFMODEL_BUILD)/kb_model_test
 	$(REFMODEL_BUILD)/kb_model_test $(REFMODEL_CASES)
 
-# correction BER of the floor-only model, outside CI
-ber: $(REFMODEL_BUILD)/ber_sweep
+# correction BER of the floor-only model, outside CI, with skipping on and then off
+ber: $(REFMODEL_BUILD)/ber_sweep $(REFMODEL_BUILD)/kb_replay
 	$(REFMODEL_BUILD)/ber_sweep --jobs $(REFMODEL_JOBS) | tee $(REFMODEL_BUILD)/ber_sweep.txt
+	$(REFMODEL_BUILD)/kb_replay --skip-off --grid 2.5e-3 4.0e-3 0.25e-3 --seeds 801 805 \
+		--phases 39 25 --jobs $(REFMODEL_JOBS) | tee $(REFMODEL_BUILD)/ber_skip_off.txt
 
 TESTS += test-model test-model-replay
