@@ -22,7 +22,7 @@ Unit tests
      - reference model against the galois vectors, stall, guard (a result judged 27 cycles before the read of its row is applied, one judged a cycle later is held), budget and clean-line cases
      - passing
    * - test-model-replay
-     - the channel of test-top-correct (seed 201, lock at block 2) replayed on the model, floor budget and unlimited, delivers every block clean, and so does the channel of carrier 0 of the isolation cases (seed 801) on the floor budget with skipping on
+     - the channel of test-top-correct (seed 201, lock at block 2) replayed on the model, floor budget and unlimited, delivers every block clean, and so does the channel of carrier 0 of the isolation cases (seed 801) on the floor budget with skipping on, and with skipping off at 2.5e-3 and the line phase of isolation-floor (30 cycles)
      - passing
    * - test-bch
      - kb_bch against every galois vector and every single and double error, full and proof size
@@ -83,11 +83,13 @@ These run kb_top with DSP, client and APB models and the reference model as scor
 
 The four-carrier cases give each carrier its own DSP and client models. A looped-back carrier sends its own transmit line through the channel, and its client sends at 100 Gb/s and takes the received words with random stalls that stay within the 23 spare cycles of a block interval (975 cycles for 952 words). The latency cases keep the client always ready, because the fixed latency holds only while the previous block was taken without a stall. The pool is observed through VPI at kb_sched's slot increments (``slots_used``, ``interval_start``, ``interval_slots``, ``interval_active``) and at kb_supd's ports (``iss_*``, ``rel_*``, ``credit_ok``), with the flip toggles at each kb_wmem (``ft_valid``). A slot count is checked in every completed interval that starts one block interval after the marker of the carrier's second block after lock, when its first set is active, and ends before the final snapshot.
 
-Every case that counts slots (isolation, isolation-random, isolation-saturated, isolation-saturated-skip, sharing, sharing-extreme, sharing-weights-1-255, sharing-after-light, weights-in-service, contention, rate, relock, line-stop, rx-reconfig, three-flip-victim and guard-boundary) also applies the floor rule of the specification (Decoding pool, Decode and update) to every carrier in every completed interval up to the case's last snapshot, with skipping on and off. For this the harness keeps its own copy of the dirty and in-flight bitmaps of kb_sched from the issue events, the releases of both ports, the write reports of each kb_wmem (``wr_valid``, ``wr_addr``, ``wr_nonzero``), its active sets, leaving strobe and epoch, and the skipping mode that the case applied. An interval whose mode is changing is not owed. For each carrier the case reports the intervals in which the floor was owed, met and held by the carrier's own flips, and fails on any other owed interval below 2,550 slots.
+Every case that counts slots (isolation, isolation-random, isolation-saturated, isolation-saturated-skip, isolation-floor, sharing, sharing-extreme, sharing-weights-1-255, sharing-after-light, sharing-half-lanes, weights-in-service, contention, rate, relock, line-stop, rx-reconfig, three-flip-victim and guard-boundary) also applies the floor rule of the specification (Decoding pool, Decode and update) to every carrier in every completed interval up to the case's last snapshot, with skipping on and off. For this the harness keeps its own copy of the dirty and in-flight bitmaps of kb_sched from the issue events, the releases of both ports, the write reports of each kb_wmem (``wr_valid``, ``wr_addr``, ``wr_nonzero``), its active sets, leaving strobe and epoch, and the skipping mode that the case applied. An interval whose mode is changing is not owed. For each carrier the case reports the intervals in which the floor was owed, met and held by the carrier's own flips, and fails on any other owed interval below 2,550 slots.
 
 The same cases apply the ready-codeword bound of the specification (Ranking) to every carrier, with skipping on and off, over the whole run. From the same copy of the bitmaps the harness counts, for every ready codeword, the cycles in which its carrier holds ``credit_ok`` and still needs at least 32 slots for its floor, and fails when a codeword stays ready past 768 of them. The slots still needed (R) are kept exactly from the issue events, which are the reads of the grants of the cycle before, and R is 2,550 for the grants of the last cycle of an interval. With skipping off every active codeword that is not in flight counts as ready. For each carrier the case reports the issues timed, the counted cycles and the longest wait.
 
 Every carrier has its own judged release port in each lane (Issue and results), and the same cases report the judged releases of each carrier on its ports.
+
+The same cases count, per carrier and interval, the results that kb_supd discards by the window rule of Decode and update outside flushes. Such a result leaves on its carrier's judged port in a cycle u, so it was judged in u - 1 against the window of u - 2, and its set left (``win_leave`` of kb_wmem, with the oldest slot taken from the active sets and the forming slot) no earlier than the cycle of its grant, one cycle before its issue event, and no later than u - 2, while the epoch of kb_wmem is still that of the issue. Each case reports the count of every carrier, the intervals that hold one and how many of those results carried ``judged_rel_dirty``, which the specification never sets for them. The saturated sharing and isolation cases (sharing, sharing-extreme, sharing-weights-1-255, isolation, isolation-random, isolation-saturated, isolation-saturated-skip and isolation-floor) fail on any such discard, and the others report the count only.
 
 .. list-table::
    :header-rows: 1
@@ -157,10 +159,10 @@ Every carrier has its own judged release port in each lane (Issue and results), 
      - runs
    * - isolation
      - carrier 0 at 4.0e-3 with skipping off and a client that is always ready, beside three aggressors: one with intact markers on random payload, one whose line slips 7 bits every 8 blocks so that it locks, loses lock and hunts again, and one whose line stops 20 block intervals into the measurement. Carrier 0 delivers 65 blocks clean at the latency 5,850 + K_OUT and has at least 2,550 slots in every completed interval, from the slot increments and from SLOTS_MIN after a snapshot with SNAP_CLEAR. The aggressors are checked to have locked, lost lock or stopped as set up.
-     - runs
+     - fails, listed in ``dv/known_failures.txt``
    * - isolation-random
      - as isolation, with all three aggressors on random payload
-     - runs
+     - fails, listed in ``dv/known_failures.txt``
    * - sharing
      - four saturated carriers (skipping off, clean lines) with weights 1, 2, 5 and 8. Two snapshots are taken in the cycles of interval starts 64 intervals apart. From the SLOTS counters, the slots of each carrier beyond 64 x 2,550 are within 5% of 64 x 5,400 W_c / (W_0 + W_1 + W_2 + W_3), and every carrier meets its floor in every interval. The case also reports the spare grants of each carrier in lanes where no other ranked carrier had a head that passed the check, how many of them fall in the cycle of a leaving strobe or the three after it, and their cycles within the interval. With +trace it runs the cycle-level model of kb_sched (``dv/tb/sched/sched_model.h``) on the unit's ports, fails when a grant of the model differs from the unit's, and prints every spare grant to a carrier of weight 0 with the ranking, group, head check and held candidates of every carrier in that lane and the leaving strobes of the four cycles up to it
      - runs
@@ -172,9 +174,15 @@ Every carrier has its own judged release port in each lane (Issue and results), 
      - fails, listed in ``dv/known_failures.txt``
    * - isolation-saturated-skip
      - as isolation-saturated with skipping on for carrier 0, the isolation target as the specification owes it. Carrier 0 delivers 65 blocks clean at the latency 5,850 + K_OUT with CORR_ONES and CORR_ZEROS equal to the errors received as 1 and as 0, NONZERO 0, PRIMING 3 and BLOCKS equal to the blocks delivered. Its slots follow the floor rule, and, from the harness's copy of its dirty and in-flight bitmaps, every ready codeword is issued within 768 of the cycles in which carrier 0 holds credit_ok and is at least 32 slots short of its floor (the bound of Ranking). The slots per interval and SLOTS_MIN are reported
-     - runs
+     - fails, listed in ``dv/known_failures.txt``
    * - sharing-weights-1-255
      - as sharing with weights 1, 255, 1 and 255
+     - runs
+   * - isolation-floor
+     - as isolation-saturated with carrier 0 at 2.5e-3, the rate at which the floor-budget model with skipping off delivers every block clean for every seed and line phase of its grid (Correction target, Skipping and the targets). Carrier 0 delivers 65 blocks clean at the latency 5,850 + K_OUT with CORR_ONES and CORR_ZEROS equal to the errors received as 1 and as 0, NONZERO 0, PRIMING 3 and BLOCKS equal to the blocks delivered, and has at least 2,550 slots in every completed interval, from the slot increments and from SLOTS_MIN
+     - fails, listed in ``dv/known_failures.txt``
+   * - sharing-half-lanes
+     - weights 1, 255, 1 and 1, carriers 0, 2 and 3 saturated (skipping off, clean lines). Carrier 1 has skipping on, and from the block after lock every row r with r mod 16 below 8 (row 0 aside) holds errors only in columns c with c mod 16 below 8, two in every such row and column of one block and one in the next, so every codeword with an error lies in lanes 0 to 7 and holds three. Over the 16 intervals from its first set no issue of carrier 1 may fall in lanes 8 to 15. RX_CFG of carrier 1 is then written with SKIP_OFF, and over the 64 intervals from the first interval start after it applies the spare slots of every carrier must be within 5% of 64 x 5,400 W_c / (W_0 + W_1 + W_2 + W_3), and the floor rule holds. The case reports the slots of carrier 1 in the half-lane intervals and the deficits at their end, at the apply and at the last snapshot. It was written for design review finding 41, but with skipping on a codeword is decoded again only after a syndrome write, so errors that decode without a miscorrection give carrier 1 at most one decode per dirty codeword and applied flip, about 255 to 1,000 per interval, and it never reaches its floor or becomes eligible. The weight-1 carriers then decide every refill alone and build no debt. ``make test-sched-debt`` reaches the condition at the unit, where a write report per lane and cycle keeps carrier 1 ready in lanes 0 to 7
      - runs
    * - contention
      - carrier 0 with injected patterns while carriers 1 to 3 run at 4.0e-3 with skipping on: five errors in row 77 of block 1 after lock whose decode points into rows 0 to 15 of block 0 (not yet retired, because rows count as retired only from 27 cycles before their reads), the 4 x 4 stall of the stall case, and in each of blocks 6, 8, 10 and 12 after lock 24 rows of four errors whose 96 columns carry one error each. Carrier 0 has skipping on until 300 cycles after the marker of block 14 after lock, when the last of these sets has been decoded, and then skipping off, so that the floor rule owes it its floor in the intervals that remain. The stall stays as received, NONZERO equals the model's 8, every other error is corrected once (exact CORR_ONES and CORR_ZEROS), the decodes of row 77 of set 1 before set 2 is active give exactly one applied result and no discarded one (block 0 is a priming block and is not delivered), and every corrected result that kb_supd discards (a release on port 1 with rel_dirty) is issued again unless its set has left first. The other carriers deliver clean. The rows are laid out so that the two codewords through a bit are issued in one cycle. The columns fill every row of lanes 6, 7 and 8 and no other lane, so when their set becomes active the column codewords of each of these lanes are issued in row order, one per cycle. Each of ten rows in lanes 0, 2, 4, 9, 11 and 13 has one column at rank a (0 to 9) and three at rank a + 22. The first column makes the row correctable once it is applied, and the row is issued 22 cycles after that column, which is the time from an issue to the issue of the codeword that its flip makes correctable (measured on the design), together with its other three columns. The other 14 rows, in lanes 1, 3, 5, 10, 12 and 14, hold the remaining columns and clear as those are applied. Carrier 0 starts its line 650 cycles after the looped carriers, so that its sets become active between their busiest cycles. Where the engines return both codewords through one planted bit as corrected results in the same cycle, each with that bit among its positions (``res_valid``, ``res_pos0`` to ``res_pos2`` and ``res_side`` at kb_supd), the one in the lower lane is first in the validation order and must be applied, and the other must be discarded (its release on port 1 carries rel_dirty) and issued again within an interval. The lower-lane result is instead discarded when a result earlier in the order, returned after its issue, was applied with a flip that crosses into it, and such a meeting does not show the lane order. At least 20 meetings must show it, and every other meeting must follow the same rule. Over the whole run each of the 384 planted bits is flipped by exactly one applied result, and every other corrected result holding it is discarded. A grant that a looped carrier wins in lane 6, 7 or 8 delays the rest of that lane by a cycle and loses its later meetings, so their number depends on the channels of the other carriers, and ``+seed=N`` replaces the seed 1501 of the case. The case also reports how often both left kb_supd in one cycle, and a meeting in one judging cycle stays with the cover point cov_same_bit of kb_supd_chk. On the RTL of commit 5ed7ad7 with the testbench of commit 2338852, and with the same meetings and waits on the merged tree of commit 49e4d37 (RTL of commit 1e0c713, where carrier 0 receives all 15,600 slots in its owed intervals against 15,589 before), ``make test-top-contention`` shows the lane order in 57 meetings (10, 9, 11 and 27 in blocks 6, 8, 10 and 12, 27 of them with the row codeword in the lower lane), and the discarded codeword is issued again at most 5 cycles later. With ``TOP_ARGS=+seed=1601`` and ``TOP_ARGS=+seed=1701`` it shows it in 41 and 51 meetings, and at 1701 two more meetings have the lower lane stale. Each run passes all 59 checks in 11 to 13 s of harness time, and carrier 0 is owed its floor with skipping off in 4, 5 and 4 intervals and meets it in each.

@@ -24,11 +24,13 @@ $(REFMODEL_BUILD)/kb_replay: $(REFMODEL_LIB_SRC) $(REFMODEL_DIR)/kb_replay.cpp $
 	$(REFMODEL_CXX) $(REFMODEL_CXXFLAGS) -pthread -I$(REFMODEL_DIR) $(REFMODEL_DIR)/kb_model.cpp $(REFMODEL_DIR)/kb_replay.cpp -o $@
 
 # the channel of test-top-correct (seed 201) on the model, both budgets, and the channel of the
-# isolation cases (seed 801) on the floor alone: the specified decoder delivers them clean
+# isolation cases (seed 801) on the floor alone, also with skipping off at the rate and line
+# phase of test-top-isolation-floor: the specified decoder delivers them clean
 test-model-replay: $(REFMODEL_BUILD)/kb_replay
 	$(REFMODEL_BUILD)/kb_replay --seed 201 --expect-clean
 	$(REFMODEL_BUILD)/kb_replay --seed 201 --unlimited --expect-clean
 	$(REFMODEL_BUILD)/kb_replay --seed 801 --expect-clean
+	$(REFMODEL_BUILD)/kb_replay --seed 801 --skip-off --ber 2.5e-3 --offset 30 --expect-clean
 
 test-model: $(REFMODEL_BUILD)/kb_model_test
 	$(REFMODEL_BUILD)/kb_model_test $(REFMODEL_CASES)

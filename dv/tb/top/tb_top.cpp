@@ -24,6 +24,9 @@ constexpr uint64_t kApplyBudget = 3 * kb::kPaceLong;
 constexpr uint64_t kDelay = 5850;
 constexpr uint64_t kPriming = 3;
 constexpr double kTargetBer = 4.0e-3;
+// the floor-budget model with skipping off corrects every block at this rate (Skipping and the
+// targets)
+constexpr double kSkipOffBer = 2.5e-3;
 constexpr int kDeliveredTarget = 64;
 constexpr int kLanes = 16;
 
@@ -832,6 +835,8 @@ struct IntervalRecord {
   std::array<uint64_t, kCarriers> fewest_ready{{kNever, kNever, kNever, kNever}};
   std::array<uint64_t, kCarriers> applied{};
   std::array<uint64_t, kCarriers> positions{};
+  // judged results whose set left between their grant and the window state of their judgment
+  std::array<uint64_t, kCarriers> window_discards{};
 };
 
 // skipping mode of a carrier as the floor rule reads it
@@ -894,6 +899,7 @@ class PoolProbe {
       }
     }
     skip.fill(Skip::kOn);
+    for (auto& slots : left_at_) slots.fill(kNever);
   }
 
   // the bitmaps of kb_sched as the floor rule defines them, from the window state, the issues,
@@ -924,6 +930,7 @@ class PoolProbe {
           int s = (forming + k) % kSlots;
           if ((active >> s) & 1) {
             window_[c] &= ~(1u << s);
+            left_at_[c][s] = cycle;
             break;
           }
         }
@@ -968,6 +975,9 @@ class PoolProbe {
         uint32_t addr = uint32_t(Signal::field(addrs, l * addr_w_, addr_w_));
         LaneMirror& m = mirror_[c][l];
         set_bit(&m.flight, int(addr));
+        issued_at_[c][l][addr] = cycle;
+        issued_epoch_[c][l][addr] = epoch_seen_[c];
+        ++lane_issues[c][l];
         // a set of a dirty bit in the grant cycle beats the grant's clear
         if (!get_bit(m.set_now, int(addr))) clear_bit(&m.dirty, int(addr));
         uint64_t key = (uint64_t(l) << addr_w_) | addr;
@@ -1030,6 +1040,15 @@ class PoolProbe {
         ++judged_releases[c];
         ++now[c];
         ++current.validated[c];
+        // the judgment of cycle - 1 saw the window of cycle - 2, and the grant came in the cycle
+        // before the issue event, so a leave strobe in between puts the set out of the window
+        const uint64_t left = left_at_[c][addr / kRowsPerLane];
+        const uint64_t issued_at = issued_at_[c][l][addr];
+        if (issued_epoch_[c][l][addr] == epoch_seen_[c] && left != kNever && left + 1 >= issued_at &&
+            left + 2 <= cycle) {
+          ++current.window_discards[c];
+          window_marked_dirty[c] += discard;
+        }
         if (discard) {
           ++current.discarded[c];
           awaiting[c].emplace((uint64_t(l) << addr_w_) | addr, cycle);
@@ -1278,6 +1297,10 @@ class PoolProbe {
   std::array<uint64_t, kCarriers> counted_cycles{};
   std::array<uint64_t, kCarriers> late{};
   std::array<std::string, kCarriers> first_late{{"none", "none", "none", "none"}};
+  // window-rule discards that left with judged_rel_dirty set, and whether a case requires none
+  std::array<uint64_t, kCarriers> window_marked_dirty{};
+  bool no_window_discards = false;
+  std::array<std::array<uint64_t, kLanes>, kCarriers> lane_issues{};
 
   // ready codewords each lane must hold for the floor to be owed (DEPTH + 1)
   static constexpr uint64_t kReadyDepth = 3;
@@ -1332,6 +1355,10 @@ class PoolProbe {
   std::array<std::array<LaneMirror, kLanes>, kCarriers> mirror_{};
   std::array<uint64_t, kCarriers> epoch_seen_{};
   std::array<uint32_t, kCarriers> active_seen_{};
+  // last leaving strobe of each slot, and the issue cycle and epoch of every codeword
+  std::array<std::array<uint64_t, kSlots>, kCarriers> left_at_{};
+  std::array<std::array<std::array<uint64_t, kSlots * kRowsPerLane>, kLanes>, kCarriers> issued_at_{};
+  std::array<std::array<std::array<uint64_t, kSlots * kRowsPerLane>, kLanes>, kCarriers> issued_epoch_{};
   std::array<uint32_t, kCarriers> window_{};
   std::array<uint64_t, kCarriers> ready_now_{};
   std::array<uint64_t, kCarriers> ready_before_{};
@@ -1363,6 +1390,42 @@ void set_skip(PoolProbe* pool, const std::array<uint32_t, kCarriers>& rx_cfg) {
   }
 }
 
+// judged results that kb_supd discarded by the window rule outside flushes, per carrier and
+// interval up to the given cycle, reported in every slot-counting case and required to be none
+// where the case asks
+bool check_window_discards(Results& r, const PoolProbe& pool, uint64_t to, const char* what) {
+  bool all = true;
+  for (int c = 0; c < kCarriers; ++c) {
+    uint64_t total = 0;
+    uint64_t intervals = 0;
+    uint64_t with = 0;
+    uint64_t most = 0;
+    uint64_t first = kNever;
+    for (const IntervalRecord& i : pool.intervals) {
+      if (i.end > to) continue;
+      ++intervals;
+      total += i.window_discards[c];
+      with += i.window_discards[c] != 0;
+      most = std::max(most, i.window_discards[c]);
+      if (i.window_discards[c] && first == kNever) first = i.start;
+    }
+    std::string text = std::string(what) + ": carrier " + std::to_string(c) + " has " +
+                       std::to_string(total) +
+                       " results discarded by the window rule outside flushes in " +
+                       std::to_string(with) + " of " + std::to_string(intervals) +
+                       " intervals (most " + std::to_string(most) +
+                       " in one, first in the interval from cycle " +
+                       (first == kNever ? std::string("none") : std::to_string(first)) + ", " +
+                       std::to_string(pool.window_marked_dirty[c]) + " of the run marked dirty)";
+    if (pool.no_window_discards) {
+      all &= r.check(total == 0, "%s", text.c_str());
+    } else {
+      r.note("%s", text.c_str());
+    }
+  }
+  return all;
+}
+
 // the floor rule of the specification, on every carrier in every completed interval that ends
 // by the given cycle
 bool check_floor_rule(Results& r, const PoolProbe& pool, uint64_t to, const char* what) {
@@ -1370,6 +1433,7 @@ bool check_floor_rule(Results& r, const PoolProbe& pool, uint64_t to, const char
   r.note("%s: judged releases on the carriers' own ports %llu, %llu, %llu and %llu", what,
          (unsigned long long)pool.judged_releases[0], (unsigned long long)pool.judged_releases[1],
          (unsigned long long)pool.judged_releases[2], (unsigned long long)pool.judged_releases[3]);
+  all &= check_window_discards(r, pool, to, what);
   for (int c = 0; c < kCarriers; ++c) {
     uint64_t active = 0;
     uint64_t owed = 0;
@@ -1676,17 +1740,18 @@ void test_correct4(VerilatedContext* context, Results& r) {
 
 // aggressors of the isolation cases: a mix of failures, all on random payload, or all on random
 // payload with skipping off and weight 255 beside a carrier 0 of weight 0, which has skipping off
-// or on
-enum class Aggressors { kMixed, kRandom, kSaturated, kSaturatedSkipping };
+// or on, or skipping off at the rate its floor alone corrects
+enum class Aggressors { kMixed, kRandom, kSaturated, kSaturatedSkipping, kFloor };
 
 // carrier 0 at the target rate beside three aggressors
 void run_isolation(VerilatedContext* context, Results& r, Aggressors kind) {
   const bool all_random = kind != Aggressors::kMixed;
-  const bool saturating = kind == Aggressors::kSaturated || kind == Aggressors::kSaturatedSkipping;
+  const bool saturating = kind != Aggressors::kMixed && kind != Aggressors::kRandom;
   const bool skipping = kind == Aggressors::kSaturatedSkipping;
+  const bool exact = skipping || kind == Aggressors::kFloor;
   const uint64_t seed = 801;
   ImpairConfig impair;
-  impair.ber = kTargetBer;
+  impair.ber = kind == Aggressors::kFloor ? kSkipOffBer : kTargetBer;
   impair.seed = seed;
   const uint64_t lock = predicted_lock(impair);
   if (!r.check(lock != kNever, "carrier 0: lock predicted at block %llu",
@@ -1723,6 +1788,7 @@ void run_isolation(VerilatedContext* context, Results& r, Aggressors kind) {
   }
   std::unique_ptr<PoolProbe> pool = attach_pool(b, r);
   if (!pool) return;
+  pool->no_window_discards = true;
   reset_and_identify(b, r);
   const uint32_t saturated = KB_RX_CFG_ENABLE | KB_RX_CFG_SKIP_OFF;
   const uint32_t aggressor = saturating ? saturated : KB_RX_CFG_ENABLE;
@@ -1773,8 +1839,9 @@ void run_isolation(VerilatedContext* context, Results& r, Aggressors kind) {
           n.lock_loss, n.nonzero, n.client_drop);
   check_latencies(r, latencies(b.rx[0], im, 0, first), "carrier 0 beside the aggressors");
 
-  // with skipping on, exact counts, and the floor through the floor rule and the ready waits
-  if (skipping) {
+  // exact counts with skipping on and at the skip-off rate, and with skipping on the floor through
+  // the floor rule and the ready waits
+  if (exact) {
     const Received e = im->errors(first, delivered);
     const uint64_t injected = e.injected;
     const uint64_t ones = e.ones;
@@ -1785,12 +1852,16 @@ void run_isolation(VerilatedContext* context, Results& r, Aggressors kind) {
             (unsigned long long)(injected - ones));
     r.check(n.blocks == delivered && n.priming == kPriming,
             "carrier 0: BLOCKS %u (expect %zu), PRIMING %u", n.blocks, delivered, n.priming);
+  }
+  if (skipping) {
     note_slots(r, *pool, 0, owed, end, "carrier 0 with skipping on");
     r.note("carrier 0: SLOTS_MIN %u", slots_min);
     r.check(pool->timed_issues[0] > 0,
             "carrier 0: %llu issues timed against the ready-codeword bound, longest wait %llu",
             (unsigned long long)pool->timed_issues[0], (unsigned long long)pool->longest_wait[0]);
   }
+
+  if (kind == Aggressors::kFloor) note_slots(r, *pool, 0, owed, end, "carrier 0 with skipping off");
 
   // with skipping off, the floor in every completed interval from the slot increments
   uint64_t checked = 0;
@@ -1899,6 +1970,7 @@ void run_sharing(VerilatedContext* context, Results& r, const std::array<uint32_
   Signal deficit_lane(arb + "deficit_lane", &missing);
   Signal leave(std::string(b.top()->name()) + ".kb_top.u_sched.win_leave", &missing);
   if (!r.check(missing.empty(), "ranking of kb_sched readable (%s)", missing.c_str())) return;
+  pool->no_window_discards = true;
 
   // with +trace the cycle-level model of kb_sched runs beside the unit and gives the candidate
   // queues, and every spare grant to a carrier of weight 0 is printed
@@ -3585,6 +3657,116 @@ void test_sharing_after_light(VerilatedContext* context, Results& r) {
   check_protocol(b, r);
 }
 
+// errors of lanes 0 to 7 only. Every row r with r mod 16 below 8 (row 0 aside, which holds the
+// marker) takes its errors in columns c with c mod 16 below 8, so every codeword that holds an
+// error lies in lanes 0 to 7, as row r of its own set and as row c of the next. Blocks alternate
+// between two errors in every such row and column and one, so every such codeword of a set holds
+// three errors and decodes in one step, and no miscorrection reaches another lane.
+std::function<void(uint64_t, kb::Block*)> half_lane_errors(uint64_t seed, uint64_t first,
+                                                           uint64_t last) {
+  return [=](uint64_t k, kb::Block* m) {
+    if (k < first || k > last) return;
+    const int count = kRowsPerLane * kLanes / 2 - 1;
+    auto index = [](int h) { return kLanes * (h / (kLanes / 2)) + h % (kLanes / 2); };
+    std::vector<int> column(count);
+    for (int h = 0; h < count; ++h) column[h] = h + 1;
+    std::mt19937_64 rng(seed * 1000003 + k);
+    std::shuffle(column.begin(), column.end(), rng);
+    const bool two = (k - first) % 2 == 0;
+    for (int h = 0; h < count; ++h) {
+      m->flip(index(h + 1), index(column[h]));
+      if (two) m->flip(index(h + 1), index(column[(h + 1) % count]));
+    }
+  };
+}
+
+// carrier 1 of weight 255 with work in lanes 0 to 7 only beside three saturated carriers of
+// weight 1, then saturated too (design review finding 41)
+void test_sharing_half_lanes(VerilatedContext* context, Results& r) {
+  const uint64_t seed = 2301;
+  const std::array<uint32_t, kCarriers> w = {1, 255, 1, 1};
+  const uint64_t half = 16;
+  ImpairConfig work;
+  work.seed = seed + 1;
+  work.offset = 97;
+  const uint64_t lock = predicted_lock(work);
+  if (!r.check(lock != kNever, "carrier 1: lock predicted at block %llu",
+               (unsigned long long)lock)) {
+    return;
+  }
+  work.inject = half_lane_errors(seed + 1, lock + 1, lock + half + 8);
+  const uint64_t span = lock + half + kSharedIntervals + 12;
+  Bench b(context, &r, seed, span * kb::kPaceLong + 12000);
+  for (int c = 0; c < kCarriers; ++c) {
+    if (c != 1) clean_line(b, c, seed);
+  }
+  b.line[1].reset(new CodedSource(work, seed + 1, 0, nullptr));
+  b.sink[1].configure(client_sink(), seed + 21);
+  std::unique_ptr<PoolProbe> pool = attach_pool(b, r);
+  if (!pool) return;
+  reset_and_identify(b, r);
+  for (int c = 0; c < kCarriers; ++c) b.write(KB_CARRIER_REG(c, KB_REG_WEIGHT), w[c]);
+  const uint32_t saturated = KB_RX_CFG_ENABLE | KB_RX_CFG_SKIP_OFF;
+  const std::array<uint32_t, kCarriers> rx_cfg = {saturated, KB_RX_CFG_ENABLE, saturated,
+                                                   saturated};
+  if (!bring_up(b, rx_cfg, 0)) return;
+  set_skip(pool.get(), rx_cfg);
+
+  // the half-lane work runs for 16 intervals from the first set of carrier 1
+  Impairment* im = b.line[1]->impairment();
+  if (!b.run_until([&] { return im->marker_cycle(lock + 2) != kNever; },
+                   (lock + 4) * kb::kPaceLong + kApplyBudget, "second block after lock")) {
+    return;
+  }
+  const uint64_t from = pool->next_start(im->marker_cycle(lock + 2) + kInterval);
+  const uint64_t until = from + half * kInterval;
+  b.run_until([&] { return b.cycle() >= from; }, from + 2, "start of the half-lane work");
+  const std::array<uint64_t, kLanes> lanes_before = pool->lane_issues[1];
+  b.run_until([&] { return b.cycle() >= until; }, until - b.cycle() + 2, "end of the half-lane work");
+  uint64_t low = 0;
+  uint64_t high = 0;
+  for (int l = 0; l < kLanes; ++l) {
+    (l < kLanes / 2 ? low : high) += pool->lane_issues[1][l] - lanes_before[l];
+  }
+  r.check(low > 0 && high == 0,
+          "carrier 1: %llu issues in lanes 0 to 7 and %llu in lanes 8 to 15 over the %llu intervals "
+          "of half-lane work",
+          (unsigned long long)low, (unsigned long long)high, (unsigned long long)half);
+  note_slots(r, *pool, 1, from, until, "carrier 1 in the half-lane work");
+  uint64_t reached = 0;
+  for (const IntervalRecord& i : pool->intervals) {
+    if (i.complete && i.start >= from && i.end <= until) reached += i.slots[1] >= kFloor;
+  }
+  r.note("carrier 1 reached its floor in %llu of the %llu intervals of half-lane work",
+         (unsigned long long)reached, (unsigned long long)half);
+  const std::array<int, kCarriers> entered = read_deficits(b, r);
+
+  // then skipping off on carrier 1, and the spare slots of the 64 intervals from the next start
+  b.write(KB_CARRIER_REG(1, KB_REG_RX_CFG), saturated);
+  pool->skip[1] = Skip::kUnknown;
+  Apply on = poll_pending(b, 1, KB_PENDING_RX_CFG, 2 * kb::kPaceLong);
+  pool->skip[1] = Skip::kOff;
+  r.check(on.pending && on.cleared != kNever, "carrier 1: skipping off applied at cycle %llu",
+          (unsigned long long)on.cleared);
+  const uint64_t measured = pool->next_start(b.cycle() + 8);
+  const std::array<int, kCarriers> applied = read_deficits(b, r);
+  snapshot_at(b, measured);
+  std::array<uint64_t, kCarriers> before;
+  for (int c = 0; c < kCarriers; ++c) before[c] = read_slots(b, c);
+  const uint64_t to = measured + kSharedIntervals * kInterval;
+  snapshot_at(b, to);
+  std::array<uint64_t, kCarriers> shares;
+  for (int c = 0; c < kCarriers; ++c) shares[c] = read_slots(b, c) - before[c];
+  check_shares(r, shares, kSharedIntervals, w, "after the half-lane work");
+  const std::array<int, kCarriers> end = read_deficits(b, r);
+  r.note("deficits at the end of the half-lane work %d %d %d %d, at the apply %d %d %d %d, at the "
+         "last snapshot %d %d %d %d",
+         entered[0], entered[1], entered[2], entered[3], applied[0], applied[1], applied[2],
+         applied[3], end[0], end[1], end[2], end[3]);
+  check_floor_rule(r, *pool, to, "after the half-lane work");
+  check_protocol(b, r);
+}
+
 // the first marker of a line taken at or after a cycle
 uint64_t next_marker(Impairment* im, uint64_t cycle, uint64_t* block) {
   for (uint64_t k = 0; k < 200; ++k) {
@@ -4618,6 +4800,8 @@ const Test kTests[] = {
      [](VerilatedContext* c, Results& r) {
        run_isolation(c, r, Aggressors::kSaturatedSkipping);
      }},
+    {"isolation-floor",
+     [](VerilatedContext* c, Results& r) { run_isolation(c, r, Aggressors::kFloor); }},
     {"sharing", [](VerilatedContext* c, Results& r) { run_sharing(c, r, {1, 2, 5, 8}, 901); }},
     {"sharing-extreme",
      [](VerilatedContext* c, Results& r) { run_sharing(c, r, {0, 255, 8, 32}, 951); }},
@@ -4632,6 +4816,7 @@ const Test kTests[] = {
     {"relock-lol", [](VerilatedContext* c, Results& r) { test_relock(c, r, true); }},
     {"weights-in-service", test_weights_in_service},
     {"sharing-after-light", test_sharing_after_light},
+    {"sharing-half-lanes", test_sharing_half_lanes},
     {"rx-reconfig", test_rx_reconfig},
     {"reset-relock", test_reset_relock},
     {"miscorrection-retired", test_miscorrection_retired},

@@ -22,7 +22,7 @@ TOP_CASES := tx-match correct correct-202 correct-203 stall syndrome-invariant r
 	correct4 isolation isolation-random sharing sharing-extreme contention syndrome-invariant4 \
 	isolation-saturated isolation-saturated-skip sharing-weights-1-255 three-flip-victim guard-boundary \
 	latency4 line-stop rate relock relock-lol weights-in-service sharing-after-light rx-reconfig reset-relock \
-	miscorrection-retired
+	miscorrection-retired isolation-floor sharing-half-lanes
 
 # the design is verilated into a library of its own, so harness changes only relink
 TOP_LIB := $(TOP_BUILD)/design
