@@ -794,10 +794,26 @@ void Window::issue(uint64_t t) {
     if (stats_.slots.size() < index + 1) stats_.slots.resize(index + 1, 0);
   }
 
+  // leave cutoff
+  const int cut = config_.leave_cut + config_.leave_backlog;
+  int oldest = -1;
+  int count = 0;
+  for (int s = 0; s < kSlots; ++s) {
+    if (!sets_[s].active) continue;
+    ++count;
+    if (oldest < 0 || sets_[s].set < sets_[oldest].set) oldest = s;
+  }
+  int closed = -1;
+  if (count == kSlots - 1 && 4 * cut < config_.rows) {
+    const uint64_t forming = newest_active_ + 1;
+    const int arrived = stored(forming).number == forming ? stored(forming).arrived : 0;
+    if (config_.rows - arrived < cut) closed = oldest;
+  }
+
   std::array<uint64_t, 4> active{};
   bool any = false;
   for (int s = 0; s < kSlots; ++s) {
-    if (!sets_[s].active) continue;
+    if (!sets_[s].active || s == closed) continue;
     any = true;
     for (int q = 0; q < rows_per_lane_; ++q) set_bit(&active, s * rows_per_lane_ + q, true);
   }

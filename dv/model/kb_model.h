@@ -217,6 +217,11 @@ struct WindowConfig {
   int ingress_rows = 8;
   bool floor_only = true;
   bool skip_off = false;
+  // the oldest of five active sets is closed while fewer than cut + backlog rows of the forming
+  // block are still to come, at sizes where that stays below a quarter of a block. The model has
+  // no result queue and takes the largest backlog, so it closes no later than the design.
+  int leave_cut = 18;
+  int leave_backlog = 63;
   bool check_invariants = false;
   bool keep_client_words = false;
 };

@@ -200,6 +200,7 @@ struct Grid {
   int phases = 39;
   uint64_t phase_step = 25;
   int jobs = 2;
+  bool list = false;
 };
 
 int run_grid(const Code& code, const Options& o, const Grid& g) {
@@ -263,6 +264,14 @@ int run_grid(const Code& code, const Options& o, const Grid& g) {
   }
   if (recorded > 0.0) std::printf("recorded BER %.3e\n", recorded);
   else std::printf("recorded BER none: the first grid value already has residual errors\n");
+  for (size_t n = 0; g.list && n < outcomes.size(); ++n) {
+    const Outcome& r = outcomes[n];
+    std::printf("run %.3e seed %llu phase %llu: %llu blocks with %llu residual bits, NONZERO %llu%s\n",
+                bers[n / per_ber], (unsigned long long)(g.first_seed + (n % per_ber) / uint64_t(g.phases)),
+                (unsigned long long)(uint64_t(n % uint64_t(g.phases)) * g.phase_step),
+                (unsigned long long)r.bad_blocks, (unsigned long long)r.bad_bits,
+                (unsigned long long)r.nonzero, failed[n] ? ", no lock" : "");
+  }
   return 0;
 }
 
@@ -297,12 +306,13 @@ int main(int argc, char** argv) {
       grid.phases = std::atoi(argv[++i]);
       grid.phase_step = std::strtoull(argv[++i], nullptr, 0);
     } else if (a == "--jobs" && more) grid.jobs = std::atoi(argv[++i]);
+    else if (a == "--list") grid.list = true;
     else {
       std::fprintf(stderr, "usage: kb_replay [--seed N] [--ber P] [--unlimited] [--skip-off] [--floor N] "
                            "[--offset C] [--lock K] "
                            "[--blocks N] [--follow BLOCK ROW] [--sweep FROM TO] [--expect-clean]\n"
                            "       [--grid FROM TO STEP] [--seeds FIRST LAST] [--phases N STEP] "
-                           "[--jobs N]\n");
+                           "[--jobs N] [--list]\n");
       return 2;
     }
   }

@@ -39,6 +39,6 @@ test-model: $(REFMODEL_BUILD)/kb_model_test
 ber: $(REFMODEL_BUILD)/ber_sweep $(REFMODEL_BUILD)/kb_replay
 	$(REFMODEL_BUILD)/ber_sweep --jobs $(REFMODEL_JOBS) | tee $(REFMODEL_BUILD)/ber_sweep.txt
 	$(REFMODEL_BUILD)/kb_replay --skip-off --grid 2.5e-3 4.0e-3 0.25e-3 --seeds 801 805 \
-		--phases 39 25 --jobs $(REFMODEL_JOBS) | tee $(REFMODEL_BUILD)/ber_skip_off.txt
+		--phases 39 25 --jobs $(REFMODEL_JOBS) --list | tee $(REFMODEL_BUILD)/ber_skip_off.txt
 
 TESTS += test-model test-model-replay
