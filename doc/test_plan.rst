@@ -19,7 +19,7 @@ Unit tests
      - the committed code vectors equal the output of the galois program
      - passing
    * - test-model
-     - reference model against the galois vectors, stall, guard (a result judged 27 cycles before the read of its row is applied, one judged a cycle later is held), budget and clean-line cases
+     - reference model against the galois vectors, stall, guard (a result judged 27 cycles before the read of its row is applied, one judged a cycle later is held), budget and clean-line cases, and the leave cutoff (with skipping off and unlimited slots no result is judged after its set left, and some are without the cutoff)
      - passing
    * - test-model-replay
      - the channel of test-top-correct (seed 201, lock at block 2) replayed on the model, floor budget and unlimited, delivers every block clean, and so does the channel of carrier 0 of the isolation cases (seed 801) on the floor budget with skipping on, and with skipping off at 2.5e-3 and the line phase of isolation-floor (30 cycles)

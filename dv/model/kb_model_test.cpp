@@ -650,6 +650,16 @@ void test_floor_budget(const Code& code) {
   for (size_t n = 7; n + 1 < s.stats.slots.size(); ++n) full &= s.stats.slots[n] == 15600;
   check(full && s.clean(), "skip-off with unlimited slots issues on every lane and cycle",
         format("interval 7: %u", s.stats.slots.size() > 7 ? s.stats.slots[7] : 0));
+
+  // the leave cutoff closes the oldest set early enough that none of its results is judged
+  // after it left, which happens without the cutoff
+  LinkConfig open = saturate;
+  open.window.leave_cut = -open.window.leave_backlog;
+  LinkResult o = run_link(code, open);
+  check(s.stats.left == 0 && o.stats.left > 0,
+        "skip-off with unlimited slots: no result judged after its set left with the leave cutoff",
+        format("%llu with the cutoff, %llu without", (unsigned long long)s.stats.left,
+               (unsigned long long)o.stats.left));
 }
 
 void test_floor_correction(const Code& code, double p) {
