@@ -337,19 +337,21 @@ Skipping and the targets
 
 The correction target holds for a carrier with skipping on (RX_CFG.SKIP_OFF clear), which is the setting of the model that recorded it, and it holds with the floor alone, whatever the weights and the load of the other carriers. The isolation target is owed to such a carrier in the same terms: beside three carriers on random bits or misaligned data, at any weights, it delivers every block after its priming blocks with no residual error at 4.0e-3 and at the fixed latency, its corrected-bit counters equal the errors it received, and its slots follow the floor rule under Decode and update and the ready-codeword bound under Ranking. With skipping on, a carrier at 4.0e-3 has less ready work than its floor in most intervals, so it is not owed 2,550 slots in them.
 
-With skipping off a carrier issues every active codeword in turn, clean or not, so its floor buys about one decode of each active codeword per interval, and a correction that depends on another waits for the scan to come round. The floor-budget model with skipping off does not reach the correction target. On channel seed 801 at 4.0e-3 it leaves residual errors in 26 to 55 of 65 delivered blocks (79 to 504 bits) over 39 phases of the line against the scheduling interval, 25 cycles apart (``kb_replay --seed 801 --skip-off --offset``), where with skipping on it leaves none at any of them. Skipping off is meant for measuring the floor and sharing rules under saturation.
+With skipping off a carrier issues every active codeword in turn, clean or not, so its floor buys about one decode of each active codeword per interval, and a correction that depends on another waits for the scan to come round. The floor-budget model with skipping off does not reach the correction target. On channel seed 801 at 4.0e-3 it leaves residual errors in 26 to 52 of 65 delivered blocks (79 to 382 bits) over 39 phases of the line against the scheduling interval, 25 cycles apart (``kb_replay --seed 801 --skip-off --offset``), where with skipping on it leaves none at any of them. Skipping off is meant for measuring the floor and sharing rules under saturation.
 
-The rate that the floor budget alone corrects with skipping off, 2.5e-3, was fixed with the reference model before any RTL run, by ``make ber``. The model ran one carrier with skipping off, the floor budget only (2,550 decodes per scheduling interval), a decode latency of 24 cycles and the retirement and guard of this document, on the channel stream of the top-level testbench (``kb_replay``). Each run locks, passes its three priming blocks and delivers 65 blocks, the 64 of the correction target and the one more that the top-level cases take. A run is clean when every delivered bit equals the transmitted bit, no codeword of a delivered set leaves the window with a nonzero syndrome (NONZERO 0), and the corrected-bit counts equal the errors received as 1 and as 0. The result depends on the line phase against the scheduling interval, so every channel seed (801 to 805) runs at 39 fixed phases, 0 to 950 cycles in steps of 25, at each point of a grid from 2.5e-3 to 4.0e-3 in steps of 0.25e-3. The recorded rate is the largest grid value at which every run of every seed and phase is clean, with every smaller grid value doing the same.
+The rate that the floor budget alone corrects with skipping off is 2.75e-3. It was fixed with the reference model by ``make ber`` before any RTL result at that rate existed. The model ran one carrier with skipping off, the floor budget only (2,550 decodes per scheduling interval), a decode latency of 24 cycles, the retirement and guard of this document and the leave cutoff with the largest judging backlog (the oldest of five active sets is closed while fewer than 81 rows of the forming block are to come), on the channel stream of the top-level testbench (``kb_replay``). Each run locks, passes its three priming blocks and delivers 65 blocks, the 64 of the correction target and the one more that the top-level cases take. A run is clean when every delivered bit equals the transmitted bit, no codeword of a delivered set leaves the window with a nonzero syndrome (NONZERO 0), and the corrected-bit counts equal the errors received as 1 and as 0. The result depends on the line phase against the scheduling interval, so every channel seed (801 to 805) runs at 39 fixed phases, 0 to 950 cycles in steps of 25, at each point of a grid from 2.5e-3 to 4.0e-3 in steps of 0.25e-3. The recorded rate is the largest grid value at which every run of every seed and phase is clean, with every smaller grid value doing the same.
 
 =========  ===========================================  ======================================  =====================
 input BER  runs not clean of 39 phases, seeds 801-805   delivered blocks with residual errors   residual bits, total
 =========  ===========================================  ======================================  =====================
 2.50e-3    0 0 0 0 0                                    0                                       0
-2.75e-3    0 0 0 0 1                                    0                                       0
-3.00e-3    0 2 38 33 1                                  31                                      31
+2.75e-3    0 0 0 0 0                                    0                                       0
+3.00e-3    0 4 30 27 1                                  17                                      17
+3.25e-3    0 8 34 19 31                                 83                                      90
+3.50e-3    38 39 38 38 39                               442                                     629
+3.75e-3    39 39 39 39 39                               2,253                                   5,540
+4.00e-3    39 39 39 39 39                               8,361                                   50,192
 =========  ===========================================  ======================================  =====================
-
-The run of 2.75e-3 that is not clean is seed 805 at phase 100, where one codeword leaves with a nonzero syndrome (NONZERO 1) and every delivered bit is correct.
 
 A carrier with skipping off is owed:
 

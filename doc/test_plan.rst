@@ -22,7 +22,7 @@ Unit tests
      - reference model against the galois vectors, stall, guard (a result judged 27 cycles before the read of its row is applied, one judged a cycle later is held), budget and clean-line cases, and the leave cutoff (with skipping off and unlimited slots no result is judged after its set left, and some are without the cutoff)
      - passing
    * - test-model-replay
-     - the channel of test-top-correct (seed 201, lock at block 2) replayed on the model, floor budget and unlimited, delivers every block clean, and so does the channel of carrier 0 of the isolation cases (seed 801) on the floor budget with skipping on, and with skipping off at 2.5e-3 and the line phase of isolation-floor (30 cycles)
+     - the channel of test-top-correct (seed 201, lock at block 2) replayed on the model, floor budget and unlimited, delivers every block clean, and so does the channel of carrier 0 of the isolation cases (seed 801) on the floor budget with skipping on, and with skipping off at 2.75e-3 and the line phase of isolation-floor (30 cycles)
      - passing
    * - test-bch
      - kb_bch against every galois vector and every single and double error, full and proof size
@@ -179,7 +179,7 @@ The same cases count, per carrier and interval, the results that kb_supd discard
      - as sharing with weights 1, 255, 1 and 255
      - runs
    * - isolation-floor
-     - as isolation-saturated with carrier 0 at 2.5e-3, the rate at which the floor-budget model with skipping off delivers every block clean for every seed and line phase of its grid (Correction target, Skipping and the targets). Carrier 0 delivers 65 blocks clean at the latency 5,850 + K_OUT with CORR_ONES and CORR_ZEROS equal to the errors received as 1 and as 0, NONZERO 0, PRIMING 3 and BLOCKS equal to the blocks delivered, and has at least 2,550 slots in every completed interval, from the slot increments and from SLOTS_MIN
+     - as isolation-saturated with carrier 0 at 2.75e-3, the rate at which the floor-budget model with skipping off delivers every block clean for every seed and line phase of its grid (Correction target, Skipping and the targets). Carrier 0 delivers 65 blocks clean at the latency 5,850 + K_OUT with CORR_ONES and CORR_ZEROS equal to the errors received as 1 and as 0, NONZERO 0, PRIMING 3 and BLOCKS equal to the blocks delivered, and has at least 2,550 slots in every completed interval, from the slot increments and from SLOTS_MIN
      - fails, listed in ``dv/known_failures.txt``
    * - sharing-half-lanes
      - weights 1, 255, 1 and 1, carriers 0, 2 and 3 saturated (skipping off, clean lines). Carrier 1 has skipping on, and from the block after lock every row r with r mod 16 below 8 (row 0 aside) holds errors only in columns c with c mod 16 below 8, two in every such row and column of one block and one in the next, so every codeword with an error lies in lanes 0 to 7 and holds three. Over the 16 intervals from its first set no issue of carrier 1 may fall in lanes 8 to 15. RX_CFG of carrier 1 is then written with SKIP_OFF, and over the 64 intervals from the first interval start after it applies the spare slots of every carrier must be within 5% of 64 x 5,400 W_c / (W_0 + W_1 + W_2 + W_3), and the floor rule holds. The case reports the slots of carrier 1 in the half-lane intervals and the deficits at their end, at the apply and at the last snapshot. It was written for design review finding 41, but with skipping on a codeword is decoded again only after a syndrome write, so errors that decode without a miscorrection give carrier 1 at most one decode per dirty codeword and applied flip, about 255 to 1,000 per interval, and it never reaches its floor or becomes eligible. The weight-1 carriers then decide every refill alone and build no debt. ``make test-sched-debt`` reaches the condition at the unit, where a write report per lane and cycle keeps carrier 1 ready in lanes 0 to 7

@@ -30,7 +30,7 @@ test-model-replay: $(REFMODEL_BUILD)/kb_replay
 	$(REFMODEL_BUILD)/kb_replay --seed 201 --expect-clean
 	$(REFMODEL_BUILD)/kb_replay --seed 201 --unlimited --expect-clean
 	$(REFMODEL_BUILD)/kb_replay --seed 801 --expect-clean
-	$(REFMODEL_BUILD)/kb_replay --seed 801 --skip-off --ber 2.5e-3 --offset 30 --expect-clean
+	$(REFMODEL_BUILD)/kb_replay --seed 801 --skip-off --ber 2.75e-3 --offset 30 --expect-clean
 
 test-model: $(REFMODEL_BUILD)/kb_model_test
 	$(REFMODEL_BUILD)/kb_model_test $(REFMODEL_CASES)

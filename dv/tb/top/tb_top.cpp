@@ -26,7 +26,7 @@ constexpr uint64_t kPriming = 3;
 constexpr double kTargetBer = 4.0e-3;
 // the floor-budget model with skipping off corrects every block at this rate (Skipping and the
 // targets)
-constexpr double kSkipOffBer = 2.5e-3;
+constexpr double kSkipOffBer = 2.75e-3;
 constexpr int kDeliveredTarget = 64;
 constexpr int kLanes = 16;
 
