@@ -306,7 +306,7 @@ The correction target is an input bit error rate of 4.0e-3 on a binary symmetric
 
 The figure was fixed with the reference model before any RTL result existed, by ``make ber``. The model ran one carrier with skipping on and the floor budget only (at most 2,550 decodes per scheduling interval), a decode latency of 24 cycles, and retirement as specified with the guard of that time, which counted 16 rows ahead of the read position. Each run locks, passes the two priming blocks, and delivers 64 blocks, for five fixed channel seeds at each point of a grid from 3.0e-3 to 5.5e-3 in steps of 0.25e-3. The recorded rate is the largest grid value at which every seed delivers all 64 blocks without a residual error, with every smaller grid value doing the same.
 
-The table below is the same grid run again on the model with the guard in cycles (L = 27), which is the retirement of this document. The recorded rate does not move. The residual bits at 4.5e-3 and above differ slightly from the first run, and the count of failing blocks per seed is unchanged at every grid point.
+The table below is the same grid run again on the model with the guard in cycles (L = 27), which is the retirement of this document, and with the leave cutoff of the scan, which closes the oldest of five active sets while fewer than 81 rows of the forming block are still to come. The recorded rate does not move. The residual bits at 4.5e-3 and above differ slightly from the first run, and the count of failing blocks per seed is unchanged at every grid point.
 
 =========  ================================================  =====================
 input BER  delivered blocks with residual errors, seeds 1-5  residual bits, total
@@ -317,9 +317,9 @@ input BER  delivered blocks with residual errors, seeds 1-5  residual bits, tota
 3.75e-3    0 0 0 0 0                                         0
 4.00e-3    0 0 0 0 0                                         0
 4.25e-3    1 0 0 0 1                                         8
-4.50e-3    2 2 2 1 2                                         1,239
-4.75e-3    13 28 9 3 9                                       24,710
-5.00e-3    64 64 64 64 64                                    235,767
+4.50e-3    2 2 2 1 2                                         1,243
+4.75e-3    13 28 9 3 9                                       24,708
+5.00e-3    64 64 64 64 64                                    235,766
 =========  ================================================  =====================
 
 Every grid point above 5.0e-3 also fails all 64 blocks. Between 4.25e-3 and 4.5e-3 only the first two delivered blocks fail, and the later blocks stay clean up to 4.5e-3. The grid was run with two priming blocks, and ``make ber`` still runs it that way to reproduce the table. The first delivered block is the weakest, and a study of it alone at 4.0e-3 over 600 channel seeds (``make ber``) gives the counts below, so the design uses three priming blocks.
@@ -328,7 +328,7 @@ Every grid point above 5.0e-3 also fails all 64 blocks. Between 4.25e-3 and 4.5e
 priming blocks   seeds whose first delivered block keeps residual errors
 ===============  ======================================================
 1                598 of 600
-2                10 of 600
+2                6 of 600
 3                0 of 600
 ===============  ======================================================
 
