@@ -39,7 +39,7 @@ Missed targets and weaknesses
 * ``make formal-supd`` misses its target, which is an unbounded proof that kb_supd neither loses nor duplicates a flip or a syndrome delta. The apply stage, the judgment and the write queues are each proved alone for every reachable state, but the whole unit only by a bounded check of 6 cycles from reset. That bound reaches the first deltas but no toggle (step 6 of the cover task), no full write queue (step 7) and no full result RAM (step 9), so the fallback target of a bounded check that reaches full queues is missed as well. Every proof by k-induction of the whole unit ran for more than 15 minutes without a result, with the parts proved and assumed, with the outputs of the apply stage and of the judgment cut free, and with one carrier, and a bound of 7 cycles did not finish within 20 minutes (doc/supd.rst, Formal). Full queues are checked in simulation only, by kb_supd_chk and the checkers of the parts. ``make formal-sched`` proves the floor by k-induction for every interval after reset, but it still assumes the readiness of every lane at the candidate level (a checked head of the carrier in every lane from cycle 3 after reset) instead of deriving it from the bitmaps and the releases, so a fault that starves a candidate queue is caught only in simulation (a_floor_met in kb_sched_chk).
 * Coverage. The top-level model counts cover points only, because its line-instrumented build took over an hour on this machine, so the line and branch figures of ``make coverage`` come from the unit tests alone. The four-carrier and full-size kb_supd models count cover points only as well, because their line-instrumented builds were the longest of the unit tests.
 * The ingress buffer of kb_rxsync (8 rows of 520 bits, 4,160 bits) is an array above 4,096 bits that stays in flops. No 1R1W macro of 8 words exists, so ``syn/config.mk`` raises the flow's memory limit (``SYNTH_MEMORY_MAX_BITS``) to exactly that size.
-* The first delivered block is the weakest block after lock. The model itself leaves residual errors in it at 4.0e-3 for 10 of 600 seeds with two priming blocks, and for seed 210 at some line offsets, through a miscorrection that ping-pongs with the crossing codewords until the row retires. With three priming blocks it leaves none of 600 seeds (``make ber``).
+* The first delivered block is the weakest block after lock. The model itself leaves residual errors in it at 4.0e-3 for 6 of 600 seeds with two priming blocks, and for seed 210 at some line offsets, through a miscorrection that ping-pongs with the crossing codewords until the row retires. With three priming blocks it leaves none of 600 seeds (``make ber``).
 * Mutants m42 and m43 of kb_supd are proved equivalent with eqy on kb_supd_apply alone, behind a mask of the data of every source whose valid is low and with the column table replaced by a stub. That the rest of kb_supd never reads such data rests on reading kb_supd_wqueue and kb_supd_carrier, not on a proof (doc/mutants.rst).
 
 Verification notes
