@@ -318,7 +318,7 @@ The correction target is an input bit error rate of 4.0e-3 on a binary symmetric
 
 The figure was fixed with the reference model before any RTL result existed, by ``make ber``. The model ran one carrier with skipping on and the floor budget only (at most 2,550 decodes per scheduling interval), a decode latency of 24 cycles, and retirement as specified with the guard of that time, which counted 16 rows ahead of the read position. Each run locks, passes the two priming blocks, and delivers 64 blocks, for five fixed channel seeds at each point of a grid from 3.0e-3 to 5.5e-3 in steps of 0.25e-3. The recorded rate is the largest grid value at which every seed delivers all 64 blocks without a residual error, with every smaller grid value doing the same.
 
-The table below is the same grid run again on the model with the guard in cycles (L = 27), which is the retirement of this document. The recorded rate does not move. The residual bits at 4.5e-3 and above differ slightly from the first run, and the count of failing blocks per seed is unchanged at every grid point.
+The table below is the same grid run again on the model with the guard in cycles (L = 27), which is the retirement of this document, and with the leave cutoff of the scan, which closes the oldest of five active sets while fewer than 81 rows of the forming block are still to come. The recorded rate does not move. The residual bits at 4.5e-3 and above differ slightly from the first run, and the count of failing blocks per seed is unchanged at every grid point.
 
 =========  ================================================  =====================
 input BER  delivered blocks with residual errors, seeds 1-5  residual bits, total
@@ -329,9 +329,9 @@ input BER  delivered blocks with residual errors, seeds 1-5  residual bits, tota
 3.75e-3    0 0 0 0 0                                         0
 4.00e-3    0 0 0 0 0                                         0
 4.25e-3    1 0 0 0 1                                         8
-4.50e-3    2 2 2 1 2                                         1,239
-4.75e-3    13 28 9 3 9                                       24,710
-5.00e-3    64 64 64 64 64                                    235,767
+4.50e-3    2 2 2 1 2                                         1,243
+4.75e-3    13 28 9 3 9                                       24,708
+5.00e-3    64 64 64 64 64                                    235,766
 =========  ================================================  =====================
 
 Every grid point above 5.0e-3 also fails all 64 blocks. Between 4.25e-3 and 4.5e-3 only the first two delivered blocks fail, and the later blocks stay clean up to 4.5e-3. The grid was run with two priming blocks, and ``make ber`` still runs it that way to reproduce the table. The first delivered block is the weakest, and a study of it alone at 4.0e-3 over 600 channel seeds (``make ber``) gives the counts below, so the design uses three priming blocks.
@@ -340,7 +340,7 @@ Every grid point above 5.0e-3 also fails all 64 blocks. Between 4.25e-3 and 4.5e
 priming blocks   seeds whose first delivered block keeps residual errors
 ===============  ======================================================
 1                598 of 600
-2                10 of 600
+2                6 of 600
 3                0 of 600
 ===============  ======================================================
 
@@ -349,7 +349,21 @@ Skipping and the targets
 
 The correction target holds for a carrier with skipping on (RX_CFG.SKIP_OFF clear), which is the setting of the model that recorded it, and it holds with the floor alone, whatever the weights and the load of the other carriers. The isolation target is owed to such a carrier in the same terms: beside three carriers on random bits or misaligned data, at any weights, it delivers every block after its priming blocks with no residual error at 4.0e-3 and at the fixed latency, its corrected-bit counters equal the errors it received, and its slots follow the floor rule under Decode and update and the ready-codeword bound under Ranking. With skipping on, a carrier at 4.0e-3 has less ready work than its floor in most intervals, so it is not owed 2,550 slots in them.
 
-With skipping off a carrier issues every active codeword in turn, clean or not, so its floor buys about one decode of each active codeword per interval, and a correction that depends on another waits for the scan to come round. The floor-budget model with skipping off does not reach the correction target. On channel seed 801 at 4.0e-3 it leaves residual errors in 26 to 55 of 65 delivered blocks (79 to 504 bits) over 39 phases of the line against the scheduling interval, 25 cycles apart (``kb_replay --seed 801 --skip-off --offset``), where with skipping on it leaves none at any of them. Skipping off is meant for measuring the floor and sharing rules under saturation.
+With skipping off a carrier issues every active codeword in turn, clean or not, so its floor buys about one decode of each active codeword per interval, and a correction that depends on another waits for the scan to come round. The floor-budget model with skipping off does not reach the correction target. On channel seed 801 at 4.0e-3 it leaves residual errors in 26 to 52 of 65 delivered blocks (79 to 382 bits) over 39 phases of the line against the scheduling interval, 25 cycles apart (``kb_replay --seed 801 --skip-off --offset``), where with skipping on it leaves none at any of them. Skipping off is meant for measuring the floor and sharing rules under saturation.
+
+The rate that the floor budget alone corrects with skipping off is 2.75e-3. It was fixed with the reference model by ``make ber`` before any RTL result at that rate existed. The model ran one carrier with skipping off, the floor budget only (2,550 decodes per scheduling interval), a decode latency of 24 cycles, the retirement and guard of this document and the leave cutoff with the largest judging backlog (the oldest of five active sets is closed while fewer than 81 rows of the forming block are to come), on the channel stream of the top-level testbench (``kb_replay``). Each run locks, passes its three priming blocks and delivers 65 blocks, the 64 of the correction target and the one more that the top-level cases take. A run is clean when every delivered bit equals the transmitted bit, no codeword of a delivered set leaves the window with a nonzero syndrome (NONZERO 0), and the corrected-bit counts equal the errors received as 1 and as 0. The result depends on the line phase against the scheduling interval, so every channel seed (801 to 805) runs at 39 fixed phases, 0 to 950 cycles in steps of 25, at each point of a grid from 2.5e-3 to 4.0e-3 in steps of 0.25e-3. The recorded rate is the largest grid value at which every run of every seed and phase is clean, with every smaller grid value doing the same.
+
+=========  ===========================================  ======================================  =====================
+input BER  runs not clean of 39 phases, seeds 801-805   delivered blocks with residual errors   residual bits, total
+=========  ===========================================  ======================================  =====================
+2.50e-3    0 0 0 0 0                                    0                                       0
+2.75e-3    0 0 0 0 0                                    0                                       0
+3.00e-3    0 4 30 27 1                                  17                                      17
+3.25e-3    0 8 34 19 31                                 83                                      90
+3.50e-3    38 39 38 38 39                               442                                     629
+3.75e-3    39 39 39 39 39                               2,253                                   5,540
+4.00e-3    39 39 39 39 39                               8,361                                   50,192
+=========  ===========================================  ======================================  =====================
 
 A carrier with skipping off is owed:
 
