@@ -15,8 +15,8 @@ prove: smtbmc yices
 reach: smtbmc yices
 
 [script]
-tested0: read_slang -D KB_FLOOR_PROOF -I . kb_sched_decode.v kb_sched_lane.v kb_sched_arb.v kb_sched.v kb_sched_arb_chk.sv kb_sched_floor.sv --top kb_sched_floor -G TESTED=0
-tested1: read_slang -D KB_FLOOR_PROOF -I . kb_sched_decode.v kb_sched_lane.v kb_sched_arb.v kb_sched.v kb_sched_arb_chk.sv kb_sched_floor.sv --top kb_sched_floor -G TESTED=1
+tested0: read_slang --unroll-limit=100000 -D KB_FLOOR_PROOF -I . kb_sched_decode.v kb_sched_lane.v kb_sched_arb.v kb_sched.v kb_sched_arb_chk.sv kb_sched_floor.sv --top kb_sched_floor -G TESTED=0
+tested1: read_slang --unroll-limit=100000 -D KB_FLOOR_PROOF -I . kb_sched_decode.v kb_sched_lane.v kb_sched_arb.v kb_sched.v kb_sched_arb_chk.sv kb_sched_floor.sv --top kb_sched_floor -G TESTED=1
 prep -top kb_sched_floor
 
 [files]

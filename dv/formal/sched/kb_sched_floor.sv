@@ -1,29 +1,28 @@
 `include "kb_defs.vh"
 
 module kb_sched_floor #(
-    parameter TESTED      = 0,
-    parameter RELEASE_LAT = 6,
+    parameter TESTED    = 0,
     // proof size and derived widths
-    parameter CARRIERS    = `KB_PROOF_CARRIERS,
-    parameter LANES       = `KB_PROOF_LANES,
-    parameter ROWS        = `KB_PROOF_ROWS,
-    parameter INTERVAL    = `KB_PROOF_INTERVAL,
-    parameter FLOOR       = `KB_PROOF_FLOOR,
-    parameter CARRIER_W   = 1,
-    parameter Q_W         = $clog2((ROWS + LANES - 1) / LANES),
-    parameter SLOT_W      = `KB_SLOT_W,
-    parameter ADDR_W      = SLOT_W + Q_W,
-    parameter SLOTS       = `KB_SET_SLOTS,
-    parameter GEN_W       = `KB_GEN_W,
-    parameter EPOCH_W     = `KB_EPOCH_W,
-    parameter WEIGHT_W    = `KB_WEIGHT_W,
-    parameter ROW_W       = `KB_ROW_W,
-    parameter SYN_W       = `KB_SYN_W,
-    parameter POS_W       = `KB_POS_W,
-    parameter SIDE_W      = CARRIER_W + EPOCH_W + GEN_W + ADDR_W,
-    parameter COUNT_W     = $clog2(LANES * INTERVAL + 1),
-    parameter USED_W      = $clog2(LANES + 1),
-    parameter NONZERO_W   = $clog2(ROWS + 1)
+    parameter CARRIERS  = `KB_PROOF_CARRIERS,
+    parameter LANES     = `KB_PROOF_LANES,
+    parameter ROWS      = `KB_PROOF_ROWS,
+    parameter INTERVAL  = `KB_PROOF_INTERVAL,
+    parameter FLOOR     = `KB_PROOF_FLOOR,
+    parameter CARRIER_W = 1,
+    parameter Q_W       = $clog2((ROWS + LANES - 1) / LANES),
+    parameter SLOT_W    = `KB_SLOT_W,
+    parameter ADDR_W    = SLOT_W + Q_W,
+    parameter SLOTS     = `KB_SET_SLOTS,
+    parameter GEN_W     = `KB_GEN_W,
+    parameter EPOCH_W   = `KB_EPOCH_W,
+    parameter WEIGHT_W  = `KB_WEIGHT_W,
+    parameter ROW_W     = `KB_ROW_W,
+    parameter SYN_W     = `KB_SYN_W,
+    parameter POS_W     = `KB_POS_W,
+    parameter SIDE_W    = CARRIER_W + EPOCH_W + GEN_W + ADDR_W,
+    parameter COUNT_W   = $clog2(LANES * INTERVAL + 1),
+    parameter USED_W    = $clog2(LANES + 1),
+    parameter NONZERO_W = $clog2(ROWS + 1)
 ) (
     input wire clk,
 
@@ -48,7 +47,11 @@ module kb_sched_floor #(
     input wire [CARRIERS*LANES*ADDR_W-1:0] wr_addr,
     input wire [       CARRIERS*LANES-1:0] wr_nonzero,
 
-    input wire [                LANES-1:0] rel_dirty,
+    input wire [          LANES-1:0] rel_valid,
+    input wire [LANES*CARRIER_W-1:0] rel_carrier,
+    input wire [   LANES*ADDR_W-1:0] rel_addr,
+    input wire [          LANES-1:0] rel_dirty,
+
     input wire [       CARRIERS*LANES-1:0] judged_rel_valid,
     input wire [CARRIERS*LANES*ADDR_W-1:0] judged_rel_addr,
     input wire [       CARRIERS*LANES-1:0] judged_rel_dirty,
@@ -58,6 +61,10 @@ module kb_sched_floor #(
 
   localparam [SLOTS-1:0] FULL_WINDOW = 6'b111110;
   localparam [SLOT_W-1:0] OLDEST = 3'd1;
+  localparam RPL = 1 << Q_W;
+  localparam POSITIONS = SLOTS * RPL;
+  localparam ENTRY_W = ADDR_W + EPOCH_W + GEN_W;
+  localparam READY_MIN = `KB_SCHED_DEPTH + 1;
 
   // one reset cycle from an arbitrary state
   reg started_reg = 1'b0;
@@ -82,34 +89,6 @@ module kb_sched_floor #(
   wire [CARRIERS-1:0] interval_active;
   wire [CARRIERS*USED_W-1:0] slots_used;
   wire [CARRIERS*NONZERO_W-1:0] leave_nonzero;
-
-  // The engines and the update network return every issued codeword
-  // RELEASE_LAT cycles after its issue event, on release port 0.
-  reg [LANES-1:0] release_valid_reg[0:RELEASE_LAT-1];
-  reg [LANES*CARRIER_W-1:0] release_carrier_reg[0:RELEASE_LAT-1];
-  reg [LANES*ADDR_W-1:0] release_addr_reg[0:RELEASE_LAT-1];
-  integer stage;
-
-  initial begin
-    for (stage = 0; stage < RELEASE_LAT; stage = stage + 1) begin
-      release_valid_reg[stage] = {LANES{1'b0}};
-    end
-  end
-
-  always @(posedge clk) begin
-    release_valid_reg[0]   <= iss_valid;
-    release_carrier_reg[0] <= iss_carrier;
-    release_addr_reg[0]    <= iss_addr;
-    for (stage = 1; stage < RELEASE_LAT; stage = stage + 1) begin
-      release_valid_reg[stage]   <= release_valid_reg[stage-1];
-      release_carrier_reg[stage] <= release_carrier_reg[stage-1];
-      release_addr_reg[stage]    <= release_addr_reg[stage-1];
-    end
-  end
-
-  wire [LANES-1:0] rel_valid = release_valid_reg[RELEASE_LAT-1];
-  wire [LANES*CARRIER_W-1:0] rel_carrier = release_carrier_reg[RELEASE_LAT-1];
-  wire [LANES*ADDR_W-1:0] rel_addr = release_addr_reg[RELEASE_LAT-1];
 
   kb_sched #(
       .CARRIERS(CARRIERS),
@@ -162,40 +141,34 @@ module kb_sched_floor #(
       .leave_nonzero   (leave_nonzero)
   );
 
-  // The tested carrier is enabled, locked and credited, is never flushed,
-  // keeps SKIP_OFF set so that every codeword not in flight is ready, and sees
-  // a full window that neither moves nor changes epoch or generation. Its
-  // write reports are left out because SKIP_OFF makes them irrelevant, and
-  // its judged release ports stay idle so that every release of it is the
-  // return above. The judged ports of the other carrier are free.
+  // The tested carrier is enabled and locked, is never flushed, keeps
+  // SKIP_OFF set and sees a full window that neither moves nor changes epoch
+  // or generation. Its credit, write reports and releases are free.
   reg [EPOCH_W-1:0] epoch_reg;
   reg [SLOTS*GEN_W-1:0] gen_reg;
 
+  wire [EPOCH_W-1:0] epoch = win_epoch[TESTED*EPOCH_W+:EPOCH_W];
+  wire [SLOTS*GEN_W-1:0] generations = win_gen[TESTED*SLOTS*GEN_W+:SLOTS*GEN_W];
+
   always @(posedge clk) begin
-    epoch_reg <= win_epoch[TESTED*EPOCH_W+:EPOCH_W];
-    gen_reg   <= win_gen[TESTED*SLOTS*GEN_W+:SLOTS*GEN_W];
+    epoch_reg <= epoch;
+    gen_reg   <= generations;
   end
 
   always @(posedge clk) begin
-    assume (rx_enable[TESTED] && rx_lock[TESTED] && credit_ok[TESTED] && !flush[TESTED]);
+    assume (rx_enable[TESTED] && rx_lock[TESTED] && !flush[TESTED]);
     assume (skip_off[TESTED]);
     assume (win_active[TESTED*SLOTS+:SLOTS] == FULL_WINDOW);
     assume (win_oldest[TESTED*SLOT_W+:SLOT_W] == OLDEST);
     assume (!win_leave[TESTED]);
     assume (!win_leave_next[TESTED]);
-    assume (wr_valid[TESTED*LANES+:LANES] == {LANES{1'b0}});
-    assume (judged_rel_valid[TESTED*LANES+:LANES] == {LANES{1'b0}});
     if (started_reg) begin
-      assume (win_epoch[TESTED*EPOCH_W+:EPOCH_W] == epoch_reg);
-      assume (win_gen[TESTED*SLOTS*GEN_W+:SLOTS*GEN_W] == gen_reg);
+      assume (epoch == epoch_reg);
+      assume (generations == gen_reg);
     end
   end
 
-  // The interval seen from the tested carrier. It holds a checked candidate
-  // in every lane from cycle SUPPLIED of the first interval after reset on,
-  // and in every later cycle. With two carriers and an even interval the
-  // rotation puts it first in every second decision cycle, so each of those
-  // cycles takes LANES of its floor, or what is left of it.
+  // cycles since reset, saturating, and the first interval after reset
   localparam CYCLE_W = $clog2(INTERVAL);
   localparam STEPS_W = 6;
   localparam integer INTERVAL_END_VALUE = INTERVAL - 1;
@@ -204,7 +177,6 @@ module kb_sched_floor #(
   localparam [STEPS_W-1:0] STEPS_MAX = {STEPS_W{1'b1}};
   localparam integer FIRST_PARITY = (TESTED + 1) % 2;
 
-  // cycles since reset, saturating, and the first interval after reset
   reg [STEPS_W-1:0] steps_reg = {STEPS_W{1'b0}};
   reg first_reg = 1'b1;
 
@@ -222,16 +194,218 @@ module kb_sched_floor #(
     end
   end
 
-  always @(posedge clk) begin
-    if (started_reg && steps_reg >= SUPPLIED) begin
-      assume (&u_sched.head_ok[TESTED*LANES+:LANES]);
+  // position helpers, the address of a position being its index
+  function [POSITIONS-1:0] position_bit;
+    input [ADDR_W-1:0] addr;
+    begin
+      position_bit = (addr < POSITIONS) ? {{(POSITIONS - 1) {1'b0}}, 1'b1} << addr : {POSITIONS{1'b0}};
+    end
+  endfunction
+
+  function [POSITIONS-1:0] from_pointer;
+    input [ADDR_W-1:0] pointer;
+    integer position;
+    begin
+      for (position = 0; position < POSITIONS; position = position + 1) begin
+        from_pointer[position] = position >= pointer;
+      end
+    end
+  endfunction
+
+  function [SLOTS-1:0] slot_any;
+    input [POSITIONS-1:0] bits;
+    integer slot;
+    begin
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        slot_any[slot] = |bits[slot*RPL+:RPL];
+      end
+    end
+  endfunction
+
+  // every slot with a position names its lowest row
+  function rows_match;
+    input [SLOTS-1:0] any;
+    input [SLOTS*Q_W-1:0] rows;
+    input [POSITIONS-1:0] bits;
+    integer slot;
+    integer row;
+    reg [Q_W-1:0] lowest;
+    begin
+      rows_match = 1'b1;
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        lowest = {Q_W{1'b0}};
+        for (row = RPL - 1; row >= 0; row = row - 1) begin
+          if (bits[slot*RPL+row]) begin
+            lowest = row[Q_W-1:0];
+          end
+        end
+        if (any[slot] && rows[slot*Q_W+:Q_W] != lowest) begin
+          rows_match = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  function [7:0] ones;
+    input [POSITIONS-1:0] bits;
+    integer position;
+    begin
+      ones = 8'd0;
+      for (position = 0; position < POSITIONS; position = position + 1) begin
+        ones = ones + {7'd0, bits[position]};
+      end
+    end
+  endfunction
+
+  reg [POSITIONS-1:0] window_bits;
+  integer window_slot;
+
+  always @(*) begin
+    for (window_slot = 0; window_slot < SLOTS; window_slot = window_slot + 1) begin
+      window_bits[window_slot*RPL+:RPL] = {RPL{FULL_WINDOW[window_slot]}};
     end
   end
 
-  // Decision cycles since the floor count was last set, in which the tested
-  // carrier comes first in the rotation and holds its candidates. The count
-  // is set in the second last cycle of an interval, so the last decision of
-  // an interval belongs to the next one.
+  // a candidate in the window, with the epoch and generation of its slot
+  function current_entry;
+    input [ENTRY_W-1:0] entry;
+    input [EPOCH_W-1:0] now_epoch;
+    input [SLOTS*GEN_W-1:0] now_gen;
+    reg [SLOT_W-1:0] slot;
+    begin
+      slot = entry[ENTRY_W-1-:SLOT_W];
+      current_entry = slot < SLOTS && FULL_WINDOW[slot] && entry[GEN_W+:EPOCH_W] == now_epoch
+          && entry[0+:GEN_W] == now_gen[slot*GEN_W+:GEN_W];
+    end
+  endfunction
+
+  // the scan registers and the stamps see the steady window one and two
+  // cycles after reset
+  a_scan_window :
+  assert property (@(posedge clk) !started_reg || steps_reg == 0
+      || (u_sched.scan_active_reg[TESTED*SLOTS+:SLOTS] == FULL_WINDOW && u_sched.scan_skip_reg[TESTED]));
+
+  a_search_stamps :
+  assert property (@(posedge clk) !started_reg
+      || (u_sched.search_epoch_reg[TESTED*EPOCH_W+:EPOCH_W] == epoch
+          && u_sched.search_gen_reg[TESTED*SLOTS*GEN_W+:SLOTS*GEN_W] == generations));
+
+  a_take_stamps :
+  assert property (@(posedge clk) !started_reg || steps_reg == 0
+      || (u_sched.stamp_epoch_reg[TESTED*EPOCH_W+:EPOCH_W] == epoch
+          && u_sched.stamp_gen_reg[TESTED*SLOTS*GEN_W+:SLOTS*GEN_W] == generations));
+
+  // Each lane of the tested carrier, from its bitmaps. The readiness of the
+  // floor rule is the only assumption on the lane, and every lemma below
+  // follows from it, so the checked head is derived rather than assumed.
+  genvar l;
+  generate
+    for (l = 0; l < LANES; l = l + 1) begin : g_lane
+      wire [POSITIONS-1:0] ready = u_sched.g_carrier[TESTED].g_lane[l].u_lane.ready;
+      wire [POSITIONS-1:0] open = u_sched.g_carrier[TESTED].g_lane[l].u_lane.open;
+      wire [POSITIONS-1:0] push_bits = u_sched.g_carrier[TESTED].g_lane[l].u_lane.push_bits;
+      wire [POSITIONS-1:0] held = u_sched.g_carrier[TESTED].g_lane[l].u_lane.held_reg;
+      wire [POSITIONS-1:0] inflight = u_sched.g_carrier[TESTED].g_lane[l].u_lane.inflight_reg;
+      wire [1:0] valid = u_sched.g_carrier[TESTED].g_lane[l].u_lane.entry_valid_reg;
+      wire [2*ENTRY_W-1:0] entries = u_sched.g_carrier[TESTED].g_lane[l].u_lane.entry_reg;
+      wire [ADDR_W-1:0] pointer = u_sched.g_carrier[TESTED].g_lane[l].u_lane.pointer_reg;
+      wire [SLOTS-1:0] upper_any = u_sched.g_carrier[TESTED].g_lane[l].u_lane.upper_any_reg;
+      wire [SLOTS*Q_W-1:0] upper_row = u_sched.g_carrier[TESTED].g_lane[l].u_lane.upper_row_reg;
+      wire [SLOTS-1:0] wrap_any = u_sched.g_carrier[TESTED].g_lane[l].u_lane.wrap_any_reg;
+      wire [SLOTS*Q_W-1:0] wrap_row = u_sched.g_carrier[TESTED].g_lane[l].u_lane.wrap_row_reg;
+
+      wire [ENTRY_W-1:0] first_entry = entries[0+:ENTRY_W];
+      wire [ENTRY_W-1:0] second_entry = entries[ENTRY_W+:ENTRY_W];
+      wire [ADDR_W-1:0] first_addr = first_entry[ENTRY_W-1-:ADDR_W];
+      wire [ADDR_W-1:0] second_addr = second_entry[ENTRY_W-1-:ADDR_W];
+      wire [POSITIONS-1:0] queued = (valid[0] ? position_bit(first_addr) : {POSITIONS{1'b0}})
+          | (valid[1] ? position_bit(second_addr) : {POSITIONS{1'b0}});
+
+      // the open positions of the previous cycle, less the one taken then,
+      // which the search registers describe
+      reg [POSITIONS-1:0] searched_reg;
+
+      always @(posedge clk) begin
+        searched_reg <= started_reg ? (open & ~push_bits) : {POSITIONS{1'b0}};
+      end
+
+      // the search views and the checks of their rows, formed apart from the
+      // assertions
+      wire [POSITIONS-1:0] searched_upper = searched_reg & from_pointer(pointer);
+      wire [SLOTS-1:0] searched_slots = slot_any(searched_reg);
+      wire [SLOTS-1:0] upper_slots = slot_any(searched_upper);
+      wire wrap_rows_match = rows_match(wrap_any, wrap_row, searched_reg);
+      wire upper_rows_match = rows_match(upper_any, upper_row, searched_upper);
+      wire first_current = current_entry(first_entry, epoch, generations);
+      wire second_current = current_entry(second_entry, epoch, generations);
+      wire [7:0] ready_count = ones(ready);
+
+      always @(posedge clk) begin
+        if (started_reg) begin
+          assume (ready_count >= READY_MIN);
+        end
+      end
+
+      // the queue is the held bitmap
+      a_queue_compact :
+      assert property (@(posedge clk) !started_reg || valid[0] || !valid[1]);
+
+      a_queue_held :
+      assert property (@(posedge clk) !started_reg || held == queued);
+
+      a_queue_distinct :
+      assert property (@(posedge clk) !started_reg || !valid[1] || first_addr != second_addr);
+
+      a_queue_current :
+      assert property (@(posedge clk) !started_reg || ((!valid[0] || first_current) && (!valid[1] || second_current)));
+
+      a_held_not_in_flight :
+      assert property (@(posedge clk) !started_reg || (held & inflight) == {POSITIONS{1'b0}});
+
+      a_pointer_range :
+      assert property (@(posedge clk) !started_reg || pointer < POSITIONS);
+
+      // the search registers hold the first searched position of every slot,
+      // overall and from the pointer on
+      a_searched_free :
+      assert property (@(posedge clk) !started_reg
+          || (searched_reg & (held | inflight | ~window_bits)) == {POSITIONS{1'b0}});
+
+      a_wrap_any :
+      assert property (@(posedge clk) !started_reg || wrap_any == searched_slots);
+
+      a_wrap_row :
+      assert property (@(posedge clk) !started_reg || wrap_rows_match);
+
+      a_upper_any :
+      assert property (@(posedge clk) !started_reg || upper_any == upper_slots);
+
+      a_upper_row :
+      assert property (@(posedge clk) !started_reg || upper_rows_match);
+
+      // more ready positions than candidates leave one to search, so the
+      // queue refills in the cycle it empties
+      a_searched_some :
+      assert property (@(posedge clk) !started_reg || steps_reg < 2 || searched_reg != {POSITIONS{1'b0}});
+
+      a_head_held :
+      assert property (@(posedge clk) !started_reg || steps_reg < SUPPLIED || valid[0]);
+    end
+  endgenerate
+
+  // every lane holds a checked candidate of the tested carrier from cycle
+  // SUPPLIED of the first interval after reset on
+  wire [LANES-1:0] head_ok = u_sched.head_ok[TESTED*LANES+:LANES];
+
+  a_supplied :
+  assert property (@(posedge clk) !started_reg || steps_reg < SUPPLIED || &head_ok);
+
+  // With two carriers and an even interval the rotation puts the tested
+  // carrier first in every second decision cycle, so each of those cycles in
+  // which it is ranked takes LANES of its floor, or what is left of it.
+  // Decision cycles are counted since the floor count was last set, in the
+  // second last cycle of an interval, so the last decision of an interval
+  // belongs to the next one.
   function [7:0] favoured;
     input [CYCLE_W-1:0] now;
     input first;
@@ -251,12 +425,33 @@ module kb_sched_floor #(
     end
   endfunction
 
+  // Decision cycles of the interval in which the tested carrier is not
+  // ranked, which for it means that credit_ok is low. Each excuses LANES
+  // slots, as the floor rule allows for the cycles without credit.
+  reg [7:0] uncredited_reg;
+  reg [7:0] uncredited_closed_reg;
+  wire uncredited = !u_sched.ranked[TESTED];
+
+  always @(posedge clk) begin
+    if (!started_reg) begin
+      uncredited_reg        <= 8'd0;
+      uncredited_closed_reg <= 8'd0;
+    end else if (phase == INTERVAL_END) begin
+      uncredited_reg        <= {7'd0, uncredited};
+      uncredited_closed_reg <= uncredited_reg;
+    end else begin
+      uncredited_reg <= uncredited_reg + {7'd0, uncredited};
+    end
+  end
+
   wire [31:0] count = {{(32 - COUNT_W) {1'b0}}, u_sched.u_arb.count_reg[TESTED*COUNT_W+:COUNT_W]};
   wire [31:0] remaining = {
     {(32 - COUNT_W) {1'b0}}, u_sched.u_arb.remaining_reg[TESTED*COUNT_W+:COUNT_W]
   };
   wire [31:0] slots = {{(32 - COUNT_W) {1'b0}}, interval_slots[TESTED*COUNT_W+:COUNT_W]};
   wire [31:0] served = LANES * {24'd0, favoured(phase, first_reg)};
+  wire [31:0] excused = LANES * {24'd0, uncredited_reg};
+  wire [31:0] excused_closed = LANES * {24'd0, uncredited_closed_reg};
   wire [LANES-1:0] issue_lanes = u_sched.u_arb.grant_reg[TESTED*LANES+:LANES];
   reg [31:0] issued;
   integer lane;
@@ -278,26 +473,34 @@ module kb_sched_floor #(
   a_first_no_start :
   assert property (@(posedge clk) !started_reg || !first_reg || !interval_start);
 
-  // the floor left shrinks by LANES in every favoured decision cycle
+  // at most one cycle without credit per decision cycle of the interval
+  wire [31:0] decisions = (phase == INTERVAL_END) ? INTERVAL : {{(32 - CYCLE_W) {1'b0}}, phase} + 32'd1;
+
+  a_uncredited_range :
+  assert property (@(posedge clk) !started_reg
+      || ({24'd0, uncredited_reg} <= decisions && {24'd0, uncredited_closed_reg} <= INTERVAL));
+
+  // the floor left shrinks by LANES in every favoured decision cycle with credit
   a_floor_served :
-  assert property (@(posedge clk) !started_reg || remaining == 0 || remaining + served <= FLOOR);
+  assert property (@(posedge clk) !started_reg || remaining == 0 || remaining + served <= FLOOR + excused);
 
   // the slots counted when the interval closes
   a_floor_closed :
-  assert property (@(posedge clk) !started_reg || phase != INTERVAL_END || count + issued >= FLOOR);
+  assert property (@(posedge clk) !started_reg || phase != INTERVAL_END || count + issued + excused >= FLOOR);
 
   a_floor_recorded :
-  assert property (@(posedge clk) !started_reg || first_reg || slots >= FLOOR);
+  assert property (@(posedge clk) !started_reg || first_reg || slots + excused_closed >= FLOOR);
 
-  // the tested carrier gets its floor in every interval
+  // the tested carrier gets its floor in every interval, less LANES for
+  // every decision cycle without credit
   a_floor_met :
-  assert property (@(posedge clk) !(started_reg && interval_start) || slots >= FLOOR);
+  assert property (@(posedge clk) !(started_reg && interval_start) || slots + excused_closed >= FLOOR);
 
   // the assumptions admit a trace to the end of the first interval
   c_first_interval :
   cover property (@(posedge clk) started_reg && interval_start);
 
-  wire unused_outputs = ^{rd_valid, rd_addr, eng_valid, eng_syndrome, eng_limit, eng_side,
-      interval_active, slots_used, leave_nonzero};
+  wire unused_outputs = ^{rd_valid, rd_addr, eng_valid, eng_syndrome, eng_limit, eng_side, iss_valid,
+      iss_carrier, iss_addr, interval_active, slots_used, leave_nonzero};
 
 endmodule
