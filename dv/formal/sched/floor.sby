@@ -1,22 +1,31 @@
 [tasks]
-floor0 tested0 prove
-floor1 tested1 prove
-reach0 tested0 reach
-reach1 tested1 reach
+floor0 prove
+floor1 prove
+leave0 prove
+leave1 prove
+reach0 reach
+reach1 reach
 
 [options]
 prove: mode prove
 prove: depth 4
 reach: mode cover
-reach: depth 28
+reach: depth 27
 
 [engines]
-prove: smtbmc yices
+floor0: smtbmc yices
+floor1: smtbmc yices
+leave0: smtbmc bitwuzla
+leave1: smtbmc bitwuzla
 reach: smtbmc yices
 
 [script]
-tested0: read_slang --unroll-limit=100000 -D KB_FLOOR_PROOF -I . kb_sched_decode.v kb_sched_lane.v kb_sched_arb.v kb_sched.v kb_sched_arb_chk.sv kb_sched_floor.sv --top kb_sched_floor -G TESTED=0
-tested1: read_slang --unroll-limit=100000 -D KB_FLOOR_PROOF -I . kb_sched_decode.v kb_sched_lane.v kb_sched_arb.v kb_sched.v kb_sched_arb_chk.sv kb_sched_floor.sv --top kb_sched_floor -G TESTED=1
+floor0: read_slang -D KB_FLOOR_PROOF -I . kb_sched_decode.v kb_sched_lane.v kb_sched_arb.v kb_sched.v kb_sched_arb_chk.sv kb_sched_floor.sv --top kb_sched_floor -G TESTED=0 -G LEAVES=0
+floor1: read_slang -D KB_FLOOR_PROOF -I . kb_sched_decode.v kb_sched_lane.v kb_sched_arb.v kb_sched.v kb_sched_arb_chk.sv kb_sched_floor.sv --top kb_sched_floor -G TESTED=1 -G LEAVES=0
+leave0: read_slang -D KB_FLOOR_PROOF -I . kb_sched_decode.v kb_sched_lane.v kb_sched_arb.v kb_sched.v kb_sched_arb_chk.sv kb_sched_floor.sv --top kb_sched_floor -G TESTED=0 -G LEAVES=1
+leave1: read_slang -D KB_FLOOR_PROOF -I . kb_sched_decode.v kb_sched_lane.v kb_sched_arb.v kb_sched.v kb_sched_arb_chk.sv kb_sched_floor.sv --top kb_sched_floor -G TESTED=1 -G LEAVES=1
+reach0: read_slang -D KB_FLOOR_PROOF -D KB_FLOOR_REACH -I . kb_sched_decode.v kb_sched_lane.v kb_sched_arb.v kb_sched.v kb_sched_arb_chk.sv kb_sched_floor.sv --top kb_sched_floor -G TESTED=0 -G LEAVES=1
+reach1: read_slang -D KB_FLOOR_PROOF -D KB_FLOOR_REACH -I . kb_sched_decode.v kb_sched_lane.v kb_sched_arb.v kb_sched.v kb_sched_arb_chk.sv kb_sched_floor.sv --top kb_sched_floor -G TESTED=1 -G LEAVES=1
 prep -top kb_sched_floor
 
 [files]

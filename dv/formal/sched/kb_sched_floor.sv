@@ -2,6 +2,7 @@
 
 module kb_sched_floor #(
     parameter TESTED    = 0,
+    parameter LEAVES    = 0,
     // proof size and derived widths
     parameter CARRIERS  = `KB_PROOF_CARRIERS,
     parameter LANES     = `KB_PROOF_LANES,
@@ -59,8 +60,8 @@ module kb_sched_floor #(
     input wire [CARRIERS*LANES*SYN_W-1:0] rd_data
 );
 
-  localparam [SLOTS-1:0] FULL_WINDOW = 6'b111110;
-  localparam [SLOT_W-1:0] OLDEST = 3'd1;
+  localparam integer LAST_SLOT_VALUE = SLOTS - 1;
+  localparam [SLOT_W-1:0] LAST_SLOT = LAST_SLOT_VALUE[SLOT_W-1:0];
   localparam RPL = 1 << Q_W;
   localparam POSITIONS = SLOTS * RPL;
   localparam ENTRY_W = ADDR_W + EPOCH_W + GEN_W;
@@ -141,32 +142,79 @@ module kb_sched_floor #(
       .leave_nonzero   (leave_nonzero)
   );
 
-  // The tested carrier is enabled and locked, is never flushed, keeps
-  // SKIP_OFF set and sees a full window that neither moves nor changes epoch
-  // or generation. Its credit, write reports and releases are free.
+  // The tested carrier is enabled and locked, is never flushed and keeps
+  // SKIP_OFF set. Its credit, write reports and releases are free. It sees a
+  // full window in the manner of kb_wmem: five active slots and the forming
+  // one, the oldest slot just after the forming one, and an epoch that never
+  // changes. With LEAVES a notice may come in any cycle but a strobe and the
+  // one after it, its strobe follows in the next cycle, and at the end of the
+  // strobe cycle the leaving slot becomes the forming one with a new
+  // generation. Without LEAVES the window never moves.
+  reg [SLOT_W-1:0] forming_reg;
+  reg notice_reg = 1'b0;
+  reg strobe_reg = 1'b0;
   reg [EPOCH_W-1:0] epoch_reg;
   reg [SLOTS*GEN_W-1:0] gen_reg;
 
+  wire [SLOT_W-1:0] oldest_slot = (forming_reg == LAST_SLOT) ? {SLOT_W{1'b0}} : forming_reg + 1'b1;
+  wire [SLOT_W-1:0] previous_forming = (forming_reg == {SLOT_W{1'b0}}) ? LAST_SLOT : forming_reg - 1'b1;
+  wire [SLOTS-1:0] forming_slot = {{(SLOTS - 1) {1'b0}}, 1'b1} << forming_reg;
+  wire [SLOTS-1:0] window = ~forming_slot;
+
   wire [EPOCH_W-1:0] epoch = win_epoch[TESTED*EPOCH_W+:EPOCH_W];
   wire [SLOTS*GEN_W-1:0] generations = win_gen[TESTED*SLOTS*GEN_W+:SLOTS*GEN_W];
+  wire strobe = win_leave[TESTED];
+  wire notice = win_leave_next[TESTED];
 
   always @(posedge clk) begin
-    epoch_reg <= epoch;
-    gen_reg   <= generations;
+    notice_reg <= notice;
+    strobe_reg <= strobe;
+    epoch_reg  <= epoch;
+    gen_reg    <= generations;
+    if (strobe) begin
+      forming_reg <= oldest_slot;
+    end
+  end
+
+  reg [SLOTS*GEN_W-1:0] stepped_gen;
+  integer gen_slot;
+
+  always @(*) begin
+    for (gen_slot = 0; gen_slot < SLOTS; gen_slot = gen_slot + 1) begin
+      stepped_gen[gen_slot*GEN_W+:GEN_W] = gen_reg[gen_slot*GEN_W+:GEN_W]
+          + ((strobe_reg && forming_reg == gen_slot[SLOT_W-1:0]) ? {{(GEN_W - 1) {1'b0}}, 1'b1} : {GEN_W{1'b0}});
+    end
   end
 
   always @(posedge clk) begin
     assume (rx_enable[TESTED] && rx_lock[TESTED] && !flush[TESTED]);
     assume (skip_off[TESTED]);
-    assume (win_active[TESTED*SLOTS+:SLOTS] == FULL_WINDOW);
-    assume (win_oldest[TESTED*SLOT_W+:SLOT_W] == OLDEST);
-    assume (!win_leave[TESTED]);
-    assume (!win_leave_next[TESTED]);
+    assume (forming_reg < SLOTS);
+    assume (win_active[TESTED*SLOTS+:SLOTS] == window);
+    assume (win_oldest[TESTED*SLOT_W+:SLOT_W] == oldest_slot);
+    assume (strobe == notice_reg);
+    if (LEAVES) begin
+      assume (!notice || (started_reg && !strobe && !strobe_reg));
+    end else begin
+      assume (!notice);
+    end
     if (started_reg) begin
       assume (epoch == epoch_reg);
-      assume (generations == gen_reg);
+      assume (generations == stepped_gen);
     end
   end
+
+  // The cover tasks also keep the other carrier idle, which makes their
+  // traces cheaper to find and leaves each of them a trace of the proof.
+  localparam OTHER = 1 - TESTED;
+
+`ifdef KB_FLOOR_REACH
+  always @(posedge clk) begin
+    assume (!rx_enable[OTHER]);
+    assume (wr_valid[OTHER*LANES+:LANES] == {LANES{1'b0}});
+    assume (judged_rel_valid[OTHER*LANES+:LANES] == {LANES{1'b0}});
+  end
+`endif
 
   // cycles since reset, saturating, and the first interval after reset
   localparam CYCLE_W = $clog2(INTERVAL);
@@ -257,12 +305,31 @@ module kb_sched_floor #(
     end
   endfunction
 
-  reg [POSITIONS-1:0] window_bits;
-  integer window_slot;
+  function [POSITIONS-1:0] slot_positions;
+    input [SLOTS-1:0] slots;
+    integer slot;
+    begin
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        slot_positions[slot*RPL+:RPL] = {RPL{slots[slot]}};
+      end
+    end
+  endfunction
+
+  wire [POSITIONS-1:0] window_bits = slot_positions(window);
+  wire [POSITIONS-1:0] oldest_bits = slot_positions({{(SLOTS - 1) {1'b0}}, 1'b1} << oldest_slot);
+  wire [POSITIONS-1:0] scan_bits = slot_positions(u_sched.scan_active_reg[TESTED*SLOTS+:SLOTS]);
+
+  // the slots of the scan registers: the window of the previous cycle, with
+  // the leaving slot and the slot that was forming then left out after a
+  // strobe
+  wire [SLOTS-1:0] scan_window = strobe_reg ? window & ~({{(SLOTS - 1) {1'b0}}, 1'b1} << previous_forming) : window;
+
+  // generations of the window, but for the forming slot
+  reg [SLOTS*GEN_W-1:0] gen_mask;
 
   always @(*) begin
-    for (window_slot = 0; window_slot < SLOTS; window_slot = window_slot + 1) begin
-      window_bits[window_slot*RPL+:RPL] = {RPL{FULL_WINDOW[window_slot]}};
+    for (gen_slot = 0; gen_slot < SLOTS; gen_slot = gen_slot + 1) begin
+      gen_mask[gen_slot*GEN_W+:GEN_W] = {GEN_W{window[gen_slot]}};
     end
   end
 
@@ -271,29 +338,34 @@ module kb_sched_floor #(
     input [ENTRY_W-1:0] entry;
     input [EPOCH_W-1:0] now_epoch;
     input [SLOTS*GEN_W-1:0] now_gen;
+    input [SLOTS-1:0] now_window;
     reg [SLOT_W-1:0] slot;
     begin
       slot = entry[ENTRY_W-1-:SLOT_W];
-      current_entry = slot < SLOTS && FULL_WINDOW[slot] && entry[GEN_W+:EPOCH_W] == now_epoch
+      current_entry = slot < SLOTS && now_window[slot] && entry[GEN_W+:EPOCH_W] == now_epoch
           && entry[0+:GEN_W] == now_gen[slot*GEN_W+:GEN_W];
     end
   endfunction
 
-  // the scan registers and the stamps see the steady window one and two
-  // cycles after reset
+  // the harness window follows the notices
+  a_window_state :
+  assert property (@(posedge clk) !started_reg || (forming_reg < SLOTS && !(notice_reg && strobe_reg)));
+
+  // the scan registers and the stamps see the window of one and two cycles
+  // back, which differs from this one only in the forming slot
   a_scan_window :
   assert property (@(posedge clk) !started_reg || steps_reg == 0
-      || (u_sched.scan_active_reg[TESTED*SLOTS+:SLOTS] == FULL_WINDOW && u_sched.scan_skip_reg[TESTED]));
+      || (u_sched.scan_active_reg[TESTED*SLOTS+:SLOTS] == scan_window && u_sched.scan_skip_reg[TESTED]));
 
   a_search_stamps :
   assert property (@(posedge clk) !started_reg
       || (u_sched.search_epoch_reg[TESTED*EPOCH_W+:EPOCH_W] == epoch
-          && u_sched.search_gen_reg[TESTED*SLOTS*GEN_W+:SLOTS*GEN_W] == generations));
+          && ((u_sched.search_gen_reg[TESTED*SLOTS*GEN_W+:SLOTS*GEN_W] ^ generations) & gen_mask) == {(SLOTS * GEN_W) {1'b0}}));
 
   a_take_stamps :
   assert property (@(posedge clk) !started_reg || steps_reg == 0
       || (u_sched.stamp_epoch_reg[TESTED*EPOCH_W+:EPOCH_W] == epoch
-          && u_sched.stamp_gen_reg[TESTED*SLOTS*GEN_W+:SLOTS*GEN_W] == generations));
+          && ((u_sched.stamp_gen_reg[TESTED*SLOTS*GEN_W+:SLOTS*GEN_W] ^ generations) & gen_mask) == {(SLOTS * GEN_W) {1'b0}}));
 
   // Each lane of the tested carrier, from its bitmaps. The readiness of the
   // floor rule is the only assumption on the lane, and every lemma below
@@ -304,11 +376,13 @@ module kb_sched_floor #(
       wire [POSITIONS-1:0] ready = u_sched.g_carrier[TESTED].g_lane[l].u_lane.ready;
       wire [POSITIONS-1:0] open = u_sched.g_carrier[TESTED].g_lane[l].u_lane.open;
       wire [POSITIONS-1:0] push_bits = u_sched.g_carrier[TESTED].g_lane[l].u_lane.push_bits;
+      wire [SLOTS-1:0] leave_slots = u_sched.g_carrier[TESTED].g_lane[l].u_lane.leave_slots;
       wire [POSITIONS-1:0] held = u_sched.g_carrier[TESTED].g_lane[l].u_lane.held_reg;
       wire [POSITIONS-1:0] inflight = u_sched.g_carrier[TESTED].g_lane[l].u_lane.inflight_reg;
       wire [1:0] valid = u_sched.g_carrier[TESTED].g_lane[l].u_lane.entry_valid_reg;
       wire [2*ENTRY_W-1:0] entries = u_sched.g_carrier[TESTED].g_lane[l].u_lane.entry_reg;
       wire [ADDR_W-1:0] pointer = u_sched.g_carrier[TESTED].g_lane[l].u_lane.pointer_reg;
+      wire [SLOT_W-1:0] oldest_copy = u_sched.g_carrier[TESTED].g_lane[l].u_lane.oldest_reg;
       wire [SLOTS-1:0] upper_any = u_sched.g_carrier[TESTED].g_lane[l].u_lane.upper_any_reg;
       wire [SLOTS*Q_W-1:0] upper_row = u_sched.g_carrier[TESTED].g_lane[l].u_lane.upper_row_reg;
       wire [SLOTS-1:0] wrap_any = u_sched.g_carrier[TESTED].g_lane[l].u_lane.wrap_any_reg;
@@ -321,12 +395,13 @@ module kb_sched_floor #(
       wire [POSITIONS-1:0] queued = (valid[0] ? position_bit(first_addr) : {POSITIONS{1'b0}})
           | (valid[1] ? position_bit(second_addr) : {POSITIONS{1'b0}});
 
-      // the open positions of the previous cycle, less the one taken then,
-      // which the search registers describe
+      // the open positions of the previous cycle, less the one taken then and
+      // the oldest slot at a notice or a strobe, which the search registers
+      // describe
       reg [POSITIONS-1:0] searched_reg;
 
       always @(posedge clk) begin
-        searched_reg <= started_reg ? (open & ~push_bits) : {POSITIONS{1'b0}};
+        searched_reg <= started_reg ? (open & ~push_bits & ~slot_positions(leave_slots)) : {POSITIONS{1'b0}};
       end
 
       // the search views and the checks of their rows, formed apart from the
@@ -336,13 +411,21 @@ module kb_sched_floor #(
       wire [SLOTS-1:0] upper_slots = slot_any(searched_upper);
       wire wrap_rows_match = rows_match(wrap_any, wrap_row, searched_reg);
       wire upper_rows_match = rows_match(upper_any, upper_row, searched_upper);
-      wire first_current = current_entry(first_entry, epoch, generations);
-      wire second_current = current_entry(second_entry, epoch, generations);
+      wire first_current = current_entry(first_entry, epoch, generations, window);
+      wire second_current = current_entry(second_entry, epoch, generations, window);
       wire [7:0] ready_count = ones(ready);
+      wire [7:0] lasting_count = ones(ready & scan_bits & ~oldest_bits);
+      wire [POSITIONS-1:0] searched_kept = (LEAVES && !strobe_reg) ? searched_reg & ~oldest_bits : searched_reg;
 
+      // With LEAVES the lane also keeps that many ready positions outside the
+      // oldest slot that were active in the cycle before, the condition of
+      // the scan for a checked head across a leave.
       always @(posedge clk) begin
         if (started_reg) begin
           assume (ready_count >= READY_MIN);
+          if (LEAVES && steps_reg != 0) begin
+            assume (lasting_count >= READY_MIN);
+          end
         end
       end
 
@@ -386,7 +469,19 @@ module kb_sched_floor #(
       // more ready positions than candidates leave one to search, so the
       // queue refills in the cycle it empties
       a_searched_some :
-      assert property (@(posedge clk) !started_reg || steps_reg < 2 || searched_reg != {POSITIONS{1'b0}});
+      assert property (@(posedge clk) !started_reg || steps_reg < 2 || searched_kept != {POSITIONS{1'b0}});
+
+      // the registered oldest slot, and no candidate of the leaving slot
+      // searched or held in a strobe cycle
+      a_oldest_copy :
+      assert property (@(posedge clk) !started_reg || steps_reg == 0
+          || oldest_copy == (strobe_reg ? forming_reg : oldest_slot));
+
+      a_strobe_searched :
+      assert property (@(posedge clk) !started_reg || !notice_reg || (searched_reg & oldest_bits) == {POSITIONS{1'b0}});
+
+      a_strobe_held :
+      assert property (@(posedge clk) !started_reg || !notice_reg || (held & oldest_bits) == {POSITIONS{1'b0}});
 
       a_head_held :
       assert property (@(posedge clk) !started_reg || steps_reg < SUPPLIED || valid[0]);
@@ -496,9 +591,29 @@ module kb_sched_floor #(
   a_floor_met :
   assert property (@(posedge clk) !(started_reg && interval_start) || slots + excused_closed >= FLOOR);
 
-  // the assumptions admit a trace to the end of the first interval
+  // The assumptions admit a trace to the end of the first interval, once
+  // with a window that never moves and once with a leave after the first
+  // candidates reach the heads. The first trace is also one of the
+  // assumptions without LEAVES.
+  reg left_reg;
+
+  always @(posedge clk) begin
+    if (!started_reg) begin
+      left_reg <= 1'b0;
+    end else if (strobe && steps_reg >= SUPPLIED) begin
+      left_reg <= 1'b1;
+    end
+  end
+
   c_first_interval :
-  cover property (@(posedge clk) started_reg && interval_start);
+  cover property (@(posedge clk) started_reg && interval_start && !left_reg && !notice_reg);
+
+  generate
+    if (LEAVES) begin : g_leaves
+      c_leave_interval :
+      cover property (@(posedge clk) started_reg && interval_start && left_reg);
+    end
+  endgenerate
 
   wire unused_outputs = ^{rd_valid, rd_addr, eng_valid, eng_syndrome, eng_limit, eng_side, iss_valid,
       iss_carrier, iss_addr, interval_active, slots_used, leave_nonzero};
