@@ -595,18 +595,21 @@ module kb_sched_floor #(
   // with a window that never moves and once with a leave after the first
   // candidates reach the heads. The first trace is also one of the
   // assumptions without LEAVES.
+  reg noticed_reg;
   reg left_reg;
 
   always @(posedge clk) begin
     if (!started_reg) begin
-      left_reg <= 1'b0;
-    end else if (strobe && steps_reg >= SUPPLIED) begin
-      left_reg <= 1'b1;
+      noticed_reg <= 1'b0;
+      left_reg    <= 1'b0;
+    end else begin
+      noticed_reg <= noticed_reg | notice;
+      left_reg    <= left_reg | (strobe && steps_reg >= SUPPLIED);
     end
   end
 
   c_first_interval :
-  cover property (@(posedge clk) started_reg && interval_start && !left_reg && !notice_reg);
+  cover property (@(posedge clk) started_reg && interval_start && !noticed_reg && !notice);
 
   generate
     if (LEAVES) begin : g_leaves
