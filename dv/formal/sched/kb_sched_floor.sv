@@ -392,8 +392,10 @@ module kb_sched_floor #(
       wire [ENTRY_W-1:0] second_entry = entries[ENTRY_W+:ENTRY_W];
       wire [ADDR_W-1:0] first_addr = first_entry[ENTRY_W-1-:ADDR_W];
       wire [ADDR_W-1:0] second_addr = second_entry[ENTRY_W-1-:ADDR_W];
-      wire [POSITIONS-1:0] queued = (valid[0] ? position_bit(first_addr) : {POSITIONS{1'b0}})
-          | (valid[1] ? position_bit(second_addr) : {POSITIONS{1'b0}});
+      wire [POSITIONS-1:0] first_bits = valid[0] ? position_bit(first_addr) : {POSITIONS{1'b0}};
+      wire [POSITIONS-1:0] second_bits = valid[1] ? position_bit(second_addr) : {POSITIONS{1'b0}};
+      wire [POSITIONS-1:0] queued = first_bits | second_bits;
+      wire [POSITIONS-1:0] leaving_bits = slot_positions(leave_slots);
 
       // the open positions of the previous cycle, less the one taken then and
       // the oldest slot at a notice or a strobe, which the search registers
@@ -401,7 +403,7 @@ module kb_sched_floor #(
       reg [POSITIONS-1:0] searched_reg;
 
       always @(posedge clk) begin
-        searched_reg <= started_reg ? (open & ~push_bits & ~slot_positions(leave_slots)) : {POSITIONS{1'b0}};
+        searched_reg <= started_reg ? (open & ~push_bits & ~leaving_bits) : {POSITIONS{1'b0}};
       end
 
       // the search views and the checks of their rows, formed apart from the
