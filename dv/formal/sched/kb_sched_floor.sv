@@ -367,9 +367,9 @@ module kb_sched_floor #(
       || (u_sched.stamp_epoch_reg[TESTED*EPOCH_W+:EPOCH_W] == epoch
           && ((u_sched.stamp_gen_reg[TESTED*SLOTS*GEN_W+:SLOTS*GEN_W] ^ generations) & gen_mask) == {(SLOTS * GEN_W) {1'b0}}));
 
-  // Each lane of the tested carrier, from its bitmaps. The readiness of the
-  // floor rule is the only assumption on the lane, and every lemma below
-  // follows from it, so the checked head is derived rather than assumed.
+  // Each lane of the tested carrier, from its bitmaps. The readiness below is
+  // the only assumption on the lane, and the lemmas derive the checked head
+  // from it.
   genvar l;
   generate
     for (l = 0; l < LANES; l = l + 1) begin : g_lane
