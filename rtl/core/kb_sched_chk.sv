@@ -149,6 +149,47 @@ module kb_sched_chk #(
     end
   end
 
+  // The same floor with credit left free. A carrier that is active, not
+  // flushed and holds a checked candidate in every lane in every decision
+  // cycle of an interval gets at least FLOOR slots in it, less LANES for each
+  // of those cycles in which it had no credit.
+  reg [CARRIERS-1:0] present;
+  reg [CARRIERS-1:0] present_reg;
+  reg [CARRIERS-1:0] uncredited_reg;
+  reg [CARRIERS-1:0] present_owed_reg;
+  reg [CARRIERS-1:0] present_due_reg;
+  reg [CARRIERS*COUNT_W-1:0] excused_reg;
+  reg [CARRIERS*COUNT_W-1:0] excused_due_reg;
+  reg [CARRIERS*COUNT_W-1:0] excused_total;
+
+  always @(*) begin
+    for (carrier = 0; carrier < CARRIERS; carrier = carrier + 1) begin
+      present[carrier] = active[carrier] & ~flush[carrier] & (&head_ok[carrier*LANES+:LANES]);
+      excused_total[carrier*COUNT_W+:COUNT_W] = (first_read ? {COUNT_W{1'b0}} : excused_reg[carrier*COUNT_W+:COUNT_W])
+          + {{(COUNT_W - 1) {1'b0}}, uncredited_reg[carrier]};
+    end
+  end
+
+  wire [CARRIERS-1:0] present_owed = (first_read ? {CARRIERS{1'b1}} : present_owed_reg) & present_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      present_reg      <= {CARRIERS{1'b0}};
+      uncredited_reg   <= {CARRIERS{1'b0}};
+      present_owed_reg <= {CARRIERS{1'b0}};
+      present_due_reg  <= {CARRIERS{1'b0}};
+      excused_reg      <= {(CARRIERS * COUNT_W) {1'b0}};
+      excused_due_reg  <= {(CARRIERS * COUNT_W) {1'b0}};
+    end else begin
+      present_reg      <= present;
+      uncredited_reg   <= ~credit_ok;
+      present_owed_reg <= present_owed;
+      present_due_reg  <= last_read ? present_owed : {CARRIERS{1'b0}};
+      excused_reg      <= excused_total;
+      excused_due_reg  <= excused_total;
+    end
+  end
+
   // Floor grants of each carrier in the interval of their read. Grants of
   // the last read cycle are read in the next interval.
   reg [CARRIERS*COUNT_W-1:0] floor_count_reg;
@@ -186,6 +227,13 @@ module kb_sched_chk #(
       a_floor_met :
       assert property (@(posedge clk) disable iff (!rst_n)
           floor_due_reg[c] |-> interval_start && interval_slots[c*COUNT_W+:COUNT_W] >= FLOOR_COUNT);
+
+      wire [31:0] slots_excused = {{(32 - COUNT_W) {1'b0}}, interval_slots[c*COUNT_W+:COUNT_W]}
+          + LANES * {{(32 - COUNT_W) {1'b0}}, excused_due_reg[c*COUNT_W+:COUNT_W]};
+
+      a_floor_excused :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          present_due_reg[c] |-> interval_start && slots_excused >= FLOOR);
 
       // no floor grant passes the floor
       a_floor_exact :
