@@ -34,7 +34,9 @@ Missed targets and weaknesses
 * The result credit register of kb_supd runs one cycle behind the grant stage of kb_sched and keeps one credit for the decision of the current cycle, where the architecture places the register in the grant stage itself.
 * The flip budget of 8 per cycle is a rate. Each carrier banks up to 4 flips, so the four carriers together can apply up to 16 flips in one cycle, and at most 8 N + 16 in any N cycles.
 * With skipping on, a loaded carrier at 4.0e-3 has credit_ok low in about half of its cycles in its first blocks after lock (``test-top-line-stop``: 948 to 1,753 slots per interval, credit_ok low in 3,180 cycles of 8 intervals; ``test-top-relock``: 0 to 1,884 slots per interval after the relock, credit_ok low in 1,172 cycles of 9 intervals). Those carriers deliver clean blocks, and every ready codeword of theirs is issued within the bound of Ranking in the cycles that it counts, but the bound counts only cycles with credit_ok, so a carrier held by credit_ok with ready work is measured only by the floor rule, which does not owe it the floor at that load.
-* ``make formal-supd`` misses its target, which is an unbounded proof that kb_supd neither loses nor duplicates a flip or a syndrome delta. The apply stage, the judgment and the write queues are each proved alone for every reachable state, but the whole unit only by a bounded check of 6 cycles from reset. That bound reaches the first deltas but no toggle (step 6 of the cover task), no full write queue (step 7) and no full result RAM (step 9), so the fallback target of a bounded check that reaches full queues is missed as well. Every proof by k-induction of the whole unit ran for more than 15 minutes without a result, with the parts proved and assumed, with the outputs of the apply stage and of the judgment cut free, and with one carrier, and a bound of 7 cycles did not finish within 20 minutes (doc/supd.rst, Formal). Full queues are checked in simulation only, by kb_supd_chk and the checkers of the parts. ``make formal-sched`` proves the floor by k-induction for every interval after reset, but it still assumes the readiness of every lane at the candidate level (a checked head of the carrier in every lane from cycle 3 after reset) instead of deriving it from the bitmaps and the releases, so a fault that starves a candidate queue is caught only in simulation (a_floor_met in kb_sched_chk).
+* ``make formal-supd`` misses its target, which is an unbounded proof that kb_supd neither loses nor duplicates a flip or a syndrome delta. The apply stage, the judgment and the write queues are each proved alone for every reachable state, but the whole unit only by a bounded check of 6 cycles from reset. That bound reaches the first deltas but no toggle (step 6 of the cover task), no full write queue (step 7) and no full result RAM (step 9), so the fallback target of a bounded check that reaches full queues is missed as well. Every proof by k-induction of the whole unit ran for more than 15 minutes without a result, with the parts proved and assumed, with the outputs of the apply stage and of the judgment cut free, and with one carrier, and a bound of 7 cycles did not finish within 20 minutes (doc/supd.rst, Formal). Full queues are checked in simulation only, by kb_supd_chk and the checkers of the parts.
+* ``make formal-sched`` proves the floor from the readiness of the floor rule (three ready codewords per lane) only for a carrier that has SKIP_OFF set, is never flushed and sees a window that never moves (tasks floor0 and floor1). Across set leaves (tasks leave0 and leave1) it assumes the stronger condition of Scan order, three ready codewords outside the oldest slot, because the floor rule alone does not give a checked head there. A cover on a copy of the leave harness without that condition (proof size, carrier 0 credited, three ready codewords in every lane in every cycle, notices three and two cycles apart) reached a strobe cycle in which a lane of carrier 0 held no checked head. Whether this costs a carrier its floor at one leave per block has not been worked out. No interval after a flush of the tested carrier, no change of its epoch and no carrier with skipping on is proved, and only the proof size is proved (doc/sched.rst, Formal).
+* kb_sched does not meet the floor rule of doc/interface.rst (Decode and update) for a carrier with skipping on. The rule owes the floor to three ready codewords per lane at the start of every counted cycle, but a held candidate whose dirty bit a write report clears fails the head check and is dropped, and the scan adds only one candidate per cycle, so the lane can miss its favoured decision cycles while other codewords are ready. A cover on a copy of the formal harness with SKIP_OFF left free (proof size, carrier 0 credited and never flushed, a window that never moves, three ready codewords in every lane in every cycle) found a first interval in which SKIP_OFF is cleared in cycle 8 and write reports with wr_nonzero low clear held candidates, and carrier 0 receives 33 slots against a floor of 40. kb_sched holds a checked head only for a carrier with SKIP_OFF set (Scan order), so the floor rule or the design must change. No case with SKIP_OFF clear for a whole interval has been run.
 * Coverage. The top-level model counts cover points only, because its line-instrumented build took over an hour on this machine, so the line and branch figures of ``make coverage`` come from the unit tests alone. The four-carrier and full-size kb_supd models count cover points only as well, because their line-instrumented builds were the longest of the unit tests.
 * The ingress buffer of kb_rxsync (8 rows of 520 bits, 4,160 bits) is an array above 4,096 bits that stays in flops. No 1R1W macro of 8 words exists, so ``syn/config.mk`` raises the flow's memory limit (``SYNTH_MEMORY_MAX_BITS``) to exactly that size.
 * The first delivered block is the weakest block after lock. The model itself leaves residual errors in it at 4.0e-3 for 10 of 600 seeds with two priming blocks, and for seed 210 at some line offsets, through a miscorrection that ping-pongs with the crossing codewords until the row retires. With three priming blocks it leaves none of 600 seeds (``make ber``).

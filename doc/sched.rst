@@ -218,6 +218,7 @@ a_interval_aligned            the checker's own interval ends with interval_star
 a_leave_noticed               a leave of a carrier follows its notice in the cycle before
 a_notice_leaves               a notice of a carrier is followed by its leave, unless the carrier is flushed then
 a_floor_met                   a carrier ranked with a checked head in every lane in every cycle of an interval gets at least FLOOR slots in it
+a_floor_excused               a carrier active, not flushed and with a checked head in every lane in every cycle of an interval gets at least FLOOR slots in it, less LANES for each of those cycles without credit
 a_ready_matches               the lane's ready flag equals the checker's own model of the bitmaps
 a_taken_was_open              the scan takes only a position that was open in the previous cycle and not taken then, outside the oldest slot of a notice now, and never one that is held or in flight
 a_push_needs_room             the scan adds a candidate only to a queue with room, counted over the candidates outside the oldest slot of a notice now
@@ -279,29 +280,67 @@ Formal
 
 ``make formal-sched`` proves the floor with SymbiYosys at the proof size (2 carriers, 4 lanes, ROWS 8, interval 24, floor 40, the KB_PROOF_* values of ``kb_defs.vh``). The harness ``dv/formal/sched/kb_sched_floor.sv`` starts from an arbitrary state, holds reset for one cycle and leaves every input of the unit free except for these assumptions on the tested carrier:
 
-* it is enabled, locked and credited, and it is never flushed (credit held, no flush during the interval);
-* it has SKIP_OFF set and sees a full window (slots 1 to 5 active, slot 1 oldest) that never leaves, with no notice of a leave, and whose epoch and generations never change;
-* every codeword issued for any carrier is released on port 0 six cycles after its issue event, the judged release ports of the tested carrier are idle, and the tested carrier has no write reports (SKIP_OFF makes them irrelevant);
-* from cycle 3 of the first interval after reset, when the first candidates can reach the head of a queue, every lane holds a checked candidate of the tested carrier (readiness held, the definition of ready work in the floor above).
+* it is enabled and locked, it is never flushed, and it has SKIP_OFF set;
+* its window is full as kb_wmem shows it, with five active slots, the forming slot and the oldest slot just after the forming one, and its epoch never changes;
+* at the start of every cycle after reset each of its lanes holds at least three ready codewords (Ready codewords), which is the readiness that the floor rule of doc/interface.rst (Decode and update) owes the floor to.
 
-The other carrier is left entirely free, including its flushes, credit, window, weights and judged releases. The proof asserts that the tested carrier's interval_slots reaches FLOOR at every interval_start. It is a proof by k-induction (SymbiYosys prove mode, smtbmc with yices, depth 4), so it holds in every interval after reset. The induction rests on the invariants of ``kb_sched_arb_chk`` (listed above), which hold for any inputs, and on these lemmas of the harness, which hold only under its assumptions:
+Its credit, write reports and releases on both ports are free, and so is every input of the other carrier. The checked heads of the tested carrier are not assumed. They are derived from its bitmaps, the scan, the candidate queue and the releases (the lane lemmas below).
+
+The proof asserts at every interval_start that interval_slots of the tested carrier, plus LANES for every cycle of the interval's reads in which the carrier was not ranked, reaches FLOOR. With credit held in every cycle this is interval_slots >= FLOOR. A cycle without credit costs a carrier at most LANES slots, so the assertion is the part of the floor rule that kb_sched owes: a carrier below its floor had at least (FLOOR - S) / LANES cycles without credit in the interval, S being its slots.
+
+The proof has two pairs of tasks, each pair proving the floor for carrier 0 and for carrier 1.
+
+==========  =======================================================================================================
+tasks       window of the tested carrier
+==========  =======================================================================================================
+floor0/1    never moves
+leave0/1    a notice may come in any cycle except a strobe cycle and the cycle after it, and its strobe follows in the next cycle. At the end of the strobe cycle the leaving slot becomes the forming slot with its generation incremented, as in kb_wmem
+==========  =======================================================================================================
+
+Across a leave three ready codewords per lane do not give a checked head in every cycle, because the notice removes the candidates of the oldest slot and the takes around the leave skip that slot (doc/known_issues.rst). The leave tasks therefore also assume, from the second cycle after reset on, that at least three of them lie outside the oldest slot in slots that were active in the cycle before, which is the condition of Scan order in doc/interface.rst for a checked head across a leave.
+
+Every task is a proof by k-induction (SymbiYosys prove mode, depth 4), on smtbmc with yices for floor0 and floor1 and with bitwuzla for leave0 and leave1. The induction rests on the interval invariants of ``kb_sched_arb_chk`` (listed above), which hold for any inputs, and on these lemmas of the harness, which hold only under its assumptions. The lane lemmas are asserted for every lane of the tested carrier.
 
 ==========================  ===================================================================
 lemma                       statement
 ==========================  ===================================================================
+a_window_state              the harness window names a slot as forming, and no strobe follows a strobe
+a_scan_window               the registered window of the scan is that of the previous cycle, and the registered SKIP_OFF is set (from cycle 1)
+a_search_stamps             the registered epoch and generations of the search equal those of this cycle, except for the forming slot
+a_take_stamps               so do the stamps of the take (from cycle 1)
+a_queue_compact             a second candidate is held only behind a first
+a_queue_held                the held bitmap is exactly the positions of the held candidates
+a_queue_distinct            the two candidates name different positions
+a_queue_current             every held candidate lies in an active slot and carries the epoch and the generation of its slot
+a_held_not_in_flight        no held position is in flight
+a_pointer_range             the scan pointer names a position
+a_searched_free             the positions searched in the previous cycle (open then, less the one taken and less the oldest slot at a notice or a strobe) are neither held nor in flight and lie in the window
+a_wrap_any, a_wrap_row      the wrapped search registers name, for every slot, whether it has a searched position and its lowest row
+a_upper_any, a_upper_row    the search registers from the pointer do the same for the searched positions at or after the pointer
+a_searched_some             from cycle 2 a searched position exists, in the leave tasks outside the oldest slot unless a strobe came in the previous cycle
+a_oldest_copy               the registered oldest slot of the lane is win_oldest, or the leaving slot in the cycle after a strobe
+a_strobe_searched           in a strobe cycle no searched position lies in the leaving slot
+a_strobe_held               in a strobe cycle no held position lies in the leaving slot
+a_head_held                 from cycle 3 the queue holds a candidate
+a_supplied                  from cycle 3 every lane holds a candidate that passes the check
 a_first_steps               in the first interval after reset, the harness step count equals the cycle of the interval
-a_later_steps               after the first interval the step count is at least 3, so every lane holds a checked candidate
+a_later_steps               after the first interval the step count is at least 3
 a_first_no_start            interval_start stays low during the first interval
-a_floor_served              the floor left is zero, or it is at most FLOOR less LANES for every decision cycle since it was set in which the carrier came first in the rotation and held its candidates
-a_floor_closed              in the last cycle of an interval, the count plus the slots of the issue register reach FLOOR
-a_floor_recorded            after the first interval, interval_slots of the carrier is at least FLOOR
+a_uncredited_range          the count of cycles without credit stays within the cycles of the interval
+a_floor_served              the floor left is zero, or it is at most FLOOR less LANES for every decision cycle since it was set in which the carrier came first in the rotation, plus LANES for every cycle without credit
+a_floor_closed              in the last cycle of an interval, the count plus the slots of the issue register plus LANES per cycle without credit reach FLOOR
+a_floor_recorded            after the first interval, interval_slots of the carrier plus LANES per cycle without credit is at least FLOOR
 ==========================  ===================================================================
 
-With two carriers and an even interval the rotation puts the tested carrier first in every second decision cycle, and the harness counts those cycles from the cycle number alone (the function ``favoured``). The floor count is set in the second last cycle of an interval, so the last decision of an interval is counted in the next one. Each such cycle takes LANES of the floor, or all that is left of it, so carrier 1, whose favoured cycles start latest after reset, reaches its floor in the last decision of the first interval.
+A searched position exists in every cycle because a lane holds at least three ready codewords and at most two candidates, and a take needs room, so at most two of the ready codewords are held or taken. The take therefore refills a queue in the cycle in which its last candidate leaves, and the head passes the check because its stamps match the window and SKIP_OFF is set. In a notice cycle the candidates of the oldest slot leave the queue, and the searched position outside the oldest slot refills it.
 
-Tasks floor0 and floor1 prove the floor for carrier 0 and carrier 1. The cover tasks reach0 and reach1 (depth 28) show that the assumptions admit a trace to the first interval_start, in step 26. A task that fails, times out or ends undecided fails the target, and each task has a time-out of 15 minutes (``SCHED_FORMAL_TIMEOUT``). On the design with the refill rule and the judged release port per carrier and lane, the four tasks ran one after another on one core in 7 minutes 6 seconds of wall time and 77 seconds of CPU time, with a load average near 30 on the machine's eight cores (floor0 and floor1 15 and 18 seconds, reach0 and reach1 3 minutes 27 seconds and 3 minutes 1 second). On the design with the removal of the candidates of a leaving slot (design review finding 46), which leaves the harness unchanged because the tested carrier never sees a leave, the four tasks passed in 7 minutes 1 second of wall time on a loaded machine (floor0 and floor1 about 30 seconds each, reach0 and reach1 2 minutes 18 seconds and 3 minutes 45 seconds). On the design with the notice of a leave and the flush mask of the scan (design review findings 56 and 57), whose harness adds only the assumption that the tested carrier sees no notice, floor0, floor1 and reach1 passed in 18 seconds, 17 seconds and 4 minutes 50 seconds under a load average near 28, and reach0 ran into the time-out of the target while its solver worked on step 26. Run again alone with sby and a limit of 40 minutes, reach0 reached its cover in step 26 after 6 minutes 55 seconds of wall time and 1 minute 40 seconds of CPU time. The proof reads only the interval part of ``kb_sched_arb_chk``. It defines KB_FLOOR_PROOF, which leaves out the part that checks the refill rule, because the read_slang front end of Yosys takes neither its loop nor its implications. That part runs in Verilator only. The invariants of both parts and the floor itself (a_floor_met of ``kb_sched_chk``) are concurrent assertions in every Verilator build of the unit, while the lemmas of the harness hold only under its assumptions and are checked in the proof alone.
+With two carriers and an even interval the rotation puts the tested carrier first in every second decision cycle, and the harness counts those cycles from the cycle number alone (the function ``favoured``). The floor count is set in the second last cycle of an interval, so the last decision of an interval is counted in the next one. Each such cycle in which the carrier is ranked takes LANES of the floor, or all that is left of it, so carrier 1, whose favoured cycles start latest after reset, reaches its floor in the last decision of the first interval.
 
-Several invariants follow details of kb_sched_arb that can change: the rotation register and the cycle that forms the pairwise order from it (a_rotation_formed, a_rotate_phase and the harness function ``favoured``), the cycle in which the floor count is set (a_floor_counted and ``favoured``), and the issue register that the interval count adds one cycle later (a_floor_counted, a_floor_closed). The slot counts, the floor count and the interval counter themselves are stable structures.
+The cover tasks reach0 and reach1 (depth 27) run the harness of the leave tasks with the other carrier kept idle (``KB_FLOOR_REACH``), which only narrows the traces. They show two traces to the first interval_start, both reached in step 26: c_first_interval, with no notice in the whole trace, so it is also a trace of the floor tasks, and c_leave_interval, with a leave after cycle 3. A task that fails, times out or ends undecided fails the target, and each task has a time-out of 15 minutes (``SCHED_FORMAL_TIMEOUT``). ``make formal-sched`` runs the six tasks one after another in about 190 seconds of CPU time (floor0, floor1 and leave0 about 25 seconds each, leave1 about 32 and reach0 and reach1 about 40 each). The proof reads only the interval part of ``kb_sched_arb_chk``. It defines KB_FLOOR_PROOF, which leaves out the part that checks the refill rule, because the read_slang front end of Yosys takes neither its loop nor its implications. That part runs in Verilator only. The invariants of both parts and the floor itself (a_floor_met and a_floor_excused of ``kb_sched_chk``, the latter in the form of the proof with credit left free) are concurrent assertions in every Verilator build of the unit, while the lemmas of the harness hold only under its assumptions and are checked in the proof alone. The functions that the lane lemmas compare against are formed in wires beside the assertions, because read_slang exhausts its unroll limit when they are called inside them.
+
+The harness reads these internal signals, which a change of kb_sched must keep or rename in the harness: in kb_sched_arb cycle_reg, count_reg, remaining_reg and grant_reg; in kb_sched ranked, head_ok, scan_active_reg, scan_skip_reg, search_epoch_reg, search_gen_reg, stamp_epoch_reg and stamp_gen_reg; and in every kb_sched_lane of the tested carrier ready, open, push_bits, leave_slots, held_reg, inflight_reg, entry_valid_reg, entry_reg, pointer_reg, oldest_reg, upper_any_reg, upper_row_reg, wrap_any_reg and wrap_row_reg. Several lemmas follow details that can change: the rotation register and the cycle that forms the pairwise order from it (a_rotation_formed, a_rotate_phase and ``favoured``), the cycle in which the floor count is set (a_floor_counted and ``favoured``), the issue register that the interval count adds one cycle later (a_floor_counted, a_floor_closed), the search registers and the outcome of the take that they hold (a_wrap_any to a_upper_row and a_searched_free, with the searched positions formed as kb_sched_lane forms its search), and the candidate entry layout {addr, epoch, generation} with DEPTH 2 (the queue lemmas).
+
+A deliberate test bug shows that the proof catches a floor grant that skips a lane. On a copy of the tree, the floor_lane term of kb_sched_arb was given the factor ``(l != 1)``, so that no carrier is in the floor group of lane 1 and its floor grants skip that lane. floor0 then fails: its induction fails a_floor_served, a bounded check from reset on the same copy (SymbiYosys bmc mode, depth 12) fails a_floor_served in step 6, and a bounded check of a_floor_met alone, with the lemmas of the harness removed (depth 27), fails in step 26 at the first interval_start. floor1 and leave0 fail their induction on the same copy as well. The bug is not a switch of the product and is not in the tree.
 
 Verification
 ~~~~~~~~~~~~
