@@ -61,6 +61,7 @@ judged_rel_addr     out    CARRIERS x LANES x ADDR_W      codeword of the judged
 judged_rel_dirty    out    CARRIERS x LANES               the judged result was discarded while its set was in the window
 credit_ok           out    CARRIERS                       the carrier may be ranked
 rejected            out    CARRIERS x log2(LANES + 1)     rejected results of the carrier in the previous cycle
+result_backlog      out    CARRIERS x KB_BACKLOG_W        judging backlog of the carrier, for the leave cutoff of kb_sched
 ==================  =====  =============================  ==========================================================
 
 Result queue
@@ -75,6 +76,8 @@ The two skid entries stay in fixed slots behind a head pointer. A word is writte
 One result credit is one RAM entry. Each issue cycle of the carrier takes a credit, and the credit comes back when its return cycle writes nothing to the RAM (no corrected, current result, or an entry that bypassed the RAM), or when its entry is read out of the RAM. A flush empties the RAM and the skid FIFO and returns the credits of the dropped entries, and issue cycles still in flight return theirs as their results come back. The credits, the entries in the RAM and the issue cycles in flight always add up to ENTRIES, so no return cycle finds the RAM full.
 
 Issue events come one cycle after the grant decision that saw credit_ok, so credit_ok is asserted while the credit register, less the issue event of this cycle, holds at least one credit for the decision of this cycle. From a grant to the credit_ok that sees its credit again takes 13 cycles when the return cycle bypasses the RAM or has nothing to queue (the issue event, RD_LAT, the engine, the result stage and the credit register), and 14 cycles through the RAM. ENTRIES = 24 covers that round trip and leaves a backlog of 10 entries in the RAM before a carrier granted in every cycle loses credit_ok.
+
+For the leave cutoff of kb_sched, kb_supd counts the judging backlog of each carrier on result_backlog, the queue served at KB_JUDGE results and KB_FLIP_SHARE flips per cycle. A register takes the corrected current results n that enter the carrier's queue in a cycle and their flips f, and in the next cycle the backlog becomes max(backlog - 1, 0) + max(ceil(n / 4), ceil(f / 2)), saturated at 63 and cleared by a flush. The count is formed from the result stage alone, beside the queue, and waits for bank room are not in it (doc/interface.rst, Scan order).
 
 The skid FIFO, the candidate registers, the release registers and the change bits are flops. The change bits are 3,072 bits per carrier at full size, below the 4,096 bits from which arrays go to macros, and every cycle sets up to 16 of them at arbitrary addresses and clears up to 16, which no macro port can serve. No other array of kb_supd exceeds 4,096 bits.
 

@@ -12,7 +12,8 @@ module kb_supd #(
     parameter Q_W        = $clog2((ROWS + LANES - 1) / LANES),
     parameter ADDR_W     = `KB_SLOT_W + Q_W,
     parameter SIDE_W     = CARRIER_W + `KB_EPOCH_W + `KB_SLOT_W + `KB_GEN_W + Q_W,
-    parameter COUNT_W    = $clog2(LANES + 1)
+    parameter COUNT_W    = $clog2(LANES + 1),
+    parameter BACKLOG_W  = `KB_BACKLOG_W
 ) (
     input wire clk,
     input wire rst_n,
@@ -68,8 +69,9 @@ module kb_supd #(
     output wire [       CARRIERS*LANES-1:0] judged_rel_dirty,
 
     // per carrier
-    output wire [        CARRIERS-1:0] credit_ok,
-    output wire [CARRIERS*COUNT_W-1:0] rejected
+    output wire [          CARRIERS-1:0] credit_ok,
+    output wire [  CARRIERS*COUNT_W-1:0] rejected,
+    output wire [CARRIERS*BACKLOG_W-1:0] result_backlog
 );
 
   localparam SLOT_W = `KB_SLOT_W;
@@ -279,6 +281,79 @@ module kb_supd #(
       );
     end
   endgenerate
+
+  // Judging backlog for the leave cutoff of kb_sched: the queue served at
+  // KB_JUDGE results and KB_FLIP_SHARE flips per cycle, the rate the flip
+  // credit guarantees. Bank room is left out.
+  localparam PUSH_FLIPS_W = $clog2(3 * LANES + 1);
+  localparam JUDGE_SHIFT = $clog2(`KB_JUDGE);
+  localparam SHARE_SHIFT = $clog2(`KB_FLIP_SHARE);
+  localparam [BACKLOG_W-1:0] BACKLOG_MAX = {BACKLOG_W{1'b1}};
+
+  reg [CARRIERS*COUNT_W-1:0] pushed_reg;
+  reg [CARRIERS*PUSH_FLIPS_W-1:0] pushed_flips_reg;
+  reg [CARRIERS*BACKLOG_W-1:0] backlog_reg;
+  reg [CARRIERS*COUNT_W-1:0] pushed_next;
+  reg [CARRIERS*PUSH_FLIPS_W-1:0] pushed_flips_next;
+  reg [CARRIERS*BACKLOG_W-1:0] backlog_next;
+
+  // results and flips that enter each queue in this cycle
+  always @(*) begin : backlog_count
+    integer carrier;
+    integer lane;
+    for (carrier = 0; carrier < CARRIERS; carrier = carrier + 1) begin
+      pushed_next[carrier*COUNT_W+:COUNT_W] = {COUNT_W{1'b0}};
+      pushed_flips_next[carrier*PUSH_FLIPS_W+:PUSH_FLIPS_W] = {PUSH_FLIPS_W{1'b0}};
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        if (push_valid[carrier*LANES+lane] && !flush[carrier]) begin
+          pushed_next[carrier*COUNT_W+:COUNT_W] = pushed_next[carrier*COUNT_W+:COUNT_W] + 1'b1;
+          pushed_flips_next[carrier*PUSH_FLIPS_W+:PUSH_FLIPS_W] =
+              pushed_flips_next[carrier*PUSH_FLIPS_W+:PUSH_FLIPS_W]
+              + {{(PUSH_FLIPS_W - 2) {1'b0}}, in_count_reg[lane*2+:2]};
+        end
+      end
+    end
+  end
+
+  // judging cycles of the results registered in the cycle before, one served per cycle
+  always @(*) begin : backlog_serve
+    integer carrier;
+    reg [COUNT_W-1:0] result_cycles;
+    reg [PUSH_FLIPS_W-1:0] flip_cycles;
+    reg [PUSH_FLIPS_W-1:0] work;
+    reg [BACKLOG_W-1:0] left;
+    reg [BACKLOG_W+1:0] total;
+    for (carrier = 0; carrier < CARRIERS; carrier = carrier + 1) begin
+      result_cycles = (pushed_reg[carrier*COUNT_W+:COUNT_W] + (`KB_JUDGE - 1)) >> JUDGE_SHIFT;
+      flip_cycles = (pushed_flips_reg[carrier*PUSH_FLIPS_W+:PUSH_FLIPS_W] + (`KB_FLIP_SHARE - 1))
+          >> SHARE_SHIFT;
+      work = ({{(PUSH_FLIPS_W - COUNT_W) {1'b0}}, result_cycles} > flip_cycles) ?
+          {{(PUSH_FLIPS_W - COUNT_W) {1'b0}}, result_cycles} : flip_cycles;
+      left = backlog_reg[carrier*BACKLOG_W+:BACKLOG_W];
+      left = (left == {BACKLOG_W{1'b0}}) ? left : left - 1'b1;
+      total = {2'b00, left} + {{(BACKLOG_W + 2 - PUSH_FLIPS_W) {1'b0}}, work};
+      backlog_next[carrier*BACKLOG_W+:BACKLOG_W] = (total > {2'b00, BACKLOG_MAX}) ? BACKLOG_MAX
+          : total[BACKLOG_W-1:0];
+    end
+  end
+
+  always @(posedge clk) begin : backlog_registers
+    integer carrier;
+    if (!rst_n) begin
+      pushed_reg       <= {(CARRIERS * COUNT_W) {1'b0}};
+      pushed_flips_reg <= {(CARRIERS * PUSH_FLIPS_W) {1'b0}};
+      backlog_reg      <= {(CARRIERS * BACKLOG_W) {1'b0}};
+    end else begin
+      pushed_reg       <= pushed_next;
+      pushed_flips_reg <= pushed_flips_next;
+      for (carrier = 0; carrier < CARRIERS; carrier = carrier + 1) begin
+        backlog_reg[carrier*BACKLOG_W+:BACKLOG_W] <= flush[carrier] ? {BACKLOG_W{1'b0}}
+            : backlog_next[carrier*BACKLOG_W+:BACKLOG_W];
+      end
+    end
+  end
+
+  assign result_backlog = backlog_reg;
 
   // flip budget
   kb_supd_flip #(

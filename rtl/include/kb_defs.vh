@@ -51,6 +51,8 @@
 `define KB_FLIP_SHARE 2
 `define KB_FLIP_BANK 4
 `define KB_RESULT_ENTRIES 24
+// result_backlog width, saturating at 63 cycles
+`define KB_BACKLOG_W 6
 `define KB_WRITE_DEPTH 4
 `define KB_S_LAT 7
 

@@ -2,7 +2,8 @@
 SUPD_DIR := $(BUILD)/supd
 SUPD_RTL := $(shell cat rtl/core/kb_supd.f rtl/core/kb_wmem.f | grep -v '^+incdir' | sort -u)
 SUPD_CHK := rtl/core/kb_supd_chk.sv rtl/core/kb_supd_carrier_chk.sv rtl/core/kb_supd_judge_chk.sv \
-	rtl/core/kb_supd_apply_chk.sv rtl/core/kb_supd_wqueue_chk.sv rtl/core/kb_wmem_chk.sv rtl/common/kb_credit_queue_chk.sv
+	rtl/core/kb_supd_apply_chk.sv rtl/core/kb_supd_wqueue_chk.sv rtl/core/kb_wmem_chk.sv rtl/common/kb_credit_queue_chk.sv \
+	rtl/core/kb_supd_backlog_chk.sv
 SUPD_TB := dv/tb/supd/supd.vlt dv/tb/supd/tb_supd_top.v dv/tb/supd/tb_supd.cpp
 SUPD_VFLAGS := --cc --exe --build -j $(VERILATOR_JOBS) -O2 --assert -Wall --x-initial unique \
 	$(VERILATOR_CFLAGS) -CFLAGS -std=c++17 +incdir+rtl/include --top-module tb_supd_top

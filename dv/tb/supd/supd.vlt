@@ -8,3 +8,6 @@ no_inline -module "kb_supd_carrier"
 
 // the announcement of a leave is for kb_sched, which this bench leaves out
 lint_off -rule PINCONNECTEMPTY -file "*dv/tb/supd/tb_supd_top.v" -match "*'win_leave_next'*"
+
+// so is the judging backlog, which kb_supd_backlog_chk checks inside the unit
+lint_off -rule PINCONNECTEMPTY -file "*dv/tb/supd/tb_supd_top.v" -match "*'result_backlog'*"

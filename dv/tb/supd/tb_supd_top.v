@@ -148,7 +148,8 @@ CARRIERS
       .judged_rel_addr (judged_rel_addr),
       .judged_rel_dirty(judged_rel_dirty),
       .credit_ok       (credit_ok),
-      .rejected        (rejected)
+      .rejected        (rejected),
+      .result_backlog  ()
   );
 
   genvar c;
