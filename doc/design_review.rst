@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part in it. Each finding below was shown with a concrete failing case, and the architecture was changed to fix it. A second reading of the plan added findings 14 to 17. Findings 18 to 22 come from a review of the later change to the update network, the scheduler pipeline and the memory macros, made after the first build measured one carrier at about 0.7 validated results per cycle and both units short of 400 MHz. Findings 23 to 27 come from a review of the change to the guard, the floor grants, the result queue and the release paths, and finding 28 was found in the built four-carrier design. Findings 29 to 34 come from a review of the design as built after that change: the refill rule of kb_sched, the release turns and result credits of kb_supd and the hold stage of the client buffer. Findings 35 to 39 come from a review of the change to the refill rule and the ranking of kb_sched that fixes findings 30 and 31, worked through with the cycle-level model of kb_sched at full size (weights 1, 255, 1 and 255; 255, 1, 2 and 4 with carrier 0 below its floor; 0, 255, 255 and 255; one carrier idle for an interval and then saturated; one carrier with light work and then saturated). Findings 40 to 44 come from a review of the change to the refill rule and the ranking by a reviewer who had no part in it, worked with the cycle-level model of kb_sched at full size. The fixes of findings 40 and 42 were worked through the review's cases in the model and have had no review of their own. Finding 45 was found in the built design by a unit test of one lane. Findings 47 to 50 come from a review, by a reviewer who had no part in it, of the judged release port per carrier and lane and the six bank credits, worked with the credit round trip, the guard and the queue depths of the specification. Finding 46 was found in the built design, by tracing the spare grants of test-top-sharing-weights-1-255 that no other carrier contested and working the case through the cycle-level model of kb_sched. Findings 51 and 52 come from a review of the fix of finding 46, by a reviewer who had no part in it, worked cycle by cycle and with a copy of the cycle-level model of kb_sched. Findings 53 to 55 come from a review, by a reviewer who had no part in it, of the pipelining of kb_supd for 2.5 ns (the window registered at the judgment, the bank room before the flush gate, the skid entries moved by pointer, the queue take precomputed for every judged count and the change bits of the head entry looked up per lane), worked through set leaves, guard edges, flushes, resets and every skid fill. Finding 56 is the loss of the checked head that findings 46 and 51 left in the strobe cycle of a leave, found in the built design by make test-sched-leave and test-top-sharing-extreme. Findings 57 and 58 come from a review of its fix (the candidates of a leaving slot removed one cycle ahead, on a notice from kb_wmem), by a reviewer who had no part in it, worked cycle by cycle through the queue, the scan, the stamps and the window of kb_wmem. The last column names the test or run that covers each finding, or says that it is not yet written.
+The architecture was reviewed before design work by reviewers who had no part in it. Each finding below was shown with a concrete failing case, and the architecture was changed to fix it. A second reading of the plan added findings 14 to 17. Findings 18 to 22 come from a review of the later change to the update network, the scheduler pipeline and the memory macros, made after the first build measured one carrier at about 0.7 validated results per cycle and both units short of 400 MHz. Findings 23 to 27 come from a review of the change to the guard, the floor grants, the result queue and the release paths, and finding 28 was found in the built four-carrier design. Findings 29 to 34 come from a review of the design as built after that change: the refill rule of kb_sched, the release turns and result credits of kb_supd and the hold stage of the client buffer. Findings 35 to 39 come from a review of the change to the refill rule and the ranking of kb_sched that fixes findings 30 and 31, worked through with the cycle-level model of kb_sched at full size (weights 1, 255, 1 and 255; 255, 1, 2 and 4 with carrier 0 below its floor; 0, 255, 255 and 255; one carrier idle for an interval and then saturated; one carrier with light work and then saturated). Findings 40 to 44 come from a review of the change to the refill rule and the ranking by a reviewer who had no part in it, worked with the cycle-level model of kb_sched at full size. The fixes of findings 40 and 42 were worked through the review's cases in the model and have had no review of their own. Finding 45 was found in the built design by a unit test of one lane. Findings 47 to 50 come from a review, by a reviewer who had no part in it, of the judged release port per carrier and lane and the six bank credits, worked with the credit round trip, the guard and the queue depths of the specification. Finding 46 was found in the built design, by tracing the spare grants of test-top-sharing-weights-1-255 that no other carrier contested and working the case through the cycle-level model of kb_sched. Findings 51 and 52 come from a review of the fix of finding 46, by a reviewer who had no part in it, worked cycle by cycle and with a copy of the cycle-level model of kb_sched. Findings 53 to 55 come from a review, by a reviewer who had no part in it, of the pipelining of kb_supd for 2.5 ns (the window registered at the judgment, the bank room before the flush gate, the skid entries moved by pointer, the queue take precomputed for every judged count and the change bits of the head entry looked up per lane), worked through set leaves, guard edges, flushes, resets and every skid fill. Finding 56 is the loss of the checked head that findings 46 and 51 left in the strobe cycle of a leave, found in the built design by make test-sched-leave and test-top-sharing-extreme. Findings 57 and 58 come from a review of its fix (the candidates of a leaving slot removed one cycle ahead, on a notice from kb_wmem), by a reviewer who had no part in it, worked cycle by cycle through the queue, the scan, the stamps and the window of kb_wmem. Findings 59 and 60 are findings B and C of the architecture review of the sharing, leave and toggle-entry change. Findings 61 to 64 come from a review of the leave cutoff that fixes them, by a reviewer who had no part in it, worked with the round trip of the units and a cycle model of a carrier's result queue. The last column names the test or run that covers each finding, or says that it is not yet written.
 
 .. list-table::
    :header-rows: 1
@@ -302,3 +302,33 @@ The architecture was reviewed before design work by reviewers who had no part in
      - low
      - doc/sched.rst names the path of win_leave into the refill registers, unchanged by the fix, and says which run times which part: make syn-sched times kb_sched with the input budget of syn/constraints.sdc on win_leave_next, the kb_wmem part is timed only in make synth, and no run times the whole path. win_leave_next keeps the full compare of slot and generation, so it equals the OR of the select_leave of the lane banks by construction, without a further assumption on kb_syn.
      - make syn-sched on the RTL of commit c1b0e9e (533,277 cells, worst setup slack +408.6 ps from head_valid to u_arb remaining, +549.3 ps from an input, win_active to u_arb/cap_reg, against +360.3 ps before the change, with no path from win_leave_next among the worst groups), make lint-kb_wmem
+   * - 59
+     - A grant of the oldest set in its last cycles before the leave returns after the set has left and is discarded by the window rule of the judgment, so its slot is lost. A carrier in a burst of corrections waits in its result RAM, so a result granted 12 rows before the leave is judged about 30 cycles later and discarded with its correction.
+     - low
+     - kb_sched closes the oldest set once the forming block has fewer rows left than 18 plus the carrier's judging backlog W (result_backlog of kb_supd): the held candidates of the oldest slot leave the queue, the take skips it, and from the next cycle its codewords are not ready, so no grant of it comes within 16 + W cycles of the leave (doc/interface.rst, Scan order). The cycle model of kb_sched applies the same rule.
+     - make test-sched (no grant of a leaving set inside its cutoff, random traffic with kb_syn deltas and a random backlog against the model), make test-sched-leave, kb_sched_chk assertions a_cutoff_rule, a_cutoff_no_grant and a_cutoff_lead. The top-level count of results discarded by the window rule is not yet written.
+   * - 60
+     - At the proof size (8 rows, rows at most one per cycle) a cutoff of 16 cycles covers the whole block, so the oldest set is never granted. After a relock with one active set a carrier below its floor has ready work that cannot be granted, and the floor proof fails. At 64 rows it covers a quarter of every block.
+     - medium
+     - The cutoff is built only where its largest value, 18 + 63 rows, stays below a quarter of a block (4 x 81 < ROWS: at 510 and 354 rows, not at 126, 64 or 8). At the other sizes a late grant of the oldest set is a lost slot that still counts toward the floor, and the legality rule of doc/sched.rst says so.
+     - make formal-sched at the proof size, make test-sched at the middle and proof sizes (no carrier ever closing), kb_sched_chk assertion a_cutoff_rule
+   * - 61
+     - The plan counted the entries of the result RAM. With one carrier loaded and 8 two-flip results in every return cycle, each entry takes 4 cycles to judge while one arrives per cycle, so an entry count bounds the wait only when every entry is judged in one cycle. The grant of the first closing cycle was judged 56 cycles later, after the leave, and the grants of the nine cycles before it as well.
+     - medium
+     - The rule counts the judging backlog instead: for every cycle with n corrected results and f flips entering the carrier's queue, max(ceil(n / 4), ceil(f / 2)) cycles, served one per cycle and saturated at 63, formed in kb_supd from its result stage. The backlog cannot see results that are still in the engines when the decision is made, so a burst that starts within about 16 cycles of the leave, as in the case, still loses those grants, and doc/known_issues.rst says so.
+     - make test-sched (no grant of a leaving set inside its cutoff, with the backlog walking from 0 to 63), kb_sched_chk assertion a_cutoff_lead, make test-supd. No run measures the backlog against the judging of a real burst.
+   * - 62
+     - The specification said that every grant of the oldest set in its last 16 + E cycles is a lost slot where the cutoff is not built. At 64 rows with an empty queue a grant 15 cycles before the leave is judged one cycle before it and applied, so a test of the statement would fail.
+     - low
+     - The specification says that such a grant can be lost, and only when it was made fewer than 14 cycles before the leave plus the judging cycles of the results ahead of it.
+     - none needed beyond the text (doc/interface.rst, Scan order; doc/sched.rst, Parameters)
+   * - 63
+     - The specification said that the take of the cycle after a closing cycle skips the oldest slot. In the cycle after the strobe win_oldest already names the next set, while the design skips the slot that was the oldest in the closing cycle, so a model written from the text would take differently from the design.
+     - low
+     - The specification names the slot that was the oldest in the closing cycle, which after the strobe is the leaving slot, and counts a flush cycle as a closing cycle.
+     - make test-sched (every output against the cycle model at every size, which crosses a leave while closing in every block at full size)
+   * - 64
+     - The rule needs the judging backlog of kb_supd, and the transaction-level reference model has no result queue, so it had no rule to follow and would grant the oldest set later than the design does.
+     - low
+     - The reference model takes the largest backlog, 63, in every cycle, so it never grants the oldest set later than the design.
+     - not yet written (the reference model of the top-level testbench)

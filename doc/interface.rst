@@ -220,7 +220,7 @@ Ready codewords
 
 A codeword is dirty when its syndrome has changed since it was last issued and the change left it nonzero. Every syndrome write sets the dirty bit when the new syndrome is nonzero and clears it when it is zero. Issue clears dirty and marks the codeword in flight. A result that is discarded sets dirty again while the codeword's set is still in the window. When a set and a clear of one dirty bit meet in the same cycle, the set wins.
 
-A codeword is ready when it is in an active set, not in flight, and dirty. With skipping turned off for a carrier (RX_CFG.SKIP_OFF), every active codeword that is not in flight is ready. At most one decode of a codeword is in flight at a time.
+A codeword is ready when it is in an active set that is not closed (see Scan order), not in flight, and dirty. With skipping turned off for a carrier (RX_CFG.SKIP_OFF), every codeword of an active set that is not closed and not in flight is ready. At most one decode of a codeword is in flight at a time.
 
 Scan order
 ~~~~~~~~~~
@@ -233,7 +233,15 @@ The head of a queue is granted only if, in the cycle of the grant, its epoch and
 
 The set that leaves in cycle L (the strobe of Window) is known inside the design one cycle ahead, because the delta of the last row of the forming block is then on its way into the syndrome store, so the candidates of the leaving slot are removed in cycle L - 1. At the end of L - 1 every held candidate of the oldest slot leaves the queue, whether or not the carrier is ranked, together with the head that is granted or dropped in L - 1, and the slot's positions stop being held. The candidates that stay keep their order. In L - 1 the scan takes a position when fewer than two candidates outside the oldest slot are held at the start of the cycle, and the position taken goes behind them. None of the takes of L - 1, L and L + 1 comes from the leaving slot. Each is the first position at or after the pointer, wrapping, among the positions it would otherwise choose from, less those of the leaving slot. The oldest set is still active in L - 1, so its head is checked, granted or dropped there like any other, and its held candidates still count for the floor and deficit groups (see Ranking). No candidate of the leaving slot is held in L. When the carrier is flushed in L the set does not leave, and the flush empties the queue as usual.
 
-A lane of a carrier therefore holds a checked head in cycle t, the cycle of a leave included, when the carrier was not flushed and had SKIP_OFF set in cycles t - 3 to t, and at the start of cycle t - 2 the lane had at least three codewords outside the oldest slot that were ready in cycles t - 3 and t - 2. At most two of them are held and one more can be taken in t - 2, so the take of t - 1 finds a position, and a full queue loses at most one candidate per cycle.
+A result that kb_supd judges after its set has left is discarded, so the oldest set is closed some cycles before its leave, as far ahead as the trip from a grant to the judgment of its result needs. The leave follows the kb_syn delta of the last row of the forming block, and kb_syn presents at most one delta per cycle, in row order. Let N be the rows of the forming block whose delta has been presented before cycle t (the row of the latest delta plus one, and 0 after reset, after every activation strobe and after a flush), and W the judging backlog of the carrier in cycle t (``result_backlog`` of kb_supd, below). The carrier starts closing in cycle t when five sets are active, the carrier is neither flushed nor sees the activation strobe in t, and 510 - N < 18 + W. It is closing from cycle t + 1 up to and including the cycle of the next activation strobe or of a flush, and a later fall of W does not end it. In every closing cycle the oldest slot is treated as in L - 1: at the end of the cycle its held candidates leave the queue beside the head that is granted or dropped, and the take skips it and takes when fewer than two candidates outside it are held. The take of the cycle after a closing cycle skips the slot that was the oldest in that closing cycle, which after the strobe of L is the leaving slot. From the second closing cycle on the oldest set is closed. Its codewords are not ready and none of them is held, so none is granted. In the first closing cycle a held candidate of the oldest set can still be granted.
+
+The judging backlog W counts the cycles that kb_supd needs for the corrected results of the carrier in its result queue, served at the rate that the specification guarantees (four results and two flips per cycle). From one cycle to the next W falls by one while it is positive, and the corrected results that entered the carrier's result queue in the cycle before (n results with f flips in all) add max(ceil(n / 4), ceil(f / 2)). W saturates at 63 and a flush of the carrier clears it.
+
+A grant of the oldest set in cycle g therefore comes at least 16 + W cycles before the leave, with W taken in cycle g - 2. The 18 rows are the 14 cycles from a grant to the judgment of its result through an empty result queue (the read in the cycle after the grant, RD_LAT = 2, the engine request, 7 cycles in the engine, the result stage, the skid FIFO and the candidate registers of kb_supd), 2 because the decision of cycle t governs the grants from cycle t + 2, and 2 for the results of the grant's own return cycle in lower lanes and for the cycles by which W follows its results. The result of such a grant is judged before the leave when the backlog of cycle g - 2 is all the work ahead of it. Results still in the engines or the result stage in cycle g - 2 are not counted, so a burst of corrections that starts within about 16 cycles of the leave can still leave a grant of the oldest set without effect, and so can writes that wait for bank room, which W leaves out. At the nominal row rate a row arrives every 1.91 cycles, so the oldest set is closed for about twice as many cycles as the rule needs.
+
+The cutoff is used only at a size whose largest cutoff, 18 + 63 = 81 rows, stays below a quarter of a block, that is when 4 x 81 < ROWS: at 510 and 354 rows, and not at 126, 64 or 8 rows. At the other sizes no carrier is ever closing, and a grant of the oldest set can be a lost slot. One made fewer than 14 cycles before the leave, plus the judging cycles of the results ahead of it, is judged after the leave and discarded, its codeword is not marked dirty again, and the slot still counts toward the floor and toward interval_slots. The reference model has no result queue and takes W = 63 in every cycle, so it never grants the oldest set later than the design does.
+
+A lane of a carrier therefore holds a checked head in cycle t, the cycles of a leave and of closing included, when the carrier was not flushed and had SKIP_OFF set in cycles t - 3 to t, and at the start of cycle t - 2 the lane had at least three codewords outside the oldest slot that were ready in cycles t - 3 and t - 2. At most two of them are held and one more can be taken in t - 2, so the take of t - 1 finds a position, and a full queue loses at most one candidate per cycle.
 
 Ranking
 ~~~~~~~
@@ -533,7 +541,7 @@ kb_out reads rows of the retiring block from kb_wmem with ``ret_valid``, ``ret_s
 Syndrome deltas
 ~~~~~~~~~~~~~~~
 
-kb_syn sends one delta per row of blocks 1 and up (``syn_valid``, ``syn_row``, ``syn_slot``, ``syn_gen``, ``syn_delta``, ``syn_last`` for row ROWS - 1). The slot and generation are those of win_forming when the row moved. kb_wmem queues kb_syn deltas without backpressure.
+kb_syn sends one delta per row of blocks 1 and up (``syn_valid``, ``syn_row``, ``syn_slot``, ``syn_gen``, ``syn_delta``, ``syn_last`` for row ROWS - 1). The slot and generation are those of win_forming when the row moved. kb_wmem queues kb_syn deltas without backpressure. kb_sched takes syn_valid and syn_row as well, for the cutoff of the leaving set (Scan order).
 
 kb_supd sends syndrome deltas to kb_wmem at most one per lane bank per cycle (``sd_valid``, ``sd_addr``, ``sd_gen``, ``sd_delta`` per lane), and flip toggles at most one per flip bank per cycle. A flip bank is a block slot and a row modulo 4, 24 banks per carrier (``ft_valid``, ``ft_row``, ``ft_col``, ``ft_gen`` per flip bank). kb_wmem returns one credit per lane bank (``sd_credit``) and per flip bank (``ft_credit``) for each entry that leaves its queue, including the entries that a flush drops. kb_supd starts with SD_CREDITS = 6 and FT_CREDITS = 6 credits per bank (``KB_SD_CREDITS`` and ``KB_FT_CREDITS``, passed to both units) and sends nothing to a bank without a credit. A write holds its credit from the cycle in which it is judged until kb_supd sees the credit again, five cycles when nothing delays it (the judgment, the apply stage, the write queue of kb_supd, the queue of kb_wmem and the credit register). A bank takes a write from kb_supd only in a cycle that kb_wmem leaves it free. A lane bank is taken by each kb_syn delta of its rows, one in about 31 cycles while a block arrives at the nominal rate, and a flip bank by the retirement reads and arrival clears of its rows. The sixth credit absorbs one such cycle. While kb_supd offers a bank a write in every cycle, each further such cycle leaves a judged write without room, and the judging of its carrier stops for that cycle in every lane. The writes of kb_supd to one bank therefore average at most one per cycle less the share of cycles that kb_wmem gives the bank to other work (about 0.967 per cycle for a lane bank while a block arrives).
 
@@ -547,6 +555,8 @@ Issue and results
 kb_sched issues at most one codeword per lane per cycle, for one carrier, as a read of that carrier's lane bank (``rd_valid``, ``rd_addr`` per lane) in the cycle after the grant. kb_wmem accepts every read and returns the syndrome exactly RD_LAT cycles later. The value returned includes every delta already accepted into the bank's queue or pipeline, so an issued codeword never decodes a syndrome that misses an accepted write. kb_sched forwards the syndrome to the lane's engine with the sideband {carrier, epoch, slot, generation, q, position limit}, where the epoch and generation are the stamps of the granted candidate. The issue event to kb_supd (``iss_valid``, ``iss_carrier``, ``iss_addr`` per lane) leaves with the read, and credit_ok gates the grants of the cycle in which it is seen.
 
 kb_supd receives each engine result. Clean and rejected results release the in-flight bit on port 0 two cycles after the result. The release also sets dirty when the carrier has SKIP_OFF applied in the cycle after the result, and only then, so a codeword returned clean under SKIP_OFF is decoded again once SKIP_OFF is cleared. The corrected results of a carrier that return in one cycle take one entry of its result queue, a RAM of 24 entries per carrier. A judged result releases its in-flight bit on port 1, which every carrier has in every lane of its own, in the cycle after its judgment. The release sets dirty when the result was discarded while its set was in the window in the cycle before its judgment. A judged result is released in the cycle after its judgment whatever the other carriers do. The other carriers reach a carrier in two ways only: through the flip budget, which can hold its head result for at most two cycles, and through the ranking of kb_sched, which decides when the carrier is next issued in a lane. Results of one issue cycle return in one cycle. One result credit is one entry: every issue cycle of the carrier takes one, and it comes back when the return cycle has no entry to store in the RAM or when its entry leaves the RAM, so the credits, the stored entries and the issue cycles in flight always add up to 24. An issue event comes one cycle after the decision that saw credit_ok, so kb_supd asserts ``credit_ok`` for the carrier while its credits, less the issue event of the current cycle, are at least one. The queue delivers one entry per cycle to judging whenever judging takes one, and a carrier granted in every cycle keeps credit_ok with a backlog of up to 10 stored entries. A carrier whose return cycles each bring three corrected results in three lanes is judged at three results per cycle, and one whose corrected results all fall in one lane at one per cycle, as long as its flips stay within its flip credit and no bank of the carrier is offered more than one write per cycle on average. That average counts the kb_syn deltas, retirement reads and arrival clears of the bank (see Syndrome deltas) with the own deltas, crossings and toggles of kb_supd. The right-half flips of one result lie in one row and take one cycle each in its flip bank, so results of one lane that each flip two bits of their own row are judged at one per two cycles.
+
+kb_supd shows kb_sched the judging backlog of every carrier on ``result_backlog`` (KB_BACKLOG_W = 6 bits per carrier, defined under Scan order).
 
 Arrays in flops
 ~~~~~~~~~~~~~~~

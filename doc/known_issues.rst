@@ -30,7 +30,7 @@ Missed targets and weaknesses
 * Design review finding 41: spare slots taken by light carriers in lanes that a heavier carrier cannot use are charged to their deficits, and that debt is repaid for tens of intervals once the heavier carrier uses every lane. With weights 1, 255, 1 and 1 and carrier 1 in lanes 0 to 7 for 16 intervals, then saturated, the cycle-level model gives each weight-1 carrier -44.8% of its share over the next 64 intervals (-31.6% with lanes 0 to 11), against the 5% sharing target. No bound tried in the model (a lower clamp at a refill, no charge in uncontested lanes, a clamp at the end of an interval) fixes it without breaking plain saturation. ``make test-sched-debt`` runs the case against the RTL and fails (-45.13%, -45.43% and -44.83%).
 * Design review finding 47: a carrier whose corrected results all fall in one lane is judged below one per cycle while a block arrives, because every kb_syn delta of that lane bank after the first takes a cycle that no spare credit covers. ``make test-supd-one-lane-full`` judged 93 one-flip results of lane 15 in 95 cycles (0.979 per cycle) at full size while three rows of the lane arrived, and credit_ok stayed high. The sustained rate, about 0.967 per cycle at the nominal row rate, and the loss of credit_ok about once in 30 cycles after the backlog of 10 fills were worked out by hand and have not been run, because the testbench runs out of corrections in one lane after about 100 cycles. The architecture asks for one judged result per cycle in one lane, and the design is unchanged.
 * Design review finding 48: the right-half flips of one result all go to one flip bank, one toggle each, so results of one lane that flip two bits of their own row are judged at one per two cycles. ``make test-supd-one-lane-full`` judged 31 such results in 61 cycles (0.508 per cycle) at full size. Merging the flips of one result into one toggle entry would fix it and has not been built.
-* A grant of the oldest set in its last cycles before it leaves is spent without effect. Its result reaches the judgment of kb_supd after the set has left, about 14 cycles after the grant (4 to the engine request, 7 in the engine and a few in the result queue and the judgment, counted from the latencies of the units), and the judgment discards it by the window rule of Decode and update. A carrier whose scan is in the oldest slot at a leave can therefore spend up to that many cycles of each lane for nothing. This was found by reasoning and has not been measured. kb_sched learns of a leave only one cycle ahead (win_leave_next), which is enough for a checked head in the strobe cycle but not to pass over the oldest set earlier.
+* The leave cutoff of kb_sched (doc/interface.rst, Scan order) counts the judging backlog that a carrier has in kb_supd two cycles before a grant of its oldest set, but not the results still in the engines or the result stage then, nor writes that wait for bank room. A burst of corrections that starts within about 16 cycles of a leave can therefore still leave a grant of the oldest set without effect. Found in the review of the cutoff with a cycle model of the result queue: with one carrier loaded, rows at one per cycle and 8 two-flip results in every return cycle from the grant 13 cycles before g, the grant of g in the first closing cycle is judged about 56 cycles later, after the leave, and the grants of the nine cycles before it as well. This has not been measured in a run. At 126, 64 and 8 rows the cutoff is not built, so there a grant of the oldest set fewer than 14 cycles before its leave, plus the judging cycles of the results ahead of it, is still spent without effect.
 * The result credit register of kb_supd runs one cycle behind the grant stage of kb_sched and keeps one credit for the decision of the current cycle, where the architecture places the register in the grant stage itself.
 * The flip budget of 8 per cycle is a rate. Each carrier banks up to 4 flips, so the four carriers together can apply up to 16 flips in one cycle, and at most 8 N + 16 in any N cycles.
 * With skipping on, a loaded carrier at 4.0e-3 has credit_ok low in about half of its cycles in its first blocks after lock (``test-top-line-stop``: 948 to 1,753 slots per interval, credit_ok low in 3,180 cycles of 8 intervals; ``test-top-relock``: 0 to 1,884 slots per interval after the relock, credit_ok low in 1,172 cycles of 9 intervals). Those carriers deliver clean blocks, and every ready codeword of theirs is issued within the bound of Ranking in the cycles that it counts, but the bound counts only cycles with credit_ok, so a carrier held by credit_ok with ready work is measured only by the floor rule, which does not owe it the floor at that load.

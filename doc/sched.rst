@@ -11,24 +11,25 @@ A lane can grant in every cycle, and one carrier can take a lane in every cycle,
 Parameters
 ~~~~~~~~~~
 
-==========  =====================  ================================================================
-name        default                meaning
-==========  =====================  ================================================================
-CARRIERS    KB_CARRIERS (4)        carriers, at least 2
-LANES       KB_LANES (16)          lanes and engines
-ROWS        KB_ROWS (510)          block dimension
-INTERVAL    KB_INTERVAL (975)      cycles per scheduling interval, at least 3
-FLOOR       KB_FLOOR (2550)        floor per active carrier and interval
-RD_LAT      2                      cycles from rd_valid to rd_data, as kb_wmem gives it
-DEPTH       KB_SCHED_DEPTH (2)     held candidates per carrier and lane
-==========  =====================  ================================================================
+==========  ========================  ================================================================
+name        default                   meaning
+==========  ========================  ================================================================
+CARRIERS    KB_CARRIERS (4)           carriers, at least 2
+LANES       KB_LANES (16)             lanes and engines
+ROWS        KB_ROWS (510)             block dimension
+INTERVAL    KB_INTERVAL (975)         cycles per scheduling interval, at least 3
+FLOOR       KB_FLOOR (2550)           floor per active carrier and interval
+RD_LAT      2                         cycles from rd_valid to rd_data, as kb_wmem gives it
+DEPTH       KB_SCHED_DEPTH (2)        held candidates per carrier and lane
+BACKLOG_W   KB_BACKLOG_W (6)          width of result_backlog, whose largest value sets the largest cutoff
+==========  ========================  ================================================================
 
-The derived widths are parameters too and must be left at their defaults: CARRIER_W = ceil(log2(CARRIERS)), Q_W = ceil(log2(ceil(ROWS / LANES))), ADDR_W = SLOT_W + Q_W, SIDE_W = CARRIER_W + EPOCH_W + GEN_W + ADDR_W, COUNT_W = ceil(log2(LANES INTERVAL + 1)), USED_W = ceil(log2(LANES + 1)) and NONZERO_W = ceil(log2(ROWS + 1)). The lane bank holds RPL = 2^Q_W positions per slot, the same address map as kb_wmem. A legal setting keeps FLOOR <= LANES floor(INTERVAL / CARRIERS) (3,888 at full size, 48 at the proof size).
+The derived widths are parameters too and must be left at their defaults: CARRIER_W = ceil(log2(CARRIERS)), Q_W = ceil(log2(ceil(ROWS / LANES))), ADDR_W = SLOT_W + Q_W, SIDE_W = CARRIER_W + EPOCH_W + GEN_W + ADDR_W, COUNT_W = ceil(log2(LANES INTERVAL + 1)), USED_W = ceil(log2(LANES + 1)) and NONZERO_W = ceil(log2(ROWS + 1)). The lane bank holds RPL = 2^Q_W positions per slot, the same address map as kb_wmem. A legal setting keeps FLOOR <= LANES floor(INTERVAL / CARRIERS) (3,888 at full size, 48 at the proof size). The leave cutoff is built only when 4 (CUT + 2^BACKLOG_W - 1) < ROWS, with CUT = RD_LAT + 16 (18), so that the largest cutoff (81 rows) stays below a quarter of a block: at 510 and 354 rows, but not at 126 rows, at the middle size (64) or at the proof size (8). At a size without it, a grant of the oldest set made fewer than 14 cycles before the leave, plus the judging cycles of the results ahead of it, is a lost slot, which still counts toward the floor and toward interval_slots.
 
 Ready codewords
 ~~~~~~~~~~~~~~~
 
-Position p of a carrier and lane is the bank address {s, q}, so p = RPL s + q, and positions run from 0 to 6 RPL - 1. At full size this is the numbering of the specification (p = 32 s + q, 192 positions). A position exists when its row LANES q + lane is below ROWS. Position p is ready when it exists, its slot is active, it is not in flight, and it is dirty or the carrier has SKIP_OFF set.
+Position p of a carrier and lane is the bank address {s, q}, so p = RPL s + q, and positions run from 0 to 6 RPL - 1. At full size this is the numbering of the specification (p = 32 s + q, 192 positions). A position exists when its row LANES q + lane is below ROWS. Position p is ready when it exists, its slot is active and not closed (Leave cutoff), it is not in flight, and it is dirty or the carrier has SKIP_OFF set.
 
 A slot is active when its bit of win_active is set, except that the slot of win_oldest stops being active in the cycle of a leaving strobe. kb_wmem raises win_leave at every activation, so the oldest set leaves only when win_leave comes while five slots are active. At the end of that cycle the leaving slot's dirty and nonzero bits are cleared. kb_wmem raises win_leave_next in the cycle before every win_leave, and only a flush in the cycle of the strobe cancels a strobe so announced. A notice is win_leave_next while five slots are active and the carrier is not flushed. At the end of a notice cycle the held bits of the oldest slot are cleared and its held candidates leave the queue (Grant), so no candidate of the leaving slot is held in the strobe cycle.
 
@@ -44,7 +45,7 @@ wr_valid for p, wr_nonzero high           set                    unchanged   unc
 wr_valid for p, wr_nonzero low            clear                  unchanged   unchanged   clear
 release of p                              unchanged              clear       unchanged   unchanged
 release of p marked dirty, slot active    set                    clear       unchanged   unchanged
-notice, p in the oldest slot              unchanged              unchanged   clear       unchanged
+notice or closing, p in the oldest slot   unchanged              unchanged   clear       unchanged
 leaving strobe, p in the leaving slot     clear                  unchanged   unchanged   clear
 flush of the carrier                      clear                  clear       clear       clear
 ========================================  =====================  ==========  ==========  ==============
@@ -61,6 +62,25 @@ The scan has two stages, so that no search runs across all 6 RPL positions in on
 A position taken in cycle t + 1 is held from cycle t + 2. Between the search and the take the only position that can become held is the one taken in cycle t, which the search leaves out, and a position can enter flight only from the queue, so no codeword is queued twice and none is queued while in flight. Positions that become open in cycle t + 1, by a release, a write report or a dropped candidate, are found by the search of t + 1 and taken from t + 2. Reset and flush clear the search registers, so nothing is taken in the first cycle after either.
 
 The notice and the strobe come late in the cycle. win_leave_next is formed in kb_wmem from the last-row flag, slot and generation of the kb_syn delta, and win_leave from the delta pipelines of the sixteen lane banks. In the take both only select among results formed from registers, and neither reaches the head check or the grant. win_leave still reaches the refill registers of kb_sched_arb in the same cycle, through the ready flags, the work of each lane, the eligible carriers and the refill shift, as before the notice. ``make syn-sched`` times kb_sched alone with the input budget of syn/constraints.sdc on win_leave_next, and the part of the path in kb_wmem is timed only when kb_wmem is synthesized (``make synth``). No run times the whole path from the kb_syn registers to the queue registers. The take stage forms two takes, the usual one and the one of a notice cycle, which masks the slot of a registered copy of win_oldest and counts the room over the candidates outside that slot. kb_wmem moves win_oldest only after a leave or a flush, so the copy names the oldest slot in every notice and strobe cycle (a_oldest_steady). The search stage runs once for each outcome of the take (no take, the usual take, the take of a notice cycle), with the first open row of every slot shared and a row search of its own only for the slot of the next pointer and the slot taken from. The notice and the room then select one outcome at the search registers, and the registers of the oldest slot are cleared there at a notice and at a strobe.
+
+Leave cutoff
+~~~~~~~~~~~~
+
+A corrected result is judged by kb_supd 14 cycles after its grant when the carrier's result queue is empty, later when results are queued ahead of it, and it is discarded when its set has left by then. kb_sched therefore closes the oldest set of a carrier before its leave, by the rule of Scan order in doc/interface.rst. For every carrier it keeps three registers:
+
+============  ==================================================================================================
+register      content
+============  ==================================================================================================
+rows_reg      N, syn_row + 1 of the latest kb_syn delta (syn_valid), cleared at reset, at win_leave and at a flush
+closing_reg   set at the end of a cycle in which five slots are active and ROWS - N < CUT + W, kept until the end of a cycle with win_leave or a flush, which clear it
+closed_reg    closing_reg one cycle later, cleared at win_leave and at a flush
+============  ==================================================================================================
+
+W is result_backlog of kb_supd, the judging cycles owed to the carrier's queued results, saturating at 2^BACKLOG_W - 1 = 63. CUT = RD_LAT + 16 is the trip to the judgment through an empty queue (2 + RD_LAT + 7 + 3), 2 because closing_reg acts from the cycle after the decision and a grant of that cycle is still possible, and 2 for the results ahead in the grant's own return cycle and the two cycles by which W follows a push. A grant of the oldest set in cycle g thus comes at least 16 + W(g - 2) cycles before the leave, because kb_syn presents at most one delta per cycle and the leave follows the delta of the last row by one cycle.
+
+The lanes of a closing carrier take closing_reg as a notice. Their depart input is the OR of the notice and closing_reg, so in every closing cycle the held candidates of the oldest slot leave the queue, the take skips that slot and counts the room over the other candidates, and the search registers of the slot are cleared, by the logic of the notice and with no logic of its own. closed_reg removes the oldest slot (the registered oldest_reg) from the ready mask, and so from the work flags of kb_sched_arb. The head check and the grant take neither register, because no candidate of the oldest slot is held in a closed cycle (a_closed_not_held). Both registers are formed from registers (rows_reg, result_backlog, win_active) through one adder and one compare against the constant ROWS - CUT, and win_leave and flush only reset them. The OR adds one gate to the path of the notice into the take. kb_wmem moves win_oldest only after a leave or a flush, which end closing, so oldest_reg names the oldest slot in every closing and closed cycle (a_oldest_steady).
+
+At sizes where 4 (CUT + 63) >= ROWS the registers are not built, syn_valid, syn_row and result_backlog are unused, and the scheduler behaves as it did without the cutoff.
 
 Grant
 ~~~~~
@@ -161,6 +181,9 @@ win_retire_slot     in     CARRIERS x SLOT_W
 win_retire_ng       in     CARRIERS x (ROW_W + 1)
 win_leave           in     CARRIERS
 win_leave_next      in     CARRIERS                    win_leave follows in the next cycle unless a flush comes then
+syn_valid           in     CARRIERS                    kb_syn delta of a row of the forming block
+syn_row             in     CARRIERS x ROW_W            its row
+result_backlog      in     CARRIERS x BACKLOG_W        judging backlog of the carrier in kb_supd
 wr_valid            in     CARRIERS x LANES            syndrome write report of kb_wmem
 wr_addr             in     CARRIERS x LANES x ADDR_W
 wr_nonzero          in     CARRIERS x LANES
@@ -191,7 +214,7 @@ leave_nonzero       out    CARRIERS x NONZERO_W        nonzero codewords of a le
 Structure
 ~~~~~~~~~
 
-kb_sched_lane holds the bitmaps, the pointer and the candidate queue of one carrier and lane. Its search stage finds the first open row of each slot, and for each outcome of the take the first open row at or after the next pointer, with parallel-prefix ORs over RPL positions, and registers the outcome that the notice and the room select. The take stage picks among the six slots, once as usual and once with the oldest slot masked, and it checks the queue head against the window. The queue is compacted for a notice with and without the pop of the head, and the pop selects last. kb_sched_arb forms the rotation and the deficit order (registered pairwise orders of the carriers) one cycle ahead, works out the floor lanes and the deficit lanes from the remaining floor, the deficit and prefix counts of the queue valid bits, grants per lane from the checked heads, and keeps the interval counter, the slot counts and the deficits, updated from the registered grants of the previous cycle, and the remaining floor, updated from the grants of the same cycle. kb_sched registers the window state for the scan and the stamps, registers the reads, carries the sideband for RD_LAT cycles, picks the returned syndrome of the issuing carrier and counts the nonzero bits of a leaving set in two pipelined adder stages.
+kb_sched_lane holds the bitmaps, the pointer and the candidate queue of one carrier and lane. Its search stage finds the first open row of each slot, and for each outcome of the take the first open row at or after the next pointer, with parallel-prefix ORs over RPL positions, and registers the outcome that the notice and the room select. The take stage picks among the six slots, once as usual and once with the oldest slot masked, and it checks the queue head against the window. The queue is compacted for a notice with and without the pop of the head, and the pop selects last. kb_sched_arb forms the rotation and the deficit order (registered pairwise orders of the carriers) one cycle ahead, works out the floor lanes and the deficit lanes from the remaining floor, the deficit and prefix counts of the queue valid bits, grants per lane from the checked heads, and keeps the interval counter, the slot counts and the deficits, updated from the registered grants of the previous cycle, and the remaining floor, updated from the grants of the same cycle. kb_sched registers the window state for the scan and the stamps, keeps the rows of each forming block and the closing of its oldest set, registers the reads, carries the sideband for RD_LAT cycles, picks the returned syndrome of the issuing carrier and counts the nonzero bits of a leaving set in two pipelined adder stages.
 
 Checker
 ~~~~~~~
@@ -218,7 +241,7 @@ a_interval_aligned            the checker's own interval ends with interval_star
 a_leave_noticed               a leave of a carrier follows its notice in the cycle before
 a_notice_leaves               a notice of a carrier is followed by its leave, unless the carrier is flushed then
 a_floor_met                   a carrier ranked with a checked head in every lane in every cycle of an interval gets at least FLOOR slots in it
-a_ready_matches               the lane's ready flag equals the checker's own model of the bitmaps
+a_ready_matches               the lane's ready flag equals the checker's own model of the bitmaps, less the oldest slot while it is closed
 a_taken_was_open              the scan takes only a position that was open in the previous cycle and not taken then, outside the oldest slot of a notice now, and never one that is held or in flight
 a_push_needs_room             the scan adds a candidate only to a queue with room, counted over the candidates outside the oldest slot of a notice now
 a_scan_order                  no position that the take may choose from lies between the pointer and the position taken
@@ -226,7 +249,11 @@ a_scan_not_idle               the scan takes a position whenever the take may ch
 a_take_not_leaving            no take comes from the oldest slot of a notice in the cycle of the take or in the cycle before, nor from a slot that left in the cycle before
 a_depart_removes              no held candidate of the oldest slot of a notice in the cycle before is in the queue
 a_leave_not_held              no candidate of the leaving slot is held in a strobe cycle
-a_oldest_steady               the registered oldest slot names win_oldest in every notice and strobe cycle
+a_oldest_steady               the registered oldest slot names win_oldest in every notice, closing, closed and strobe cycle
+a_closed_not_held             no candidate of the oldest slot is held while the set is closed
+a_cutoff_rule                 closing_reg and closed_reg follow the checker's own count of the rows of the forming block and the rule of Scan order, and stay low where the cutoff is not built
+a_cutoff_no_grant             no grant names the oldest slot of a closed carrier
+a_cutoff_lead                 a leave that follows a whole block comes at least CUT - 2 + W(g - 2) cycles after every grant g of its set
 a_checked_head                a lane holds a checked head in cycle t when SKIP_OFF was set and no flush came in cycles t - 3 to t, and at t - 2 more than DEPTH positions outside the oldest slot were not in flight and active in t - 3 and t - 2 (at least four cycles after reset)
 a_pointer_moves_past          the pointer moves to the position after the one taken
 a_head_held                   the head is held and not in flight in the checker's model
@@ -313,7 +340,7 @@ The spare slots of a sharing case are counted over the intervals that end after 
 ===============================================  ==========================================================================
 case                                             checks
 ===============================================  ==========================================================================
-random traffic against the model                 every output against the model, with flushes and leaving sets, each leave announced in the cycle before
+random traffic against the model                 every output against the model, with flushes and leaving sets, each leave announced in the cycle before and preceded by the kb_syn deltas of its block, and a random judging backlog
 set and clear in one cycle                       dense write reports and releases on the granted codewords
 floor met in every interval under contention     every carrier saturated with SKIP_OFF and moving windows, at least FLOOR in every whole interval
 floor within one interval of joining             a carrier that joins a saturated pool gets FLOOR in its first whole interval
@@ -330,7 +357,7 @@ weights 255:1:255:1 changed to 1:255:1:255       8 saturated intervals, then the
 weight 0 with spare slots, then 1:255:255:255    carrier 0 of weight 0 saturated while the others have work in lanes 0 and 1 for 8 intervals, its deficit stays 0, then all saturated with weights 1:255:255:255, and the next 64 intervals are within 5%
 weights 255:1:2:4, carrier 0 in two lanes        carrier 0 with work in lanes 0 and 1 for 8 intervals, then saturated, and the spare slots of the next 64 intervals are within 5% of the weights
 weights 1:255:1:1, carrier 1 credited 1 in 8     carrier 1 credited in one cycle of 8 for 8 intervals, then always, and the spare slots of the next 64 intervals are within 5% of the weights
-checked head across a set leave                  four saturated carriers, weights 1:255:1:255, whose oldest sets leave once per interval in the same cycle, each with a checked head in every lane in every cycle (``make test-sched-leave``, middle and full size)
+checked head across a set leave                  four saturated carriers, weights 1:255:1:255, whose oldest sets leave once per interval in the same cycle after rows at one per cycle, with the judging backlog walking from 0 to 63, each with a checked head in every lane in every cycle, and at full size no grant of a leaving set within 16 + W(g - 2) cycles of its leave, at the middle size no carrier ever closing (``make test-sched-leave``, middle and full size)
 ===============================================  ==========================================================================
 
 Synthesis

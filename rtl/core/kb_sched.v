@@ -15,7 +15,8 @@ module kb_sched #(
     parameter SIDE_W    = CARRIER_W + `KB_EPOCH_W + `KB_GEN_W + ADDR_W,
     parameter COUNT_W   = $clog2(LANES * INTERVAL + 1),
     parameter USED_W    = $clog2(LANES + 1),
-    parameter NONZERO_W = $clog2(ROWS + 1)
+    parameter NONZERO_W = $clog2(ROWS + 1),
+    parameter BACKLOG_W = `KB_BACKLOG_W
 ) (
     input wire clk,
     input wire rst_n,
@@ -37,6 +38,11 @@ module kb_sched #(
     input wire [          CARRIERS*(`KB_ROW_W+1)-1:0] win_retire_ng,
     input wire [                        CARRIERS-1:0] win_leave,
     input wire [                        CARRIERS-1:0] win_leave_next,
+
+    // rows of each forming block from kb_syn, and the judging backlog of kb_supd
+    input wire [          CARRIERS-1:0] syn_valid,
+    input wire [CARRIERS*`KB_ROW_W-1:0] syn_row,
+    input wire [CARRIERS*BACKLOG_W-1:0] result_backlog,
 
     // write reports, carrier c lane l in slice c LANES + l
     input wire [       CARRIERS*LANES-1:0] wr_valid,
@@ -130,11 +136,22 @@ module kb_sched #(
   localparam [(1 << SLOTS)-1:0] FULL_WINDOWS = window_patterns(SLOTS, `KB_ACTIVE_SETS);
   localparam [(1 << SLOTS)-1:0] FULL_OTHERS = window_patterns(SLOTS - 1, `KB_ACTIVE_SETS - 1);
 
+  // Leave cutoff. CUT is the trip from a grant to its judgment through an
+  // empty result queue (2 + RD_LAT + 7 + 3), 2 for the registered decision
+  // and 2 for the results ahead in its own return cycle. It is built only
+  // where the largest cutoff stays below a quarter of a block.
+  localparam integer CUT = RD_LAT + 16;
+  localparam integer BACKLOG_MAX = (1 << BACKLOG_W) - 1;
+  localparam CUTOFF = 4 * (CUT + BACKLOG_MAX) < ROWS;
+  localparam integer OPEN_ROWS_VALUE = ROWS - CUT;
+
   // carrier state
   wire [CARRIERS-1:0] active = rx_enable & rx_lock;
   wire [CARRIERS-1:0] ranked = active & credit_ok & ~flush;
   wire [CARRIERS-1:0] leaving;
   wire [CARRIERS-1:0] departing;
+  wire [CARRIERS-1:0] closing;
+  wire [CARRIERS-1:0] closed;
 
   wire [CARRIERS*LANES-1:0] work;
   wire [CARRIERS*LANES-1:0] head_valid;
@@ -223,6 +240,46 @@ module kb_sched #(
 
       assign slot_active[c*SLOTS+:SLOTS] = window & ~leave_mask;
 
+      // rows of the forming block, and the closing of its oldest set
+      if (CUTOFF) begin : g_cutoff
+        localparam [NG_W:0] OPEN_ROWS = OPEN_ROWS_VALUE[NG_W:0];
+
+        reg [NG_W-1:0] rows_reg;
+        reg closing_reg;
+        reg closed_reg;
+
+        wire ends = flush[c] | win_leave[c];
+        wire [NG_W:0] pending = {1'b0, rows_reg}
+            + {{(NG_W + 1 - BACKLOG_W) {1'b0}}, result_backlog[c*BACKLOG_W+:BACKLOG_W]};
+        wire starts = FULL_WINDOWS[window] && pending > OPEN_ROWS;
+
+        always @(posedge clk) begin
+          if (!rst_n || ends) begin
+            rows_reg <= {NG_W{1'b0}};
+          end else if (syn_valid[c]) begin
+            rows_reg <= {1'b0, syn_row[c*ROW_W+:ROW_W]} + 1'b1;
+          end
+        end
+
+        always @(posedge clk) begin
+          if (!rst_n || ends) begin
+            closing_reg <= 1'b0;
+            closed_reg  <= 1'b0;
+          end else begin
+            closing_reg <= closing_reg | starts;
+            closed_reg  <= closing_reg;
+          end
+        end
+
+        assign closing[c] = closing_reg;
+        assign closed[c]  = closed_reg;
+      end else begin : g_no_cutoff
+        wire unused_cutoff_inputs = ^{syn_valid[c], syn_row[c*ROW_W+:ROW_W], result_backlog[c*BACKLOG_W+:BACKLOG_W]};
+
+        assign closing[c] = 1'b0;
+        assign closed[c]  = 1'b0;
+      end
+
       for (l = 0; l < LANES; l = l + 1) begin : g_lane
         localparam INDEX = c * LANES + l;
 
@@ -245,7 +302,8 @@ module kb_sched #(
             .skip_off     (skip_off[c]),
             .win_active   (window),
             .slot_active  (slot_active[c*SLOTS+:SLOTS]),
-            .depart       (departing[c]),
+            .depart       (departing[c] | closing[c]),
+            .closed       (closed[c]),
             .leave        (leaving[c]),
             .leave_slot   (oldest),
             .win_epoch    (win_epoch[c*EPOCH_W+:EPOCH_W]),

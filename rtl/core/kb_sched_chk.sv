@@ -3,11 +3,14 @@
 module kb_sched_chk #(
     parameter CARRIERS  = `KB_CARRIERS,
     parameter LANES     = `KB_LANES,
+    parameter ROWS      = `KB_ROWS,
     parameter INTERVAL  = `KB_INTERVAL,
     parameter FLOOR     = `KB_FLOOR,
+    parameter RD_LAT    = 2,
     parameter CARRIER_W = 2,
     parameter ADDR_W    = 8,
-    parameter COUNT_W   = 14
+    parameter COUNT_W   = 14,
+    parameter BACKLOG_W = `KB_BACKLOG_W
 ) (
     input wire clk,
     input wire rst_n,
@@ -23,6 +26,15 @@ module kb_sched_chk #(
     input wire [          CARRIERS*`KB_SET_SLOTS-1:0] slot_active,
     input wire [                        CARRIERS-1:0] leaving,
     input wire [                        CARRIERS-1:0] departing,
+
+    input wire [          CARRIERS*`KB_SET_SLOTS-1:0] win_active,
+    input wire [             CARRIERS*`KB_SLOT_W-1:0] win_oldest,
+    input wire [                        CARRIERS-1:0] win_leave,
+    input wire [                        CARRIERS-1:0] syn_valid,
+    input wire [              CARRIERS*`KB_ROW_W-1:0] syn_row,
+    input wire [                CARRIERS*BACKLOG_W-1:0] result_backlog,
+    input wire [                        CARRIERS-1:0] closing,
+    input wire [                        CARRIERS-1:0] closed,
 
     input wire [          LANES-1:0] rel_valid,
     input wire [LANES*CARRIER_W-1:0] rel_carrier,
@@ -114,6 +126,73 @@ module kb_sched_chk #(
   a_notice_leaves :
   assert property (@(posedge clk) disable iff (!rst_n) (departing_reg & ~flush & ~leaving) == {CARRIERS{1'b0}});
 
+  // Leave cutoff, from the checker's own count of the rows of each forming
+  // block. A grant of the oldest set in cycle g must come at least
+  // CUT - 2 + W(g - 2) cycles before the leave that follows a whole block.
+  localparam integer CUT = RD_LAT + 16;
+  localparam integer BACKLOG_MAX = (1 << BACKLOG_W) - 1;
+  localparam CUTOFF = 4 * (CUT + BACKLOG_MAX) < ROWS;
+  localparam ROW_W = `KB_ROW_W;
+
+  reg [31:0] now_reg;
+  reg [CARRIERS*(ROW_W+1)-1:0] rows_model_reg;
+  reg [CARRIERS-1:0] closing_model_reg;
+  reg [CARRIERS-1:0] closed_model_reg;
+  reg [CARRIERS*BACKLOG_W-1:0] backlog_reg[0:1];
+  reg [31:0] deadline_reg[0:CARRIERS-1];
+  reg [CARRIERS-1:0] oldest_granted;
+  integer model;
+  integer granted_lane;
+  integer rows_left;
+  integer backlog_now;
+  integer backlog_then;
+  reg [CARRIERS-1:0] starts_model;
+  reg [31:0] lead_deadline[0:CARRIERS-1];
+  localparam [ROW_W:0] WHOLE_BLOCK = ROWS[ROW_W:0];
+
+  always @(*) begin
+    for (model = 0; model < CARRIERS; model = model + 1) begin
+      rows_left = ROWS - {{(31 - ROW_W) {1'b0}}, rows_model_reg[model*(ROW_W+1)+:ROW_W+1]};
+      backlog_now = {{(32 - BACKLOG_W) {1'b0}}, result_backlog[model*BACKLOG_W+:BACKLOG_W]};
+      backlog_then = {{(32 - BACKLOG_W) {1'b0}}, backlog_reg[1][model*BACKLOG_W+:BACKLOG_W]};
+      starts_model[model] = CUTOFF && $countones(win_active[model*SLOTS+:SLOTS]) == `KB_ACTIVE_SETS
+          && rows_left < CUT + backlog_now;
+      lead_deadline[model] = now_reg + CUT - 2 + backlog_then;
+      oldest_granted[model] = 1'b0;
+      for (granted_lane = 0; granted_lane < LANES; granted_lane = granted_lane + 1) begin
+        oldest_granted[model] = oldest_granted[model] || grant[model*LANES+granted_lane]
+            && head_addr[(model*LANES+granted_lane)*ADDR_W+Q_W+:SLOT_W] == win_oldest[model*SLOT_W+:SLOT_W];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    backlog_reg[0] <= result_backlog;
+    backlog_reg[1] <= backlog_reg[0];
+    if (!rst_n) begin
+      now_reg <= 32'd0;
+    end else begin
+      now_reg <= now_reg + 32'd1;
+    end
+    for (model = 0; model < CARRIERS; model = model + 1) begin
+      if (!rst_n || flush[model] || win_leave[model]) begin
+        rows_model_reg[model*(ROW_W+1)+:ROW_W+1] <= {(ROW_W + 1) {1'b0}};
+        closing_model_reg[model] <= 1'b0;
+        closed_model_reg[model] <= 1'b0;
+        deadline_reg[model] <= 32'd0;
+      end else begin
+        if (syn_valid[model]) begin
+          rows_model_reg[model*(ROW_W+1)+:ROW_W+1] <= {1'b0, syn_row[model*ROW_W+:ROW_W]} + 1'b1;
+        end
+        closing_model_reg[model] <= closing_model_reg[model] || starts_model[model];
+        closed_model_reg[model] <= closing_model_reg[model];
+        if (oldest_granted[model] && lead_deadline[model] > deadline_reg[model]) begin
+          deadline_reg[model] <= lead_deadline[model];
+        end
+      end
+    end
+  end
+
   // Floor within one interval: a carrier that is ranked and holds a checked
   // candidate in every lane in every decision cycle of an interval gets at
   // least FLOOR slots in it. Decisions are counted in the interval of their
@@ -195,6 +274,16 @@ module kb_sched_chk #(
       cov_unranked_credit :
       cover property (@(posedge clk) disable iff (!rst_n)
           active[c] && !flush[c] && !credit_ok[c] && |work[c*LANES+:LANES]);
+
+      // closing follows the rule, and never where the cutoff is not built
+      a_cutoff_rule :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          closing[c] == closing_model_reg[c] && closed[c] == closed_model_reg[c]);
+
+      // a leave after a whole block keeps every grant of its set a round trip away
+      a_cutoff_lead :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          CUTOFF && leaving[c] && rows_model_reg[c*(ROW_W+1)+:ROW_W+1] == WHOLE_BLOCK |-> now_reg >= deadline_reg[c]);
     end
 
     for (l = 0; l < LANES; l = l + 1) begin : g_lane
@@ -249,6 +338,11 @@ module kb_sched_chk #(
 
         a_drop_not_grant :
         assert property (@(posedge clk) disable iff (!rst_n) !(grant[INDEX] && head_drop[INDEX]));
+
+        // no grant of a closed oldest set
+        a_cutoff_no_grant :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            grant[INDEX] && slot == win_oldest[c*SLOT_W+:SLOT_W] |-> !closed_model_reg[c]);
 
         // registered copy, so that no sampled-value function sits inside the
         // generate loop
@@ -325,6 +419,7 @@ module kb_sched_lane_chk #(
     input wire                     skip_off,
     input wire [`KB_SET_SLOTS-1:0] slot_active,
     input wire                     depart,
+    input wire                     closed,
     input wire                     leave,
     input wire [   `KB_SLOT_W-1:0] leave_slot,
     input wire                     scan_skip,
@@ -404,8 +499,8 @@ module kb_sched_lane_chk #(
   wire [POSITIONS-1:0] release0_bits = rel_valid[0] ? ONE << rel_addr[0+:ADDR_W] : {POSITIONS{1'b0}};
   wire [POSITIONS-1:0] release1_bits = rel_valid[1] ? ONE << rel_addr[ADDR_W+:ADDR_W] : {POSITIONS{1'b0}};
 
-  wire [POSITIONS-1:0] ready_model = EXISTS & active_bits & ~inflight_model_reg
-      & (dirty_model_reg | {POSITIONS{skip_off}});
+  wire [POSITIONS-1:0] ready_model = EXISTS & active_bits & ~({POSITIONS{closed}} & oldest_bits)
+      & ~inflight_model_reg & (dirty_model_reg | {POSITIONS{skip_off}});
   wire [POSITIONS-1:0] open_model = EXISTS & scan_bits & ~inflight_model_reg & ~held_model_reg
       & (dirty_model_reg | {POSITIONS{scan_skip}});
   wire [POSITIONS-1:0] drop_bits = {POSITIONS{flush}} | leave_bits;
@@ -506,12 +601,16 @@ module kb_sched_lane_chk #(
   a_leave_not_held :
   assert property (@(posedge clk) disable iff (!rst_n) leave |-> !leaving_held);
 
+  // nor of a cycle in which the oldest set is closed
+  a_closed_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n) closed |-> !leaving_held);
+
   cov_leave_removes_queued :
   cover property (@(posedge clk) disable iff (!rst_n) depart && leave_queued);
 
   // the registered oldest slot names the leaving slot
   a_oldest_steady :
-  assert property (@(posedge clk) disable iff (!rst_n) depart || leave |-> oldest_reg == leave_slot);
+  assert property (@(posedge clk) disable iff (!rst_n) depart || closed || leave |-> oldest_reg == leave_slot);
 
   // A lane holds a checked head when SKIP_OFF was set and no flush came in
   // the last four cycles and, two cycles ago, more than DEPTH positions
@@ -575,11 +674,14 @@ endmodule
 bind kb_sched kb_sched_chk #(
     .CARRIERS (CARRIERS),
     .LANES    (LANES),
+    .ROWS     (ROWS),
     .INTERVAL (INTERVAL),
     .FLOOR    (FLOOR),
+    .RD_LAT   (RD_LAT),
     .CARRIER_W(CARRIER_W),
     .ADDR_W   (ADDR_W),
-    .COUNT_W  (COUNT_W)
+    .COUNT_W  (COUNT_W),
+    .BACKLOG_W(BACKLOG_W)
 ) u_kb_sched_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -593,6 +695,14 @@ bind kb_sched kb_sched_chk #(
     .slot_active(slot_active),
     .leaving(leaving),
     .departing(departing),
+    .win_active(win_active),
+    .win_oldest(win_oldest),
+    .win_leave(win_leave),
+    .syn_valid(syn_valid),
+    .syn_row(syn_row),
+    .result_backlog(result_backlog),
+    .closing(closing),
+    .closed(closed),
     .rel_valid(rel_valid),
     .rel_carrier(rel_carrier),
     .rel_addr(rel_addr),
@@ -628,6 +738,7 @@ bind kb_sched_lane kb_sched_lane_chk #(
     .skip_off(skip_off),
     .slot_active(slot_active),
     .depart(depart),
+    .closed(closed),
     .leave(leave),
     .leave_slot(leave_slot),
     .scan_skip(scan_skip),

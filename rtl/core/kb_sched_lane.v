@@ -17,6 +17,7 @@ module kb_sched_lane #(
     input wire [          `KB_SET_SLOTS-1:0] win_active,
     input wire [          `KB_SET_SLOTS-1:0] slot_active,
     input wire                               depart,
+    input wire                               closed,
     input wire                               leave,
     input wire [             `KB_SLOT_W-1:0] leave_slot,
     input wire [            `KB_EPOCH_W-1:0] win_epoch,
@@ -215,7 +216,7 @@ module kb_sched_lane #(
   // The oldest slot is registered, so that the take of a notice cycle is
   // formed from registers and the notice only selects it. kb_wmem moves
   // win_oldest only after a leave or a flush, so the copy equals it in every
-  // notice and leave cycle (a_oldest_steady).
+  // notice, closing and leave cycle (a_oldest_steady).
   reg [SLOT_W-1:0] oldest_reg;
 
   always @(posedge clk) begin
@@ -234,6 +235,7 @@ module kb_sched_lane #(
   reg [POSITIONS-1:0] scan_bits;
   reg [POSITIONS-1:0] leave_bits;
   reg [POSITIONS-1:0] depart_bits;
+  reg [POSITIONS-1:0] closed_bits;
 
   always @(*) begin : slot_masks
     integer slot;
@@ -242,11 +244,13 @@ module kb_sched_lane #(
       scan_bits[slot*RPL+:RPL]   = {RPL{scan_active[slot]}};
       leave_bits[slot*RPL+:RPL]  = {RPL{leave && leave_slot == slot[SLOT_W-1:0]}};
       depart_bits[slot*RPL+:RPL] = {RPL{depart && oldest_reg == slot[SLOT_W-1:0]}};
+      closed_bits[slot*RPL+:RPL] = {RPL{closed && oldest_reg == slot[SLOT_W-1:0]}};
     end
   end
 
   // ready codewords, and those the scan may still take
-  wire [POSITIONS-1:0] ready = EXISTS & active_bits & ~inflight_reg & (dirty_reg | {POSITIONS{skip_off}});
+  wire [POSITIONS-1:0] ready = EXISTS & active_bits & ~closed_bits & ~inflight_reg
+       & (dirty_reg | {POSITIONS{skip_off}});
   wire [POSITIONS-1:0] open = EXISTS & scan_bits & ~inflight_reg & ~held_reg & (dirty_reg | {POSITIONS{scan_skip}});
 
   // take: the first registered slot at or after the pointer, else the first

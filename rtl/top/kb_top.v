@@ -118,6 +118,11 @@ module kb_top #(
   wire [CARRIERS-1:0] win_leave_next;
   wire [CARRIERS-1:0] win_clearing;
 
+  // rows of each forming block and the judging backlog, for the leave cutoff
+  wire [CARRIERS-1:0] delta_valid;
+  wire [CARRIERS*ROW_W-1:0] delta_row;
+  wire [CARRIERS*`KB_BACKLOG_W-1:0] result_backlog;
+
   // syndrome store traffic
   wire [CARRIERS*LANES-1:0] rd_valid;
   wire [CARRIERS*LANES*ADDR_W-1:0] rd_addr;
@@ -211,6 +216,9 @@ module kb_top #(
       wire [GEN_W-1:0] syn_gen;
       wire [SYN_W-1:0] syn_delta;
       wire syn_last;
+
+      assign delta_valid[c] = syn_valid;
+      assign delta_row[c*ROW_W+:ROW_W] = syn_row;
 
       kb_txfrm #(
           .ROWS(ROWS)
@@ -428,6 +436,9 @@ module kb_top #(
       .win_retire_ng   (win_retire_ng),
       .win_leave       (win_leave),
       .win_leave_next  (win_leave_next),
+      .syn_valid       (delta_valid),
+      .syn_row         (delta_row),
+      .result_backlog  (result_backlog),
       .wr_valid        (wr_valid),
       .wr_addr         (wr_addr),
       .wr_nonzero      (wr_nonzero),
@@ -522,7 +533,8 @@ module kb_top #(
       .judged_rel_addr (judged_rel_addr),
       .judged_rel_dirty(judged_rel_dirty),
       .credit_ok       (credit_ok),
-      .rejected        (rejected)
+      .rejected        (rejected),
+      .result_backlog  (result_backlog)
   );
 
   // control

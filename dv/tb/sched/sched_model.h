@@ -8,6 +8,11 @@
 // KB_PRIMING_BLOCKS
 constexpr int kPriming = 3;
 
+// rows of the leave cutoff besides the judging backlog: the trip from a grant
+// to its judgment (14), the registered decision (2) and the results ahead in
+// its own return cycle (2)
+constexpr int kCut = 18;
+
 struct SchedConfig {
   int carriers;
   int lanes;
@@ -18,6 +23,7 @@ struct SchedConfig {
   int positions;  // 6 rpl
   int depth;      // held candidates per carrier and lane
   int deficit_min;
+  int backlog_max;  // largest judging backlog that kb_supd shows
 };
 
 // inputs of one cycle, as seen by the scheduler
@@ -28,6 +34,9 @@ struct SchedInputs {
   std::vector<int> win_oldest;
   std::vector<uint8_t> win_leave, win_leave_next;
   std::vector<int> win_epoch;
+  // kb_syn delta of the forming block, and the judging backlog of kb_supd
+  std::vector<uint8_t> syn_valid;
+  std::vector<int> syn_row, result_backlog;
   std::vector<std::vector<int>> win_gen;  // [c][slot]
   // write reports [c][l]
   std::vector<std::vector<uint8_t>> wr_valid, wr_nonzero;
@@ -52,6 +61,9 @@ struct SchedInputs {
     win_leave.assign(c, 0);
     win_leave_next.assign(c, 0);
     win_epoch.assign(c, 0);
+    syn_valid.assign(c, 0);
+    syn_row.assign(c, 0);
+    result_backlog.assign(c, 0);
     win_gen.assign(c, std::vector<int>(6, 0));
     wr_valid.assign(c, std::vector<uint8_t>(l, 0));
     wr_nonzero.assign(c, std::vector<uint8_t>(l, 0));
@@ -122,6 +134,9 @@ class SchedModel {
     refill_.assign(c, 0);
     last_weight_.assign(c, 0);
     grant_.assign(c, std::vector<uint8_t>(l, 0));
+    rows_.assign(c, 0);
+    closing_.assign(c, 0);
+    closed_.assign(c, 0);
     rotate_ = 0;
     cycle_ = 0;
   }
@@ -148,6 +163,20 @@ class SchedModel {
   int slot_active(const SchedInputs& in, int c) const {
     int mask = in.win_active[c];
     if (leaving(in, c)) mask &= ~(1 << in.win_oldest[c]);
+    return mask;
+  }
+
+  // the cutoff is used only where its largest value stays below a quarter of
+  // a block
+  bool cutoff() const { return 4 * (kCut + k_.backlog_max) < k_.rows; }
+
+  // the oldest slot is treated as in a notice cycle
+  bool sparing(const SchedInputs& in, int c) const { return departing(in, c) || closing_[c]; }
+
+  // slots whose codewords can be ready: a closed set is not
+  int ready_slots(const SchedInputs& in, int c) const {
+    int mask = slot_active(in, c);
+    if (closed_[c]) mask &= ~(1 << in.win_oldest[c]);
     return mask;
   }
 
@@ -181,7 +210,7 @@ class SchedModel {
   }
 
   bool work(const SchedInputs& in, int c, int l) const {
-    int mask = slot_active(in, c);
+    int mask = ready_slots(in, c);
     for (int p = 0; p < k_.positions; ++p)
       if (ready(mask, in.skip_off[c], c, l, p)) return true;
     return false;
@@ -366,7 +395,7 @@ class SchedModel {
     for (int c = 0; c < C; ++c) {
       bool rank = ranked(in, c);
       int leave_slot = leaving(in, c) ? in.win_oldest[c] : -1;
-      int depart_slot = departing(in, c) ? in.win_oldest[c] : -1;
+      int depart_slot = sparing(in, c) ? in.win_oldest[c] : -1;
       std::vector<int> found(L, -1);
       std::vector<int> head(L, -1);
       std::vector<uint8_t> pop(L, 0);
@@ -473,6 +502,17 @@ class SchedModel {
 
     // window state for the next cycle's scan and stamps
     for (int c = 0; c < C; ++c) {
+      // the leave cutoff, from the rows of the forming block and the judging
+      // backlog of this cycle
+      bool ends = in.flush[c] || in.win_leave[c];
+      bool starts = cutoff() && popcount6(in.win_active[c]) == 5 &&
+                    k_.rows - rows_[c] < kCut + in.result_backlog[c];
+      closed_[c] = closing_[c] && !ends;
+      closing_[c] = !ends && (closing_[c] || starts);
+      if (ends)
+        rows_[c] = 0;
+      else if (in.syn_valid[c])
+        rows_[c] = in.syn_row[c] + 1;
       // the window of a flush cycle is gone in the next one
       scan_active_[c] = in.flush[c] ? 0 : masks[c];
       scan_skip_[c] = in.skip_off[c];
@@ -492,6 +532,8 @@ class SchedModel {
   bool held(int c, int l, int p) const { return held_[c][l][p]; }
   int queued(int c, int l) const { return static_cast<int>(queue_[c][l].size()); }
   int pointer(int c, int l) const { return pointer_[c][l]; }
+  bool closing(int c) const { return closing_[c]; }
+  bool closed(int c) const { return closed_[c]; }
   const SchedConfig& config() const { return k_; }
 
  private:
@@ -510,6 +552,8 @@ class SchedModel {
   std::vector<uint8_t> backlog_, eligible_;
   std::vector<int> refill_, last_weight_;
   std::vector<std::vector<uint8_t>> grant_;
+  std::vector<int> rows_;
+  std::vector<uint8_t> closing_, closed_;
   int rotate_ = 0;
   int cycle_ = 0;
 };

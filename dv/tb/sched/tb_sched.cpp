@@ -36,6 +36,9 @@ constexpr int kSynW = 32;
 constexpr int kWeightW = 8;
 constexpr int kDeficitMin = -32768;
 constexpr int kWatchdog = 64;
+// KB_BACKLOG_W
+constexpr int kBacklogW = 6;
+constexpr int kBacklogMax = (1 << kBacklogW) - 1;
 
 constexpr int clog2(int value) {
   int bits = 0;
@@ -164,6 +167,8 @@ struct Profile {
   int flush_per_100k = 0;
   int block_min = kRows;
   int block_max = 3 * kRows;
+  int fast_rows_pct = 50;  // blocks whose rows come one per cycle just before the notice
+  int backlog_step_pct = 20;  // chance of a step of the judging backlog per cycle
   bool leaves = true;
   bool saturate = false;  // skip off on every carrier
   int weight_change_pct = 10;
@@ -172,13 +177,16 @@ struct Profile {
 class Bench {
  public:
   Bench(uint32_t seed, const SchedConfig& config)
-      : rng_(seed), config_(config), model_(config) {
+      : rng_(seed), row_rng_(seed ^ 0x5eedu), config_(config), model_(config) {
     context_.randReset(2);
     top_ = new Vkb_sched(&context_);
     in_.size(config_);
     windows_.assign(kCarriers, Window());
     lock_timer_.assign(kCarriers, 0);
     block_timer_.assign(kCarriers, 0);
+    block_length_.assign(kCarriers, 0);
+    block_fast_.assign(kCarriers, 0);
+    last_row_.assign(kCarriers, 0);
     leave_due_.assign(kCarriers, 0);
     completed_.assign(kCarriers, std::vector<int>());
     completed_active_.assign(kCarriers, std::vector<int>());
@@ -246,7 +254,14 @@ class Bench {
       in_.flush[c] = 0;
       in_.win_leave[c] = 0;
       in_.win_leave_next[c] = 0;
+      in_.syn_valid[c] = 0;
       Window& w = windows_[c];
+      // the judging backlog of the carrier walks between empty and saturated
+      if (static_cast<int>(row_rng_() % 100) < profile.backlog_step_pct) {
+        int step = 1 + static_cast<int>(row_rng_() % 4);
+        if (row_rng_() % 2) step = -step;
+        in_.result_backlog[c] = std::min(kBacklogMax, std::max(0, in_.result_backlog[c] + step));
+      }
       if (profile.flush_per_100k && in_.enable[c] &&
           static_cast<int>(rng_() % 100000) < profile.flush_per_100k) {
         in_.flush[c] = 1;
@@ -258,13 +273,14 @@ class Bench {
       }
       if (!in_.lock[c] && in_.enable[c] && lock_timer_[c] > 0 && --lock_timer_[c] == 0) {
         in_.lock[c] = 1;
-        block_timer_[c] = uniform(profile.block_min, profile.block_max);
+        start_block(c, profile);
       }
       // kb_wmem announces every activation one cycle ahead
       if (profile.leaves && in_.lock[c]) {
         in_.win_leave[c] = leave_due_[c];
-        if (block_timer_[c] <= 0) block_timer_[c] = uniform(profile.block_min, profile.block_max);
+        if (block_timer_[c] <= 0) start_block(c, profile);
         if (--block_timer_[c] == 0) in_.win_leave_next[c] = 1;
+        row_delta(c);
       }
       leave_due_[c] = in_.win_leave_next[c];
       // the retiring block is mostly the left half of the oldest set
@@ -282,6 +298,26 @@ class Bench {
       in_.win_epoch[c] = w.epoch;
       for (int slot = 0; slot < kSlots; ++slot) in_.win_gen[c][slot] = w.gen[slot];
     }
+  }
+
+  void start_block(int c, const Profile& profile) {
+    block_timer_[c] = uniform(profile.block_min, profile.block_max);
+    block_length_[c] = block_timer_[c];
+    block_fast_[c] = static_cast<int>(row_rng_() % 100) < profile.fast_rows_pct;
+    last_row_[c] = -1;
+  }
+
+  // The kb_syn delta of the forming block's rows, in order and at most one
+  // per cycle, the last one in the cycle of the notice. A fast block sends
+  // its rows one per cycle in its last cycles, the others spread them over
+  // the block.
+  void row_delta(int c) {
+    int left = block_timer_[c];
+    int due = block_fast_[c] ? kRows - 1 - left
+                             : kRows - 1 - static_cast<int>(static_cast<long>(left) * kRows / block_length_[c]);
+    if (due <= last_row_[c] || last_row_[c] == kRows - 1) return;
+    in_.syn_valid[c] = 1;
+    in_.syn_row[c] = ++last_row_[c];
   }
 
   // write reports and releases of the cycle, some aimed at this cycle's issues
@@ -353,6 +389,9 @@ class Bench {
       put(top_->win_retire_ng, c * (kRowW + 1), kRowW + 1, w.retire_ng);
       put(top_->win_leave, c, 1, in_.win_leave[c]);
       put(top_->win_leave_next, c, 1, in_.win_leave_next[c]);
+      put(top_->syn_valid, c, 1, in_.syn_valid[c]);
+      put(top_->syn_row, c * kRowW, kRowW, in_.syn_row[c]);
+      put(top_->result_backlog, c * kBacklogW, kBacklogW, in_.result_backlog[c]);
       for (int l = 0; l < kLanes; ++l) {
         int index = c * kLanes + l;
         put(top_->wr_valid, index, 1, in_.wr_valid[c][l]);
@@ -635,11 +674,15 @@ class Bench {
   VerilatedContext context_;
   Vkb_sched* top_;
   std::mt19937 rng_;
+  // rows and the judging backlog draw from their own generator, so the traffic of
+  // a seed does not depend on them
+  std::mt19937 row_rng_;
   SchedConfig config_;
   SchedModel model_;
   SchedInputs in_;
   std::vector<Window> windows_;
-  std::vector<int> lock_timer_, block_timer_;
+  std::vector<int> lock_timer_, block_timer_, block_length_, last_row_;
+  std::vector<uint8_t> block_fast_;
   std::vector<uint8_t> leave_due_;
   std::deque<Pending> pending_;
   std::deque<Request> expect_reads_;
@@ -674,6 +717,7 @@ SchedConfig make_config() {
   k.positions = kPositions;
   k.depth = kDepth;
   k.deficit_min = kDeficitMin;
+  k.backlog_max = kBacklogMax;
   return k;
 }
 
@@ -1082,6 +1126,7 @@ int main(int argc, char** argv) {
 
   // sharing of spare slots by weight over 64 intervals
 sharing:
+
   if (kCarriers == 4) {
     int sets[3][4] = {{1, 2, 3, 4}, {10, 255, 60, 31}, {0, 255, 255, 255}};
     for (auto& set : sets) {
@@ -1333,7 +1378,12 @@ sharing:
 
     // Four saturated carriers whose oldest set leaves once per interval, in
     // the same interval cycle for all. A carrier with many ready codewords in
-    // a lane must hold a checked head there in every cycle, leave or not.
+    // a lane must hold a checked head there in every cycle, leave or not. The
+    // rows of each block come one per cycle before its notice, and the
+    // judging backlog walks from 0 to 63. Where the cutoff is built, no grant
+    // of a leaving set may come within 16 + W cycles of its leave, W the
+    // backlog two cycles before the grant. Where it is not, no carrier is
+    // ever closing.
     name = "saturated carriers keep a checked head across a set leave";
     if (selected(name)) {
       Bench bench(seed + 28, config);
@@ -1341,6 +1391,8 @@ sharing:
       leaving.leaves = true;
       leaving.block_min = kInterval;
       leaving.block_max = kInterval;
+      leaving.fast_rows_pct = 100;
+      leaving.backlog_step_pct = 50;
       leaving.latency_min = full ? 12 : 3;
       leaving.latency_max = full ? 14 : 5;
       bench.set_release(leaving);
@@ -1354,7 +1406,13 @@ sharing:
       long leaves = 0;
       std::vector<long> near(4, 0);
       std::vector<uint64_t> left(kCarriers, 0);
+      const bool cutoff = bench.model().cutoff();
+      std::vector<long> last_grant(kCarriers, -1);
+      std::vector<int> grant_backlog(kCarriers, 0);
+      std::vector<std::deque<int>> backlog(kCarriers);
+      long timed = 0, inside = 0, late = 0, closing = 0, slack = -1;
       bench.set_traffic_hook([&](uint64_t cycle, SchedInputs& in) {
+        SchedDecision d = bench.model().decide(in);
         for (int c = 0; c < kCarriers; ++c) {
           if (in.win_leave[c]) {
             ++leaves;
@@ -1365,15 +1423,37 @@ sharing:
             ++lost;
             if (left[c] && cycle - left[c] < 4) ++near[cycle - left[c]];
           }
+          // the last grant of the oldest set before its leave
+          backlog[c].push_back(in.result_backlog[c]);
+          if (backlog[c].size() > 3) backlog[c].pop_front();
+          closing += bench.model().closing(c);
+          for (int l = 0; l < kLanes; ++l) {
+            if (d.carrier[l] != c || d.addr[l] / kRpl != in.win_oldest[c]) continue;
+            last_grant[c] = static_cast<long>(cycle);
+            grant_backlog[c] = backlog[c].front();
+          }
+          if (!bench.model().leaving(in, c) || last_grant[c] < 0) continue;
+          ++timed;
+          long lead = static_cast<long>(cycle) - last_grant[c];
+          long over = lead - (16 + grant_backlog[c]);
+          inside += over < 0;
+          late += lead < 16;
+          if (slack < 0 || over < slack) slack = over;
+          last_grant[c] = -1;
         }
       });
       bench.run(16 * kInterval, leaving);
-      bool ok = bench.errors() == 0 && lost == 0;
+      bool ok = bench.errors() == 0 && lost == 0 && timed > 0 && (cutoff ? inside == 0 : closing == 0);
+      std::string cut = cutoff ? std::to_string(inside) + " of " + std::to_string(timed) +
+                                     " timed leaves with a grant of the leaving set inside 16 + W, the last at least " +
+                                     std::to_string(slack) + " cycles ahead of it"
+                               : "cutoff not built, " + std::to_string(late) + " of " + std::to_string(timed) +
+                                     " timed leaves with a grant of the leaving set in its last 16 cycles";
       report(name, ok,
              "(" + std::to_string(lost) + " lane-cycles without a checked head, " +
                  std::to_string(near[0] + near[1] + near[2] + near[3]) + " of them in the four cycles from a leave, " +
                  std::to_string(near[0]) + " " + std::to_string(near[1]) + " " + std::to_string(near[2]) + " " +
-                 std::to_string(near[3]) + " from L to L + 3, " + std::to_string(leaves) + " leaves)");
+                 std::to_string(near[3]) + " from L to L + 3, " + std::to_string(leaves) + " leaves, " + cut + ")");
     }
   }
 
