@@ -52,6 +52,9 @@ class SchedShadow {
     judged_valid_ = at("judged_rel_valid");
     judged_addr_ = at("judged_rel_addr");
     judged_dirty_ = at("judged_rel_dirty");
+    syn_valid_ = at("syn_valid");
+    syn_row_ = at("syn_row");
+    backlog_ = at("result_backlog");
     grant_ = Signal(arb + "grant", missing);
     in_.size(config());
   }
@@ -67,6 +70,7 @@ class SchedShadow {
     k.positions = 6 * 32;
     k.depth = 2;
     k.deficit_min = -32768;
+    k.backlog_max = 63;
     return k;
   }
 
@@ -143,6 +147,14 @@ class SchedShadow {
       in_.win_oldest[c] = field(oldest, c, slot_w);
       for (int s = 0; s < 6; ++s) in_.win_gen[c][s] = field(gen, 6 * c + s, gen_w);
     }
+    const uint64_t delta = syn_valid_.value();
+    const std::vector<uint64_t> delta_row = syn_row_.read(), backlog = backlog_.read();
+    const int row_w = syn_row_.width() / kCarriers, backlog_w = backlog_.width() / kCarriers;
+    for (int c = 0; c < kCarriers; ++c) {
+      in_.syn_valid[c] = (delta >> c) & 1;
+      in_.syn_row[c] = field(delta_row, c, row_w);
+      in_.result_backlog[c] = field(backlog, c, backlog_w);
+    }
 
     const uint64_t written = wr_valid_.value(), nonzero = wr_nonzero_.value();
     const std::vector<uint64_t> wr_addr = wr_addr_.read();
@@ -175,6 +187,7 @@ class SchedShadow {
   SchedInputs in_;
   Signal flush_, enable_, lock_, skip_off_, weight_, credit_ok_;
   Signal win_epoch_, win_gen_, win_active_, win_oldest_, win_leave_, win_leave_next_;
+  Signal syn_valid_, syn_row_, backlog_;
   Signal wr_valid_, wr_addr_, wr_nonzero_;
   Signal rel_valid_, rel_carrier_, rel_addr_, rel_dirty_;
   Signal judged_valid_, judged_addr_, judged_dirty_;

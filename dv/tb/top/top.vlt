@@ -59,6 +59,8 @@ public_flat_rd -module "kb_sched" -var "win_*"
 public_flat_rd -module "kb_sched" -var "wr_*"
 public_flat_rd -module "kb_sched" -var "rel_*"
 public_flat_rd -module "kb_sched" -var "judged_rel_*"
+public_flat_rd -module "kb_sched" -var "syn_*"
+public_flat_rd -module "kb_sched" -var "result_backlog"
 
 // ranking and deficits of kb_sched, read by the sharing cases
 public_flat_rd -module "kb_sched_arb" -var "deficit_reg"
