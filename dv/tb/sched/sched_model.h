@@ -20,6 +20,14 @@ struct SchedConfig {
   int deficit_min;
 };
 
+// price of one spare slot in deficit units: the power of two at or above
+// CARRIERS times the largest weight
+inline int slot_cost(int carriers) {
+  int cost = 1;
+  while (cost < carriers * 255) cost *= 2;
+  return cost;
+}
+
 // inputs of one cycle, as seen by the scheduler
 struct SchedInputs {
   std::vector<uint8_t> flush, enable, lock, skip_off, credit_ok;
@@ -110,16 +118,14 @@ class SchedModel {
     stamp_gen_.assign(c, std::vector<int>(6, 0));
     count_.assign(c, 0);
     remaining_.assign(c, k_.floor);
-    deficit_.assign(c, 0);
-    floor_used_.assign(c, 0);
-    spare_.assign(c, 0);
+    deficit_.assign(c, std::vector<int>(l, 0));
     whole_.assign(c, 1);
     left_sets_.assign(c, 0);
     rotation_.assign(c, std::vector<uint8_t>(c, 0));
-    heavier_.assign(c, std::vector<uint8_t>(c, 0));
-    backlog_.assign(c, 0);
-    eligible_.assign(c, 0);
-    refill_.assign(c, 0);
+    heavier_.assign(l, std::vector<std::vector<uint8_t>>(c, std::vector<uint8_t>(c, 0)));
+    backlog_.assign(c, std::vector<uint8_t>(l, 0));
+    eligible_.assign(c, std::vector<uint8_t>(l, 0));
+    refill_.assign(c, std::vector<int>(l, 0));
     last_weight_.assign(c, 0);
     grant_.assign(c, std::vector<uint8_t>(l, 0));
     rotate_ = 0;
@@ -210,14 +216,35 @@ class SchedModel {
     return earlier < remaining_[c];
   }
 
+  int cost() const { return slot_cost(k_.carriers); }
+  // a refill raises a deficit to at most CARRIERS refills
+  int cap(int c, int l) const { return k_.carriers * refill_[c][l]; }
+
+  // a refill is due in a lane when a carrier was eligible there in the
+  // previous cycle and every such carrier holds a deficit of zero or less
+  bool refill_due(int l) const {
+    bool any = false;
+    for (int c = 0; c < k_.carriers; ++c) {
+      if (!eligible_[c][l]) continue;
+      any = true;
+      if (deficit_[c][l] > 0) return false;
+    }
+    return any;
+  }
+
+  // what the refill of this cycle adds: the refill register, cut so that the
+  // deficit rises to at most the cap and never falls
+  int refill_added(int c, int l) const {
+    if (!refill_due(l) || !backlog_[c][l]) return 0;
+    return std::max(0, std::min(refill_[c][l], cap(c, l) - deficit_[c][l]));
+  }
+
   // Lanes in which a carrier outside the floor group ranks in the deficit
-  // group: with a nonzero weight and a positive deficit D, its first D lanes
-  // with a held candidate.
+  // group: a nonzero weight, a held candidate, and a deficit that is
+  // positive once the refill of this cycle is added.
   bool deficit_lane(const SchedInputs& in, int c, int l) const {
-    if (queue_[c][l].empty() || floor_lane(c, l) || in.weight[c] == 0 || deficit_[c] <= 0) return false;
-    int earlier = 0;
-    for (int lane = 0; lane < l; ++lane) earlier += !queue_[c][lane].empty();
-    return earlier < deficit_[c];
+    if (queue_[c][l].empty() || floor_lane(c, l) || in.weight[c] == 0) return false;
+    return deficit_[c][l] + refill_added(c, l) > 0;
   }
 
   // 2 for the floor group of the lane, 1 for the deficit group, 0 for the rest
@@ -227,25 +254,28 @@ class SchedModel {
   }
 
   // pairwise orders formed in this cycle for the next: the rotation of the
-  // floor group, and for the others weight, then the deficit with the refill
-  // formed in the previous cycle added
+  // floor group, and for the others per lane weight, then the deficit with
+  // the refill register added
   void order(const SchedInputs& in, std::vector<std::vector<uint8_t>>& rotation,
-             std::vector<std::vector<uint8_t>>& heavier) const {
-    int C = k_.carriers;
+             std::vector<std::vector<std::vector<uint8_t>>>& heavier) const {
+    int C = k_.carriers, L = k_.lanes;
     rotation.assign(C, std::vector<uint8_t>(C, 0));
-    heavier.assign(C, std::vector<uint8_t>(C, 0));
+    heavier.assign(L, std::vector<std::vector<uint8_t>>(C, std::vector<uint8_t>(C, 0)));
     for (int a = 0; a < C; ++a) {
       for (int b = 0; b < C; ++b) {
         if (a == b) continue;
         int ra = (a - rotate_ + C) % C, rb = (b - rotate_ + C) % C;
         rotation[a][b] = ra < rb;
         bool wa = in.weight[a] != 0, wb = in.weight[b] != 0;
-        if (wa != wb)
-          heavier[a][b] = wa;
-        else if (deficit_[a] + refill_[a] != deficit_[b] + refill_[b])
-          heavier[a][b] = deficit_[a] + refill_[a] > deficit_[b] + refill_[b];
-        else
-          heavier[a][b] = a < b;
+        for (int l = 0; l < L; ++l) {
+          int ka = deficit_[a][l] + refill_[a][l], kb = deficit_[b][l] + refill_[b][l];
+          if (wa != wb)
+            heavier[l][a][b] = wa;
+          else if (ka != kb)
+            heavier[l][a][b] = ka > kb;
+          else
+            heavier[l][a][b] = a < b;
+        }
       }
     }
   }
@@ -254,7 +284,7 @@ class SchedModel {
   bool beats(const SchedInputs& in, int a, int b, int l) const {
     int ga = group(in, a, l), gb = group(in, b, l);
     if (ga != gb) return ga > gb;
-    return ga == 2 ? rotation_[a][b] : heavier_[a][b];
+    return ga == 2 ? rotation_[a][b] : heavier_[l][a][b];
   }
 
   // grants of the cycle from the state at its start; write reports and
@@ -291,53 +321,60 @@ class SchedModel {
     std::vector<int> masks(C, 0);
     for (int c = 0; c < C; ++c) masks[c] = slot_active(in, c);
 
-    // floor grants of this cycle
+    // floor grants of this cycle, and the spare slots, which are charged in
+    // the lane and cycle of their grant
     std::vector<int> floor_used(C, 0);
-    for (int l = 0; l < L; ++l)
-      if (d.carrier[l] >= 0 && floor_lane(d.carrier[l], l)) ++floor_used[d.carrier[l]];
+    std::vector<std::vector<uint8_t>> spare(C, std::vector<uint8_t>(L, 0));
+    for (int l = 0; l < L; ++l) {
+      int g = d.carrier[l];
+      if (g < 0) continue;
+      if (floor_lane(g, l))
+        ++floor_used[g];
+      else
+        spare[g][l] = 1;
+    }
 
     // ranking for the next cycle
-    std::vector<std::vector<uint8_t>> rotation, heavier;
+    std::vector<std::vector<uint8_t>> rotation;
+    std::vector<std::vector<std::vector<uint8_t>>> heavier;
     order(in, rotation, heavier);
-    // carriers past their floor decide when a refill is due and set its
-    // size, and every carrier with work takes it
-    std::vector<uint8_t> backlog(C, 0), eligible(C, 0);
-    int weight_sum = 0;
-    for (int c = 0; c < C; ++c) {
-      bool has_work = false;
-      for (int l = 0; l < L; ++l) has_work = has_work || work(in, c, l);
-      backlog[c] = ranked(in, c) && has_work;
-      eligible[c] = backlog[c] && remaining_[c] == 0;
-      if (eligible[c]) weight_sum += in.weight[c];
+    // per lane, the carriers past their floor decide when a refill is due and
+    // set its size, and every carrier with work in the lane takes it
+    std::vector<std::vector<uint8_t>> backlog(C, std::vector<uint8_t>(L, 0)), eligible = backlog;
+    std::vector<std::vector<int>> refill(C, std::vector<int>(L, 0));
+    for (int l = 0; l < L; ++l) {
+      int weight_sum = 0;
+      for (int c = 0; c < C; ++c) {
+        backlog[c][l] = ranked(in, c) && work(in, c, l);
+        eligible[c][l] = backlog[c][l] && remaining_[c] == 0;
+        if (eligible[c][l]) weight_sum += in.weight[c];
+      }
+      int scale = 1;
+      while (weight_sum > 0 && weight_sum * scale < cost()) scale *= 2;
+      for (int c = 0; c < C; ++c) refill[c][l] = in.weight[c] * scale;
     }
-    int scale = 1;
-    while (weight_sum > 0 && weight_sum * scale < L) scale *= 2;
 
-    // accounting of the previous cycle's grants
+    // accounting
     std::vector<int> issued(C, 0);
     for (int c = 0; c < C; ++c)
       for (int l = 0; l < L; ++l) issued[c] += grant_[c][l];
-    bool replenish = false;
-    for (int c = 0; c < C; ++c)
-      if (eligible_[c]) replenish = true;
-    for (int c = 0; c < C; ++c)
-      if (eligible_[c] && deficit_[c] > 0) replenish = false;
     d.used = issued;
     d.interval_end = cycle_ == k_.interval - 1;
     d.interval_slots.assign(C, 0);
     d.interval_active.assign(C, 0);
+    std::vector<std::vector<int>> deficit_next(C, std::vector<int>(L, 0));
     for (int c = 0; c < C; ++c) {
-      // a refill raises a deficit to at most CARRIERS refills and never lowers it
-      int refill = 0;
-      if (replenish && backlog_[c]) refill = std::max(0, std::min(refill_[c], C * refill_[c] - deficit_[c]));
-      int next = std::min(std::max(deficit_[c] - spare_[c] + refill, k_.deficit_min), -k_.deficit_min - 1);
-      // a new weight or weight 0 starts from zero
-      if (in.weight[c] == 0 || in.weight[c] != last_weight_[c]) next = 0;
+      bool restart = in.weight[c] == 0 || in.weight[c] != last_weight_[c];
       // no positive deficit leaves an interval that ended short of the floor
-      if (cycle_ == k_.interval - 2 && remaining_[c] - floor_used[c] > 0) next = std::min(next, 0);
-      deficit_[c] = active(in, c) ? next : 0;
-      spare_[c] = issued[c] - floor_used_[c];
-      floor_used_[c] = floor_used[c];
+      bool short_of_floor = cycle_ == k_.interval - 2 && remaining_[c] - floor_used[c] > 0;
+      for (int l = 0; l < L; ++l) {
+        int next = deficit_[c][l] + refill_added(c, l) - (spare[c][l] ? cost() : 0);
+        next = std::max(next, k_.deficit_min);
+        if (short_of_floor) next = std::min(next, 0);
+        // no work in the lane, a new weight or weight 0 start from zero
+        if (restart || !backlog[c][l] || !active(in, c)) next = 0;
+        deficit_next[c][l] = next;
+      }
       // grants of the last cycle of an interval are read in the next one
       remaining_[c] = cycle_ == k_.interval - 2 ? k_.floor : remaining_[c] - floor_used[c];
       int total = count_[c] + issued[c];
@@ -351,13 +388,14 @@ class SchedModel {
         count_[c] = total;
       }
     }
+    deficit_ = deficit_next;
     cycle_ = d.interval_end ? 0 : cycle_ + 1;
     rotate_ = (rotate_ + 1) % C;
     rotation_ = rotation;
     heavier_ = heavier;
     backlog_ = backlog;
     eligible_ = eligible;
-    for (int c = 0; c < C; ++c) refill_[c] = in.weight[c] * scale;
+    refill_ = refill;
     last_weight_ = in.weight;
     for (int c = 0; c < C; ++c)
       for (int l = 0; l < L; ++l) grant_[c][l] = d.carrier[l] == c;
@@ -484,7 +522,10 @@ class SchedModel {
     return d;
   }
 
-  int deficit(int c) const { return deficit_[c]; }
+  int deficit(int c, int l) const { return deficit_[c][l]; }
+  // lowest and highest deficit of the carrier over its lanes
+  int deficit_low(int c) const { return *std::min_element(deficit_[c].begin(), deficit_[c].end()); }
+  int deficit_high(int c) const { return *std::max_element(deficit_[c].begin(), deficit_[c].end()); }
   int count(int c) const { return count_[c]; }
   int remaining(int c) const { return remaining_[c]; }
   bool inflight(int c, int l, int p) const { return inflight_[c][l][p]; }
@@ -503,12 +544,15 @@ class SchedModel {
   std::vector<uint8_t> scan_skip_;
   std::vector<int> search_epoch_, stamp_epoch_;
   std::vector<std::vector<int>> search_gen_, stamp_gen_;
-  std::vector<int> count_, remaining_, deficit_, floor_used_, spare_;
+  std::vector<int> count_, remaining_;
+  std::vector<std::vector<int>> deficit_;
   std::vector<uint8_t> whole_;
   std::vector<int> left_sets_;
-  std::vector<std::vector<uint8_t>> rotation_, heavier_;
-  std::vector<uint8_t> backlog_, eligible_;
-  std::vector<int> refill_, last_weight_;
+  std::vector<std::vector<uint8_t>> rotation_;
+  std::vector<std::vector<std::vector<uint8_t>>> heavier_;  // [lane][a][b]
+  std::vector<std::vector<uint8_t>> backlog_, eligible_;
+  std::vector<std::vector<int>> refill_;
+  std::vector<int> last_weight_;
   std::vector<std::vector<uint8_t>> grant_;
   int rotate_ = 0;
   int cycle_ = 0;

@@ -34,7 +34,10 @@ constexpr int kPosW = 10;
 constexpr int kRowW = 9;
 constexpr int kSynW = 32;
 constexpr int kWeightW = 8;
-constexpr int kDeficitMin = -32768;
+const int kCost = slot_cost(TB_CARRIERS);
+// the lowest lane deficit, CARRIERS slots of debt
+const int kDeficitMin = -kCarriers * kCost;
+const int kDeficitMax = 2 * kCost;
 constexpr int kWatchdog = 64;
 
 constexpr int clog2(int value) {
@@ -169,6 +172,9 @@ struct Profile {
   int weight_change_pct = 10;
 };
 
+// +model runs the cycle model alone, without the RTL or any compare
+bool model_only = false;
+
 class Bench {
  public:
   Bench(uint32_t seed, const SchedConfig& config)
@@ -219,6 +225,9 @@ class Bench {
   long errors() const { return errors_; }
   long dropped() const { return dropped_; }
   long dropped_stale() const { return dropped_stale_; }
+  // lowest and highest lane deficit of a weighted carrier since the last clear of the counts
+  int deficit_low() const { return deficit_low_; }
+  int deficit_high() const { return deficit_high_; }
   using Hook = std::function<void(uint64_t, SchedInputs&, std::vector<Window>&)>;
   using TrafficHook = std::function<void(uint64_t, SchedInputs&)>;
   void set_hook(Hook hook) { hook_ = hook; }
@@ -227,6 +236,8 @@ class Bench {
   uint64_t now() const { return cycle_; }
   long issues() const { return issues_; }
   void clear_counts() {
+    deficit_low_ = 0;
+    deficit_high_ = 0;
     errors_ = 0;
     issues_ = 0;
     for (auto& list : completed_) list.clear();
@@ -417,28 +428,37 @@ class Bench {
     traffic_inputs(profile, planned.carrier, planned.addr);
     if (traffic_hook_) traffic_hook_(cycle_, in_);
 
-    drive();
-    top_->clk = 0;
-    top_->eval();
-    compare_outputs();
+    if (!model_only) {
+      drive();
+      top_->clk = 0;
+      top_->eval();
+      compare_outputs();
 
-    // watchdog: ready work must not wait long for a read
-    bool reading = false;
-    for (int index = 0; index < kCarriers * kLanes; ++index) reading = reading || get(top_->rd_valid, index, 1);
-    bool waiting = false;
-    for (int c : planned.carrier) waiting = waiting || c >= 0;
-    waited_ = (waiting && !reading) ? waited_ + 1 : 0;
-    if (waited_ == kWatchdog) fail("watchdog: ready work without reads");
+      // watchdog: ready work must not wait long for a read
+      bool reading = false;
+      for (int index = 0; index < kCarriers * kLanes; ++index) reading = reading || get(top_->rd_valid, index, 1);
+      bool waiting = false;
+      for (int c : planned.carrier) waiting = waiting || c >= 0;
+      waited_ = (waiting && !reading) ? waited_ + 1 : 0;
+      if (waited_ == kWatchdog) fail("watchdog: ready work without reads");
+    }
 
     SchedDecision d = model_.step(in_);
     if (d.carrier != planned.carrier || d.addr != planned.addr) fail("model decisions depend on traffic");
     dropped_ += d.dropped;
     dropped_stale_ += d.dropped_stale;
     expect(d);
+    for (int c = 0; c < kCarriers; ++c) {
+      if (in_.weight[c] == 0) continue;
+      deficit_low_ = std::min(deficit_low_, model_.deficit_low(c));
+      deficit_high_ = std::max(deficit_high_, model_.deficit_high(c));
+    }
 
-    top_->clk = 1;
-    top_->eval();
-    context_.timeInc(2);
+    if (!model_only) {
+      top_->clk = 1;
+      top_->eval();
+      context_.timeInc(2);
+    }
     ++cycle_;
 
     // the window moves after the strobe, and empties after a flush, as in kb_wmem
@@ -656,6 +676,8 @@ class Bench {
   long issues_ = 0;
   long dropped_ = 0;
   long dropped_stale_ = 0;
+  int deficit_low_ = 0;
+  int deficit_high_ = 0;
   Hook hook_;
   TrafficHook traffic_hook_;
   int profile_latency_min_ = 3;
@@ -689,6 +711,7 @@ int main(int argc, char** argv) {
     std::string arg(argv[i]);
     if (arg.rfind("+case=", 0) == 0) only = arg.substr(6);
     if (arg.rfind("+skip=", 0) == 0) skip = arg.substr(6);
+    if (arg == "+model") model_only = true;
   }
   auto matches = [](const std::string& name, const std::string& list) {
     std::size_t from = 0;
@@ -744,6 +767,10 @@ int main(int argc, char** argv) {
       }
       note += part;
     }
+    char range[96];
+    std::snprintf(range, sizeof range, " lane deficits %.2f to %.2f slots", bench.deficit_low() / double(kCost),
+                  bench.deficit_high() / double(kCost));
+    note += range;
     note += ")";
     if (extra && !extra(note)) ok = false;
     report(name, ok, note);
@@ -1146,8 +1173,8 @@ sharing:
       bench.set_traffic_hook([&](uint64_t, SchedInputs& in) {
         light_reports(in, 0, {0, 1});
         for (int c = 0; c < kCarriers; ++c) {
-          low = std::min(low, bench.model().deficit(c));
-          high = std::max(high, bench.model().deficit(c));
+          low = std::min(low, bench.model().deficit_low(c));
+          high = std::max(high, bench.model().deficit_high(c));
         }
       });
       bench.run(kInterval, profile);
@@ -1156,12 +1183,12 @@ sharing:
         for (int slots : bench.completed(0)) most = std::max(most, slots);
         note += " carrier 0 at most " + std::to_string(most) + ", deficits " + std::to_string(low) + " to " +
                 std::to_string(high);
-        return most < kFloor && low > kDeficitMin && high < -kDeficitMin - 1;
+        return most < kFloor && low > kDeficitMin;
       });
     }
 
     // A carrier with light work below its floor for 32 intervals banks at
-    // most CARRIERS M W_c of refills, and once saturated the spare slots of
+    // most CARRIERS slots of refills in a lane, and once saturated the spare slots of
     // the next 64 intervals still follow the weights.
     name = "refill cap, carrier 0 light for 32 intervals";
     if (selected(name)) {
@@ -1177,7 +1204,7 @@ sharing:
       bench.set_traffic_hook([&](uint64_t, SchedInputs& in) {
         if (light) {
           light_reports(in, 0, {static_cast<int>(aim() % kLanes)});
-          banked = std::max(banked, bench.model().deficit(0));
+          banked = std::max(banked, bench.model().deficit_high(0));
         }
       });
       bench.run(32 * kInterval, profile);
@@ -1186,9 +1213,8 @@ sharing:
       light = false;
       bench.bring_up(0, true, weights[0]);
       bench.run(kInterval, profile);
-      // M is 2 for the three saturated carriers of weight 4, and 4 in the
-      // cycles where one of them alone has met its floor
-      int cap = kCarriers * 4 * weights[0];
+      // a refill raises no lane deficit above CARRIERS slots
+      int cap = kCarriers * kCost;
       measure_shares(bench, profile, name + " within 5%", {0, 1, 2, 3}, weights, false, [&](std::string& note) {
         note += " light at most " + std::to_string(most) + " slots, banked " + std::to_string(banked) + " of " +
                 std::to_string(cap);
@@ -1244,17 +1270,19 @@ sharing:
       for (int c = 0; c < kCarriers; ++c) bench.fill_window(c);
       bool light = true;
       int lowest = 0;
+      int highest = 0;
       bench.set_traffic_hook([&](uint64_t, SchedInputs& in) {
         if (!light) return;
         for (int c = 1; c < kCarriers; ++c) light_reports(in, c, {0, 1});
-        lowest = std::min(lowest, bench.model().deficit(0));
+        lowest = std::min(lowest, bench.model().deficit_low(0));
+        highest = std::max(highest, bench.model().deficit_high(0));
       });
       bench.run(8 * kInterval, profile);
       light = false;
       for (int c = 0; c < kCarriers; ++c) bench.bring_up(c, true, weights[c]);
       measure_shares(bench, profile, name + " within 5%", {0, 1, 2, 3}, weights, false, [&](std::string& note) {
-        note += " weight-0 deficit at least " + std::to_string(lowest);
-        return lowest == 0;
+        note += " weight-0 deficit " + std::to_string(lowest) + " to " + std::to_string(highest);
+        return lowest == 0 && highest == 0;
       });
     }
 
@@ -1318,12 +1346,14 @@ sharing:
       bench.set_traffic_hook([&](uint64_t, SchedInputs& in) {
         if (!light) return;
         light_reports(in, 1, {0, 1, 2, 3, 4, 5, 6, 7});
-        for (int c : {0, 2, 3}) lowest = std::min(lowest, bench.model().deficit(c));
+        for (int c : {0, 2, 3}) lowest = std::min(lowest, bench.model().deficit_low(c));
       });
       bench.run(16 * kInterval, profile);
       light = false;
-      std::string owed = std::to_string(bench.model().deficit(0)) + " " + std::to_string(bench.model().deficit(2)) +
-                         " " + std::to_string(bench.model().deficit(3));
+      std::string owed;
+      for (int c : {0, 2, 3})
+        owed += (owed.empty() ? "" : " ") + std::to_string(bench.model().deficit_low(c)) + ".." +
+                std::to_string(bench.model().deficit_high(c));
       bench.bring_up(1, true, weights[1]);
       measure_shares(bench, profile, name + " within 5%", {0, 1, 2, 3}, weights, false, [&](std::string& note) {
         note += " weight-1 deficits " + owed + " when saturated, lowest " + std::to_string(lowest);
