@@ -44,11 +44,16 @@ SCHED_MID_SHARING := weights 10:255:60:31
 # 60% of that. These cases run there as a target of their own.
 SCHED_MID_TRANSITION := changed to 1:255:1:255|then 1:255:255:255|carrier 0 in two lanes|credited one cycle in 8
 
+# A weight-1 carrier beside three of weight 255 is owed about 27 spare slots
+# in 64 intervals at the middle size, so the cases that measure it after a
+# loss of credit or a bank of refills run at full size only.
+SCHED_FULL_ONLY := without credit one cycle in|carrier 0 light, then saturated
+
 .PHONY: test-sched test-sched-sharing-mid test-sched-transition-mid test-sched-leave test-sched-debt
 test-sched: $(foreach size,$(SCHED_SIZES),$(SCHED_BUILD)/$(size)/Vkb_sched)
 	@status=0; for size in $(SCHED_SIZES); do \
 		echo "kb_sched at the $$size size"; \
-		skip="+skip=$(SCHED_LEAVE)|$(SCHED_DEBT)"; [ $$size = mid ] && skip="$$skip|$(SCHED_MID_SHARING)|$(SCHED_MID_TRANSITION)"; \
+		skip="+skip=$(SCHED_LEAVE)|$(SCHED_DEBT)"; [ $$size = mid ] && skip="$$skip|$(SCHED_MID_SHARING)|$(SCHED_MID_TRANSITION)|$(SCHED_FULL_ONLY)"; \
 		$(SCHED_BUILD)/$$size/Vkb_sched +verilator+seed+1 +verilator+rand+reset+2 "$$skip" || status=1; \
 	done; exit $$status
 
@@ -67,7 +72,7 @@ test-sched-proof: $(SCHED_BUILD)/proof/Vkb_sched
 # the middle size without the cases that have targets of their own
 .PHONY: test-sched-mid
 test-sched-mid: $(SCHED_BUILD)/mid/Vkb_sched
-	$(SCHED_BUILD)/mid/Vkb_sched +verilator+seed+1 +verilator+rand+reset+2 "+skip=$(SCHED_MID_TRANSITION)|$(SCHED_LEAVE)|$(SCHED_DEBT)"
+	$(SCHED_BUILD)/mid/Vkb_sched +verilator+seed+1 +verilator+rand+reset+2 "+skip=$(SCHED_MID_TRANSITION)|$(SCHED_LEAVE)|$(SCHED_DEBT)|$(SCHED_FULL_ONLY)"
 
 test-sched-leave: $(SCHED_BUILD)/mid/Vkb_sched $(SCHED_BUILD)/full/Vkb_sched
 	@status=0; for size in mid full; do \

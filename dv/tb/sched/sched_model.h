@@ -280,13 +280,6 @@ class SchedModel {
     }
   }
 
-  // carrier a ranks above carrier b in lane l
-  bool beats(const SchedInputs& in, int a, int b, int l) const {
-    int ga = group(in, a, l), gb = group(in, b, l);
-    if (ga != gb) return ga > gb;
-    return ga == 2 ? rotation_[a][b] : heavier_[l][a][b];
-  }
-
   // grants of the cycle from the state at its start; write reports and
   // releases of the cycle play no part in them
   SchedDecision decide(const SchedInputs& in) const {
@@ -297,12 +290,25 @@ class SchedModel {
     d.epoch.assign(L, 0);
     d.gen.assign(L, 0);
     d.leave_nonzero.assign(C, 0);
+    // carrier o ranks above carrier c in lane l by its group, then by the
+    // rotation in the floor group and by the lane's deficit order otherwise
+    std::vector<uint8_t> ok(C, 0);
+    std::vector<int> groups(C, 0);
     for (int l = 0; l < L; ++l) {
       for (int c = 0; c < C; ++c) {
-        if (!ranked(in, c) || !head_ok(in, c, l)) continue;
+        ok[c] = ranked(in, c) && head_ok(in, c, l);
+        groups[c] = ok[c] ? group(in, c, l) : 0;
+      }
+      for (int c = 0; c < C; ++c) {
+        if (!ok[c]) continue;
         bool passed = false;
-        for (int o = 0; o < C; ++o)
-          if (o != c && ranked(in, o) && head_ok(in, o, l) && beats(in, o, c, l)) passed = true;
+        for (int o = 0; o < C && !passed; ++o) {
+          if (o == c || !ok[o]) continue;
+          if (groups[o] != groups[c])
+            passed = groups[o] > groups[c];
+          else
+            passed = groups[c] == 2 ? rotation_[o][c] : heavier_[l][o][c];
+        }
         if (passed) continue;
         const Candidate& head = queue_[c][l].front();
         d.carrier[l] = c;
@@ -368,11 +374,13 @@ class SchedModel {
       // no positive deficit leaves an interval that ended short of the floor
       bool short_of_floor = cycle_ == k_.interval - 2 && remaining_[c] - floor_used[c] > 0;
       for (int l = 0; l < L; ++l) {
-        int next = deficit_[c][l] + refill_added(c, l) - (spare[c][l] ? cost() : 0);
-        next = std::max(next, k_.deficit_min);
+        // a carrier without credit holds its lane deficits, so that a cycle
+        // without credit neither pays its debt nor drops its credit
+        int next = deficit_[c][l];
+        if (ranked(in, c)) next = std::max(next + refill_added(c, l) - (spare[c][l] ? cost() : 0), k_.deficit_min);
         if (short_of_floor) next = std::min(next, 0);
         // no work in the lane, a new weight or weight 0 start from zero
-        if (restart || !backlog[c][l] || !active(in, c)) next = 0;
+        if (restart || !active(in, c) || (ranked(in, c) && !backlog[c][l])) next = 0;
         deficit_next[c][l] = next;
       }
       // grants of the last cycle of an interval are read in the next one
@@ -523,6 +531,7 @@ class SchedModel {
   }
 
   int deficit(int c, int l) const { return deficit_[c][l]; }
+  int refill(int c, int l) const { return refill_[c][l]; }
   // lowest and highest deficit of the carrier over its lanes
   int deficit_low(int c) const { return *std::min_element(deficit_[c].begin(), deficit_[c].end()); }
   int deficit_high(int c) const { return *std::max_element(deficit_[c].begin(), deficit_[c].end()); }

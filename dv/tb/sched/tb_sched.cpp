@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
@@ -35,9 +36,10 @@ constexpr int kRowW = 9;
 constexpr int kSynW = 32;
 constexpr int kWeightW = 8;
 const int kCost = slot_cost(TB_CARRIERS);
-// the lowest lane deficit, CARRIERS slots of debt
-const int kDeficitMin = -kCarriers * kCost;
-const int kDeficitMax = 2 * kCost;
+// the lowest lane deficit, two slots of debt
+const int kDeficitMin = -2 * kCost;
+// the largest lane deficit, CARRIERS refills of 255 COST
+const int kDeficitMax = kCarriers * 255 * kCost;
 constexpr int kWatchdog = 64;
 
 constexpr int clog2(int value) {
@@ -737,6 +739,9 @@ int main(int argc, char** argv) {
   // Spare slots over 64 intervals against the weights, as shares of what the
   // listed carriers took together, or with whole_pool of every spare slot of
   // the 64 intervals, of which a carrier of weight 0 must take none.
+  // carriers held below their shares by their own lack of credit, which may
+  // not exceed their shares by more than 5%
+  std::vector<int> throttled;
   auto measure_shares = [&](Bench& bench, const Profile& profile, const std::string& name,
                             const std::vector<int>& carriers, const std::vector<int>& weights, bool whole_pool,
                             const std::function<bool(std::string&)>& extra) {
@@ -762,7 +767,8 @@ int main(int argc, char** argv) {
       } else {
         double expected = static_cast<double>(pool) * weights[c] / sum;
         double error = (taken[c] - expected) / expected;
-        ok = ok && std::fabs(error) <= 0.05;
+        bool held = std::find(throttled.begin(), throttled.end(), c) != throttled.end();
+        ok = ok && (held ? error : std::fabs(error)) <= 0.05;
         std::snprintf(part, sizeof part, "%s%+.2f%%", space, 100.0 * error);
       }
       note += part;
@@ -1359,6 +1365,93 @@ sharing:
         note += " weight-1 deficits " + owed + " when saturated, lowest " + std::to_string(lowest);
         return true;
       });
+    }
+
+    // Carrier 0 of weight 1 is saturated but without credit in one cycle of
+    // N. A cycle without credit must not pay its debt: the carriers that
+    // always have credit stay within 5% of their shares and the throttled
+    // carrier gets no more than its share.
+    for (int period : {8, 975}) {
+      name = "weights 1:255:255:255, carrier 0 without credit one cycle in " + std::to_string(period);
+      if (!selected(name)) continue;
+      Bench bench(seed + 30 + period, config);
+      bench.set_release(profile);
+      std::vector<int> weights = {1, 255, 255, 255};
+      for (int c = 0; c < kCarriers; ++c) {
+        bench.bring_up(c, true, weights[c]);
+        bench.fill_window(c);
+      }
+      bench.set_hook([&](uint64_t cycle, SchedInputs& in, std::vector<Window>&) {
+        in.credit_ok[0] = cycle % period != 0;
+      });
+      bench.run(2 * kInterval, profile);
+      throttled = {0};
+      measure_shares(bench, profile, name + " within 5%", {0, 1, 2, 3}, weights, false, nullptr);
+      throttled.clear();
+    }
+
+    // Carrier 0 of weight 255 with one report per lane in every second cycle
+    // banks refills in its floor group while the carriers of weights 1, 255
+    // and 255 beside it are eligible, for 8 intervals, and is then
+    // saturated. The weight-1 carrier must still get its share afterwards.
+    name = "weights 255:1:255:255, carrier 0 light, then saturated";
+    if (selected(name)) {
+      Bench bench(seed + 31, config);
+      bench.set_release(profile);
+      std::vector<int> weights = {255, 1, 255, 255};
+      for (int c = 0; c < kCarriers; ++c) {
+        bench.bring_up(c, c != 0, weights[c]);
+        bench.fill_window(c);
+      }
+      bool light = true;
+      int banked = 0;
+      std::vector<int> all_lanes;
+      for (int l = 0; l < kLanes; ++l) all_lanes.push_back(l);
+      bench.set_traffic_hook([&](uint64_t cycle, SchedInputs& in) {
+        if (!light) return;
+        light_reports(in, 0, cycle % 2 == 0 ? all_lanes : std::vector<int>());
+        banked = std::max(banked, bench.model().deficit_high(0));
+      });
+      bench.run(8 * kInterval, profile);
+      light = false;
+      bench.bring_up(0, true, weights[0]);
+      measure_shares(bench, profile, name + " within 5%", {0, 1, 2, 3}, weights, false, [&](std::string& note) {
+        char text[64];
+        std::snprintf(text, sizeof text, " carrier 0 banked %.2f slots in a lane", banked / double(kCost));
+        note += text;
+        return true;
+      });
+    }
+
+    // A carrier of weight 255 in the floor group beside a carrier of weight
+    // 1 alone eligible banks CARRIERS refills of 1,024 W in a lane, and its
+    // ranking key, the deficit plus the refill, then passes the largest
+    // deficit. The RTL must order it as the model does.
+    name = "weight 255 banked beside weight 1, largest keys";
+    if (selected(name)) {
+      Bench bench(seed + 32, config);
+      bench.set_release(profile);
+      bench.bring_up(0, false, 255);
+      bench.bring_up(1, true, 1);
+      bench.fill_window(0);
+      bench.fill_window(1);
+      std::vector<int> all_lanes;
+      for (int l = 0; l < kLanes; ++l) all_lanes.push_back(l);
+      long largest = 0;
+      long decided = 0;
+      bench.set_traffic_hook([&](uint64_t cycle, SchedInputs& in) {
+        light_reports(in, 0, cycle % 3 == 0 ? all_lanes : std::vector<int>());
+        for (int l = 0; l < kLanes; ++l) {
+          long key = static_cast<long>(bench.model().deficit(0, l)) + bench.model().refill(0, l);
+          largest = std::max(largest, key);
+          if (key >= kDeficitMax && bench.model().queued(0, l) && !bench.model().floor_lane(0, l)) ++decided;
+        }
+      });
+      bench.run(4 * kInterval, profile);
+      bool ok = bench.errors() == 0 && decided > 0;
+      report(name, ok,
+             "(largest key " + std::to_string(largest) + ", " + std::to_string(decided) +
+                 " lane-cycles with a key past the largest deficit and a candidate outside the floor group)");
     }
 
     // Four saturated carriers whose oldest set leaves once per interval, in
