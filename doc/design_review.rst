@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part in it. Each finding below was shown with a concrete failing case, and the architecture was changed to fix it. A second reading of the plan added findings 14 to 17. Findings 18 to 22 come from a review of the later change to the update network, the scheduler pipeline and the memory macros, made after the first build measured one carrier at about 0.7 validated results per cycle and both units short of 400 MHz. Findings 23 to 27 come from a review of the change to the guard, the floor grants, the result queue and the release paths, and finding 28 was found in the built four-carrier design. Findings 29 to 34 come from a review of the design as built after that change: the refill rule of kb_sched, the release turns and result credits of kb_supd and the hold stage of the client buffer. Findings 35 to 39 come from a review of the change to the refill rule and the ranking of kb_sched that fixes findings 30 and 31, worked through with the cycle-level model of kb_sched at full size (weights 1, 255, 1 and 255; 255, 1, 2 and 4 with carrier 0 below its floor; 0, 255, 255 and 255; one carrier idle for an interval and then saturated; one carrier with light work and then saturated). Findings 40 to 44 come from a review of the change to the refill rule and the ranking by a reviewer who had no part in it, worked with the cycle-level model of kb_sched at full size. The fixes of findings 40 and 42 were worked through the review's cases in the model and have had no review of their own. Finding 45 was found in the built design by a unit test of one lane. Findings 47 to 50 come from a review, by a reviewer who had no part in it, of the judged release port per carrier and lane and the six bank credits, worked with the credit round trip, the guard and the queue depths of the specification. Finding 46 was found in the built design, by tracing the spare grants of test-top-sharing-weights-1-255 that no other carrier contested and working the case through the cycle-level model of kb_sched. Findings 51 and 52 come from a review of the fix of finding 46, by a reviewer who had no part in it, worked cycle by cycle and with a copy of the cycle-level model of kb_sched. Findings 53 to 55 come from a review, by a reviewer who had no part in it, of the pipelining of kb_supd for 2.5 ns (the window registered at the judgment, the bank room before the flush gate, the skid entries moved by pointer, the queue take precomputed for every judged count and the change bits of the head entry looked up per lane), worked through set leaves, guard edges, flushes, resets and every skid fill. Finding 56 is the loss of the checked head that findings 46 and 51 left in the strobe cycle of a leave, found in the built design by make test-sched-leave and test-top-sharing-extreme. Findings 57 and 58 come from a review of its fix (the candidates of a leaving slot removed one cycle ahead, on a notice from kb_wmem), by a reviewer who had no part in it, worked cycle by cycle through the queue, the scan, the stamps and the window of kb_wmem. The last column names the test or run that covers each finding, or says that it is not yet written.
+The architecture was reviewed before design work by reviewers who had no part in it. Each finding below was shown with a concrete failing case, and the architecture was changed to fix it. A second reading of the plan added findings 14 to 17. Findings 18 to 22 come from a review of the later change to the update network, the scheduler pipeline and the memory macros, made after the first build measured one carrier at about 0.7 validated results per cycle and both units short of 400 MHz. Findings 23 to 27 come from a review of the change to the guard, the floor grants, the result queue and the release paths, and finding 28 was found in the built four-carrier design. Findings 29 to 34 come from a review of the design as built after that change: the refill rule of kb_sched, the release turns and result credits of kb_supd and the hold stage of the client buffer. Findings 35 to 39 come from a review of the change to the refill rule and the ranking of kb_sched that fixes findings 30 and 31, worked through with the cycle-level model of kb_sched at full size (weights 1, 255, 1 and 255; 255, 1, 2 and 4 with carrier 0 below its floor; 0, 255, 255 and 255; one carrier idle for an interval and then saturated; one carrier with light work and then saturated). Findings 40 to 44 come from a review of the change to the refill rule and the ranking by a reviewer who had no part in it, worked with the cycle-level model of kb_sched at full size. The fixes of findings 40 and 42 were worked through the review's cases in the model and have had no review of their own. Finding 45 was found in the built design by a unit test of one lane. Findings 47 to 50 come from a review, by a reviewer who had no part in it, of the judged release port per carrier and lane and the six bank credits, worked with the credit round trip, the guard and the queue depths of the specification. Finding 46 was found in the built design, by tracing the spare grants of test-top-sharing-weights-1-255 that no other carrier contested and working the case through the cycle-level model of kb_sched. Findings 51 and 52 come from a review of the fix of finding 46, by a reviewer who had no part in it, worked cycle by cycle and with a copy of the cycle-level model of kb_sched. Findings 53 to 55 come from a review, by a reviewer who had no part in it, of the pipelining of kb_supd for 2.5 ns (the window registered at the judgment, the bank room before the flush gate, the skid entries moved by pointer, the queue take precomputed for every judged count and the change bits of the head entry looked up per lane), worked through set leaves, guard edges, flushes, resets and every skid fill. Finding 56 is the loss of the checked head that findings 46 and 51 left in the strobe cycle of a leave, found in the built design by make test-sched-leave and test-top-sharing-extreme. Findings 57 and 58 come from a review of its fix (the candidates of a leaving slot removed one cycle ahead, on a notice from kb_wmem), by a reviewer who had no part in it, worked cycle by cycle through the queue, the scan, the stamps and the window of kb_wmem. Findings 59 to 62 come from a review of the lane deficits that fix finding 41, by a reviewer who had no part in them, worked with the cycle-level model of kb_sched alone at full and middle size. The last column names the test or run that covers each finding, or says that it is not yet written.
 
 .. list-table::
    :header-rows: 1
@@ -215,8 +215,8 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - 41
      - Weights 1, 255, 1 and 1. Carrier 1 has work in lanes 0 to 7 only for 16 intervals and is then saturated. The weight-1 carriers take the spare slots of lanes 8 to 15, which carrier 1 cannot use, and their deficits fall to about -670. Once carrier 1 is saturated they repay that debt for tens of intervals, and over the next 64 intervals each gets -44.8% of its share (-31.6% when carrier 1 has lanes 0 to 11).
      - high
-     - Not fixed. Three bounds tried in the model each broke another case: a lower clamp of -(4 M W_c + 3 LANES) at a refill (weights 1:2:3:4 saturated give carrier 0 +11%), no charge for a spare slot in a lane that no carrier with a positive deficit wanted (1:2:3:4 +154%, 1:1:1:2 +80%), and a clamp at -128 at the end of an interval (the case still gives -7.7%, because carrier 1 also reaches its floor late and banks 14,358). The fixes of findings 40 and 42 leave the case at -44.8%.
-     - make test-sched-debt (the case at full size against the RTL, which fails with the weight-1 carriers at -45.13%, -45.43% and -44.83%). The other figures come from the cycle-level model of kb_sched.
+     - Fixed. Every carrier keeps a deficit per lane in units of 1/1,024 slot, refilled per lane by the weights times the power of two that makes the refill of the lane's eligible carriers one to two slots, charged for a spare slot in the lane and cycle of its grant, never below -2 slots, and cleared when the carrier is ranked and has no work in the lane (doc/interface.rst, Ranking). The weight-1 carriers are charged only in lanes 8 to 15, against each other, and that debt does not follow them into the lanes where carrier 1 has work. Before the fix three bounds of the single deficit were tried in the model and each broke another case (a lower clamp at a refill, no charge in uncontested lanes, a clamp at the end of an interval).
+     - make test-sched-debt (full size, against the RTL: +0.03%, -0.00%, +0.03% and +0.48%, against -45.13%, +0.53%, -45.43% and -44.83% before the fix), make test-sched (every sharing, refill and transition case at full size), kb_sched_arb_chk assertions a_deficit_next and a_deficit_idle_lane
    * - 42
      - A refill is capped at 4 M W_c, but M is 16 in the cycles in which a weight-1 carrier is the only eligible one, so a carrier held in the floor group banks up to 4 x 16 x 255 = 16,320. Weights 255, 1, 2 and 4 with carrier 0 in lanes 0 and 1 for 8 intervals, then saturated, give carriers 1 to 3 -4.6%, -5.2% and -5.4% over the next 64 intervals. Weights 1, 255, 1 and 1 with carrier 1 credited in one cycle of 8 for 8 intervals give carriers 2 and 3 -6.7% and -5.3%, so a carrier throttled by its own flips takes slots from the others once its credit returns.
      - medium
@@ -302,3 +302,23 @@ The architecture was reviewed before design work by reviewers who had no part in
      - low
      - doc/sched.rst names the path of win_leave into the refill registers, unchanged by the fix, and says which run times which part: make syn-sched times kb_sched with the input budget of syn/constraints.sdc on win_leave_next, the kb_wmem part is timed only in make synth, and no run times the whole path. win_leave_next keeps the full compare of slot and generation, so it equals the OR of the select_leave of the lane banks by construction, without a further assumption on kb_syn.
      - make syn-sched on the RTL of commit c1b0e9e (533,277 cells, worst setup slack +408.6 ps from head_valid to u_arb remaining, +549.3 ps from an input, win_active to u_arb/cap_reg, against +360.3 ps before the change, with no path from win_leave_next among the worst groups), make lint-kb_wmem
+   * - 59
+     - Weights 1:255:255:255, every carrier saturated, carrier 0 without credit in one cycle of N. The planned lane deficits were cleared in every cycle in which the carrier was not backlogged, credit included, so a cycle without credit wiped the debt of carrier 0 in all 16 lanes, and each such cycle was worth up to 16 slots. In the model carrier 0 received +40.08% of its share at one cycle in 975 and +4,108.57% at one cycle in 8, where the always-credited carriers fell to -5.37%.
+     - high
+     - A carrier that is not ranked holds its lane deficits, with no refill and no charge. Only a ranked carrier without work in a lane is cleared there, and inactive carriers, weight 0 and a new weight clear every lane as before.
+     - make test-sched (weights 1:255:255:255, carrier 0 without credit one cycle in 8 and in 975, full size: -11.34%, +0.02%, +0.02% and +0.01% at one cycle in 8, -0.70%, +0.01%, -0.01% and +0.00% at one cycle in 975), kb_sched_arb_chk assertions a_deficit_next and a_deficit_idle_lane
+   * - 60
+     - A carrier of weight 255 in its floor group beside a carrier of weight 1 alone eligible banks four refills of 1,024 x 255 in a lane (1,044,480), and its key, the lane deficit plus the refill, reaches 1,305,600. The plan formed the key in 21 bits, where it wraps to a negative value and the carrier with the largest credit ranks last in the lane.
+     - low
+     - The key is formed in one bit more than the lane deficit (22 bits at four carriers, with the weight bit in front).
+     - make test-sched (weight 255 banked beside weight 1, largest keys: keys up to 1,305,600, with 66 lane-cycles at full size and 52 at the middle size in which such a key ranked a carrier holding a candidate outside its floor group, every output compared with the model at the middle and full size)
+   * - 61
+     - The plan gave about 4,600 new flops, while its own register table gives 64 x 81 + 16 x 12 + 32 = 5,408 at full size.
+     - low
+     - The plan was corrected. The heavier registers keep both orders of every pair, as before.
+     - make syn-sched (flop count of kb_sched at full size)
+   * - 62
+     - The planned debt bound of 4 slots per lane (64 over 16 lanes) is 14% of the 451 spare slots that a weight-1 carrier is owed in 64 intervals beside three of weight 255, so it does not imply the 5% sharing after a transition, and a carrier of weight 255 that banked refills below its floor while the carriers of weight 1 ran up debt drove them to the clamp (weights 255:1:1:1, -4.00 slots, the weight-1 carriers at -3.70% afterwards).
+     - low
+     - The clamp is 2 slots per lane (32 slots over the lanes). That is still 7% of the weight-1 share at 1:255:255:255, so the bound alone does not guarantee 5% there, and the effect of a bank followed by saturation is measured instead.
+     - make test-sched (weights 255:1:255:255, carrier 0 light for 8 intervals, then saturated: +0.00%, -1.59%, +0.01% and -0.00%, with up to 254.82 slots banked in a lane. Lane deficits reach the clamp of -2 slots in most sharing cases at full size), kb_sched_arb_chk assertion a_deficit_debt

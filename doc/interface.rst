@@ -244,23 +244,26 @@ Carriers are ranked in every cycle and lane. The order among carriers is formed 
 2. carriers in the deficit group of the lane, in the deficit order;
 3. the other carriers, in the deficit order.
 
-The deficit order puts carriers with a nonzero weight before carriers with weight 0, then orders by the deficit plus the refill M W_c, larger first, and breaks ties by the lower carrier number. The order used in cycle t takes the deficit at the start of cycle t - 1 and the M and W_c formed in cycle t - 2 (see the refill rule below). The refill is added so that a carrier with a small weight whose deficit sits near zero does not rank above the heavier carriers while every deficit waits for the next refill.
+Each carrier keeps a deficit for every lane, and the deficit order is formed per lane. It puts carriers with a nonzero weight before carriers with weight 0, then orders by the lane deficit plus the lane refill M_l W_c, larger first, and breaks ties by the lower carrier number. The order used in cycle t takes the deficits at the start of cycle t - 1 and the refills formed in cycle t - 2 (see the refill rule below). The refill is added so that a carrier with a small weight whose deficit sits near zero does not rank above the heavier carriers while every deficit of the lane waits for the next refill.
 
 Let R be the number of slots a carrier still needs to reach 2,550 in the current interval. A carrier is in the floor group of a lane when it holds a candidate in that lane and fewer than R of its lower-numbered lanes hold one. With R of 16 or more this is every lane in which it holds a candidate. In the cycle in which a carrier reaches its floor it is in the floor group only in its first R lanes that hold a candidate, and it ranks by its deficit in the others. Because held candidates are counted, whether or not they pass the check, a carrier never receives more than R floor-group slots in a cycle, and so exactly 2,550 in an interval when it has enough ready work. From the next cycle R is 0 and the carrier ranks by its deficit in every lane.
 
-A carrier outside the floor group of a lane is in the deficit group of that lane in cycle t when its weight is nonzero, its deficit D at the start of cycle t is positive, it holds a candidate in the lane and fewer than D of its lower-numbered lanes hold one. A carrier therefore ranks in the deficit group in at most D lanes of a cycle, so a carrier with a small deficit takes a few lanes per cycle before the heavier carriers instead of every lane for the cycles in which its deficit lags its grants.
+A carrier outside the floor group of a lane is in the deficit group of that lane in cycle t when its weight is nonzero, it holds a candidate in the lane, and its lane deficit at the start of cycle t plus the refill that the lane adds to it in cycle t (below) is positive.
 
 A carrier is not ranked while kb_supd holds credit_ok low for it (see Issue and results), so a carrier whose results are slow to apply throttles only itself. A slot belongs to the interval in which its syndrome is read, one cycle after its grant, so R returns to 2,550 for the grants of the last cycle of every interval, and every active carrier enters an interval in the floor group.
 
-Each carrier has a 16-bit signed deficit that saturates at -32768 and at 32767. Every slot granted outside the floor group is a spare slot. The spare slots granted in cycle t decrement the deficit at the end of cycle t + 2, so the deficit at the start of cycle t + 3 is the first to include them. A carrier is backlogged in a cycle when it is active, credited and not being flushed, and holds a ready codeword (as defined above) in at least one lane. It is eligible when it is backlogged and has R = 0. The refill rule is:
+Deficits are counted in units of 1/COST of a slot, where COST is the smallest power of two at or above 255 times the number of carriers (1,024 for four carriers). Every slot granted outside the floor group of its lane is a spare slot, and it is charged to the lane deficit of its carrier and lane in the cycle of its grant, so the deficit at the start of cycle t + 1 includes every spare slot of cycle t. A carrier is backlogged in a lane in a cycle when it is active, credited and not being flushed, and holds a ready codeword (as defined above) in that lane. It is eligible in the lane when it is backlogged there and has R = 0. For every lane l the refill rule is:
 
-* A refill is due in cycle t when at least one carrier was eligible in cycle t - 1 and every carrier that was eligible then holds a deficit of zero or less at the start of t.
-* M is the smallest power of two for which M times the sum of the weights of the carriers eligible in cycle t - 1 is at least 16, and 1 when that sum is 0.
-* When a refill is due, every carrier c that was backlogged in cycle t - 1 adds min(M W_c, max(0, 4 M W_c - D)) to its deficit D, where W_c is its weight (WEIGHT, 0 to 255) in cycle t - 1. A refill therefore never raises a deficit above 4 M W_c and never lowers one.
-* The spare slots are charged, the refill is added and the result saturates. Then a carrier whose weight in cycle t is 0 or differs from its weight in cycle t - 1 ends cycle t with a deficit of 0.
-* In the second-last cycle of an interval, a carrier whose floor grants of the interval, those of that cycle included, are fewer than 2,550 ends the cycle with a deficit of min(D, 0), where D is its deficit after the steps above.
+* A refill is due in lane l in cycle t when at least one carrier was eligible in lane l in cycle t - 1 and every carrier that was eligible there then holds a lane deficit of zero or less at the start of t.
+* M_l is the smallest power of two for which M_l times the sum of the weights of the carriers eligible in lane l in cycle t - 1 is at least COST, and 1 when that sum is 0.
+* When a refill is due, every carrier c that was backlogged in lane l in cycle t - 1 adds min(M_l W_c, max(0, 4 M_l W_c - D)) to its lane deficit D, where W_c is its weight (WEIGHT, 0 to 255) in cycle t - 1. A refill therefore never raises a deficit above four refills and never lowers one.
+* The refill is added and the spare slot of the lane, if the carrier took it, subtracts COST. A result below -2 COST is raised to -2 COST. A carrier that is not ranked in cycle t keeps its lane deficits instead, so a cycle without credit neither pays its debt nor drops its credit.
+* A carrier that is inactive in cycle t, or whose weight in cycle t is 0 or differs from its weight in cycle t - 1, ends cycle t with a lane deficit of 0 in every lane. A carrier that is ranked in cycle t and holds no ready codeword in lane l ends cycle t with a lane deficit of 0 in lane l.
+* In the second-last cycle of an interval, a carrier whose floor grants of the interval, those of that cycle included, are fewer than 2,550 ends the cycle with min(D, 0) in every lane, where D is its lane deficit after the steps above.
 
-Only eligible carriers decide when a refill is due and set M, because a carrier in the floor group takes its slots by the floor and could hold a positive deficit, or a large weight, without taking part in the spare slots. Carriers in the floor group still take refills, so that a carrier which reaches its floor later in an interval than the others misses no refill. The cap of four refills binds only carriers in the floor group, because an eligible carrier holds a deficit of zero or less whenever a refill is due. M is 16 in the cycles in which a carrier of weight 1 is the only eligible one, so within an interval a carrier in the floor group can bank up to 64 W_c. A carrier that ends an interval short of its floor keeps no positive deficit, so only what it banks in the interval in which it reaches its floor is spent ahead of its share. A new weight starts the deficit from 0, because a balance earned or owed at the old weight would otherwise be paid out at the new one. A carrier with weight 0 is charged for no spare slot, and it receives one only in a lane where no carrier with a nonzero weight has a head that passes the check. The deficit of an inactive carrier is zero.
+The weights of the eligible carriers of a lane sum to at most 1,020, so M_l times that sum lies between COST and 2 COST, and one refill of a lane is worth one to two of its slots. A lane deficit can pay for at most one slot per cycle, and the lane charges it in the same cycle, so a carrier in the deficit group of a lane is owed the slot it is granted there. Only eligible carriers decide when a refill is due and set M_l, because a carrier in the floor group takes its slots by the floor and could hold a positive deficit, or a large weight, without taking part in the spare slots. Carriers in the floor group still take refills, so that a carrier which reaches its floor later in an interval than the others misses no refill, and the cap of four refills is in proportion to the weight for the same reason. The cap binds only carriers in the floor group, because an eligible carrier holds a deficit of zero or less whenever a refill is due. A new weight starts every lane deficit from 0, because a balance earned or owed at the old weight would otherwise be paid out at the new one. A carrier with weight 0 is charged for no spare slot, and it receives one only in a lane where no carrier with a nonzero weight has a head that passes the check.
+
+The lane deficits bound what any carrier can owe or be owed, whatever its earlier work, lanes, credit or weights. A lane deficit is never below -2 slots, so a carrier enters saturation at most 32 slots in debt. After a refill that is due, an eligible carrier holds at most one refill, less than 2 slots. A carrier in the floor group holds at most four refills in a lane, 8 W_c / S slots where S is the weight sum of the eligible carriers, and it keeps none of that when it ends an interval short of its floor. A ranked carrier that had no ready codeword in a lane in cycle t holds a lane deficit of 0 there at the start of t + 1, so a debt that a carrier runs up in a lane is owed only to the carriers that had work in that lane, and it ends when the carrier's own queue there empties.
 
 An active carrier whose ready work keeps a checked candidate in every lane in every cycle of an interval receives at least 2,550 slots in it. A carrier with less ready work is still served in every lane: in the cycles in which it holds credit_ok and is at least 32 slots short of its floor, a ready codeword of the carrier is issued within 768 such cycles of becoming ready. The scan reaches it after at most the other positions of its lane, and the floor-group rotation puts the carrier first in the lane at least once in every 4 cycles, so each queue position before it is granted or dropped within 4 of those cycles. The only condition that can hold such a carrier below its floor is the withdrawal of credit_ok by kb_supd, which happens when its own flips exceed its share of the flip budget, so it throttles only itself.
 

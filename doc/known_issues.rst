@@ -10,8 +10,7 @@ Each target below runs in CI, is listed in ``dv/known_failures.txt`` and does no
 
 
 * ``test-top-isolation-saturated``: carrier 0 at 4.0e-3 (channel seed 801) with skipping off and weight 0, beside three aggressors on random payload with skipping off and weight 255. The case expects 65 delivered blocks clean at the latency 5,850 + K_OUT and at least 2,550 slots in every interval. The slots hold (at least 2,550 in each of 70 intervals), but on the RTL of commit 79de9e8 9 delivered blocks keep 29 residual bits and NONZERO is 42 (7 blocks, 24 bits and 39 before the fix of design review finding 46, and 10 blocks, 28 bits and 48 with the shared release turns of kb_supd and the earlier refill rule of kb_sched). The reference model with the floor budget alone and skipping off leaves residual bits in 25 of 65 delivered blocks of the same channel at the line phase of the case (120 bits, NONZERO 176, ``kb_replay --seed 801 --skip-off --offset 30``) and in 26 to 55 over 39 phases 25 cycles apart, and none with skipping on at any of them. The specification (Correction target, Skipping and the targets) now owes the correction target and the error-free part of the isolation target only to a carrier with skipping on, and owes a carrier with skipping off and weight 0 its floor, the fixed latency and its counters, but not error-free blocks. The case therefore expects more than the specification owes. It stays as written, and ``test-top-isolation-saturated-skip`` is the case that the specification owes.
-* ``test-sched-transition-mid``: the four sharing cases of test-sched that follow a change of weight, work or credit, at the middle size (4 carriers, 16 lanes, 64 rows, interval 100, floor 320). Expected: the spare slots of the next 64 intervals within 5% of the weights. Seen: weights 255:1:255:1 changed to 1:255:1:255 give the weight-1 carriers +20.00% each, weight 0 then 1:255:255:255 gives carrier 0 +60.83%, weights 255:1:2:4 with carrier 0 in two lanes then saturated give carriers 1 to 3 -38.59%, -38.59% and -11.73%, and weights 1:255:1:1 with carrier 1 credited one cycle in 8 give the weight-1 carriers -39.53%, -65.99% and -29.45%. An interval has 320 spare slots at this size, so a weight-1 carrier is owed 27 to 79 slots in 64 intervals, and one refill of it alone is 16. The same cases pass at full size in ``make test-sched``, and the steady weights 1:255:1:255 at the middle size give ±20% in the model of kb_sched as well, so the target is met at the product size only.
-* ``test-sched-debt``: four carriers at full size with weights 1, 255, 1 and 1. Carrier 1 has work in lanes 0 to 7 only for 16 intervals (one write report per lane and cycle, skipping on) while the others are saturated, and is then saturated too. Expected: the spare slots of the next 64 intervals within 5% of the weights. Seen: carriers 0, 2 and 3 receive -45.13%, -45.43% and -44.83% of their shares and carrier 1 +0.53%. The weight-1 carriers enter saturation with deficits of -664, -668 and -652 (-676 at the lowest), charged for the spare slots of lanes 8 to 15 that carrier 1 could not use. This is design review finding 41.
+* ``test-sched-transition-mid``: the four sharing cases of test-sched that follow a change of weight, work or credit, at the middle size (4 carriers, 16 lanes, 64 rows, interval 100, floor 320). Expected: the spare slots of the next 64 intervals within 5% of the weights. Seen with the lane deficits: weights 255:1:255:1 changed to 1:255:1:255 give the weight-1 carriers +20.00% and +60.00%, weight 0 then 1:255:255:255 gives carrier 0 +64.57%, and weights 255:1:2:4 with carrier 0 in two lanes then saturated give carriers 1 to 3 +7.46%, +6.18% and +8.42%. Weights 1:255:1:1 with carrier 1 credited one cycle in 8 pass (+0.78% at worst). An interval has 320 spare slots at this size, so a weight-1 carrier is owed 27 to 79 slots in 64 intervals, and one slot per lane, the granularity of a refill of the lane deficits, is already 20% to 60% of that. The same cases pass at full size in ``make test-sched``, so the target is met at the product size only.
 
 Features not yet built
 ----------------------
@@ -27,7 +26,6 @@ Missed targets and weaknesses
 
 * ``make synth`` times its netlist before placement, with no wire load and an ideal clock. abc leaves nets of high fanout unbuffered, so ``repair_design -pre_placement`` buffers them by gain before the reports. Without it the slack is far worse (kb_out -1,487.8 ps before and +943.8 ps after, kb_sched -3,048.5 ps and -28.2 ps), and the figures after buffering are an estimate of the slack after placement, not a sign-off.
 * kb_supd is timed in synthesis only, because it has no layout size below 40,000 cells (syn/pnr/units.txt). Four carriers at full size meet 2.5 ns with +290.9 ps (``make syn-supd``, RTL of commit 5ed7ad7, 689,231 cells, 46,182 flops, 64 macros, mapping of the carrier slice 56 minutes at 1.4 GB, timing 25 minutes at 4.3 GB), on a path of 45 levels from the result RAM's read data through the lane ranking and the take into ``u_results.skid_count_reg`` of a carrier slice. The flip budget of the four carriers has +345.6 ps (48 levels, from the flip bank registers of the apply stage of a carrier into ``flip_credit``), the inputs +544.2 ps and the outputs +696.6 ps. Before its pipelining kb_supd missed 2.5 ns at full size by 832.9 ps (the netlist of ``make synth``, RTL of commit 622c364, timed alone with syn/synth_timing.tcl under the same conditions as ``make syn-sched`` (slow corner, no wire load, ideal clock, high-fanout nets buffered by gain)), on a path of 58 logic levels from the ``win_oldest`` input through the window arithmetic, the bank checks of the judgment and the take from the head entry into ``u_results.skid_data_reg`` of a carrier slice. The judgment now sees the window through per-slot facts registered in kb_supd_judge (one cycle later, as doc/interface.rst states), the bank room counts the apply stage before its flush gate, the skid entries move by pointer, the take from the head entry is worked out for every count of judged results, and the change bits of the head entry are looked up per lane. The smaller sizes measured the same way also meet 2.5 ns: one carrier at full size with +321.0 ps (``make syn-supd SUPD_PARAMS="CARRIERS=1 LANES=16 ROWS=510" SUPD_KEEP=``, RTL of commit 62913cc, 174,507 cells), one carrier at 64 rows with +397.5 ps against -775.8 ps before the pipelining (RTL of commit b0395bc), and four carriers at 64 rows with +304.7 ps (``make syn-supd SUPD_PARAMS="CARRIERS=4 LANES=16 ROWS=64"``, RTL of commit 473d2fe, 487,791 cells).
-* Design review finding 41: spare slots taken by light carriers in lanes that a heavier carrier cannot use are charged to their deficits, and that debt is repaid for tens of intervals once the heavier carrier uses every lane. With weights 1, 255, 1 and 1 and carrier 1 in lanes 0 to 7 for 16 intervals, then saturated, the cycle-level model gives each weight-1 carrier -44.8% of its share over the next 64 intervals (-31.6% with lanes 0 to 11), against the 5% sharing target. No bound tried in the model (a lower clamp at a refill, no charge in uncontested lanes, a clamp at the end of an interval) fixes it without breaking plain saturation. ``make test-sched-debt`` runs the case against the RTL and fails (-45.13%, -45.43% and -44.83%).
 * Design review finding 47: a carrier whose corrected results all fall in one lane is judged below one per cycle while a block arrives, because every kb_syn delta of that lane bank after the first takes a cycle that no spare credit covers. ``make test-supd-one-lane-full`` judged 93 one-flip results of lane 15 in 95 cycles (0.979 per cycle) at full size while three rows of the lane arrived, and credit_ok stayed high. The sustained rate, about 0.967 per cycle at the nominal row rate, and the loss of credit_ok about once in 30 cycles after the backlog of 10 fills were worked out by hand and have not been run, because the testbench runs out of corrections in one lane after about 100 cycles. The architecture asks for one judged result per cycle in one lane, and the design is unchanged.
 * Design review finding 48: the right-half flips of one result all go to one flip bank, one toggle each, so results of one lane that flip two bits of their own row are judged at one per two cycles. ``make test-supd-one-lane-full`` judged 31 such results in 61 cycles (0.508 per cycle) at full size. Merging the flips of one result into one toggle entry would fix it and has not been built.
 * A grant of the oldest set in its last cycles before it leaves is spent without effect. Its result reaches the judgment of kb_supd after the set has left, about 14 cycles after the grant (4 to the engine request, 7 in the engine and a few in the result queue and the judgment, counted from the latencies of the units), and the judgment discards it by the window rule of Decode and update. A carrier whose scan is in the oldest slot at a leave can therefore spend up to that many cycles of each lane for nothing. This was found by reasoning and has not been measured. kb_sched learns of a leave only one cycle ahead (win_leave_next), which is enough for a checked head in the strobe cycle but not to pass over the oldest set earlier.

@@ -78,17 +78,22 @@ At the end of a notice cycle every held candidate of the oldest slot leaves the 
 Ranking
 ~~~~~~~
 
-Two pairwise orders of the carriers are formed in cycle t - 1 from registers and inputs of t - 1 and used in cycle t: the rotation, which starts with carrier 0 after reset and moves on by one carrier every cycle, and the deficit order, in which carriers with a nonzero weight come before carriers with weight 0, then the larger key comes first, and a tie goes to the lower carrier number. The key of a carrier is its deficit at the start of t - 1 plus its refill register, which holds M W_c formed in t - 2.
+The rotation and one deficit order per lane are formed as pairwise orders in cycle t - 1 from registers and inputs of t - 1 and used in cycle t. The rotation starts with carrier 0 after reset and moves on by one carrier every cycle. In the deficit order of lane l, carriers with a nonzero weight come before carriers with weight 0, then the larger key comes first, and a tie goes to the lower carrier number. The key of carrier c in lane l is its lane deficit at the start of t - 1 plus its lane refill register, which holds M_l W_c formed in t - 2.
 
-Each carrier has a floor-remaining register R, which is FLOOR after reset. In cycle t carrier c is in the floor group of lane l (floor_lane) when its queue in lane l holds a candidate and fewer than R of its queues in lanes 0 to l - 1 hold one. Outside the floor group, c is in the deficit group of lane l (deficit_lane) when its weight is nonzero, its deficit D at the start of t is positive, its queue in lane l holds a candidate and fewer than D of its queues in lanes 0 to l - 1 hold one. Only the registered queue valid bits are counted, so the prefix counts do not wait for the head check, and one prefix count per lane serves both groups. In lane l the carriers in the floor group come first, in the rotation, then the carriers in the deficit group, in the deficit order, then the others, in the deficit order. A grant in a floor lane is a floor grant and every other grant is a spare slot. R decreases at the end of cycle t by the floor grants of cycle t, so it never goes below zero and a carrier never receives more than FLOOR floor grants in an interval. Slots are counted in the interval of their read, one cycle after the grant, so R is set to FLOOR at the end of the second-last cycle of an interval, for the grants of its last cycle. Every active carrier therefore starts an interval in the floor group.
+Each carrier has a floor-remaining register R, which is FLOOR after reset. In cycle t carrier c is in the floor group of lane l (floor_lane) when its queue in lane l holds a candidate and fewer than R of its queues in lanes 0 to l - 1 hold one. Only the registered queue valid bits are counted, so the prefix count does not wait for the head check. Outside the floor group, c is in the deficit group of lane l (deficit_lane) when its weight is nonzero, its queue in lane l holds a candidate, and its lane deficit plus the refill of the lane in this cycle is positive. In lane l the carriers in the floor group come first, in the rotation, then the carriers in the deficit group, in the deficit order of the lane, then the others, in the same order. A grant in a floor lane is a floor grant and every other grant is a spare slot. R decreases at the end of cycle t by the floor grants of cycle t, so it never goes below zero and a carrier never receives more than FLOOR floor grants in an interval. Slots are counted in the interval of their read, one cycle after the grant, so R is set to FLOOR at the end of the second-last cycle of an interval, for the grants of its last cycle. Every active carrier therefore starts an interval in the floor group.
 
-The deficit is a signed 16-bit value that saturates at -32768 and at 32767. Each spare slot subtracts one from it, and the spare slots of the grants of cycle t are subtracted at the end of cycle t + 2, so the deficit at the start of t + 3 is the first to include them. The deficit therefore reaches the ranking three cycles after the grants it pays for, and a carrier at the head of the deficit order would take every lane for those cycles. The deficit group limits that to D lanes per cycle, and the refill in the key keeps a carrier whose small weight leaves its deficit near zero from ranking above the heavier carriers while they wait for the next refill. Without them a carrier of weight 1 beside carriers of weight 255 took its spare slots in bursts of about 64, about ten of them in 64 intervals against a share of 675, and missed the 5% target on the count of bursts alone.
+Lane deficits
+~~~~~~~~~~~~~
 
-A carrier is backlogged in a cycle when it is ranked and holds a ready codeword in at least one lane (the OR of its lanes' work flags), and eligible when it is backlogged and has R = 0. Backlog, eligibility and the refill amount M W_c are formed in cycle t - 1, where M is the smallest power of two for which M times the sum of the eligible carriers' weights reaches LANES (M is 1 when that sum is LANES or more, or 0). In cycle t a refill is due when at least one carrier was eligible in t - 1 and every carrier eligible then has a deficit of zero or less at the start of t. Every backlogged carrier then adds M W_c, cut so that the refill raises its deficit to at most CARRIERS M W_c and never lowers it: a carrier with deficit D adds min(M W_c, max(0, CARRIERS M W_c - D)). CARRIERS M W_c and (CARRIERS - 1) M W_c are registered beside M W_c when it is formed. In cycle t the datapath forms the three sums D + M W_c - S, CARRIERS M W_c - S and D - S (S the spare slots being charged) beside the two comparisons of D against those registers, and picks one, so the cut adds no adder to the chain. After the saturation the deficit is cleared to zero when the carrier is inactive, when its weight is 0 and when its weight differs from the cycle before (a register of the previous weights). In the second-last cycle of an interval a positive deficit is cleared to zero when R differs from the floor grants of the cycle, which is the carrier ending the interval short of its floor. The floor grants never exceed R, so an equality compare stands in for the subtraction. An unranked carrier neither blocks nor receives a refill, so a carrier without credit cannot stall the spare slots of the others. A carrier of weight 0 comes after every weighted carrier in the deficit order and is never in the deficit group, so it takes a spare slot only in a lane where no weighted carrier has a head that passes the check.
+Every carrier keeps a signed deficit D for each lane, in units of 1/COST of a slot, with COST the smallest power of two at or above 255 CARRIERS (1,024 at four carriers, 512 at two) and DEFICIT_W = ceil(log2(255 CARRIERS COST + 1)) + 1 bits (21 at four carriers). The key adds a refill of up to 255 COST to a deficit of up to 255 CARRIERS COST, so it is formed in DEFICIT_W + 1 bits. A spare slot costs COST and is charged in the cycle of its grant. Within a lane the charge is one bit, so the datapath forms the charged and the uncharged sum from registers and the grant only picks one, and the deficit at the start of t + 1 includes every spare slot of t. The deficit group therefore never lets a carrier take a slot of a lane that its deficit has already spent.
 
-Eligible carriers alone decide when a refill is due and set M. A carrier in the floor group takes no spare slot in most cycles and could hold a positive deficit indefinitely, and with its weight in M a carrier of weight 255 below its floor would shrink the refill of eligible carriers of weights 1, 2 and 4 to 7 slots against 14 spent per cycle, so the refill would fall due in every cycle and the spare slots would go round almost evenly. Carriers in the floor group still take every refill, because the carriers leave the floor group at different cycles of an interval, in the same order in every interval when INTERVAL is a multiple of CARRIERS, and a carrier that left it first would otherwise collect more refills. The cap of CARRIERS refills binds only carriers in the floor group, because an eligible carrier has a deficit of zero or less whenever a refill falls due. M is LANES in the cycles in which a carrier of weight 1 alone is eligible, so within an interval a carrier in the floor group can bank up to CARRIERS LANES W_c (16,320 at weight 255). The clear at the end of an interval that it ends short of its floor drops that bank, so it is never spent by a carrier that stays below its floor, whether for lack of work or of credit. Only the refills banked in the interval in which a carrier reaches its floor are spent ahead of the others.
+A carrier is backlogged in lane l when it is ranked and holds a ready codeword there (the lane's work flag), and eligible in lane l when it is backlogged there and has R = 0. Both are registered per carrier and lane. In cycle t - 1 each lane forms M_l, the smallest power of two for which M_l times the weight sum of the carriers eligible in the lane reaches COST (1 when that sum is 0). M_l is picked by the lane's eligible pattern from a shift formed for every pattern from the weights alone, so the late work flags only select. The refill register of carrier c and lane l takes M_l W_c, and CARRIERS M_l W_c and (CARRIERS - 1) M_l W_c are registered beside it. The weight sum is at most 255 CARRIERS, so one refill of the eligible carriers of a lane is worth one to two slots.
 
-The factor M matters only for small weights. A lane gives one carrier up to LANES spare slots in a cycle, so with a refill of less than LANES the refill condition would hold in every cycle, every deficit would fall by the shortfall each cycle, and the spare slots would go round evenly instead of by weight.
+In cycle t a refill is due in lane l when at least one carrier was eligible there in t - 1 and every carrier eligible there then has D <= 0 at the start of t. Every carrier backlogged in the lane in t - 1 then adds M_l W_c, cut so that the refill raises D to at most CARRIERS M_l W_c and never lowers it: it adds min(M_l W_c, max(0, CARRIERS M_l W_c - D)). The refill counts for the deficit group in the cycle in which it is due. A carrier with D <= 0 takes the whole refill, because the cap is at least one refill, so the deficit group needs only the test D > -M_l W_c beside D > 0. The datapath forms D + M_l W_c, CARRIERS M_l W_c and D, each with and without the charge of COST, beside the two comparisons of D against the cap registers, and the grant picks one of the two sums so chosen. The result is raised to -2 COST if it is lower. A carrier that is not ranked in cycle t keeps its lane deficits instead, because a cycle without credit must neither pay its debt nor drop its credit. The lane deficit is then cleared to zero when the carrier is ranked and has no work in the lane in cycle t, and in every lane when the carrier is inactive, when its weight is 0 and when its weight differs from the cycle before (a register of the previous weights). In the second-last cycle of an interval a positive lane deficit is cleared to zero in every lane when R differs from the floor grants of the cycle, which is the carrier ending the interval short of its floor. The floor grants never exceed R, so an equality compare stands in for the subtraction.
+
+The clear of a lane without work is the rule of deficit round robin for an empty queue. A carrier that takes the spare slots of lanes in which a heavier carrier has no work is charged for them in those lanes only, against the carriers that have work there, so the debt does not follow it into lanes where the heavier carrier has work. A lane deficit is never below -2 slots (32 slots over the lanes at full size), and an eligible carrier holds at most one refill, less than two slots, after a refill that is due. A carrier in the floor group can bank up to CARRIERS refills in a lane, which is CARRIERS LANES W_c slots over the lanes (16,320 at weight 255) when a carrier of weight 1 alone is eligible. The clear at the end of an interval that it ends short of its floor drops that bank, so only the refills banked in the interval in which a carrier reaches its floor are spent ahead of the others. An unranked carrier neither blocks nor receives a refill, so a carrier without credit cannot stall the spare slots of the others. A carrier of weight 0 comes after every weighted carrier in the deficit order and is never in the deficit group, so it takes a spare slot only in a lane where no weighted carrier has a head that passes the check.
+
+Eligible carriers alone decide when a refill is due and set M_l. A carrier in the floor group takes no spare slot in most cycles and could hold a positive deficit indefinitely, and with its weight in M_l a carrier of weight 255 below its floor would shrink the refill of the eligible carriers beside it to a small part of a slot, so the refill would fall due in every cycle while every deficit of the lane fell by most of a slot. Carriers in the floor group still take every refill, at the same M_l, because the carriers leave the floor group some cycles apart in an interval, and a refill that the first of them took alone would otherwise give it up to two slots of the lane ahead of the others in every interval. The cap is in refills for the same reason: a cap of a fixed number of slots would cut the refill of a heavy carrier in the floor group and not that of a light carrier beside it.
 
 Floor
 ~~~~~
@@ -308,7 +313,7 @@ Verification
 
 ``make test-sched`` builds the unit at three sizes: the proof size (2 carriers, 4 lanes, ROWS 8, interval 24, floor 40), a middle size (4, 16, 64, 100, 320) and the full size. The testbench drives random write reports, releases after a random latency, credit drops, leaving strobes and flushes, and compares every output in every cycle with a cycle-level C++ model of this section written from the specification (``dv/tb/sched/sched_model.h``), including the scan, the candidate queues, the head check and the ranking formed one cycle ahead. Part of the traffic is aimed at the codewords granted in the same cycle to produce sets and clears that meet. The testbench also fails a grant whose stamps differ from the window of the grant cycle.
 
-The spare slots of a sharing case are counted over the intervals that end after its last change. At the middle size an interval has 320 spare slots, and a carrier of weight 1 beside carriers of weight 255 is owed 27 to 79 of them in 64 intervals, while one refill of such a carrier alone is 16 slots. The case with weights 10:255:60:31 therefore runs there as ``make test-sched-sharing-mid``, and the four cases that follow a change of weight, work or credit run there as ``make test-sched-transition-mid``, which misses 5% (doc/known_issues.rst). ``make test-sched`` runs the other cases at the middle size and every case but the last of the table at full size. The last case runs as ``make test-sched-leave`` at the middle and full size.
+The spare slots of a sharing case are counted over the intervals that end after its last change. At the middle size an interval has 320 spare slots, and a carrier of weight 1 beside carriers of weight 255 is owed 27 to 79 of them in 64 intervals, while one slot in each lane, the step of a lane refill, is 16 slots. The case with weights 10:255:60:31 therefore runs there as ``make test-sched-sharing-mid``, and the four cases that follow a change of weight, work or credit run there as ``make test-sched-transition-mid``, which misses 5% (doc/known_issues.rst). The cases without credit one cycle in 8 or 975 and with carrier 0 light beside 255:1:255:255 measure a carrier of weight 1 beside carriers of weight 255 and run at full size only. ``make test-sched`` runs the other cases at the middle size and every case of the table at full size but the case with carrier 1 in lanes 0 to 7, which runs as ``make test-sched-debt``, and the last one. The last case runs as ``make test-sched-leave`` at the middle and full size.
 
 ===============================================  ==========================================================================
 case                                             checks
@@ -324,12 +329,16 @@ unranked through a flush and relock              a carrier with SKIP_OFF and no 
 candidate held across a flush is never granted   candidates held without credit across a flush and relock never reach an engine
 weights within 5%                                at four carriers, each carrier's spare slots (its slots past FLOOR in each interval) over 64 intervals within 5% of 64 (LANES INTERVAL - CARRIERS FLOOR) W_c / sum(W), for weights 1:2:3:4, 10:255:60:31 and 0:255:255:255, where the carrier of weight 0 takes no spare slot
 weights 255:1:2:4, carrier 0 below its floor     carrier 0 keeps work in lanes 0 and 1 only, below its floor in every interval, and the spare slots of carriers 1 to 3 over 64 intervals are within 5% of their own total times W_c / 7, with no deficit at either clamp
-refill cap, carrier 0 light for 32 intervals     weights of 4, carrier 0 with one write report per cycle below its floor for 32 intervals banks no deficit above 4 x 4 x 4 (M is 4 while one saturated carrier alone is eligible), then saturated, and the spare slots of the next 64 intervals are within 5% of the weights
+refill cap, carrier 0 light for 32 intervals     weights of 4, carrier 0 with one write report per cycle below its floor for 32 intervals banks no lane deficit above 4 x 256 x 4 (M_l is 256 while one saturated carrier alone is eligible), then saturated, and the spare slots of the next 64 intervals are within 5% of the weights
 weights 1:2:3:4, carrier 3 idle for an interval  carrier 3 active without ready work for one interval, then saturated, and the spare slots of the next 64 intervals are within 5% of the weights
 weights 255:1:255:1 changed to 1:255:1:255       8 saturated intervals, then the weights swap at an interval boundary, and the spare slots of the next 64 intervals are within 5% of the new weights
 weight 0 with spare slots, then 1:255:255:255    carrier 0 of weight 0 saturated while the others have work in lanes 0 and 1 for 8 intervals, its deficit stays 0, then all saturated with weights 1:255:255:255, and the next 64 intervals are within 5%
 weights 255:1:2:4, carrier 0 in two lanes        carrier 0 with work in lanes 0 and 1 for 8 intervals, then saturated, and the spare slots of the next 64 intervals are within 5% of the weights
 weights 1:255:1:1, carrier 1 credited 1 in 8     carrier 1 credited in one cycle of 8 for 8 intervals, then always, and the spare slots of the next 64 intervals are within 5% of the weights
+weights 1:255:1:1, carrier 1 in lanes 0 to 7     carrier 1 with one write report per cycle in lanes 0 to 7 only for 16 intervals, then saturated, and the spare slots of the next 64 intervals are within 5% of the weights (``make test-sched-debt``, full size)
+carrier 0 without credit one cycle in 8 or 975   weights 1:255:255:255, all saturated, carrier 0 without credit in one cycle of 8 (or of 975) throughout; the other carriers within 5% of their shares and carrier 0 at most 5% above its own (full size)
+weights 255:1:255:255, carrier 0 light           carrier 0 with a write report in every lane every second cycle for 8 intervals, banking refills in its floor group, then saturated, and the spare slots of the next 64 intervals are within 5% of the weights (full size)
+weight 255 banked beside weight 1, largest keys  carrier 0 of weight 255 in its floor group beside carrier 1 of weight 1 alone eligible, so that its key, the lane deficit plus the refill, passes the largest lane deficit while it holds a candidate outside the floor group, every output against the model
 checked head across a set leave                  four saturated carriers, weights 1:255:1:255, whose oldest sets leave once per interval in the same cycle, each with a checked head in every lane in every cycle (``make test-sched-leave``, middle and full size)
 ===============================================  ==========================================================================
 
