@@ -180,13 +180,12 @@ module kb_supd_judge #(
     end
   endgenerate
 
-  // A flip takes a toggle entry when it is left-half or the first right-half flip of its result,
-  // because the right half of a result is one entry. The count mask is a prefix, so a valid
-  // second or third flip has valid flips before it.
+  // a flip takes a toggle entry when it is left-half or the first right-half flip of its result,
+  // because the right half of a result is one entry
   generate
     for (i = 0; i < JUDGE; i = i + 1) begin : g_lead
       wire [2:0] valid = cand_flip_valid[i*3+:3];
-      wire [2:0] right = cand_flip_right[i*3+:3];
+      wire [2:0] right = cand_flip_right[i*3+:3] & valid;
       wire [2:0] lead;
 
       assign lead[0] = valid[0];
