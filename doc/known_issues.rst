@@ -29,7 +29,6 @@ Missed targets and weaknesses
 * kb_supd is timed in synthesis only, because it has no layout size below 40,000 cells (syn/pnr/units.txt). Four carriers at full size meet 2.5 ns with +290.9 ps (``make syn-supd``, RTL of commit 5ed7ad7, 689,231 cells, 46,182 flops, 64 macros, mapping of the carrier slice 56 minutes at 1.4 GB, timing 25 minutes at 4.3 GB), on a path of 45 levels from the result RAM's read data through the lane ranking and the take into ``u_results.skid_count_reg`` of a carrier slice. The flip budget of the four carriers has +345.6 ps (48 levels, from the flip bank registers of the apply stage of a carrier into ``flip_credit``), the inputs +544.2 ps and the outputs +696.6 ps. Before its pipelining kb_supd missed 2.5 ns at full size by 832.9 ps (the netlist of ``make synth``, RTL of commit 622c364, timed alone with syn/synth_timing.tcl under the same conditions as ``make syn-sched`` (slow corner, no wire load, ideal clock, high-fanout nets buffered by gain)), on a path of 58 logic levels from the ``win_oldest`` input through the window arithmetic, the bank checks of the judgment and the take from the head entry into ``u_results.skid_data_reg`` of a carrier slice. The judgment now sees the window through per-slot facts registered in kb_supd_judge (one cycle later, as doc/interface.rst states), the bank room counts the apply stage before its flush gate, the skid entries move by pointer, the take from the head entry is worked out for every count of judged results, and the change bits of the head entry are looked up per lane. The smaller sizes measured the same way also meet 2.5 ns: one carrier at full size with +321.0 ps (``make syn-supd SUPD_PARAMS="CARRIERS=1 LANES=16 ROWS=510" SUPD_KEEP=``, RTL of commit 62913cc, 174,507 cells), one carrier at 64 rows with +397.5 ps against -775.8 ps before the pipelining (RTL of commit b0395bc), and four carriers at 64 rows with +304.7 ps (``make syn-supd SUPD_PARAMS="CARRIERS=4 LANES=16 ROWS=64"``, RTL of commit 473d2fe, 487,791 cells).
 * Design review finding 41: spare slots taken by light carriers in lanes that a heavier carrier cannot use are charged to their deficits, and that debt is repaid for tens of intervals once the heavier carrier uses every lane. With weights 1, 255, 1 and 1 and carrier 1 in lanes 0 to 7 for 16 intervals, then saturated, the cycle-level model gives each weight-1 carrier -44.8% of its share over the next 64 intervals (-31.6% with lanes 0 to 11), against the 5% sharing target. No bound tried in the model (a lower clamp at a refill, no charge in uncontested lanes, a clamp at the end of an interval) fixes it without breaking plain saturation. ``make test-sched-debt`` runs the case against the RTL and fails (-45.13%, -45.43% and -44.83%).
 * Design review finding 47: a carrier whose corrected results all fall in one lane is judged below one per cycle while a block arrives, because every kb_syn delta of that lane bank after the first takes a cycle that no spare credit covers. ``make test-supd-one-lane-full`` judged 93 one-flip results of lane 15 in 95 cycles (0.979 per cycle) at full size while three rows of the lane arrived, and credit_ok stayed high. The sustained rate, about 0.967 per cycle at the nominal row rate, and the loss of credit_ok about once in 30 cycles after the backlog of 10 fills were worked out by hand and have not been run, because the testbench runs out of corrections in one lane after about 100 cycles. The architecture asks for one judged result per cycle in one lane, and the design is unchanged.
-* Design review finding 48: the right-half flips of one result all go to one flip bank, one toggle each, so results of one lane that flip two bits of their own row are judged at one per two cycles. ``make test-supd-one-lane-full`` judged 31 such results in 61 cycles (0.508 per cycle) at full size. Merging the flips of one result into one toggle entry would fix it and has not been built.
 * A grant of the oldest set in its last cycles before it leaves is spent without effect. Its result reaches the judgment of kb_supd after the set has left, about 14 cycles after the grant (4 to the engine request, 7 in the engine and a few in the result queue and the judgment, counted from the latencies of the units), and the judgment discards it by the window rule of Decode and update. A carrier whose scan is in the oldest slot at a leave can therefore spend up to that many cycles of each lane for nothing. This was found by reasoning and has not been measured. kb_sched learns of a leave only one cycle ahead (win_leave_next), which is enough for a checked head in the strobe cycle but not to pass over the oldest set earlier.
 * The result credit register of kb_supd runs one cycle behind the grant stage of kb_sched and keeps one credit for the decision of the current cycle, where the architecture places the register in the grant stage itself.
 * The flip budget of 8 per cycle is a rate. Each carrier banks up to 4 flips, so the four carriers together can apply up to 16 flips in one cycle, and at most 8 N + 16 in any N cycles.

@@ -67,7 +67,7 @@ The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP 
 | spare slots over the 64 intervals after weight 255 had work in lanes 0 to 7 only for 16 intervals beside three saturated carriers of weight 1, full size | the weight-1 carriers at -45.13%, -45.43% and -44.83% of their shares (fails, design review finding 41) | make test-sched-debt |
 | lane-cycles without a checked head, four saturated carriers leaving once per interval in the same cycle, 16 intervals | 0 at the middle and full size (544 and 692 with the removal of a leaving slot's candidates at the strobe, and 1,712 and 2,423 before it) | make test-sched-leave |
 | corrected results of one carrier in entries of three per return cycle, and one per cycle in one lane | judged at 3.00 per cycle at 64 rows (63 results in 21 cycles) and at full size (510 in 170 cycles); the eight results of lane 15 released in 8 cycles, each 16 cycles after its issue | make test-supd, make test-supd-one-lane |
-| corrected results of one carrier in lane 15 at full size, one flip each with a block arriving, and two flips in their own row | 93 results judged in 95 cycles (0.979 per cycle) while three rows of the lane arrived; 31 results in 61 cycles (0.508 per cycle) | make test-supd-one-lane-full |
+| corrected results of one carrier in lane 15 at full size, one flip each with a block arriving, and two and three flips in their own row | 93 results judged in 95 cycles (0.979 per cycle) while three rows of the lane arrived; 31 results in 31 cycles (1.000 per cycle) with two flips and with three | make test-supd-one-lane-full |
 | floor at the proof size (two carriers, four lanes, 8 rows, interval 24, floor 40), with every lane holding a candidate of the carrier | proved for every interval by k-induction (depth 4), unbounded | make formal-sched |
 | no flip or syndrome delta lost or duplicated by kb_supd and its write queues, proof size | apply stage, judgment and write queues proved alone for every reachable state, and the whole unit bounded at depth 6, which reaches no full write queue and no full result RAM (misses the target) | make formal-supd |
 | Murphi models of the update protocol with queued writes, several results judged per cycle against the window of the cycle before, and the flip credit | 3,835,506 and 193,591 states, no error | make model |
