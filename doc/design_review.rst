@@ -311,4 +311,4 @@ The architecture was reviewed before design work by reviewers who had no part in
      - The equivalence proofs of m42 and m43 (make mutants) rest on an idle flip lane whose data never reaches a stored write. An entry now stores a word with its push valid high whose unused fields have their valid bits low. If an unused field carried the column of another lane, m43 (all ones in the column of an unfilled lane) would change the stored word and ft_col although no flip plane write changes, no test kills it, and it would count as a survivor. The plan named neither dv/mutants/eqy nor the mutant rows on the changed lines.
      - low
      - An unused field of an entry is all zeros (kb_supd_apply_chk a_unused_field_zero). The rows of m22, m42 and m43 and the deliberate test bugs of m42 and m43 follow their lines to their new numbers, and the wrapper kb_supd_apply_seen takes flip_right and the wider entry. The configuration of m43 leaves the column fields of the entries and the flags that join a lane to an entry unmatched, so they stay in the partition of the toggle data, because as separate match points they cut the data of an unfilled lane from its valid.
-     - kb_supd_apply_chk a_unused_field_zero in make test-supd, dv/mutants/eqy/prove.sh m42 and m43 (both proved equivalent). The --reject checks of m42 and m43 have not been run on this change.
+     - kb_supd_apply_chk a_unused_field_zero in make test-supd, dv/mutants/eqy/prove.sh m42 and m43 (both proved equivalent) and prove.sh --reject m43 (the toggle data partition found not equivalent). The --reject check of m42 has not been run on this change.
