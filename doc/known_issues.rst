@@ -10,9 +10,6 @@ Each target below runs in CI, is listed in ``dv/known_failures.txt`` and does no
 
 
 * ``test-top-isolation-saturated``: carrier 0 at 4.0e-3 (channel seed 801) with skipping off and weight 0, beside three aggressors on random payload with skipping off and weight 255. The case expects 65 delivered blocks clean at the latency 5,850 + K_OUT and at least 2,550 slots in every interval. The slots hold (at least 2,550 in each of 70 intervals), but on the RTL of commit a8048e6 3 delivered blocks keep 14 residual bits and NONZERO is 29 (9 blocks, 29 bits and 42 on the RTL of commit 79de9e8, 7 blocks, 24 bits and 39 before the fix of design review finding 46, and 10 blocks, 28 bits and 48 with the shared release turns of kb_supd and the earlier refill rule of kb_sched), and kb_supd discards 3 results of carrier 0 by the window rule after their set left, where the case allows none. The reference model with the floor budget alone and skipping off leaves residual bits in 39 of 65 delivered blocks of the same channel at the line phase of the case (141 bits, NONZERO 207, ``kb_replay --seed 801 --skip-off --offset 30``) and in 26 to 52 over 39 phases 25 cycles apart, and none with skipping on at any of them. The specification (Correction target, Skipping and the targets) now owes the correction target and the error-free part of the isolation target only to a carrier with skipping on, and owes a carrier with skipping off and weight 0 its floor, the fixed latency and its counters, but not error-free blocks. The case therefore expects more than the specification owes. It stays as written, and ``test-top-isolation-saturated-skip`` is the case that the specification owes.
-* ``test-top-isolation``, ``test-top-isolation-random`` and ``test-top-isolation-saturated-skip``: the case requires that kb_supd discards no result by the window rule outside flushes, because such a result is a slot spent on a set that left before its result was judged. On the RTL of commit a8048e6 the random-payload carriers have such discards, carrier 1 of isolation 20 (in 16 of 78 intervals), the aggressors of isolation-random 9, 16 and 20, and those of isolation-saturated-skip 3, 3 and 2, none of them marked dirty. Every other check of the three cases passes, and carrier 0 has none. The cutoff in kb_sched that stops grants of the oldest set in its last cycles is not yet built (see the weakness below).
-* ``test-top-isolation-floor``: carrier 0 at 2.75e-3 (channel seed 801, line phase 30) with skipping off and weight 0 beside three saturated random-payload carriers of weight 255. Carrier 0 delivers 65 blocks clean at the latency 5,850 + K_OUT with CORR_ONES 23,170 and CORR_ZEROS 22,860, equal to the errors received as 1 and as 0, NONZERO 0, and exactly 2,550 slots in each of 70 intervals, as the floor-budget model with skipping off predicts at that rate (``kb_replay --seed 801 --skip-off --ber 2.75e-3 --offset 30``). The case fails only because carriers 2 and 3 each have one result that kb_supd discards by the window rule after its set left (RTL of commit a8048e6).
-* ``test-sched-transition-mid``: the four sharing cases of test-sched that follow a change of weight, work or credit, at the middle size (4 carriers, 16 lanes, 64 rows, interval 100, floor 320). Expected: the spare slots of the next 64 intervals within 5% of the weights. Seen: weights 255:1:255:1 changed to 1:255:1:255 give the weight-1 carriers +20.00% each, weight 0 then 1:255:255:255 gives carrier 0 +60.83%, weights 255:1:2:4 with carrier 0 in two lanes then saturated give carriers 1 to 3 -38.59%, -38.59% and -11.73%, and weights 1:255:1:1 with carrier 1 credited one cycle in 8 give the weight-1 carriers -39.53%, -65.99% and -29.45%. An interval has 320 spare slots at this size, so a weight-1 carrier is owed 27 to 79 slots in 64 intervals, and one refill of it alone is 16. The same cases pass at full size in ``make test-sched``, and the steady weights 1:255:1:255 at the middle size give ±20% in the model of kb_sched as well, so the target is met at the product size only.
 * ``test-sched-transition-mid``: the four sharing cases of test-sched that follow a change of weight, work or credit, at the middle size (4 carriers, 16 lanes, 64 rows, interval 100, floor 320). Expected: the spare slots of the next 64 intervals within 5% of the weights. Seen with the lane deficits: weights 255:1:255:1 changed to 1:255:1:255 give the weight-1 carriers +20.00% and +60.00%, weight 0 then 1:255:255:255 gives carrier 0 +64.57%, and weights 255:1:2:4 with carrier 0 in two lanes then saturated give carriers 1 to 3 +7.46%, +6.18% and +8.42%. Weights 1:255:1:1 with carrier 1 credited one cycle in 8 pass (+0.78% at worst). An interval has 320 spare slots at this size, so a weight-1 carrier is owed 27 to 79 slots in 64 intervals, and one slot per lane, the granularity of a refill of the lane deficits, is already 20% to 60% of that. The same cases pass at full size in ``make test-sched``, so the target is met at the product size only.
 
 Features not yet built
