@@ -306,7 +306,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A grant of the oldest set in its last cycles before the leave returns after the set has left and is discarded by the window rule of the judgment, so its slot is lost. A carrier in a burst of corrections waits in its result RAM, so a result granted 12 rows before the leave is judged about 30 cycles later and discarded with its correction.
      - low
      - kb_sched closes the oldest set once the forming block has fewer rows left than 18 plus the carrier's judging backlog W (result_backlog of kb_supd): the held candidates of the oldest slot leave the queue, the take skips it, and from the next cycle its codewords are not ready, so no grant of it comes within 16 + W cycles of the leave (doc/interface.rst, Scan order). The cycle model of kb_sched applies the same rule.
-     - make test-sched (no grant of a leaving set inside its cutoff, random traffic with kb_syn deltas and a random backlog against the model), make test-sched-leave, kb_sched_chk assertions a_cutoff_rule, a_cutoff_no_grant and a_cutoff_lead. The top-level count of results discarded by the window rule is not yet written.
+     - make test-sched (no grant of a leaving set inside its cutoff, random traffic with kb_syn deltas and a random backlog against the model), make test-sched-leave, kb_sched_chk assertions a_cutoff_rule, a_cutoff_no_grant and a_cutoff_lead, and make test-top-isolation, test-top-isolation-random, test-top-isolation-saturated-skip and test-top-isolation-floor, which require that no result is discarded by the window rule outside flushes and pass on the RTL of commit 8408b7b.
    * - 60
      - At the proof size (8 rows, rows at most one per cycle) a cutoff of 16 cycles covers the whole block, so the oldest set is never granted. After a relock with one active set a carrier below its floor has ready work that cannot be granted, and the floor proof fails. At 64 rows it covers a quarter of every block.
      - medium
@@ -331,7 +331,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - The rule needs the judging backlog of kb_supd, and the transaction-level reference model has no result queue, so it had no rule to follow and would grant the oldest set later than the design does.
      - low
      - The reference model takes the largest backlog, 63, in every cycle, so it never grants the oldest set later than the design.
-     - not yet written (the reference model of the top-level testbench)
+     - make test-model (the leave cutoff keeps every result ahead of its set's leave), make ber (the skip-off rate of the floor budget, run with the cutoff)
    * - 65
      - Weights 1:255:255:255, every carrier saturated, carrier 0 without credit in one cycle of N. The planned lane deficits were cleared in every cycle in which the carrier was not backlogged, credit included, so a cycle without credit wiped the debt of carrier 0 in all 16 lanes, and each such cycle was worth up to 16 slots. In the model carrier 0 received +40.08% of its share at one cycle in 975 and +4,108.57% at one cycle in 8, where the always-credited carriers fell to -5.37%.
      - high

@@ -21,7 +21,7 @@ The specification is doc/interface.rst. The window memory, the scheduler, the pr
 
 All units are written and wired into kb_top (rtl/top) with its final ports for four carriers. The update network (kb_supd) judges up to four corrected results per carrier and cycle against credits and a changed-since-issue bit per codeword, with per-bank write queues, a flip credit per carrier, a result queue in a RAM macro with a two-entry skid FIFO, and a judged release port of its own per carrier and lane in kb_sched. The scheduler (kb_sched) is pipelined, with a two-stage scan per carrier and lane, candidates stamped with epoch and generation, and floor grants that stop exactly at the floor. The retirement guard is stated in cycles and runs across block boundaries and read gaps. The RAM wrappers map every array over 4,096 bits to the ASAP7 fakeram7 and fakeregfile macros, with simulation models in rtl/ram/models, and every test runs on them. The arrays that stay in flops are listed with their reasons in doc/interface.rst.
 
-The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP and client model, and an APB host. Four carriers at the recorded input error rate deliver clean blocks with exact corrected-bit counts, a carrier at that rate keeps its floor beside three aggressor carriers, every block on every carrier sees the same latency, and the register map, alarms, snapshots, resets, loss of lock and client backpressure are exercised at the top. Spare slots divide by weight within 5% for weights 1, 2, 5 and 8 and for 1, 255, 1 and 255, after a weight change in service and after a light carrier becomes saturated, and a weight-0 carrier beside saturated carriers gets exactly its floor. One top-level case and two kb_sched targets fail and are listed in doc/known_issues.rst. In synthesis at full size, on the RTL of commit 622c364, every unit met 2.5 ns except kb_sched and kb_supd. Both meet it since: kb_sched with +409 ps (with the notice of a leave) and the pipelined kb_supd with four carriers at full size with +291 ps. make synth has no slack for kb_top as a whole. A netlist of kb_top at one carrier, two lanes and 354 rows leaves reset with every control output known in Icarus, but no top-level test has passed on a netlist yet. kb_regs, kb_stat, kb_txfrm, kb_bch, kb_enc and kb_out have been laid out clean (see Synthesis, Gate level, Layout and doc/known_issues.rst).
+The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP and client model, and an APB host. Four carriers at the recorded input error rate deliver clean blocks with exact corrected-bit counts, a carrier at that rate keeps its floor beside three aggressor carriers, every block on every carrier sees the same latency, and the register map, alarms, snapshots, resets, loss of lock and client backpressure are exercised at the top. Spare slots divide by weight within 5% for weights 1, 2, 5 and 8 and for 1, 255, 1 and 255, after a weight change in service and after a light carrier becomes saturated, and after a carrier worked in half the lanes before it became saturated, and a weight-0 carrier beside saturated carriers gets exactly its floor. A carrier with skipping off and weight 0 beside three saturated carriers delivers clean blocks at the rate recorded for skipping off (2.75e-3) with its floor in every interval, and kb_sched stops granting a leaving set in time for its results to be judged, so no result of the isolation cases is discarded by the window rule. One top-level case and the middle-size transition cases of kb_sched fail and are listed in doc/known_issues.rst. In synthesis at full size, on the RTL of commit 622c364, every unit met 2.5 ns except kb_sched and kb_supd. Both meet it since: kb_sched with +438 ps with its per-lane deficits (make syn-sched on the RTL of commit 8543606, before the leave cutoff, which has not been timed) and the pipelined kb_supd with four carriers at full size with +291 ps (before the toggle entry of up to three columns, which has not been timed). make synth has no slack for kb_top as a whole. A netlist of kb_top at one carrier, two lanes and 354 rows leaves reset with every control output known in Icarus, but no top-level test has passed on a netlist yet. kb_regs, kb_stat, kb_txfrm, kb_bch, kb_enc and kb_out have been laid out clean, kb_bch, kb_enc and kb_out with the committed SDC (see Synthesis, Gate level, Layout and doc/known_issues.rst).
 
 | unit | own test | what the test covers |
 | --- | --- | --- |
@@ -41,7 +41,10 @@ The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP 
 | figure | value | measured by |
 | --- | --- | --- |
 | correction target of the floor-budget model with skipping on | input BER 4.0e-3, 64 delivered blocks clean for 5 seeds | make ber |
-| seeds whose first delivered block keeps errors at 4.0e-3, with 1, 2 and 3 priming blocks, of 600 | 598, 10 and 0 | make ber |
+| seeds whose first delivered block keeps errors at 4.0e-3, with 1, 2 and 3 priming blocks, of 600 | 598, 6 and 0 | make ber |
+| rate that the floor-budget model with skipping off corrects fully, seeds 801 to 805 at 39 line phases | 2.75e-3 | make ber |
+| carrier 0 at 2.75e-3 with skipping off and weight 0 beside three saturated random-payload carriers of weight 255 with skipping off | 65 clean blocks with exact CORR_ONES and CORR_ZEROS, latency 5,860, at least 2,550 slots in every interval, no result discarded by the window rule (RTL of commit 8408b7b) | make test-top-isolation-floor |
+| weights 1, 255, 1 and 1, carrier 1 with work in lanes 0 to 7 for 16 intervals beside three saturated carriers, then saturated, over the next 64 intervals | weight-1 carriers within 2.50% of their shares | make test-top-sharing-half-lanes |
 | four carriers at 4.0e-3, channel seeds 201 to 204 | 65 delivered blocks clean on each, CORR_ONES and CORR_ZEROS equal the errors received as 1 and as 0, NONZERO 0 | make test-top-correct4 |
 | carrier 0 at 4.0e-3 with skipping off beside a random-payload, a slipping and a stopped carrier | clean blocks, fewest slots in an interval 10,502 (70 intervals) | make test-top-isolation |
 | the same beside three random-payload carriers | clean blocks, fewest slots in an interval 10,228 | make test-top-isolation-random |
@@ -63,14 +66,14 @@ The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP 
 | seeds whose first delivered block keeps errors at 4.0e-3 with skipping off, at 2,550, 3,900, 4,232 and 5,200 slots per interval and with 16 per cycle, of 200 | 200, 47, 35, 2 and 0 | make ber |
 | spare slots against weights over 64 intervals, 1:2:3:4, 10:255:60:31 and 0:255:255:255, full and middle size | within 0.02% at full size, within 1.75% at the middle size, no spare slot to weight 0 | make test-sched, make test-sched-sharing-mid |
 | refill cases: weight 255 below its floor beside 1:2:4, a carrier light for 32 intervals then saturated, a carrier idle for an interval | within 0.04%, 0.03% and 0.01% at full size, within 0.82%, 0.49% and 1.27% at the middle size | make test-sched |
-| spare slots over the 64 intervals after a change: weights 255:1:255:1 swapped, weight 0 then 1:255:255:255, weight 255 in two lanes then saturated beside 1:2:4, weight 255 credited one cycle in 8 beside three of weight 1 | at full size within 1.33%, 1.59%, 3.19% and 3.77%; at the middle size up to 20.00%, 60.83%, 38.59% and 65.99% off (misses 5%) | make test-sched, make test-sched-transition-mid |
-| spare slots over the 64 intervals after weight 255 had work in lanes 0 to 7 only for 16 intervals beside three saturated carriers of weight 1, full size | the weight-1 carriers at -45.13%, -45.43% and -44.83% of their shares (fails, design review finding 41) | make test-sched-debt |
+| spare slots over the 64 intervals after a change: weights 255:1:255:1 swapped, weight 0 then 1:255:255:255, weight 255 in two lanes then saturated beside 1:2:4, weight 255 credited one cycle in 8 beside three of weight 1 | within 5% at full size; at the middle size +20.00% and +60.00%, +64.57% and +8.42% off (misses 5%), and the credit case within 0.78% | make test-sched, make test-sched-transition-mid |
+| spare slots over the 64 intervals after weight 255 had work in lanes 0 to 7 only for 16 intervals beside three saturated carriers of weight 1, full size | +0.03%, -0.00%, +0.03% and +0.48% of the shares (per-lane deficits) | make test-sched-debt |
 | lane-cycles without a checked head, four saturated carriers leaving once per interval in the same cycle, 16 intervals | 0 at the middle and full size (544 and 692 with the removal of a leaving slot's candidates at the strobe, and 1,712 and 2,423 before it) | make test-sched-leave |
 | corrected results of one carrier in entries of three per return cycle, and one per cycle in one lane | judged at 3.00 per cycle at 64 rows (63 results in 21 cycles) and at full size (510 in 170 cycles); the eight results of lane 15 released in 8 cycles, each 16 cycles after its issue | make test-supd, make test-supd-one-lane |
 | corrected results of one carrier in lane 15 at full size, one flip each with a block arriving, and two and three flips in their own row | 93 results judged in 95 cycles (0.979 per cycle) while three rows of the lane arrived; 31 results in 31 cycles (1.000 per cycle) with two flips and with three | make test-supd-one-lane-full |
-| floor at the proof size (two carriers, four lanes, 8 rows, interval 24, floor 40), with every lane holding a candidate of the carrier | proved for every interval by k-induction (depth 4), unbounded | make formal-sched |
-| no flip or syndrome delta lost or duplicated by kb_supd and its write queues, proof size | apply stage, judgment and write queues proved alone for every reachable state, and the whole unit bounded at depth 6, which reaches no full write queue and no full result RAM (misses the target) | make formal-supd |
-| Murphi models of the update protocol with queued writes, several results judged per cycle against the window of the cycle before, and the flip credit | 3,835,506 and 193,591 states, no error | make model |
+| floor at the proof size (two carriers, four lanes, 8 rows, interval 24, floor 40) for a carrier with SKIP_OFF and three ready codewords in every lane, checked heads derived from the bitmaps | proved for every interval by k-induction, with a still window and across set leaves (doc/sched.rst, Formal) | make formal-sched |
+| no flip or syndrome delta lost or duplicated by kb_supd and its write queues, proof size | proved for every reachable state by assume-guarantee over the parts of an apply path, one assumption on kb_wmem checked in simulation only (doc/supd.rst, Formal) | make formal-supd |
+| Murphi models of the update protocol with queued writes, several results judged per cycle against the window of the cycle before, and the flip credit | 3,835,506 and 242,881 states, no error, 233 s and 501 s on one thread | make model MODEL_THREADS=1 MODEL_TIMEOUT=1200 |
 | kb_bch engine, ASAP7 slow corner, 2.5 ns, no wire parasitics | 11,300 cells, worst slack +1,187 ps, latency 7 cycles | make syn-bch |
 | kb_syn at full size, ASAP7 slow corner, 2.5 ns, after global placement and buffering, ideal clock | 261,622 cells, worst slack +543 ps | make syn-syn |
 | kb_bch, kb_syn, kb_enc, kb_rxsync, kb_txfrm, kb_regs and kb_stat, each alone through the flow's synthesis, ASAP7 slow corner, 2.5 ns, no wire load, ideal clock, 750 ps outside the block on each port | 15,202, 337,442, 276,122, 45,391, 33,147, 3,616 and 17,148 cells, worst slack +1,155, +949, +778, +982, +837, +808 and +1,371 ps | syn/synth.sh with DESIGN_NAME set to the unit, while that script still ran the flow's synthesis |
@@ -103,10 +106,10 @@ Other targets, outside CI: `make model` (Murphi, needs the rumur package), `make
 
 | target | property | kind | time on one core |
 | --- | --- | --- | --- |
-| make formal-sched | each carrier gets its floor in every interval while every lane holds a candidate of it | unbounded, k-induction of depth 4, and a cover of the first interval at depth 28 | 7 minutes 6 seconds (77 s of CPU time) |
-| make formal-supd | kb_supd neither loses nor duplicates a flip or a syndrome delta | apply stage, judgment and write queues unbounded (k-induction and PDR), the whole unit bounded at depth 6, and a cover of full write and result queues at depth 12 | 2 minutes 39 seconds on the pipelined kb_supd (7 minutes 39 seconds before it) |
+| make formal-sched | a carrier with SKIP_OFF and three ready codewords in every lane gets its floor in every interval, with a still window and across set leaves | unbounded, k-induction, and two covers that reach the first interval start (step 26) | 190 s of CPU time |
+| make formal-supd | kb_supd neither loses nor duplicates a flip or a syndrome delta | unbounded, eight part proofs by k-induction and PDR, each assuming only what the proof of its driver asserts | 119 s of CPU time |
 
-Both times were measured while the machine's eight cores were loaded far beyond their number (a load average near 30). doc/sched.rst and doc/supd.rst describe the harnesses, and doc/known_issues.rst the limits of each proof.
+Both CPU times were measured on the trees before the leave cutoff and the toggle entry of up to three columns were merged, while the machine's eight cores were loaded (a load average near 16). doc/sched.rst and doc/supd.rst describe the harnesses, and doc/known_issues.rst the limits of each proof.
 
 ## Synthesis
 
@@ -151,7 +154,7 @@ The run mapped every unit in 1 to 25 minutes at up to 1.2 GB per Yosys process, 
 
 The gate-level checks run kb_top in Icarus at a reduced size, one carrier, two lanes and 354 rows (interval 975, floor 1,600). kb_rxsync needs at least 320 rows, and 354 is the smallest row count from there whose block holds whole client words, as the framer requires. `GL_PARAMS` sets the size for `make gl-synth`, `make gl-reset` and `make gl-loop`, `GL_NETLIST` the netlist folder, and the RTL benches `make gl-reset-rtl` and `make gl-loop-rtl` take the same size unless `GL_RTL_PARAMS` is set.
 
-`make gl-synth` runs syn/synth.sh on kb_top at that size with the memory of Yosys capped (`GL_SYNTH_MEMORY_KB`). `make gl-reset` starts the netlist from X on the flow's ASAP7 cell models and the macro models of rtl/ram/models, holds every input at a known value and reset for 32 cycles, requires every control output (m_line_valid, s_axis_tready, m_axis_tvalid, m_axis_tlast, m_axis_tuser, pready, pslverr and irq) to be known in each of the 256 cycles after it, and then reads PARAM to check the size of the netlist. `make gl-loop` is a self-checking top-level test that needs no model. It enables both directions of every carrier over APB, sends numbered client words, loops each carrier's line output back into its line input with one bit error in most rows, placed so that no codeword holds more than two, and compares every delivered word, tlast and tuser with the words sent. It checks that the first word of every delivered block comes 5,850 + 10 cycles after the line word that holds the block's marker (doc/interface.rst, Retirement), that each transmit block has its marker exactly one block after the last, and, from a snapshot, BLOCKS, PRIMING, NONZERO, CLIENT_DROP, TX_UNDERRUN, LOCK_LOSS and the corrected-bit count, with every control output known in every cycle. `GL_BLOCKS` sets the delivered blocks per carrier (2) and `GL_LOOPED` the number of looped carriers. Every target fails when a tool, the netlist or its pass line is missing, and Icarus is capped at `GL_MEMORY_KB` (8 GB). The netlist of the reduced size needs 7.7 GB to compile in Icarus, about 10 kB per cell. Icarus reports that it does not support ifnone on edge-sensitive paths in three flop models of the flow, which has no effect because it ignores specify paths unless given -gspecify.
+`make gl-synth` runs syn/synth.sh on kb_top at that size with the memory of Yosys capped (`GL_SYNTH_MEMORY_KB`). `make gl-reset` starts the netlist from X on the flow's ASAP7 cell models and the macro models of rtl/ram/models, holds every input at a known value and reset for 32 cycles, requires every control output (m_line_valid, s_axis_tready, m_axis_tvalid, m_axis_tlast, m_axis_tuser, pready, pslverr and irq) to be known in each of the 256 cycles after it, and then reads PARAM to check the size of the netlist. `make gl-loop` is a self-checking top-level test that needs no model. It enables both directions of every carrier over APB, sends numbered client words, loops each carrier's line output back into its line input with one bit error in most rows, placed so that no codeword holds more than two, and compares every delivered word, tlast and tuser with the words sent. It checks that the first word of every delivered block comes at the latency of the rule of doc/interface.rst (Retirement) after the line word that holds the block's marker, 5,861 cycles at 354 rows, that each transmit block has its marker exactly one block after the last, and, from a snapshot, BLOCKS, PRIMING, NONZERO, CLIENT_DROP, TX_UNDERRUN, LOCK_LOSS and the corrected-bit count, with every control output known in every cycle. `GL_BLOCKS` sets the delivered blocks per carrier (2) and `GL_LOOPED` the number of looped carriers. Every target fails when a tool, the netlist or its pass line is missing, and Icarus is capped at `GL_MEMORY_KB` (8 GB). The netlist of the reduced size needs 7.7 GB to compile in Icarus, about 10 kB per cell. Icarus reports that it does not support ifnone on edge-sensitive paths in three flop models of the flow, which has no effect because it ignores specify paths unless given -gspecify.
 
 | check | result | make target |
 | --- | --- | --- |
@@ -159,10 +162,10 @@ The gate-level checks run kb_top in Icarus at a reduced size, one carrier, two l
 | reset from X on that netlist | passes, compile 3 minutes 40 seconds at 7.7 GB, run 2 minutes 17 seconds at 2.9 GB | make gl-reset GL_MEMORY_KB=10000000 |
 | loopback on that netlist | no check failure in its first 9,000 cycles (about 50 minutes), still running when this was written; the first delivered block is due at cycle 11,747, and the run has no result yet | make gl-loop GL_MEMORY_KB=10000000 |
 | reset from X on the RTL, same size, commit b84f94b | passes, 1.3 seconds | make gl-reset-rtl |
-| loopback on the RTL, same size, commit b84f94b | both blocks delivered intact (445 words each, 707 errors corrected, counters equal), but the first word of each comes 5,861 cycles after its marker against the 5,860 of the full size, so the bench fails (18 minutes 30 seconds) | make gl-loop-rtl |
+| loopback on the RTL, same size, commit 10a1d45 | passes, both blocks delivered intact (445 words each, 707 errors corrected, counters equal), first word of each 5,861 cycles after its marker as the latency rule of doc/interface.rst (Retirement) gives at 354 rows, 26 minutes at 0.12 GB | make gl-loop-rtl |
 | loopback on the RTL, two carriers, eight lanes, 510 rows, carrier 0 looped, one block, commit 5ed7ad7 | passes, one delivered block of 952 words, latency 5,860 cycles, 509 errors corrected, 38 minutes at 0.13 GB | make gl-loop-rtl GL_RTL_PARAMS="CARRIERS=2 LANES=8 ROWS=510 INTERVAL=975 FLOOR=2550" GL_LOOPED=1 GL_BLOCKS=1 |
 
-No top-level test has passed on a netlist. At 354 rows the loopback carries every word, but the latency constant of the specification is stated for the full size, one cycle below what the reduced size gives (doc/known_issues.rst), and the full-size netlist of `make synth` is out of reach for Icarus here (about 40 GB to compile).
+No top-level test has passed on a netlist. The loopback on the 354-row netlist has not been run to its end, and the full-size netlist of `make synth` is out of reach for Icarus here (about 40 GB to compile). At 354 rows the first client word of a block holds payload of rows 0 and 1, so it comes one cycle later than at 510 rows (doc/interface.rst, Retirement).
 
 ## Layout
 
