@@ -311,7 +311,7 @@ Formal
 * its window is full as kb_wmem shows it, with five active slots, the forming slot and the oldest slot just after the forming one, and its epoch never changes;
 * at the start of every cycle after reset each of its lanes holds at least three ready codewords (Ready codewords), which is the readiness that the floor rule of doc/interface.rst (Decode and update) owes the floor to.
 
-Its credit, write reports and releases on both ports are free, and so is every input of the other carrier. The checked heads of the tested carrier are not assumed. They are derived from its bitmaps, the scan, the candidate queue and the releases (the lane lemmas below).
+Its credit, write reports and releases on both ports are free, and so is every input of the other carrier. The kb_syn deltas and the judging backlog (syn_valid, syn_row and result_backlog) of both carriers are free as well, which admits every sequence that kb_syn and kb_supd can give. The proof size has no leave cutoff (4 (18 + 63) >= 8, Leave cutoff), so kb_sched leaves these inputs unused and no carrier is ever closing there, which a_cutoff_absent asserts. The checked heads of the tested carrier are not assumed. They are derived from its bitmaps, the scan, the candidate queue and the releases (the lane lemmas below).
 
 The proof asserts at every interval_start that interval_slots of the tested carrier, plus LANES for every cycle of the interval's reads in which the carrier was not ranked, reaches FLOOR. With credit held in every cycle this is interval_slots >= FLOOR. A cycle without credit costs a carrier at most LANES slots, so the assertion is the part of the floor rule that kb_sched owes: a carrier below its floor had at least (FLOOR - S) / LANES cycles without credit in the interval, S being its slots.
 
@@ -326,11 +326,12 @@ leave0/1    a notice may come in any cycle except a strobe cycle and the cycle a
 
 Across a leave three ready codewords per lane do not give a checked head in every cycle, because the notice removes the candidates of the oldest slot and the takes around the leave skip that slot (doc/known_issues.rst). The leave tasks therefore also assume, from the second cycle after reset on, that at least three of them lie outside the oldest slot in slots that were active in the cycle before, which is the condition of Scan order in doc/interface.rst for a checked head across a leave.
 
-Every task is a proof by k-induction (SymbiYosys prove mode, depth 4), on smtbmc with yices for floor0 and floor1 and with bitwuzla for leave0 and leave1. The induction rests on the interval invariants of ``kb_sched_arb_chk`` (listed above), which hold for any inputs, and on these lemmas of the harness, which hold only under its assumptions. The lane lemmas are asserted for every lane of the tested carrier.
+Every task is a proof by k-induction (SymbiYosys prove mode, depth 4), on smtbmc with bitwuzla. The induction rests on the interval invariants of ``kb_sched_arb_chk`` (listed above), which hold for any inputs, and on these lemmas of the harness, which hold only under its assumptions. The lane lemmas are asserted for every lane of the tested carrier.
 
 ==========================  ===================================================================
 lemma                       statement
 ==========================  ===================================================================
+a_cutoff_absent             no carrier is closing or closed
 a_window_state              the harness window names a slot as forming, and no strobe follows a strobe
 a_scan_window               the registered window of the scan is that of the previous cycle, and the registered SKIP_OFF is set (from cycle 1)
 a_search_stamps             the registered epoch and generations of the search equal those of this cycle, except for the forming slot
@@ -344,10 +345,10 @@ a_pointer_range             the scan pointer names a position
 a_searched_free             the positions searched in the previous cycle (open then, less the one taken and less the oldest slot at a notice or a strobe) are neither held nor in flight and lie in the window
 a_wrap_any, a_wrap_row      the wrapped search registers name, for every slot, whether it has a searched position and its lowest row
 a_upper_any, a_upper_row    the search registers from the pointer do the same for the searched positions at or after the pointer
-a_searched_some             from cycle 2 a searched position exists, in the leave tasks outside the oldest slot unless a strobe came in the previous cycle
+a_searched_some             from cycle 2 a searched position exists, in the leave tasks and while the carrier is closing outside the oldest slot unless a strobe came in the previous cycle
 a_oldest_copy               the registered oldest slot of the lane is win_oldest, or the leaving slot in the cycle after a strobe
-a_strobe_searched           in a strobe cycle no searched position lies in the leaving slot
-a_strobe_held               in a strobe cycle no held position lies in the leaving slot
+a_strobe_searched           after a notice, or after a closing cycle that was not a strobe cycle, no searched position lies in the oldest slot
+a_strobe_held               after the same cycles no held position lies in the oldest slot
 a_head_held                 from cycle 3 the queue holds a candidate
 a_supplied                  from cycle 3 every lane holds a candidate that passes the check
 a_first_steps               in the first interval after reset, the harness step count equals the cycle of the interval
@@ -363,9 +364,9 @@ A searched position exists in every cycle because a lane holds at least three re
 
 With two carriers and an even interval the rotation puts the tested carrier first in every second decision cycle, and the harness counts those cycles from the cycle number alone (the function ``favoured``). The floor count is set in the second last cycle of an interval, so the last decision of an interval is counted in the next one. Each such cycle in which the carrier is ranked takes LANES of the floor, or all that is left of it, so carrier 1, whose favoured cycles start latest after reset, reaches its floor in the last decision of the first interval.
 
-The cover tasks reach0 and reach1 (depth 27) run the harness of the leave tasks with the other carrier kept idle (``KB_FLOOR_REACH``), which only narrows the traces. They show two traces to the first interval_start, both reached in step 26: c_first_interval, with no notice in the whole trace, so it is also a trace of the floor tasks, and c_leave_interval, with a leave after cycle 3. A task that fails, times out or ends undecided fails the target, and each task has a time-out of 15 minutes (``SCHED_FORMAL_TIMEOUT``). ``make formal-sched`` runs the six tasks one after another in about 190 seconds of CPU time (floor0, floor1 and leave0 about 25 seconds each, leave1 about 32 and reach0 and reach1 about 40 each). The proof reads only the interval part of ``kb_sched_arb_chk``. It defines KB_FLOOR_PROOF, which leaves out the part that checks the refill rule, because the read_slang front end of Yosys takes neither its loop nor its implications. That part runs in Verilator only. The invariants of both parts and the floor itself (a_floor_met and a_floor_excused of ``kb_sched_chk``, the latter in the form of the proof with credit left free) are concurrent assertions in every Verilator build of the unit, while the lemmas of the harness hold only under its assumptions and are checked in the proof alone. The functions that the lane lemmas compare against are formed in wires beside the assertions, because read_slang exhausts its unroll limit when they are called inside them.
+The cover tasks reach0 and reach1 (depth 27) run the harness of the leave tasks with the other carrier kept idle (``KB_FLOOR_REACH``), which only narrows the traces. They show two traces to the first interval_start, both reached in step 26: c_first_interval, with no notice in the whole trace, so it is also a trace of the floor tasks, and c_leave_interval, with a leave after cycle 3. A task that fails, times out or ends undecided fails the target, and each task has a time-out of 15 minutes (``SCHED_FORMAL_TIMEOUT``). ``make formal-sched`` runs the six tasks one after another in 242 seconds of CPU time (231 s user and 10 s system) on a machine with a load average near 11 on its eight cores, with floor0 34 seconds, floor1 39, leave0 38, leave1 36, reach0 44 and reach1 45 by the process times of SymbiYosys. The proof reads only the interval part of ``kb_sched_arb_chk``. It defines KB_FLOOR_PROOF, which leaves out the part that checks the refill rule, because the read_slang front end of Yosys takes neither its loop nor its implications. That part runs in Verilator only. The invariants of both parts and the floor itself (a_floor_met and a_floor_excused of ``kb_sched_chk``, the latter in the form of the proof with credit left free) are concurrent assertions in every Verilator build of the unit, while the lemmas of the harness hold only under its assumptions and are checked in the proof alone. The functions that the lane lemmas compare against are formed in wires beside the assertions, because read_slang exhausts its unroll limit when they are called inside them.
 
-The harness reads these internal signals, which a change of kb_sched must keep or rename in the harness: in kb_sched_arb cycle_reg, count_reg, remaining_reg and grant_reg; in kb_sched ranked, head_ok, scan_active_reg, scan_skip_reg, search_epoch_reg, search_gen_reg, stamp_epoch_reg and stamp_gen_reg; and in every kb_sched_lane of the tested carrier ready, open, push_bits, leave_slots, held_reg, inflight_reg, entry_valid_reg, entry_reg, pointer_reg, oldest_reg, upper_any_reg, upper_row_reg, wrap_any_reg and wrap_row_reg. Several lemmas follow details that can change: the rotation register and the cycle that forms the pairwise order from it (a_rotation_formed, a_rotate_phase and ``favoured``), the cycle in which the floor count is set (a_floor_counted and ``favoured``), the issue register that the interval count adds one cycle later (a_floor_counted, a_floor_closed), the search registers and the outcome of the take that they hold (a_wrap_any to a_upper_row and a_searched_free, with the searched positions formed as kb_sched_lane forms its search), and the candidate entry layout {addr, epoch, generation} with DEPTH 2 (the queue lemmas).
+The harness reads these internal signals, which a change of kb_sched must keep or rename in the harness: in kb_sched_arb cycle_reg, count_reg, remaining_reg and grant_reg; in kb_sched ranked, head_ok, closing, closed, scan_active_reg, scan_skip_reg, search_epoch_reg, search_gen_reg, stamp_epoch_reg and stamp_gen_reg; and in every kb_sched_lane of the tested carrier ready, open, push_bits, leave_slots, held_reg, inflight_reg, entry_valid_reg, entry_reg, pointer_reg, oldest_reg, upper_any_reg, upper_row_reg, wrap_any_reg and wrap_row_reg. Several lemmas follow details that can change: the rotation register and the cycle that forms the pairwise order from it (a_rotation_formed, a_rotate_phase and ``favoured``), the cycle in which the floor count is set (a_floor_counted and ``favoured``), the issue register that the interval count adds one cycle later (a_floor_counted, a_floor_closed), the search registers and the outcome of the take that they hold (a_wrap_any to a_upper_row and a_searched_free, with the searched positions formed as kb_sched_lane forms its search), the depart input of the lanes, which is the notice or closing (a_strobe_searched, a_strobe_held and a_searched_some), and the candidate entry layout {addr, epoch, generation} with DEPTH 2 (the queue lemmas).
 
 A deliberate test bug shows that the proof catches a floor grant that skips a lane. On a copy of the tree, the floor_lane term of kb_sched_arb was given the factor ``(l != 1)``, so that no carrier is in the floor group of lane 1 and its floor grants skip that lane. floor0 then fails: its induction fails a_floor_served, a bounded check from reset on the same copy (SymbiYosys bmc mode, depth 12) fails a_floor_served in step 6, and a bounded check of a_floor_met alone, with the lemmas of the harness removed (depth 27), fails in step 26 at the first interval_start. floor1 and leave0 fail their induction on the same copy as well. The bug is not a switch of the product and is not in the tree.
 

@@ -13,8 +13,8 @@ reach: mode cover
 reach: depth 27
 
 [engines]
-floor0: smtbmc yices
-floor1: smtbmc yices
+floor0: smtbmc bitwuzla
+floor1: smtbmc bitwuzla
 leave0: smtbmc bitwuzla
 leave1: smtbmc bitwuzla
 reach: smtbmc yices

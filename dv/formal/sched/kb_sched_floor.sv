@@ -23,7 +23,8 @@ module kb_sched_floor #(
     parameter SIDE_W    = CARRIER_W + EPOCH_W + GEN_W + ADDR_W,
     parameter COUNT_W   = $clog2(LANES * INTERVAL + 1),
     parameter USED_W    = $clog2(LANES + 1),
-    parameter NONZERO_W = $clog2(ROWS + 1)
+    parameter NONZERO_W = $clog2(ROWS + 1),
+    parameter BACKLOG_W = `KB_BACKLOG_W
 ) (
     input wire clk,
 
@@ -43,6 +44,10 @@ module kb_sched_floor #(
     input wire [  CARRIERS*(ROW_W+1)-1:0] win_retire_ng,
     input wire [            CARRIERS-1:0] win_leave,
     input wire [            CARRIERS-1:0] win_leave_next,
+
+    input wire [          CARRIERS-1:0] syn_valid,
+    input wire [    CARRIERS*ROW_W-1:0] syn_row,
+    input wire [CARRIERS*BACKLOG_W-1:0] result_backlog,
 
     input wire [       CARRIERS*LANES-1:0] wr_valid,
     input wire [CARRIERS*LANES*ADDR_W-1:0] wr_addr,
@@ -115,6 +120,9 @@ module kb_sched_floor #(
       .win_retire_ng   (win_retire_ng),
       .win_leave       (win_leave),
       .win_leave_next  (win_leave_next),
+      .syn_valid       (syn_valid),
+      .syn_row         (syn_row),
+      .result_backlog  (result_backlog),
       .wr_valid        (wr_valid),
       .wr_addr         (wr_addr),
       .wr_nonzero      (wr_nonzero),
@@ -347,6 +355,23 @@ module kb_sched_floor #(
     end
   endfunction
 
+  // The lanes take closing as a notice, so the lemmas of the notice follow
+  // the depart of the lanes. A strobe ends closing and moves the oldest slot,
+  // so a closing strobe cycle is left out.
+  wire [CARRIERS-1:0] closing = u_sched.closing;
+  wire [CARRIERS-1:0] closed = u_sched.closed;
+  reg closing_before_reg = 1'b0;
+
+  always @(posedge clk) begin
+    closing_before_reg <= closing[TESTED] && !strobe;
+  end
+
+  wire departed = notice_reg || closing_before_reg;
+
+  // the cutoff is not built at the proof size, so no carrier ever closes
+  a_cutoff_absent :
+  assert property (@(posedge clk) !started_reg || (closing == {CARRIERS{1'b0}} && closed == {CARRIERS{1'b0}}));
+
   // the harness window follows the notices
   a_window_state :
   assert property (@(posedge clk) !started_reg || (forming_reg < SLOTS && !(notice_reg && strobe_reg)));
@@ -417,7 +442,8 @@ module kb_sched_floor #(
       wire second_current = current_entry(second_entry, epoch, generations, window);
       wire [7:0] ready_count = ones(ready);
       wire [7:0] lasting_count = ones(ready & scan_bits & ~oldest_bits);
-      wire [POSITIONS-1:0] searched_kept = (LEAVES && !strobe_reg) ? searched_reg & ~oldest_bits : searched_reg;
+      wire [POSITIONS-1:0] searched_kept = ((LEAVES || closing[TESTED]) && !strobe_reg) ? searched_reg & ~oldest_bits
+          : searched_reg;
 
       // With LEAVES the lane also keeps that many ready positions outside the
       // oldest slot that were active in the cycle before, the condition of
@@ -473,17 +499,17 @@ module kb_sched_floor #(
       a_searched_some :
       assert property (@(posedge clk) !started_reg || steps_reg < 2 || searched_kept != {POSITIONS{1'b0}});
 
-      // the registered oldest slot, and no candidate of the leaving slot
-      // searched or held in a strobe cycle
+      // the registered oldest slot, and no candidate of the oldest slot
+      // searched or held after a notice or a closing cycle
       a_oldest_copy :
       assert property (@(posedge clk) !started_reg || steps_reg == 0
           || oldest_copy == (strobe_reg ? forming_reg : oldest_slot));
 
       a_strobe_searched :
-      assert property (@(posedge clk) !started_reg || !notice_reg || (searched_reg & oldest_bits) == {POSITIONS{1'b0}});
+      assert property (@(posedge clk) !started_reg || !departed || (searched_reg & oldest_bits) == {POSITIONS{1'b0}});
 
       a_strobe_held :
-      assert property (@(posedge clk) !started_reg || !notice_reg || (held & oldest_bits) == {POSITIONS{1'b0}});
+      assert property (@(posedge clk) !started_reg || !departed || (held & oldest_bits) == {POSITIONS{1'b0}});
 
       a_head_held :
       assert property (@(posedge clk) !started_reg || steps_reg < SUPPLIED || valid[0]);
