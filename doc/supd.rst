@@ -185,7 +185,10 @@ room      kb_supd_carrier with the judgment and the result RAM cut    a_flips_fi
 lanebank  kb_supd_bank with 8 sources (a lane bank), any bank number  ``kb_supd_bank_chk`` without a_bank_room_kept, ``kb_supd_wqueue_chk``, a_credits_held and a_credits_balanced  PDR
 flipbank  kb_supd_bank with 4 sources (a flip bank), any bank number  as lanebank                                                                                                   PDR
 glue      kb_supd_carrier with the judgment and the result RAM cut    a_one_for_one and a_within_depth                                                                              k-induction, depth 2
+backlog   kb_supd with the carrier slices and the flip budget cut     a_backlog_rule                                                                                                PDR
 ========  ==========================================================  ============================================================================================================  ====================
+
+The backlog task checks result_backlog against the harness's own count by the rule of Scan order in doc/interface.rst (a_backlog_rule of ``kb_supd_backlog_part.sv``), from the engine results and the epochs at the ports. The carrier slices and the flip budget are black boxes with free outputs, except the flush of each slice, which is assumed to be its epoch compare (win_epoch against the epoch of the cycle before, 0 after reset), the one line of kb_supd_carrier that the count reads. ``kb_supd_backlog_chk`` asserts the same count in simulation, but the Yosys front end does not read its integer arrays, so the harness counts again in vectors.
 
 The apply stage holds a result only when its flips fit the flip lanes, so a_flips_fit is the condition of the routing assertions of ``kb_supd_apply_chk`` in the apply task and is proved in the room task. In the carrier, room and glue tasks the outputs of the judgment (judged, applied, judge_count and, in room and glue, cross_exists) and the word read from the result RAM are cut free. The judgment and the word read are then constrained only by the assumptions below, and the proofs hold for any content of the RAM.
 
@@ -210,7 +213,7 @@ The write queues store the data of a source only in a cycle in which its valid i
 
 Every assertion of the parts is a concurrent assertion of a bound checker that runs in every Verilator build of the unit. ``kb_supd_proof_chk`` is written the same way but is read by the proofs only, and the bank harness counts the writes held by kb_wmem itself. In simulation, ``kb_supd_chk`` checks the same properties of the whole path against its own record of the validated writes: every bank holds exactly the writes validated and not yet offered, no bank holds more than KB_WRITE_DEPTH, and no bank has more writes out than credits. ``kb_supd_candidate_chk`` states a_candidates_prefix and a_flips_counted of ``kb_supd_carrier_chk`` in a form that the proofs can read, because Yosys does not elaborate the loops of ``kb_supd_carrier_chk``. A task that fails, times out (15 minutes, ``SUPD_FORMAL_TIMEOUT``) or ends undecided fails the target.
 
-Each task runs on one core. ``make formal-supd`` took 119 s of CPU time (114 s user and 4 s system) and 2 minutes 15 seconds of wall time, with a load average near 16 on the machine's eight cores. The solver and Yosys processes of the tasks took apply 8 s, judge 13 s, flip 1 s, carrier 17 s, room 22 s, lanebank 11 s, flipbank 4 s and glue 36 s.
+Each task runs on one core. ``make formal-supd`` took 182 s of CPU time (175 s user and 8 s system) and 3 minutes 7 seconds of wall time, with a load average near 11 on the machine's eight cores. The solver and Yosys processes of the tasks took apply 13 s, judge 25 s, flip 2 s, carrier 28 s, room 38 s, lanebank 11 s, flipbank 6 s, glue 48 s and backlog 4 s. The glue task runs on bitwuzla, which took about a quarter less CPU time than yices there.
 
 The reach task of ``dv/formal/supd/supd.sby`` runs the glue configuration in cover mode (``sby -f dv/formal/supd/supd.sby reach``, outside ``make formal-supd``) and shows that its assumptions are not vacuous: under them carrier 0 holds a toggle in step 5 and has a full lane queue and a full flip queue in step 6, counted in cycles from the reset cycle.
 

@@ -3,7 +3,7 @@
 # from the parts
 SBY ?= sby
 SUPD_FORMAL := $(BUILD)/formal/supd
-SUPD_FORMAL_TASKS := apply judge flip carrier room lanebank flipbank glue
+SUPD_FORMAL_TASKS := apply judge flip carrier room lanebank flipbank glue backlog
 SUPD_FORMAL_TIMEOUT ?= 900
 
 FORMAL_TARGETS += formal-supd

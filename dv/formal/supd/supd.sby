@@ -7,6 +7,7 @@ room
 lanebank
 flipbank
 glue
+backlog
 reach
 
 [options]
@@ -21,6 +22,7 @@ lanebank: mode prove
 flipbank: mode prove
 glue: mode prove
 glue: depth 2
+backlog: mode prove
 reach: mode cover
 reach: depth 12
 
@@ -32,7 +34,8 @@ carrier: abc pdr
 room: smtbmc yices
 lanebank: abc pdr
 flipbank: abc pdr
-glue: smtbmc yices
+glue: smtbmc bitwuzla
+backlog: abc pdr
 reach: smtbmc yices
 
 [script]
@@ -80,6 +83,12 @@ glue: cutpoint w:u_carrier.judged w:u_carrier.applied w:u_carrier.judge_count w:
 glue: prep -top kb_supd_carrier_part
 glue: chformal -remove -cover
 
+# the judging backlog of kb_supd, with the carrier slices and the flip budget cut free and the
+# flush of each slice its epoch compare
+backlog: read_slang -I . --blackboxed-module kb_supd_carrier --blackboxed-module kb_supd_flip kb_rom_h_stub.v kb_ram_1r1w.v kb_supd_derive.v kb_supd_results.v kb_supd_judge.v kb_supd_apply.v kb_supd_wqueue.v kb_supd_bank.v kb_supd_carrier.v kb_supd_flip.v kb_supd.v kb_supd_backlog_part.sv --top kb_supd_backlog_part
+backlog: cutpoint -blackbox
+backlog: prep -top kb_supd_backlog_part
+
 # the glue task's assumptions in cover mode, outside make: they leave full queues reachable
 reach: read_slang -I . kb_rom_h_stub.v kb_ram_1r1w.v kb_supd_derive.v kb_supd_results.v kb_supd_judge.v kb_supd_apply.v kb_supd_wqueue.v kb_supd_bank.v kb_supd_carrier.v kb_supd_judge_chk.sv kb_supd_apply_chk.sv kb_supd_wqueue_chk.sv kb_supd_proof_chk.sv kb_supd_carrier_part.sv --top kb_supd_carrier_part
 reach: chformal -remove c:*a_flips_within_bank c:*u_kb_supd_wqueue_chk.* c:*a_pending_valid_only
@@ -100,6 +109,8 @@ lanebank: techmap
 lanebank: opt -fast
 flipbank: techmap
 flipbank: opt -fast
+backlog: techmap
+backlog: opt -fast
 setundef -anyseq
 
 [files]
@@ -115,6 +126,7 @@ kb_supd_wqueue.v rtl/core/kb_supd_wqueue.v
 kb_supd_flip.v rtl/core/kb_supd_flip.v
 kb_supd_bank.v rtl/core/kb_supd_bank.v
 kb_supd_carrier.v rtl/core/kb_supd_carrier.v
+kb_supd.v rtl/core/kb_supd.v
 kb_supd_judge_chk.sv rtl/core/kb_supd_judge_chk.sv
 kb_supd_apply_chk.sv rtl/core/kb_supd_apply_chk.sv
 kb_supd_wqueue_chk.sv rtl/core/kb_supd_wqueue_chk.sv
@@ -124,3 +136,4 @@ kb_supd_judge_part.sv dv/formal/supd/kb_supd_judge_part.sv
 kb_supd_flip_part.sv dv/formal/supd/kb_supd_flip_part.sv
 kb_supd_bank_part.sv dv/formal/supd/kb_supd_bank_part.sv
 kb_supd_carrier_part.sv dv/formal/supd/kb_supd_carrier_part.sv
+kb_supd_backlog_part.sv dv/formal/supd/kb_supd_backlog_part.sv
