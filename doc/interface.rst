@@ -198,17 +198,23 @@ Because the reads of one block end before those of the next begin, the retired b
 Guard
 ~~~~~
 
-Every toggle of an applied result is written to the flip plane before the retirement read of its row. The guard L is the longest time from the judgment of a result to the write of its toggles:
+Every toggle of an applied result is written to the flip plane before the retirement read of its row. The guard L is the longest time from the judgment of a result to the write of its toggle entries:
 
-====================================================  =======================
-step                                                  cycles
-====================================================  =======================
-the cycle of the judgment                             1
-kb_supd offers the toggle on ft_valid (S_LAT)         at most 7
-kb_wmem writes the toggle (L_FT)                      at most 19 (13 as built)
-====================================================  =======================
+=======================================================  =======================
+step                                                     cycles
+=======================================================  =======================
+the cycle of the judgment                                1
+kb_supd offers the entry on ft_valid (S_LAT)             at most 7
+kb_wmem writes the entry (L_FT)                          at most 19 (13 as built)
+=======================================================  =======================
 
-A result judged in cycle t therefore has written its toggles by the end of cycle t + 26. The judgment sees the window state of cycle t - 1, and a row that is not retired in cycle t - 1 is read in cycle t + L or later, so the write comes first. kb_wmem counts every cycle its flip bank spends on retirement reads, arrival clears and earlier toggles in L_FT (see doc/wmem.rst). The guard is stated in cycles, so it does not depend on the row pacing or on how many rows fall into L.
+A result judged in cycle t therefore has written its toggles by the end of cycle t + 26. The judgment sees the window state of cycle t - 1, and a row that is not retired in cycle t - 1 is read in cycle t + L or later, so the write comes first. The guard is stated in cycles, so it does not depend on the row pacing or on how many rows fall into L.
+
+L_FT counts every cycle that the flip bank spends on retirement reads, arrival clears and the entries ahead. At most FT_CREDITS - 1 entries are ahead of an entry, and each takes E + 1 issue cycles, where E is the number of extra read-modify-writes of an entry whose columns span bank words. Retirement reads and arrival clears each take a bank in at most one cycle of four, so FT_CREDITS (E + 1) issue cycles come within 2 FT_CREDITS (E + 1) cycles, and the write follows in the next cycle:
+
+  L_FT = 2 FT_CREDITS (E + 1) + 1, one more for an odd FT_CREDITS.
+
+Every column of an entry lies in one row, and kb_wmem reads and writes a whole row in one port cycle, whichever macros its columns fall in, so E = 0 and L_FT = 13 with FT_CREDITS = 6 (doc/wmem.rst, Flip plane).
 
 Client output
 ~~~~~~~~~~~~~
@@ -264,23 +270,26 @@ Carriers are ranked in every cycle and lane. The order among carriers is formed 
 2. carriers in the deficit group of the lane, in the deficit order;
 3. the other carriers, in the deficit order.
 
-The deficit order puts carriers with a nonzero weight before carriers with weight 0, then orders by the deficit plus the refill M W_c, larger first, and breaks ties by the lower carrier number. The order used in cycle t takes the deficit at the start of cycle t - 1 and the M and W_c formed in cycle t - 2 (see the refill rule below). The refill is added so that a carrier with a small weight whose deficit sits near zero does not rank above the heavier carriers while every deficit waits for the next refill.
+Each carrier keeps a deficit for every lane, and the deficit order is formed per lane. It puts carriers with a nonzero weight before carriers with weight 0, then orders by the lane deficit plus the lane refill M_l W_c, larger first, and breaks ties by the lower carrier number. The order used in cycle t takes the deficits at the start of cycle t - 1 and the refills formed in cycle t - 2 (see the refill rule below). The refill is added so that a carrier with a small weight whose deficit sits near zero does not rank above the heavier carriers while every deficit of the lane waits for the next refill.
 
 Let R be the number of slots a carrier still needs to reach 2,550 in the current interval. A carrier is in the floor group of a lane when it holds a candidate in that lane and fewer than R of its lower-numbered lanes hold one. With R of 16 or more this is every lane in which it holds a candidate. In the cycle in which a carrier reaches its floor it is in the floor group only in its first R lanes that hold a candidate, and it ranks by its deficit in the others. Because held candidates are counted, whether or not they pass the check, a carrier never receives more than R floor-group slots in a cycle, and so exactly 2,550 in an interval when it has enough ready work. From the next cycle R is 0 and the carrier ranks by its deficit in every lane.
 
-A carrier outside the floor group of a lane is in the deficit group of that lane in cycle t when its weight is nonzero, its deficit D at the start of cycle t is positive, it holds a candidate in the lane and fewer than D of its lower-numbered lanes hold one. A carrier therefore ranks in the deficit group in at most D lanes of a cycle, so a carrier with a small deficit takes a few lanes per cycle before the heavier carriers instead of every lane for the cycles in which its deficit lags its grants.
+A carrier outside the floor group of a lane is in the deficit group of that lane in cycle t when its weight is nonzero, it holds a candidate in the lane, and its lane deficit at the start of cycle t plus the refill that the lane adds to it in cycle t (below) is positive.
 
 A carrier is not ranked while kb_supd holds credit_ok low for it (see Issue and results), so a carrier whose results are slow to apply throttles only itself. A slot belongs to the interval in which its syndrome is read, one cycle after its grant, so R returns to 2,550 for the grants of the last cycle of every interval, and every active carrier enters an interval in the floor group.
 
-Each carrier has a 16-bit signed deficit that saturates at -32768 and at 32767. Every slot granted outside the floor group is a spare slot. The spare slots granted in cycle t decrement the deficit at the end of cycle t + 2, so the deficit at the start of cycle t + 3 is the first to include them. A carrier is backlogged in a cycle when it is active, credited and not being flushed, and holds a ready codeword (as defined above) in at least one lane. It is eligible when it is backlogged and has R = 0. The refill rule is:
+Deficits are counted in units of 1/COST of a slot, where COST is the smallest power of two at or above 255 times the number of carriers (1,024 for four carriers). Every slot granted outside the floor group of its lane is a spare slot, and it is charged to the lane deficit of its carrier and lane in the cycle of its grant, so the deficit at the start of cycle t + 1 includes every spare slot of cycle t. A carrier is backlogged in a lane in a cycle when it is active, credited and not being flushed, and holds a ready codeword (as defined above) in that lane. It is eligible in the lane when it is backlogged there and has R = 0. For every lane l the refill rule is:
 
-* A refill is due in cycle t when at least one carrier was eligible in cycle t - 1 and every carrier that was eligible then holds a deficit of zero or less at the start of t.
-* M is the smallest power of two for which M times the sum of the weights of the carriers eligible in cycle t - 1 is at least 16, and 1 when that sum is 0.
-* When a refill is due, every carrier c that was backlogged in cycle t - 1 adds min(M W_c, max(0, 4 M W_c - D)) to its deficit D, where W_c is its weight (WEIGHT, 0 to 255) in cycle t - 1. A refill therefore never raises a deficit above 4 M W_c and never lowers one.
-* The spare slots are charged, the refill is added and the result saturates. Then a carrier whose weight in cycle t is 0 or differs from its weight in cycle t - 1 ends cycle t with a deficit of 0.
-* In the second-last cycle of an interval, a carrier whose floor grants of the interval, those of that cycle included, are fewer than 2,550 ends the cycle with a deficit of min(D, 0), where D is its deficit after the steps above.
+* A refill is due in lane l in cycle t when at least one carrier was eligible in lane l in cycle t - 1 and every carrier that was eligible there then holds a lane deficit of zero or less at the start of t.
+* M_l is the smallest power of two for which M_l times the sum of the weights of the carriers eligible in lane l in cycle t - 1 is at least COST, and 1 when that sum is 0.
+* When a refill is due, every carrier c that was backlogged in lane l in cycle t - 1 adds min(M_l W_c, max(0, 4 M_l W_c - D)) to its lane deficit D, where W_c is its weight (WEIGHT, 0 to 255) in cycle t - 1. A refill therefore never raises a deficit above four refills and never lowers one.
+* The refill is added and the spare slot of the lane, if the carrier took it, subtracts COST. A result below -2 COST is raised to -2 COST. A carrier that is not ranked in cycle t keeps its lane deficits instead, so a cycle without credit neither pays its debt nor drops its credit.
+* A carrier that is inactive in cycle t, or whose weight in cycle t is 0 or differs from its weight in cycle t - 1, ends cycle t with a lane deficit of 0 in every lane. A carrier that is ranked in cycle t and holds no ready codeword in lane l ends cycle t with a lane deficit of 0 in lane l.
+* In the second-last cycle of an interval, a carrier whose floor grants of the interval, those of that cycle included, are fewer than 2,550 ends the cycle with min(D, 0) in every lane, where D is its lane deficit after the steps above.
 
-Only eligible carriers decide when a refill is due and set M, because a carrier in the floor group takes its slots by the floor and could hold a positive deficit, or a large weight, without taking part in the spare slots. Carriers in the floor group still take refills, so that a carrier which reaches its floor later in an interval than the others misses no refill. The cap of four refills binds only carriers in the floor group, because an eligible carrier holds a deficit of zero or less whenever a refill is due. M is 16 in the cycles in which a carrier of weight 1 is the only eligible one, so within an interval a carrier in the floor group can bank up to 64 W_c. A carrier that ends an interval short of its floor keeps no positive deficit, so only what it banks in the interval in which it reaches its floor is spent ahead of its share. A new weight starts the deficit from 0, because a balance earned or owed at the old weight would otherwise be paid out at the new one. A carrier with weight 0 is charged for no spare slot, and it receives one only in a lane where no carrier with a nonzero weight has a head that passes the check. The deficit of an inactive carrier is zero.
+The weights of the eligible carriers of a lane sum to at most 1,020, so M_l times that sum lies between COST and 2 COST, and one refill of a lane is worth one to two of its slots. A lane deficit can pay for at most one slot per cycle, and the lane charges it in the same cycle, so a carrier in the deficit group of a lane is owed the slot it is granted there. Only eligible carriers decide when a refill is due and set M_l, because a carrier in the floor group takes its slots by the floor and could hold a positive deficit, or a large weight, without taking part in the spare slots. Carriers in the floor group still take refills, so that a carrier which reaches its floor later in an interval than the others misses no refill, and the cap of four refills is in proportion to the weight for the same reason. The cap binds only carriers in the floor group, because an eligible carrier holds a deficit of zero or less whenever a refill is due. A new weight starts every lane deficit from 0, because a balance earned or owed at the old weight would otherwise be paid out at the new one. A carrier with weight 0 is charged for no spare slot, and it receives one only in a lane where no carrier with a nonzero weight has a head that passes the check.
+
+The lane deficits bound what any carrier can owe or be owed, whatever its earlier work, lanes, credit or weights. A lane deficit is never below -2 slots, so a carrier enters saturation at most 32 slots in debt. After a refill that is due, an eligible carrier holds at most one refill, less than 2 slots. A carrier in the floor group holds at most four refills in a lane, 8 W_c / S slots where S is the weight sum of the eligible carriers, and it keeps none of that when it ends an interval short of its floor. A ranked carrier that had no ready codeword in a lane in cycle t holds a lane deficit of 0 there at the start of t + 1, so a debt that a carrier runs up in a lane is owed only to the carriers that had work in that lane, and it ends when the carrier's own queue there empties.
 
 An active carrier whose ready work keeps a checked candidate in every lane in every cycle of an interval receives at least 2,550 slots in it. A carrier with less ready work is still served in every lane: in the cycles in which it holds credit_ok and is at least 32 slots short of its floor, a ready codeword of the carrier is issued within 768 such cycles of becoming ready. The scan reaches it after at most the other positions of its lane, and the floor-group rotation puts the carrier first in the lane at least once in every 4 cycles, so each queue position before it is granted or dropped within 4 of those cycles. The only condition that can hold such a carrier below its floor is the withdrawal of credit_ok by kb_supd, which happens when its own flips exceed its share of the flip budget, so it throttles only itself.
 
@@ -295,7 +304,7 @@ An issued codeword's syndrome is read from the store together with its version t
 * 0 when the right half is the guard block and the codeword's row is below NG, and ROWS for the other rows of that set (its left half is retired completely);
 * 2 ROWS otherwise. A result with a corrected outcome is validated before it is applied, and the judgment rejects any retired position that this limit lets through.
 
-Results of one carrier are judged in one serial order: the order in which they return from the engines, and lane order among results that return in the same cycle. Up to four results of a carrier are judged per cycle, each against the state left by every earlier result of the carrier in that order, including those judged in the same cycle and those whose writes still wait in a queue. A result is judged only when its carrier holds room for every write it can cause (a toggle and a crossing delta per flip, and its own delta) in the write queues of its banks, and flip credit for its flips. A result may wait for room or credit, but it never waits for a particular bank cycle, and nothing that follows judging waits. kb_supd registers the window state at its ports, so a result judged in cycle t meets the window (its set, the retired positions, the crossing into set s - 1 and the generations it stamps on its writes) as win_gen, win_active, win_forming, win_oldest, win_retire_slot, win_retire_ng and win_leave showed it in cycle t - 1. Its epoch and its change bit are those of cycle t. A judged result is applied when all of the following hold:
+Results of one carrier are judged in one serial order: the order in which they return from the engines, and lane order among results that return in the same cycle. Up to four results of a carrier are judged per cycle, each against the state left by every earlier result of the carrier in that order, including those judged in the same cycle and those whose writes still wait in a queue. A result is judged only when its carrier holds room for every write it can cause (a toggle entry for its right half and one per left-half flip, a crossing delta per flip, and its own delta) in the write queues of its banks, and flip credit for its flips. A result may wait for room or credit, but it never waits for a particular bank cycle, and nothing that follows judging waits. kb_supd registers the window state at its ports, so a result judged in cycle t meets the window (its set, the retired positions, the crossing into set s - 1 and the generations it stamps on its writes) as win_gen, win_active, win_forming, win_oldest, win_retire_slot, win_retire_ng and win_leave showed it in cycle t - 1. Its epoch and its change bit are those of cycle t. A judged result is applied when all of the following hold:
 
 * the carrier's epoch is unchanged since issue;
 * in cycle t - 1 the codeword's set was in the window with the same generation, and it did not leave in that cycle;
@@ -313,7 +322,7 @@ The flip budget is 8 flips per cycle, shared through a flip credit per carrier o
 The floor is owed and measured per carrier and scheduling interval. Carrier c is owed its floor in an interval when no flush of c falls in the interval and, at the start of every cycle whose grants are read in it (from the cycle before its start to its second-last cycle), each of the 16 lanes holds at least three ready codewords of c, one more than the candidates a lane can hold. A codeword is in flight from its grant, which the issue event (``iss_valid``) shows one cycle later, until its release on either port, and its dirty bit follows the write reports (``wr_valid``, ``wr_nonzero``), the grants, the releases marked dirty (``rel_dirty``, ``judged_rel_dirty``) and the leaving sets by the rules under Ready codewords. A carrier that is owed its floor receives at least 2,550 slots in the interval, counted at ``slots_used``, unless its own flips exceed its share of the flip budget. They do when both of the following hold for the cycles of the interval in which ``credit_ok`` of c is low:
 
 * they number at least (2,550 - S) / 16, where S is the slots that c received in the interval;
-* the flip toggles of c on ``ft_valid`` in those cycles number at least 2 per cycle, less the 4 that a carrier can bank.
+* the flips of c on ``ft_valid`` in those cycles (the valid columns of its toggle entries) number at least 2 per cycle, less the 4 that a carrier can bank.
 
 No other condition may hold a carrier that is owed its floor below 2,550 slots, and a carrier held by its own flips throttles only itself. In an interval where the floor is not owed, this rule asks nothing.
 
@@ -569,9 +578,9 @@ Syndrome deltas
 
 kb_syn sends one delta per row of blocks 1 and up (``syn_valid``, ``syn_row``, ``syn_slot``, ``syn_gen``, ``syn_delta``, ``syn_last`` for row ROWS - 1). The slot and generation are those of win_forming when the row moved. kb_wmem queues kb_syn deltas without backpressure. kb_sched takes syn_valid and syn_row as well, for the cutoff of the leaving set (Scan order).
 
-kb_supd sends syndrome deltas to kb_wmem at most one per lane bank per cycle (``sd_valid``, ``sd_addr``, ``sd_gen``, ``sd_delta`` per lane), and flip toggles at most one per flip bank per cycle. A flip bank is a block slot and a row modulo 4, 24 banks per carrier (``ft_valid``, ``ft_row``, ``ft_col``, ``ft_gen`` per flip bank). kb_wmem returns one credit per lane bank (``sd_credit``) and per flip bank (``ft_credit``) for each entry that leaves its queue, including the entries that a flush drops. kb_supd starts with SD_CREDITS = 6 and FT_CREDITS = 6 credits per bank (``KB_SD_CREDITS`` and ``KB_FT_CREDITS``, passed to both units) and sends nothing to a bank without a credit. A write holds its credit from the cycle in which it is judged until kb_supd sees the credit again, five cycles when nothing delays it (the judgment, the apply stage, the write queue of kb_supd, the queue of kb_wmem and the credit register). A bank takes a write from kb_supd only in a cycle that kb_wmem leaves it free. A lane bank is taken by each kb_syn delta of its rows, one in about 31 cycles while a block arrives at the nominal rate, and a flip bank by the retirement reads and arrival clears of its rows. The sixth credit absorbs one such cycle. While kb_supd offers a bank a write in every cycle, each further such cycle leaves a judged write without room, and the judging of its carrier stops for that cycle in every lane. The writes of kb_supd to one bank therefore average at most one per cycle less the share of cycles that kb_wmem gives the bank to other work (about 0.967 per cycle for a lane bank while a block arrives).
+kb_supd sends syndrome deltas to kb_wmem at most one per lane bank per cycle (``sd_valid``, ``sd_addr``, ``sd_gen``, ``sd_delta`` per lane), and toggle entries at most one per flip bank per cycle. A flip bank is a block slot and a row modulo 4, 24 banks per carrier (``ft_valid``, ``ft_row``, ``ft_col``, ``ft_gen`` per flip bank). A toggle entry names one row and up to three of its columns: ft_col holds three fields of ROW_W + 1 bits (``KB_FT_COL_W``, 30 bits), field j in bits 10 j and up, each a valid bit above a column number. The valid columns of one entry are distinct. All right-half flips of one result lie in its own row, so they travel as one entry, and each left-half flip, which lies in a row of its own in the previous block, is an entry of its own. A result therefore sends one entry for its right half, when it has a right-half flip, and one per left-half flip. kb_wmem returns one credit per lane bank (``sd_credit``) and per flip bank (``ft_credit``) for each entry that leaves its queue, including the entries that a flush drops. kb_supd starts with SD_CREDITS = 6 and FT_CREDITS = 6 credits per bank (``KB_SD_CREDITS`` and ``KB_FT_CREDITS``, passed to both units) and sends nothing to a bank without a credit. A write holds its credit from the cycle in which it is judged until kb_supd sees the credit again, five cycles when nothing delays it (the judgment, the apply stage, the write queue of kb_supd, the queue of kb_wmem and the credit register). A bank takes a write from kb_supd only in a cycle that kb_wmem leaves it free. A lane bank is taken by each kb_syn delta of its rows, one in about 31 cycles while a block arrives at the nominal rate, and a flip bank by the retirement reads and arrival clears of its rows. The sixth credit absorbs one such cycle. While kb_supd offers a bank a write in every cycle, each further such cycle leaves a judged write without room, and the judging of its carrier stops for that cycle in every lane. The writes of kb_supd to one bank therefore average at most one per cycle less the share of cycles that kb_wmem gives the bank to other work (about 0.967 per cycle for a lane bank while a block arrives).
 
-ft_gen is the generation of the block that owns the toggled bit: win_gen[b] for block slot b when b is not the forming slot, and win_gen[b] - 1 (modulo 2^GEN_W) when it is, because the forming slot still holds the retiring block of the set that left. kb_supd stamps each toggle with it from the window state of the cycle before the validation. In kb_wmem, row r of the forming slot belongs to the arriving block (generation win_gen[b]) once row r of that block has been written, and to the block before it otherwise. A toggle whose stamp is not the generation of the owner of its row when it reaches the flip plane is dropped. This never happens outside a flush while the guard holds, and the bound checker of kb_wmem flags it.
+ft_gen is the generation of the block that owns the toggled row: win_gen[b] for block slot b when b is not the forming slot, and win_gen[b] - 1 (modulo 2^GEN_W) when it is, because the forming slot still holds the retiring block of the set that left. kb_supd stamps each toggle with it from the window state of the cycle before the validation. In kb_wmem, row r of the forming slot belongs to the arriving block (generation win_gen[b]) once row r of that block has been written, and to the block before it otherwise. A toggle entry whose stamp is not the generation of the owner of its row when it reaches the flip plane is dropped whole. This never happens outside a flush while the guard holds, and the bound checker of kb_wmem flags it.
 
 Every syndrome write is a read-modify-write through one pipeline per lane bank that forwards between writes to the same entry and merges deltas that meet on one entry. An entry whose epoch or generation is not the current one reads as zero, and a delta whose generation is not the slot's current one is dropped. After each write kb_wmem reports to kb_sched whether the new syndrome is nonzero (``wr_valid``, ``wr_addr``, ``wr_nonzero`` per lane bank).
 
@@ -580,7 +589,7 @@ Issue and results
 
 kb_sched issues at most one codeword per lane per cycle, for one carrier, as a read of that carrier's lane bank (``rd_valid``, ``rd_addr`` per lane) in the cycle after the grant. kb_wmem accepts every read and returns the syndrome exactly RD_LAT cycles later. The value returned includes every delta already accepted into the bank's queue or pipeline, so an issued codeword never decodes a syndrome that misses an accepted write. kb_sched forwards the syndrome to the lane's engine with the sideband {carrier, epoch, slot, generation, q, position limit}, where the epoch and generation are the stamps of the granted candidate. The issue event to kb_supd (``iss_valid``, ``iss_carrier``, ``iss_addr`` per lane) leaves with the read, and credit_ok gates the grants of the cycle in which it is seen.
 
-kb_supd receives each engine result. Clean and rejected results release the in-flight bit on port 0 two cycles after the result. The release also sets dirty when the carrier has SKIP_OFF applied in the cycle after the result, and only then, so a codeword returned clean under SKIP_OFF is decoded again once SKIP_OFF is cleared. The corrected results of a carrier that return in one cycle take one entry of its result queue, a RAM of 24 entries per carrier. A judged result releases its in-flight bit on port 1, which every carrier has in every lane of its own, in the cycle after its judgment. The release sets dirty when the result was discarded while its set was in the window in the cycle before its judgment. A judged result is released in the cycle after its judgment whatever the other carriers do. The other carriers reach a carrier in two ways only: through the flip budget, which can hold its head result for at most two cycles, and through the ranking of kb_sched, which decides when the carrier is next issued in a lane. Results of one issue cycle return in one cycle. One result credit is one entry: every issue cycle of the carrier takes one, and it comes back when the return cycle has no entry to store in the RAM or when its entry leaves the RAM, so the credits, the stored entries and the issue cycles in flight always add up to 24. An issue event comes one cycle after the decision that saw credit_ok, so kb_supd asserts ``credit_ok`` for the carrier while its credits, less the issue event of the current cycle, are at least one. The queue delivers one entry per cycle to judging whenever judging takes one, and a carrier granted in every cycle keeps credit_ok with a backlog of up to 10 stored entries. A carrier whose return cycles each bring three corrected results in three lanes is judged at three results per cycle, and one whose corrected results all fall in one lane at one per cycle, as long as its flips stay within its flip credit and no bank of the carrier is offered more than one write per cycle on average. That average counts the kb_syn deltas, retirement reads and arrival clears of the bank (see Syndrome deltas) with the own deltas, crossings and toggles of kb_supd. The right-half flips of one result lie in one row and take one cycle each in its flip bank, so results of one lane that each flip two bits of their own row are judged at one per two cycles.
+kb_supd receives each engine result. Clean and rejected results release the in-flight bit on port 0 two cycles after the result. The release also sets dirty when the carrier has SKIP_OFF applied in the cycle after the result, and only then, so a codeword returned clean under SKIP_OFF is decoded again once SKIP_OFF is cleared. The corrected results of a carrier that return in one cycle take one entry of its result queue, a RAM of 24 entries per carrier. A judged result releases its in-flight bit on port 1, which every carrier has in every lane of its own, in the cycle after its judgment. The release sets dirty when the result was discarded while its set was in the window in the cycle before its judgment. A judged result is released in the cycle after its judgment whatever the other carriers do. The other carriers reach a carrier in two ways only: through the flip budget, which can hold its head result for at most two cycles, and through the ranking of kb_sched, which decides when the carrier is next issued in a lane. Results of one issue cycle return in one cycle. One result credit is one entry: every issue cycle of the carrier takes one, and it comes back when the return cycle has no entry to store in the RAM or when its entry leaves the RAM, so the credits, the stored entries and the issue cycles in flight always add up to 24. An issue event comes one cycle after the decision that saw credit_ok, so kb_supd asserts ``credit_ok`` for the carrier while its credits, less the issue event of the current cycle, are at least one. The queue delivers one entry per cycle to judging whenever judging takes one, and a carrier granted in every cycle keeps credit_ok with a backlog of up to 10 stored entries. A carrier whose return cycles each bring three corrected results in three lanes is judged at three results per cycle, and one whose corrected results all fall in one lane at one per cycle, as long as its flips stay within its flip credit and no bank of the carrier is offered more than one write per cycle on average. That average counts the kb_syn deltas, retirement reads and arrival clears of the bank (see Syndrome deltas) with the own deltas, crossings and toggle entries of kb_supd. The right-half flips of one result are one toggle entry, so results of one lane are judged at one per cycle whether they flip one, two or three bits of their own row.
 
 kb_supd shows kb_sched the judging backlog of every carrier on ``result_backlog`` (KB_BACKLOG_W = 6 bits per carrier, defined under Scan order).
 
