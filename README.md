@@ -106,10 +106,10 @@ Other targets, outside CI: `make model` (Murphi, needs the rumur package), `make
 
 | target | property | kind | time on one core |
 | --- | --- | --- | --- |
-| make formal-sched | a carrier with SKIP_OFF and three ready codewords in every lane gets its floor in every interval, with a still window and across set leaves | unbounded, k-induction, and two covers that reach the first interval start (step 26) | 190 s of CPU time |
-| make formal-supd | kb_supd neither loses nor duplicates a flip or a syndrome delta | unbounded, eight part proofs by k-induction and PDR, each assuming only what the proof of its driver asserts | 119 s of CPU time |
+| make formal-sched | a carrier with SKIP_OFF and three ready codewords in every lane gets its floor in every interval, with a still window and across set leaves | unbounded, k-induction, and two covers that reach the first interval start (step 26) | 221 s of CPU time |
+| make formal-supd | kb_supd neither loses nor duplicates a flip or a syndrome delta | unbounded, eight part proofs by k-induction and PDR, each assuming only what the proof of its driver asserts, and a proof of the judging backlog that the leave cutoff reads | 193 s of CPU time |
 
-Both CPU times were measured on the trees before the leave cutoff and the toggle entry of up to three columns were merged, while the machine's eight cores were loaded (a load average near 16). doc/sched.rst and doc/supd.rst describe the harnesses, and doc/known_issues.rst the limits of each proof.
+Both CPU times were measured on the design with the lane deficits, the leave cutoff and the toggle entry of up to three columns, while the machine's eight cores were loaded (a load average of 11 to 27). doc/sched.rst and doc/supd.rst describe the harnesses, and doc/known_issues.rst the limits of each proof.
 
 ## Synthesis
 
