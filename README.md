@@ -196,4 +196,4 @@ The other units are laid out from commit 6d89158 or later, one after the other w
 | kb_enc (64 rows) | 39,572 | 5,248 | 40.9% | +393.5 ps | +58.9 ps | +874.9 ps | +35.9 ps | 37,659 of 37,659 | 0 | 1e0c713 | make pnr PNR_UNITS=kb_enc, make pnr-report |
 | kb_out | 37,907 | 6,613 | 41.6% | +790.6 ps | +58.1 ps | +882.3 ps | +27.0 ps | 37,376 of 37,376 | 0 | 5ed7ad7 | make pnr PNR_UNITS=kb_out, make pnr-report |
 
-The instance counts include the tap cells and the hold buffers of the clock tree step (none in kb_regs, 2,128 in kb_stat, 3,877 in kb_txfrm, 13 in kb_bch, none in kb_enc and 47 in kb_out). In kb_regs the worst setup path at the slow corner runs from the APB address register to PRDATA, and the worst hold path at both corners from an alarm input into the interrupt status register. In kb_stat 1,174 of the hold buffers sit behind the count inputs (interval_slots, corr_ones, corr_zeros and the others), whose 50 ps minimum input delay is shorter than the insertion delay of the clock tree. The 4,171 buffers of timing repair, the hold buffers among them, raise its utilization from the 40% of the floorplan to 45.7%. Its worst setup path at both corners runs from the snap input into the transmit underrun counter of carrier 0, and its worst hold path at the fast corner from the low half of a split slot counter into its value register. In kb_txfrm the worst setup path at both corners runs from the tx_enable input to the tx_block_start output, and the worst hold path from one stage of the header delay line into the next. In kb_bch the worst setup path at both corners runs from the syndrome input into the first stage of the error locator, and the worst hold paths run between stages of the pipeline.
+The instance counts include the tap cells and the hold buffers of the clock tree step (none in kb_regs, 2,128 in kb_stat, 3,877 in kb_txfrm, 13 in kb_bch, none in kb_enc and 47 in kb_out). In kb_regs the worst setup path at both corners runs from the rx_state input to PRDATA, and the worst hold path from PADDR into the address register at the slow corner and from a BP_LIMIT register to its output at the fast corner. In kb_stat 1,174 of the hold buffers sit behind the count inputs (interval_slots, corr_ones, corr_zeros and the others), whose 50 ps minimum input delay is shorter than the insertion delay of the clock tree. The 4,171 buffers of timing repair, the hold buffers among them, raise its utilization from the 40% of the floorplan to 45.7%. Its worst setup path at both corners runs from the snap input into the transmit underrun counter of carrier 0, and its worst hold path at the fast corner from the low half of a split slot counter into its value register. In kb_txfrm the worst setup path at both corners runs from the tx_enable input to the tx_block_start output, and the worst hold path from one stage of the header delay line into the next. In kb_bch the worst setup path at both corners runs from the syndrome input into the first stage of the error locator, and the worst hold path from the sideband input into the first carry stage at the slow corner and between two carry stages at the fast corner.
