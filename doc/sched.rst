@@ -369,7 +369,7 @@ A searched position exists in every cycle because a lane holds at least three re
 
 With two carriers and an even interval the rotation puts the tested carrier first in every second decision cycle, and the harness counts those cycles from the cycle number alone (the function ``favoured``). The floor count is set in the second last cycle of an interval, so the last decision of an interval is counted in the next one. Each such cycle in which the carrier is ranked takes LANES of the floor, or all that is left of it, so carrier 1, whose favoured cycles start latest after reset, reaches its floor in the last decision of the first interval.
 
-The cover tasks reach0 and reach1 (depth 27) run the harness of the leave tasks with the other carrier kept idle (``KB_FLOOR_REACH``), which only narrows the traces. They show two traces to the first interval_start, both reached in step 26: c_first_interval, with no notice in the whole trace, so it is also a trace of the floor tasks, and c_leave_interval, with a leave after cycle 3. A task that fails, times out or ends undecided fails the target, and each task has a time-out of 15 minutes (``SCHED_FORMAL_TIMEOUT``). ``make formal-sched`` runs the six tasks one after another in 221 seconds of CPU time (211 s user and 9 s system) on a machine with a load average near 13 on its eight cores, with floor0 31 seconds, floor1 30, leave0 30, leave1 37, reach0 49 and reach1 39 by the process times of SymbiYosys. The proof reads only the interval part of ``kb_sched_arb_chk``. It defines KB_FLOOR_PROOF, which leaves out the part that checks the refill rule, because the read_slang front end of Yosys takes neither its loop nor its implications. That part runs in Verilator only. The invariants of both parts and the floor itself (a_floor_met and a_floor_excused of ``kb_sched_chk``, the latter in the form of the proof with credit left free) are concurrent assertions in every Verilator build of the unit, while the lemmas of the harness hold only under its assumptions and are checked in the proof alone. The functions that the lane lemmas compare against are formed in wires beside the assertions, because read_slang exhausts its unroll limit when they are called inside them.
+The cover tasks reach0 and reach1 (depth 27) run the harness of the leave tasks with the other carrier kept idle (``KB_FLOOR_REACH``), which only narrows the traces. They show two traces to the first interval_start, both reached in step 26: c_first_interval, with no notice in the whole trace, so it is also a trace of the floor tasks, and c_leave_interval, with a leave after cycle 3. A task that fails, times out or ends undecided fails the target, and each task has a time-out of 15 minutes (``SCHED_FORMAL_TIMEOUT``). ``make formal-sched`` runs the six tasks one after another in 242 seconds of CPU time (231 s user and 10 s system) on a machine with a load average near 11 on its eight cores, with floor0 34 seconds, floor1 39, leave0 38, leave1 36, reach0 44 and reach1 45 by the process times of SymbiYosys. The proof reads only the interval part of ``kb_sched_arb_chk``. It defines KB_FLOOR_PROOF, which leaves out the part that checks the refill rule, because the read_slang front end of Yosys takes neither its loop nor its implications. That part runs in Verilator only. The invariants of both parts and the floor itself (a_floor_met and a_floor_excused of ``kb_sched_chk``, the latter in the form of the proof with credit left free) are concurrent assertions in every Verilator build of the unit, while the lemmas of the harness hold only under its assumptions and are checked in the proof alone. The functions that the lane lemmas compare against are formed in wires beside the assertions, because read_slang exhausts its unroll limit when they are called inside them.
 
 The harness reads these internal signals, which a change of kb_sched must keep or rename in the harness: in kb_sched_arb cycle_reg, count_reg, remaining_reg and grant_reg; in kb_sched ranked, head_ok, closing, closed, scan_active_reg, scan_skip_reg, search_epoch_reg, search_gen_reg, stamp_epoch_reg and stamp_gen_reg; and in every kb_sched_lane of the tested carrier ready, open, push_bits, leave_slots, held_reg, inflight_reg, entry_valid_reg, entry_reg, pointer_reg, oldest_reg, upper_any_reg, upper_row_reg, wrap_any_reg and wrap_row_reg. Several lemmas follow details that can change: the rotation register and the cycle that forms the pairwise order from it (a_rotation_formed, a_rotate_phase and ``favoured``), the cycle in which the floor count is set (a_floor_counted and ``favoured``), the issue register that the interval count adds one cycle later (a_floor_counted, a_floor_closed), the search registers and the outcome of the take that they hold (a_wrap_any to a_upper_row and a_searched_free, with the searched positions formed as kb_sched_lane forms its search), the depart input of the lanes, which is the notice or closing (a_strobe_searched, a_strobe_held and a_searched_some), and the candidate entry layout {addr, epoch, generation} with DEPTH 2 (the queue lemmas).
 

@@ -171,7 +171,7 @@ The properties of the whole apply path sit in ``kb_supd_proof_chk``, which is bo
 =====================  ===================================================================================
 assertion              property
 =====================  ===================================================================================
-a_one_for_one          every bank holds exactly the toggle entries and deltas of the applied results that have not yet left on its port, one for one, where the right-half flips of a result are one entry, led by the first of them, and each left-half flip is one more
+a_one_for_one          every bank holds exactly the flips and deltas of the applied results that have not yet left on its port, one for one
 a_within_depth         no bank holds more than KB_WRITE_DEPTH writes
 a_flips_within_bank    the results applied in one cycle flip at most KB_FLIP_BANK bits
 =====================  ===================================================================================
@@ -217,7 +217,7 @@ The write queues store the data of a source only in a cycle in which its valid i
 
 Every assertion of the parts is a concurrent assertion of a bound checker that runs in every Verilator build of the unit. ``kb_supd_proof_chk`` is written the same way but is read by the proofs only, and the bank harness counts the writes held by kb_wmem itself. In simulation, ``kb_supd_chk`` checks the same properties of the whole path against its own record of the validated writes: every bank holds exactly the writes validated and not yet offered, no bank holds more than KB_WRITE_DEPTH, and no bank has more writes out than credits. ``kb_supd_candidate_chk`` states a_candidates_prefix and a_flips_counted of ``kb_supd_carrier_chk`` in a form that the proofs can read, because Yosys does not elaborate the loops of ``kb_supd_carrier_chk``. A task that fails, times out (15 minutes, ``SUPD_FORMAL_TIMEOUT``) or ends undecided fails the target.
 
-Each task runs on one core. ``make formal-supd`` took 193 s of CPU time (187 s user and 6 s system) and 3 minutes 57 seconds of wall time, with a load average between 13 and 27 on the machine's eight cores. The solver and Yosys processes of the tasks took apply 15 s, judge 19 s, flip 1 s, carrier 22 s, room 33 s, lanebank 10 s, flipbank 6 s, glue 76 s and backlog 4 s. The glue task runs on bitwuzla, which took about a quarter less CPU time than yices there.
+Each task runs on one core. ``make formal-supd`` took 182 s of CPU time (175 s user and 8 s system) and 3 minutes 7 seconds of wall time, with a load average near 11 on the machine's eight cores. The solver and Yosys processes of the tasks took apply 13 s, judge 25 s, flip 2 s, carrier 28 s, room 38 s, lanebank 11 s, flipbank 6 s, glue 48 s and backlog 4 s. The glue task runs on bitwuzla, which took about a quarter less CPU time than yices there.
 
 The reach task of ``dv/formal/supd/supd.sby`` runs the glue configuration in cover mode (``sby -f dv/formal/supd/supd.sby reach``, outside ``make formal-supd``) and shows that its assumptions are not vacuous: under them carrier 0 holds a toggle in step 5 and has a full lane queue and a full flip queue in step 6, counted in cycles from the reset cycle.
 

@@ -17,7 +17,6 @@ module kb_supd_apply_part #(
     input wire [         JUDGE*ADDR_W-1:0] own_addr,
     input wire [      JUDGE*`KB_GEN_W-1:0] own_gen,
     input wire [              JUDGE*3-1:0] flip_valid,
-    input wire [              JUDGE*3-1:0] flip_right,
     input wire [    JUDGE*3*`KB_POS_W-1:0] pos,
     input wire [    JUDGE*3*`KB_POS_W-1:0] cross_pos,
     input wire [JUDGE*3*`KB_FT_BANK_W-1:0] tog_bank,
@@ -31,7 +30,7 @@ module kb_supd_apply_part #(
 );
 
   localparam SD_W = ADDR_W + `KB_GEN_W + `KB_SYN_W;
-  localparam FT_W = `KB_FT_ENTRY_W;
+  localparam FT_W = `KB_GEN_W + 2 * `KB_ROW_W;
 
   reg started_reg = 1'b0;
 
@@ -64,7 +63,6 @@ module kb_supd_apply_part #(
       .own_addr    (own_addr),
       .own_gen     (own_gen),
       .flip_valid  (flip_valid),
-      .flip_right  (flip_right),
       .pos         (pos),
       .cross_pos   (cross_pos),
       .tog_bank    (tog_bank),

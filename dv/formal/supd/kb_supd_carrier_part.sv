@@ -63,7 +63,7 @@ module kb_supd_carrier_part #(
   wire [       LANES*`KB_SYN_W-1:0] sd_delta;
   wire [          `KB_FT_BANKS-1:0] ft_valid;
   wire [`KB_FT_BANKS*`KB_ROW_W-1:0] ft_row;
-  wire [`KB_FT_BANKS*`KB_FT_COL_W-1:0] ft_col;
+  wire [`KB_FT_BANKS*`KB_ROW_W-1:0] ft_col;
   wire [`KB_FT_BANKS*`KB_GEN_W-1:0] ft_gen;
 
   kb_supd_carrier #(
@@ -161,7 +161,6 @@ bind kb_supd_carrier kb_supd_judge_chk #(
     .cand_lane      (cand_lane),
     .cand_count     (cand_count),
     .cand_flip_valid(cand_flip_valid_reg),
-    .cand_flip_right(cand_flip_right_reg),
     .cand_tog_bank  (cand_tog_bank_reg),
     .cand_cross_lane(cand_cross_lane_reg),
     .cross_exists   (cross_exists),

@@ -114,7 +114,6 @@ module kb_supd_judge_part #(
       .cand_lane      (cand_lane),
       .cand_count     (cand_count),
       .cand_flip_valid(cand_flip_valid),
-      .cand_flip_right(cand_flip_right),
       .cand_tog_bank  (cand_tog_bank),
       .cand_cross_lane(cand_cross_lane),
       .cross_exists   (cross_exists),

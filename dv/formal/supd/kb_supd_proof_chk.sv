@@ -1,7 +1,7 @@
 `include "kb_defs.vh"
 
-// per apply path: every toggle entry and delta of an applied result is held in kb_supd until it
-// leaves on its bank's port, one for one, and a bank never holds more than its queue
+// per apply path: every flip and delta of an applied result is held in kb_supd until it leaves
+// on its bank's port, one for one, and a bank never holds more than its queue
 module kb_supd_proof_chk #(
     parameter LANES  = `KB_PROOF_LANES,
     parameter LANE_W = 2,
@@ -14,7 +14,6 @@ module kb_supd_proof_chk #(
     input wire [                `KB_JUDGE-1:0] applied,
     input wire [              `KB_JUDGE*2-1:0] cand_count,
     input wire [              `KB_JUDGE*3-1:0] cand_flip_valid_reg,
-    input wire [              `KB_JUDGE*3-1:0] cand_flip_right_reg,
     input wire [`KB_JUDGE*3*`KB_FT_BANK_W-1:0] cand_tog_bank_reg,
     input wire [              `KB_JUDGE*3-1:0] cross_exists,
     input wire [       `KB_JUDGE*3*LANE_W-1:0] cand_cross_lane_reg,
@@ -40,27 +39,6 @@ module kb_supd_proof_chk #(
     for (index = 0; index < V; index = index + 1) begin
       if (applied[index]) begin
         flips = flips + {{(SUM_W - 2) {1'b0}}, cand_count[index*2+:2]};
-      end
-    end
-  end
-
-  // The right-half flips of a result are one toggle entry, led by the first
-  // of them, and each left-half flip is an entry of its own.
-  reg [V*3-1:0] leads;
-
-  always @(*) begin : lead_flags
-    integer index;
-    integer flip;
-    integer earlier;
-    for (index = 0; index < V; index = index + 1) begin
-      for (flip = 0; flip < 3; flip = flip + 1) begin
-        leads[index*3+flip] = cand_flip_valid_reg[index*3+flip];
-        for (earlier = 0; earlier < flip; earlier = earlier + 1) begin
-          if (cand_flip_right_reg[index*3+flip] && cand_flip_valid_reg[index*3+earlier]
-              && cand_flip_right_reg[index*3+earlier]) begin
-            leads[index*3+flip] = 1'b0;
-          end
-        end
       end
     end
   end
@@ -91,7 +69,7 @@ module kb_supd_proof_chk #(
         integer source;
         sent = {SUM_W{1'b0}};
         for (source = 0; source < V * 3; source = source + 1) begin
-          sent = sent + {{(SUM_W - 1) {1'b0}}, applied[source/3] && leads[source]
+          sent = sent + {{(SUM_W - 1) {1'b0}}, applied[source/3] && cand_flip_valid_reg[source]
               && cand_tog_bank_reg[source*BANK_W+:BANK_W] == BANK};
         end
       end
@@ -156,7 +134,6 @@ bind kb_supd_carrier kb_supd_proof_chk #(
     .applied            (applied),
     .cand_count         (cand_count),
     .cand_flip_valid_reg(cand_flip_valid_reg),
-    .cand_flip_right_reg(cand_flip_right_reg),
     .cand_tog_bank_reg  (cand_tog_bank_reg),
     .cross_exists       (cross_exists),
     .cand_cross_lane_reg(cand_cross_lane_reg),

@@ -50,7 +50,7 @@ flip: read_slang -I . kb_supd_flip.v kb_supd_judge_chk.sv kb_supd_flip_part.sv -
 flip: prep -top kb_supd_flip_part
 lanebank: read_slang -I . -G WIDTH=40 -G SOURCES=8 -G BANK_W=2 -G KEY_W=4 -G PROBE=1 kb_supd_wqueue.v kb_supd_bank.v kb_supd_wqueue_chk.sv kb_supd_bank_part.sv --top kb_supd_bank_part
 lanebank: prep -top kb_supd_bank_part
-flipbank: read_slang -I . -G WIDTH=43 -G SOURCES=4 -G BANK_W=5 -G KEY_W=1 -G PROBE=0 kb_supd_wqueue.v kb_supd_bank.v kb_supd_wqueue_chk.sv kb_supd_bank_part.sv --top kb_supd_bank_part
+flipbank: read_slang -I . -G WIDTH=22 -G SOURCES=4 -G BANK_W=5 -G KEY_W=1 -G PROBE=0 kb_supd_wqueue.v kb_supd_bank.v kb_supd_wqueue_chk.sv kb_supd_bank_part.sv --top kb_supd_bank_part
 flipbank: prep -top kb_supd_bank_part
 
 lanebank: chformal -assert2assume c:*a_bank_room_kept
