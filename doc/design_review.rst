@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part in it. Each finding below was shown with a concrete failing case, and the architecture was changed to fix it. A second reading of the plan added findings 14 to 17. Findings 18 to 22 come from a review of the later change to the update network, the scheduler pipeline and the memory macros, made after the first build measured one carrier at about 0.7 validated results per cycle and both units short of 400 MHz. Findings 23 to 27 come from a review of the change to the guard, the floor grants, the result queue and the release paths, and finding 28 was found in the built four-carrier design. Findings 29 to 34 come from a review of the design as built after that change: the refill rule of kb_sched, the release turns and result credits of kb_supd and the hold stage of the client buffer. Findings 35 to 39 come from a review of the change to the refill rule and the ranking of kb_sched that fixes findings 30 and 31, worked through with the cycle-level model of kb_sched at full size (weights 1, 255, 1 and 255; 255, 1, 2 and 4 with carrier 0 below its floor; 0, 255, 255 and 255; one carrier idle for an interval and then saturated; one carrier with light work and then saturated). Findings 40 to 44 come from a review of the change to the refill rule and the ranking by a reviewer who had no part in it, worked with the cycle-level model of kb_sched at full size. The fixes of findings 40 and 42 were worked through the review's cases in the model and have had no review of their own. Finding 45 was found in the built design by a unit test of one lane. Findings 47 to 50 come from a review, by a reviewer who had no part in it, of the judged release port per carrier and lane and the six bank credits, worked with the credit round trip, the guard and the queue depths of the specification. Finding 46 was found in the built design, by tracing the spare grants of test-top-sharing-weights-1-255 that no other carrier contested and working the case through the cycle-level model of kb_sched. Findings 51 and 52 come from a review of the fix of finding 46, by a reviewer who had no part in it, worked cycle by cycle and with a copy of the cycle-level model of kb_sched. Findings 53 to 55 come from a review, by a reviewer who had no part in it, of the pipelining of kb_supd for 2.5 ns (the window registered at the judgment, the bank room before the flush gate, the skid entries moved by pointer, the queue take precomputed for every judged count and the change bits of the head entry looked up per lane), worked through set leaves, guard edges, flushes, resets and every skid fill. Finding 56 is the loss of the checked head that findings 46 and 51 left in the strobe cycle of a leave, found in the built design by make test-sched-leave and test-top-sharing-extreme. Findings 57 and 58 come from a review of its fix (the candidates of a leaving slot removed one cycle ahead, on a notice from kb_wmem), by a reviewer who had no part in it, worked cycle by cycle through the queue, the scan, the stamps and the window of kb_wmem. Findings 59 and 60 are findings B and C of the architecture review of the sharing, leave and toggle-entry change. Findings 61 to 64 come from a review of the leave cutoff that fixes them, by a reviewer who had no part in it, worked with the round trip of the units and a cycle model of a carrier's result queue. Findings 65 to 68 come from a review of the lane deficits that fix finding 41, by a reviewer who had no part in them, worked with the cycle-level model of kb_sched alone at full and middle size. Findings 69 and 70 come from a review of the fix of finding 48 (the right-half flips of a result in one toggle entry), by a reviewer who had no part in it, worked through the entry format, the bank rules, the guard, the merging in kb_wmem and the equivalence proofs of the mutants. The last column names the test or run that covers each finding, or says that it is not yet written.
+The architecture was reviewed before design work by reviewers who had no part in it. Each finding below was shown with a concrete failing case, and the architecture was changed to fix it. A second reading of the plan added findings 14 to 17. Findings 18 to 22 come from a review of the later change to the update network, the scheduler pipeline and the memory macros, made after the first build measured one carrier at about 0.7 validated results per cycle and both units short of 400 MHz. Findings 23 to 27 come from a review of the change to the guard, the floor grants, the result queue and the release paths, and finding 28 was found in the built four-carrier design. Findings 29 to 34 come from a review of the design as built after that change: the refill rule of kb_sched, the release turns and result credits of kb_supd and the hold stage of the client buffer. Findings 35 to 39 come from a review of the change to the refill rule and the ranking of kb_sched that fixes findings 30 and 31, worked through with the cycle-level model of kb_sched at full size (weights 1, 255, 1 and 255; 255, 1, 2 and 4 with carrier 0 below its floor; 0, 255, 255 and 255; one carrier idle for an interval and then saturated; one carrier with light work and then saturated). Findings 40 to 44 come from a review of the change to the refill rule and the ranking by a reviewer who had no part in it, worked with the cycle-level model of kb_sched at full size. The fixes of findings 40 and 42 were worked through the review's cases in the model and have had no review of their own. Finding 45 was found in the built design by a unit test of one lane. Findings 47 to 50 come from a review, by a reviewer who had no part in it, of the judged release port per carrier and lane and the six bank credits, worked with the credit round trip, the guard and the queue depths of the specification. Finding 46 was found in the built design, by tracing the spare grants of test-top-sharing-weights-1-255 that no other carrier contested and working the case through the cycle-level model of kb_sched. Findings 51 and 52 come from a review of the fix of finding 46, by a reviewer who had no part in it, worked cycle by cycle and with a copy of the cycle-level model of kb_sched. Findings 53 to 55 come from a review, by a reviewer who had no part in it, of the pipelining of kb_supd for 2.5 ns (the window registered at the judgment, the bank room before the flush gate, the skid entries moved by pointer, the queue take precomputed for every judged count and the change bits of the head entry looked up per lane), worked through set leaves, guard edges, flushes, resets and every skid fill. Finding 56 is the loss of the checked head that findings 46 and 51 left in the strobe cycle of a leave, found in the built design by make test-sched-leave and test-top-sharing-extreme. Findings 57 and 58 come from a review of its fix (the candidates of a leaving slot removed one cycle ahead, on a notice from kb_wmem), by a reviewer who had no part in it, worked cycle by cycle through the queue, the scan, the stamps and the window of kb_wmem. Findings 59 and 60 are findings B and C of the architecture review of the sharing, leave and toggle-entry change. Findings 61 to 64 come from a review of the leave cutoff that fixes them, by a reviewer who had no part in it, worked with the round trip of the units and a cycle model of a carrier's result queue. Findings 65 to 68 come from a review of the lane deficits that fix finding 41, by a reviewer who had no part in them, worked with the cycle-level model of kb_sched alone at full and middle size. The last column names the test or run that covers each finding, or says that it is not yet written.
 
 .. list-table::
    :header-rows: 1
@@ -250,8 +250,8 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - 48
      - Carrier A's results of lane 15 each correct two bits of their own row c in the right half. Row c = 16 q + 15 gives c mod 4 = 3, so both toggles go to flip bank (s, 3) of the set, one toggle and one credit each, and the bank takes one toggle per cycle. A is judged at most one result per two cycles whatever the credit count, and lanes 3, 7 and 11 load the same bank when their pointers are in slot s.
      - low
-     - Fixed. A toggle entry names one row and up to three of its columns (ft_col of three fields of a valid bit and a column, KB_FT_COL_W). The right-half flips of a result form one entry, one flip bank credit and one read-modify-write, and each left-half flip, which lies in a row of its own in the previous block, one more. kb_wmem reads and writes a whole row in one port cycle, so an entry of columns in one, two or three macros is one read-modify-write, the extra read-modify-writes E of the guard are 0 and L_FT stays 13 (doc/interface.rst, Guard). Merging, the block generation drop and the credits stay per entry. The queue entries grow by 21 bits (43 in kb_supd, 41 in kb_wmem), about 3,024 flops per carrier in kb_wmem and 2,016 in kb_supd, and each flip bank decodes up to six columns where it decoded two. Neither the area nor the timing of this change has been measured.
-     - make test-supd-one-lane-full (31 two-flip and 31 three-flip results of lane 15 in one set, each judged in 31 cycles, 1.000 per cycle, against 61 cycles with one toggle per flip), make test-wmem (entries of one to three columns in toggle_run, random, guard_edge and guard_carry, kb_wmem_chk toggle_columns and L_FT), kb_supd_chk entry matching, kb_supd_judge_chk a_flip_room_kept and kb_supd_apply_chk a_flips_routed counted in entries, make model (one entry for the flips of b and the private bit of X)
+     - Not fixed. Merging the right-half flips of one result into one toggle entry of up to three columns (about 40 bits instead of 20) would take one credit and one read-modify-write, but it changes kb_supd, kb_wmem and both checkers and did not fit in the time with its tests. The specification now states that the right-half flips of a result take one cycle each in its flip bank, and the rate is listed as a known issue.
+     - make test-supd-one-lane-full (31 two-flip results of lane 15 in one set, judged in 61 cycles, 0.508 per cycle)
    * - 49
      - Carrier A's head is a 3-flip result and its flip credit is 2, while B, C and D have flips waiting. They take their shares and the rest of the budget, so A's head waits a cycle, and with B, C and D idle it is judged at once. A's next issue after a release also depends on where the others rank in that lane. The specification said that no state of another carrier can delay the judging, the release or the next issue of a carrier, and a test written from it would fail.
      - low
@@ -352,13 +352,3 @@ The architecture was reviewed before design work by reviewers who had no part in
      - low
      - The clamp is 2 slots per lane (32 slots over the lanes). That is still 7% of the weight-1 share at 1:255:255:255, so the bound alone does not guarantee 5% there, and the effect of a bank followed by saturation is measured instead.
      - make test-sched (weights 255:1:255:255, carrier 0 light for 8 intervals, then saturated: +0.00%, -1.59%, +0.01% and -0.00%, with up to 254.82 slots banked in a lane. Lane deficits reach the clamp of -2 slots in most sharing cases at full size), kb_sched_arb_chk assertion a_deficit_debt
-   * - 69
-     - The plan said that ft_src_valid and ft_src_held of flip lane m are flip_valid_reg[m] and lead_reg[m], which reads as one signal each. Built that way, a result of lane 15 with right-half flips in lanes 0 and 1 pushes its entry from lane 0 and an entry without a column from lane 1. The judgment reserved one entry of room and one credit, the bank takes two, and at one such result per cycle the write queue of kb_supd overflows within four cycles, so a toggle is lost or kb_wmem is sent a toggle without a credit.
-     - high as written
-     - The held write of lane m is flip_valid_reg[m] and flip_lead_reg[m], before the flush gate, and the push is that and no flush, so only a leading lane holds or offers an entry. kb_supd_apply_chk asserts it (a_lead_only) beside the count of entries per flip bank.
-     - make test-supd, make test-supd-one-lane-full (kb_supd_apply_chk a_lead_only and a_flips_routed, kb_supd_chk entry matching and held entries per bank)
-   * - 70
-     - The equivalence proofs of m42 and m43 (make mutants) rest on an idle flip lane whose data never reaches a stored write. An entry now stores a word with its push valid high whose unused fields have their valid bits low. If an unused field carried the column of another lane, m43 (all ones in the column of an unfilled lane) would change the stored word and ft_col although no flip plane write changes, no test kills it, and it would count as a survivor. The plan named neither dv/mutants/eqy nor the mutant rows on the changed lines.
-     - low
-     - An unused field of an entry is all zeros (kb_supd_apply_chk a_unused_field_zero). The rows of m22, m42 and m43 and the deliberate test bugs of m42 and m43 follow their lines to their new numbers, and the wrapper kb_supd_apply_seen takes flip_right and the wider entry. The configuration of m43 leaves the column fields of the entries and the flags that join a lane to an entry unmatched, so they stay in the partition of the toggle data, because as separate match points they cut the data of an unfilled lane from its valid.
-     - kb_supd_apply_chk a_unused_field_zero in make test-supd, dv/mutants/eqy/prove.sh m42 and m43 (both proved equivalent) and prove.sh --reject m43 (the toggle data partition found not equivalent). The --reject check of m42 has not been run on this change.

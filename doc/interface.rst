@@ -198,23 +198,17 @@ Because the reads of one block end before those of the next begin, the retired b
 Guard
 ~~~~~
 
-Every toggle of an applied result is written to the flip plane before the retirement read of its row. The guard L is the longest time from the judgment of a result to the write of its toggle entries:
+Every toggle of an applied result is written to the flip plane before the retirement read of its row. The guard L is the longest time from the judgment of a result to the write of its toggles:
 
-=======================================================  =======================
-step                                                     cycles
-=======================================================  =======================
-the cycle of the judgment                                1
-kb_supd offers the entry on ft_valid (S_LAT)             at most 7
-kb_wmem writes the entry (L_FT)                          at most 19 (13 as built)
-=======================================================  =======================
+====================================================  =======================
+step                                                  cycles
+====================================================  =======================
+the cycle of the judgment                             1
+kb_supd offers the toggle on ft_valid (S_LAT)         at most 7
+kb_wmem writes the toggle (L_FT)                      at most 19 (13 as built)
+====================================================  =======================
 
-A result judged in cycle t therefore has written its toggles by the end of cycle t + 26. The judgment sees the window state of cycle t - 1, and a row that is not retired in cycle t - 1 is read in cycle t + L or later, so the write comes first. The guard is stated in cycles, so it does not depend on the row pacing or on how many rows fall into L.
-
-L_FT counts every cycle that the flip bank spends on retirement reads, arrival clears and the entries ahead. At most FT_CREDITS - 1 entries are ahead of an entry, and each takes E + 1 issue cycles, where E is the number of extra read-modify-writes of an entry whose columns span bank words. Retirement reads and arrival clears each take a bank in at most one cycle of four, so FT_CREDITS (E + 1) issue cycles come within 2 FT_CREDITS (E + 1) cycles, and the write follows in the next cycle:
-
-  L_FT = 2 FT_CREDITS (E + 1) + 1, one more for an odd FT_CREDITS.
-
-Every column of an entry lies in one row, and kb_wmem reads and writes a whole row in one port cycle, whichever macros its columns fall in, so E = 0 and L_FT = 13 with FT_CREDITS = 6 (doc/wmem.rst, Flip plane).
+A result judged in cycle t therefore has written its toggles by the end of cycle t + 26. The judgment sees the window state of cycle t - 1, and a row that is not retired in cycle t - 1 is read in cycle t + L or later, so the write comes first. kb_wmem counts every cycle its flip bank spends on retirement reads, arrival clears and earlier toggles in L_FT (see doc/wmem.rst). The guard is stated in cycles, so it does not depend on the row pacing or on how many rows fall into L.
 
 Client output
 ~~~~~~~~~~~~~
@@ -304,7 +298,7 @@ An issued codeword's syndrome is read from the store together with its version t
 * 0 when the right half is the guard block and the codeword's row is below NG, and ROWS for the other rows of that set (its left half is retired completely);
 * 2 ROWS otherwise. A result with a corrected outcome is validated before it is applied, and the judgment rejects any retired position that this limit lets through.
 
-Results of one carrier are judged in one serial order: the order in which they return from the engines, and lane order among results that return in the same cycle. Up to four results of a carrier are judged per cycle, each against the state left by every earlier result of the carrier in that order, including those judged in the same cycle and those whose writes still wait in a queue. A result is judged only when its carrier holds room for every write it can cause (a toggle entry for its right half and one per left-half flip, a crossing delta per flip, and its own delta) in the write queues of its banks, and flip credit for its flips. A result may wait for room or credit, but it never waits for a particular bank cycle, and nothing that follows judging waits. kb_supd registers the window state at its ports, so a result judged in cycle t meets the window (its set, the retired positions, the crossing into set s - 1 and the generations it stamps on its writes) as win_gen, win_active, win_forming, win_oldest, win_retire_slot, win_retire_ng and win_leave showed it in cycle t - 1. Its epoch and its change bit are those of cycle t. A judged result is applied when all of the following hold:
+Results of one carrier are judged in one serial order: the order in which they return from the engines, and lane order among results that return in the same cycle. Up to four results of a carrier are judged per cycle, each against the state left by every earlier result of the carrier in that order, including those judged in the same cycle and those whose writes still wait in a queue. A result is judged only when its carrier holds room for every write it can cause (a toggle and a crossing delta per flip, and its own delta) in the write queues of its banks, and flip credit for its flips. A result may wait for room or credit, but it never waits for a particular bank cycle, and nothing that follows judging waits. kb_supd registers the window state at its ports, so a result judged in cycle t meets the window (its set, the retired positions, the crossing into set s - 1 and the generations it stamps on its writes) as win_gen, win_active, win_forming, win_oldest, win_retire_slot, win_retire_ng and win_leave showed it in cycle t - 1. Its epoch and its change bit are those of cycle t. A judged result is applied when all of the following hold:
 
 * the carrier's epoch is unchanged since issue;
 * in cycle t - 1 the codeword's set was in the window with the same generation, and it did not leave in that cycle;
@@ -322,7 +316,7 @@ The flip budget is 8 flips per cycle, shared through a flip credit per carrier o
 The floor is owed and measured per carrier and scheduling interval. Carrier c is owed its floor in an interval when no flush of c falls in the interval and, at the start of every cycle whose grants are read in it (from the cycle before its start to its second-last cycle), each of the 16 lanes holds at least three ready codewords of c, one more than the candidates a lane can hold. A codeword is in flight from its grant, which the issue event (``iss_valid``) shows one cycle later, until its release on either port, and its dirty bit follows the write reports (``wr_valid``, ``wr_nonzero``), the grants, the releases marked dirty (``rel_dirty``, ``judged_rel_dirty``) and the leaving sets by the rules under Ready codewords. A carrier that is owed its floor receives at least 2,550 slots in the interval, counted at ``slots_used``, unless its own flips exceed its share of the flip budget. They do when both of the following hold for the cycles of the interval in which ``credit_ok`` of c is low:
 
 * they number at least (2,550 - S) / 16, where S is the slots that c received in the interval;
-* the flips of c on ``ft_valid`` in those cycles (the valid columns of its toggle entries) number at least 2 per cycle, less the 4 that a carrier can bank.
+* the flip toggles of c on ``ft_valid`` in those cycles number at least 2 per cycle, less the 4 that a carrier can bank.
 
 No other condition may hold a carrier that is owed its floor below 2,550 slots, and a carrier held by its own flips throttles only itself. In an interval where the floor is not owed, this rule asks nothing.
 
@@ -578,9 +572,9 @@ Syndrome deltas
 
 kb_syn sends one delta per row of blocks 1 and up (``syn_valid``, ``syn_row``, ``syn_slot``, ``syn_gen``, ``syn_delta``, ``syn_last`` for row ROWS - 1). The slot and generation are those of win_forming when the row moved. kb_wmem queues kb_syn deltas without backpressure. kb_sched takes syn_valid and syn_row as well, for the cutoff of the leaving set (Scan order).
 
-kb_supd sends syndrome deltas to kb_wmem at most one per lane bank per cycle (``sd_valid``, ``sd_addr``, ``sd_gen``, ``sd_delta`` per lane), and toggle entries at most one per flip bank per cycle. A flip bank is a block slot and a row modulo 4, 24 banks per carrier (``ft_valid``, ``ft_row``, ``ft_col``, ``ft_gen`` per flip bank). A toggle entry names one row and up to three of its columns: ft_col holds three fields of ROW_W + 1 bits (``KB_FT_COL_W``, 30 bits), field j in bits 10 j and up, each a valid bit above a column number. The valid columns of one entry are distinct. All right-half flips of one result lie in its own row, so they travel as one entry, and each left-half flip, which lies in a row of its own in the previous block, is an entry of its own. A result therefore sends one entry for its right half, when it has a right-half flip, and one per left-half flip. kb_wmem returns one credit per lane bank (``sd_credit``) and per flip bank (``ft_credit``) for each entry that leaves its queue, including the entries that a flush drops. kb_supd starts with SD_CREDITS = 6 and FT_CREDITS = 6 credits per bank (``KB_SD_CREDITS`` and ``KB_FT_CREDITS``, passed to both units) and sends nothing to a bank without a credit. A write holds its credit from the cycle in which it is judged until kb_supd sees the credit again, five cycles when nothing delays it (the judgment, the apply stage, the write queue of kb_supd, the queue of kb_wmem and the credit register). A bank takes a write from kb_supd only in a cycle that kb_wmem leaves it free. A lane bank is taken by each kb_syn delta of its rows, one in about 31 cycles while a block arrives at the nominal rate, and a flip bank by the retirement reads and arrival clears of its rows. The sixth credit absorbs one such cycle. While kb_supd offers a bank a write in every cycle, each further such cycle leaves a judged write without room, and the judging of its carrier stops for that cycle in every lane. The writes of kb_supd to one bank therefore average at most one per cycle less the share of cycles that kb_wmem gives the bank to other work (about 0.967 per cycle for a lane bank while a block arrives).
+kb_supd sends syndrome deltas to kb_wmem at most one per lane bank per cycle (``sd_valid``, ``sd_addr``, ``sd_gen``, ``sd_delta`` per lane), and flip toggles at most one per flip bank per cycle. A flip bank is a block slot and a row modulo 4, 24 banks per carrier (``ft_valid``, ``ft_row``, ``ft_col``, ``ft_gen`` per flip bank). kb_wmem returns one credit per lane bank (``sd_credit``) and per flip bank (``ft_credit``) for each entry that leaves its queue, including the entries that a flush drops. kb_supd starts with SD_CREDITS = 6 and FT_CREDITS = 6 credits per bank (``KB_SD_CREDITS`` and ``KB_FT_CREDITS``, passed to both units) and sends nothing to a bank without a credit. A write holds its credit from the cycle in which it is judged until kb_supd sees the credit again, five cycles when nothing delays it (the judgment, the apply stage, the write queue of kb_supd, the queue of kb_wmem and the credit register). A bank takes a write from kb_supd only in a cycle that kb_wmem leaves it free. A lane bank is taken by each kb_syn delta of its rows, one in about 31 cycles while a block arrives at the nominal rate, and a flip bank by the retirement reads and arrival clears of its rows. The sixth credit absorbs one such cycle. While kb_supd offers a bank a write in every cycle, each further such cycle leaves a judged write without room, and the judging of its carrier stops for that cycle in every lane. The writes of kb_supd to one bank therefore average at most one per cycle less the share of cycles that kb_wmem gives the bank to other work (about 0.967 per cycle for a lane bank while a block arrives).
 
-ft_gen is the generation of the block that owns the toggled row: win_gen[b] for block slot b when b is not the forming slot, and win_gen[b] - 1 (modulo 2^GEN_W) when it is, because the forming slot still holds the retiring block of the set that left. kb_supd stamps each toggle with it from the window state of the cycle before the validation. In kb_wmem, row r of the forming slot belongs to the arriving block (generation win_gen[b]) once row r of that block has been written, and to the block before it otherwise. A toggle entry whose stamp is not the generation of the owner of its row when it reaches the flip plane is dropped whole. This never happens outside a flush while the guard holds, and the bound checker of kb_wmem flags it.
+ft_gen is the generation of the block that owns the toggled bit: win_gen[b] for block slot b when b is not the forming slot, and win_gen[b] - 1 (modulo 2^GEN_W) when it is, because the forming slot still holds the retiring block of the set that left. kb_supd stamps each toggle with it from the window state of the cycle before the validation. In kb_wmem, row r of the forming slot belongs to the arriving block (generation win_gen[b]) once row r of that block has been written, and to the block before it otherwise. A toggle whose stamp is not the generation of the owner of its row when it reaches the flip plane is dropped. This never happens outside a flush while the guard holds, and the bound checker of kb_wmem flags it.
 
 Every syndrome write is a read-modify-write through one pipeline per lane bank that forwards between writes to the same entry and merges deltas that meet on one entry. An entry whose epoch or generation is not the current one reads as zero, and a delta whose generation is not the slot's current one is dropped. After each write kb_wmem reports to kb_sched whether the new syndrome is nonzero (``wr_valid``, ``wr_addr``, ``wr_nonzero`` per lane bank).
 
@@ -589,7 +583,7 @@ Issue and results
 
 kb_sched issues at most one codeword per lane per cycle, for one carrier, as a read of that carrier's lane bank (``rd_valid``, ``rd_addr`` per lane) in the cycle after the grant. kb_wmem accepts every read and returns the syndrome exactly RD_LAT cycles later. The value returned includes every delta already accepted into the bank's queue or pipeline, so an issued codeword never decodes a syndrome that misses an accepted write. kb_sched forwards the syndrome to the lane's engine with the sideband {carrier, epoch, slot, generation, q, position limit}, where the epoch and generation are the stamps of the granted candidate. The issue event to kb_supd (``iss_valid``, ``iss_carrier``, ``iss_addr`` per lane) leaves with the read, and credit_ok gates the grants of the cycle in which it is seen.
 
-kb_supd receives each engine result. Clean and rejected results release the in-flight bit on port 0 two cycles after the result. The release also sets dirty when the carrier has SKIP_OFF applied in the cycle after the result, and only then, so a codeword returned clean under SKIP_OFF is decoded again once SKIP_OFF is cleared. The corrected results of a carrier that return in one cycle take one entry of its result queue, a RAM of 24 entries per carrier. A judged result releases its in-flight bit on port 1, which every carrier has in every lane of its own, in the cycle after its judgment. The release sets dirty when the result was discarded while its set was in the window in the cycle before its judgment. A judged result is released in the cycle after its judgment whatever the other carriers do. The other carriers reach a carrier in two ways only: through the flip budget, which can hold its head result for at most two cycles, and through the ranking of kb_sched, which decides when the carrier is next issued in a lane. Results of one issue cycle return in one cycle. One result credit is one entry: every issue cycle of the carrier takes one, and it comes back when the return cycle has no entry to store in the RAM or when its entry leaves the RAM, so the credits, the stored entries and the issue cycles in flight always add up to 24. An issue event comes one cycle after the decision that saw credit_ok, so kb_supd asserts ``credit_ok`` for the carrier while its credits, less the issue event of the current cycle, are at least one. The queue delivers one entry per cycle to judging whenever judging takes one, and a carrier granted in every cycle keeps credit_ok with a backlog of up to 10 stored entries. A carrier whose return cycles each bring three corrected results in three lanes is judged at three results per cycle, and one whose corrected results all fall in one lane at one per cycle, as long as its flips stay within its flip credit and no bank of the carrier is offered more than one write per cycle on average. That average counts the kb_syn deltas, retirement reads and arrival clears of the bank (see Syndrome deltas) with the own deltas, crossings and toggle entries of kb_supd. The right-half flips of one result are one toggle entry, so results of one lane are judged at one per cycle whether they flip one, two or three bits of their own row.
+kb_supd receives each engine result. Clean and rejected results release the in-flight bit on port 0 two cycles after the result. The release also sets dirty when the carrier has SKIP_OFF applied in the cycle after the result, and only then, so a codeword returned clean under SKIP_OFF is decoded again once SKIP_OFF is cleared. The corrected results of a carrier that return in one cycle take one entry of its result queue, a RAM of 24 entries per carrier. A judged result releases its in-flight bit on port 1, which every carrier has in every lane of its own, in the cycle after its judgment. The release sets dirty when the result was discarded while its set was in the window in the cycle before its judgment. A judged result is released in the cycle after its judgment whatever the other carriers do. The other carriers reach a carrier in two ways only: through the flip budget, which can hold its head result for at most two cycles, and through the ranking of kb_sched, which decides when the carrier is next issued in a lane. Results of one issue cycle return in one cycle. One result credit is one entry: every issue cycle of the carrier takes one, and it comes back when the return cycle has no entry to store in the RAM or when its entry leaves the RAM, so the credits, the stored entries and the issue cycles in flight always add up to 24. An issue event comes one cycle after the decision that saw credit_ok, so kb_supd asserts ``credit_ok`` for the carrier while its credits, less the issue event of the current cycle, are at least one. The queue delivers one entry per cycle to judging whenever judging takes one, and a carrier granted in every cycle keeps credit_ok with a backlog of up to 10 stored entries. A carrier whose return cycles each bring three corrected results in three lanes is judged at three results per cycle, and one whose corrected results all fall in one lane at one per cycle, as long as its flips stay within its flip credit and no bank of the carrier is offered more than one write per cycle on average. That average counts the kb_syn deltas, retirement reads and arrival clears of the bank (see Syndrome deltas) with the own deltas, crossings and toggles of kb_supd. The right-half flips of one result lie in one row and take one cycle each in its flip bank, so results of one lane that each flip two bits of their own row are judged at one per two cycles.
 
 kb_supd shows kb_sched the judging backlog of every carrier on ``result_backlog`` (KB_BACKLOG_W = 6 bits per carrier, defined under Scan order).
 

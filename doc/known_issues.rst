@@ -27,6 +27,7 @@ Missed targets and weaknesses
 * ``make synth`` times its netlist before placement, with no wire load and an ideal clock. abc leaves nets of high fanout unbuffered, so ``repair_design -pre_placement`` buffers them by gain before the reports. Without it the slack is far worse (kb_out -1,487.8 ps before and +943.8 ps after, kb_sched -3,048.5 ps and -28.2 ps), and the figures after buffering are an estimate of the slack after placement, not a sign-off.
 * kb_supd is timed in synthesis only, because it has no layout size below 40,000 cells (syn/pnr/units.txt). Four carriers at full size meet 2.5 ns with +290.9 ps (``make syn-supd``, RTL of commit 5ed7ad7, 689,231 cells, 46,182 flops, 64 macros, mapping of the carrier slice 56 minutes at 1.4 GB, timing 25 minutes at 4.3 GB), on a path of 45 levels from the result RAM's read data through the lane ranking and the take into ``u_results.skid_count_reg`` of a carrier slice. The flip budget of the four carriers has +345.6 ps (48 levels, from the flip bank registers of the apply stage of a carrier into ``flip_credit``), the inputs +544.2 ps and the outputs +696.6 ps. Before its pipelining kb_supd missed 2.5 ns at full size by 832.9 ps (the netlist of ``make synth``, RTL of commit 622c364, timed alone with syn/synth_timing.tcl under the same conditions as ``make syn-sched`` (slow corner, no wire load, ideal clock, high-fanout nets buffered by gain)), on a path of 58 logic levels from the ``win_oldest`` input through the window arithmetic, the bank checks of the judgment and the take from the head entry into ``u_results.skid_data_reg`` of a carrier slice. The judgment now sees the window through per-slot facts registered in kb_supd_judge (one cycle later, as doc/interface.rst states), the bank room counts the apply stage before its flush gate, the skid entries move by pointer, the take from the head entry is worked out for every count of judged results, and the change bits of the head entry are looked up per lane. The smaller sizes measured the same way also meet 2.5 ns: one carrier at full size with +321.0 ps (``make syn-supd SUPD_PARAMS="CARRIERS=1 LANES=16 ROWS=510" SUPD_KEEP=``, RTL of commit 62913cc, 174,507 cells), one carrier at 64 rows with +397.5 ps against -775.8 ps before the pipelining (RTL of commit b0395bc), and four carriers at 64 rows with +304.7 ps (``make syn-supd SUPD_PARAMS="CARRIERS=4 LANES=16 ROWS=64"``, RTL of commit 473d2fe, 487,791 cells).
 * Design review finding 47: a carrier whose corrected results all fall in one lane is judged below one per cycle while a block arrives, because every kb_syn delta of that lane bank after the first takes a cycle that no spare credit covers. ``make test-supd-one-lane-full`` judged 93 one-flip results of lane 15 in 95 cycles (0.979 per cycle) at full size while three rows of the lane arrived, and credit_ok stayed high. The sustained rate, about 0.967 per cycle at the nominal row rate, and the loss of credit_ok about once in 30 cycles after the backlog of 10 fills were worked out by hand and have not been run, because the testbench runs out of corrections in one lane after about 100 cycles. The architecture asks for one judged result per cycle in one lane, and the design is unchanged.
+* Design review finding 48: the right-half flips of one result all go to one flip bank, one toggle each, so results of one lane that flip two bits of their own row are judged at one per two cycles. ``make test-supd-one-lane-full`` judged 31 such results in 61 cycles (0.508 per cycle) at full size. Merging the flips of one result into one toggle entry would fix it and has not been built.
 * The leave cutoff of kb_sched (doc/interface.rst, Scan order) counts the judging backlog that a carrier has in kb_supd two cycles before a grant of its oldest set, but not the results still in the engines or the result stage then, nor writes that wait for bank room. A burst of corrections that starts within about 16 cycles of a leave can therefore still leave a grant of the oldest set without effect. Found in the review of the cutoff with a cycle model of the result queue: with one carrier loaded, rows at one per cycle and 8 two-flip results in every return cycle from the grant 13 cycles before g, the grant of g in the first closing cycle is judged about 56 cycles later, after the leave, and the grants of the nine cycles before it as well. This has not been measured in a run. At 126, 64 and 8 rows the cutoff is not built, so there a grant of the oldest set fewer than 14 cycles before its leave, plus the judging cycles of the results ahead of it, is still spent without effect.
 * The result credit register of kb_supd runs one cycle behind the grant stage of kb_sched and keeps one credit for the decision of the current cycle, where the architecture places the register in the grant stage itself.
 * The flip budget of 8 per cycle is a rate. Each carrier banks up to 4 flips, so the four carriers together can apply up to 16 flips in one cycle, and at most 8 N + 16 in any N cycles.

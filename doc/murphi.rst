@@ -10,9 +10,9 @@ Run both models with ``make model`` (fragment ``model/model.mk``, output in ``$(
 Protocol
 --------
 
-A corrected result joins its carrier's result queue in the serial order (return cycle, then lane). In each cycle the carrier judges up to VALIDATE_MAX results from the head of that order. A result is judged only when the carrier holds a syndrome credit for its own bank and for the bank of each crossing codeword that is still in the window, a flip-bank credit for each toggle entry, and a flip credit for each of its flips. The right-half flips of a result lie in its own row and form one toggle entry, and each left-half flip forms one of its own. The first result that lacks any of these stops the order for the cycle. kb_supd registers the window state at its ports, so a result judged in cycle t meets the window as it stood in cycle t - 1. A judged result is applied when its set was active with the generation of its issue and not leaving in cycle t - 1, none of its positions was retired in cycle t - 1 and its change bit is clear in cycle t, and it is discarded otherwise. A left-half flip sends its crossing delta only when the set to its left was in the window and not leaving in cycle t - 1, and every crossing carries the generation of its slot in that cycle. Later results of the cycle see the change bits set and the credits taken by the earlier ones.
+A corrected result joins its carrier's result queue in the serial order (return cycle, then lane). In each cycle the carrier judges up to VALIDATE_MAX results from the head of that order. A result is judged only when the carrier holds a syndrome credit for its own bank and for the bank of each crossing codeword that is still in the window, a flip-bank credit for each toggle, and a flip credit for each of its flips. The first result that lacks any of these stops the order for the cycle. kb_supd registers the window state at its ports, so a result judged in cycle t meets the window as it stood in cycle t - 1. A judged result is applied when its set was active with the generation of its issue and not leaving in cycle t - 1, none of its positions was retired in cycle t - 1 and its change bit is clear in cycle t, and it is discarded otherwise. A left-half flip sends its crossing delta only when the set to its left was in the window and not leaving in cycle t - 1, and every crossing carries the generation of its slot in that cycle. Later results of the cycle see the change bits set and the credits taken by the earlier ones.
 
-Every write of an applied result enters kb_supd's write queue of its bank in the cycle it is judged, one entry and one credit per delta or toggle entry. A write queue offers its head on sd_valid (or ft_valid) once per cycle, and kb_supd may hold it for any number of cycles. The credit comes back when the entry leaves kb_wmem's queue, so the entries of one bank in kb_supd and in kb_wmem together never exceed the bank's credits. kb_wmem's side is unchanged: a delta on sd_valid enters the bank queue in the same cycle and is part of an issue read of that cycle.
+Every write of an applied result enters kb_supd's write queue of its bank in the cycle it is judged, one entry and one credit per delta or toggle. A write queue offers its head on sd_valid (or ft_valid) once per cycle, and kb_supd may hold it for any number of cycles. The credit comes back when the entry leaves kb_wmem's queue, so the entries of one bank in kb_supd and in kb_wmem together never exceed the bank's credits. kb_wmem's side is unchanged: a delta on sd_valid enters the bank queue in the same cycle and is part of an issue read of that cycle.
 
 The change bit of a codeword is set when a delta for it is accepted at validation or arrives from kb_syn. An issue clears it only when kb_supd's write queue of the lane bank holds no delta for the codeword's address, because the issue read contains what kb_wmem holds but not what still waits in kb_supd. A set in the cycle of an issue wins.
 
@@ -27,8 +27,6 @@ Cycle model
 -----------
 
 ``model/kb_supd_pipe.m`` runs one clock cycle per transition with every table of the two units: dirty and in-flight bits, change bits, the carrier's result queue, kb_supd's write queues and credits, the flip credit, the credited bank queues, the syndrome read-modify-write pipeline, the flip bank of b, and the window state. The environment chooses in every cycle whether each lane issues, whether an engine rejects, when kb_syn sends, when X leaves, when b retires, when the flip bank is busy with row traffic, whether kb_supd holds its write queues, and whether the other carrier leaves its flip share unused.
-
-The private bit of X lies in X's own row beside b, so the right half of X's result is one toggle entry of the flip bank of b whether it flips b, the private bit or both, and the codeword that replaces X in slot 0 uses the same bank for its private bit. Y's flip of b is a left-half flip and takes an entry of its own. Y's private bit lies in Y's right half, in a flip bank of the next block, which is not modelled. An entry in the queues records whether it toggles b, and the flip bank inverts b only for such an entry.
 
 The syndrome bank follows the window memory document. A delta is selected and its entry read in cycle t, and it is modified and written in cycle t + 1, taking the entry written in cycle t instead of the RAM word. A kb_syn delta always wins the select stage and merges with a queue head of the same entry and generation. The write is reported to kb_sched one cycle later. kb_sched follows the scheduler document. A decision in cycle t clears dirty and sets in flight at the end of t, and the read and the issue event to kb_supd come in cycle t + 1. No decision is made for a slot in the cycle in which it leaves, and the leave clears the slot's dirty bits. kb_supd's window register holds, for each slot, whether its set is active and not leaving, whether the slot still holds its codeword through b and is not leaving, and its generation, together with whether b is retired. The register is loaded at the end of every cycle from the window of that cycle, the leave strobe included, and the judgment reads only the register.
 
@@ -69,24 +67,24 @@ no deadlock                                     yes    yes    from every state t
 
 Ownership is the one-decode property together with the release checks, data is the flip and delta properties, and order is the serial judgement, which the double-flip assertion checks whenever two results through b meet.
 
-The cycle model also has these covers, so a run fails when one of them is no longer reached: both codewords through b correct it in one cycle, two results judged in one cycle (also both through b), a head result held by the flip credit, a change bit kept by a waiting delta, a change bit set and cleared by an issue in one cycle, a crossing delta into the forming set, a crossing delta into X judged in the cycle of X's leave strobe (the last cycle whose judgment still sees X), a left-half flip with no crossing judged in the cycle after that strobe, a result of X applied in the cycle of its leave strobe, a flip of b applied in the cycle after b retired, one toggle entry that flips b and the private bit of X, a toggle entry without b, a discarded result setting dirty, a write report setting dirty in the cycle of an issue that clears it, deltas to one entry in consecutive cycles, a kb_syn and a kb_supd delta merged in one cycle, and a delta of an old generation dropped. The message model covers both codewords through b queued together, a crossing delta of an old generation, a discarded result setting dirty, a crossing delta into the forming set and a late result of a left set.
+The cycle model also has these covers, so a run fails when one of them is no longer reached: both codewords through b correct it in one cycle, two results judged in one cycle (also both through b), a head result held by the flip credit, a change bit kept by a waiting delta, a change bit set and cleared by an issue in one cycle, a crossing delta into the forming set, a crossing delta into X judged in the cycle of X's leave strobe (the last cycle whose judgment still sees X), a left-half flip with no crossing judged in the cycle after that strobe, a result of X applied in the cycle of its leave strobe, a flip of b applied in the cycle after b retired, a discarded result setting dirty, a write report setting dirty in the cycle of an issue that clears it, deltas to one entry in consecutive cycles, a kb_syn and a kb_supd delta merged in one cycle, and a delta of an old generation dropped. The message model covers both codewords through b queued together, a crossing delta of an old generation, a discarded result setting dirty, a crossing delta into the forming set and a late result of a left set.
 
 Results
 -------
 
-Measured by ``make model MODEL_THREADS=1 MODEL_TIMEOUT=1200`` with one verifier thread, both with no error and every cover reached, on a machine with a load average of about 14 on eight cores. At one thread the cycle model runs longer than the default limit of 300 s. The liveness check takes more than half of the time of the cycle model.
+Measured by ``make model`` with two verifier threads, both with no error and every cover reached. The wall time varies with the load of the machine, which had a load average of about 10 on eight cores during these runs. The liveness check takes more than half of the time of the cycle model.
 
 ===============  ==========  ===========  ========
 model            states      rules fired  time
 ===============  ==========  ===========  ========
-kb_tag           3,835,506   19,515,992   233 s
-kb_supd_pipe     242,881     1,767,056    501 s
+kb_tag           3,835,506   19,515,992   123 s
+kb_supd_pipe     193,591     1,314,808    210 s
 ===============  ==========  ===========  ========
 
 Planted faults
 --------------
 
-``make model-plan`` gave these results on the cycle model before the right half of X's result became one toggle entry, and it has not been run on the current model. Every fault run stopped on its expected error within 15 s, and the two runs without the kb_syn set finished clean with every cover reached.
+``make model-plan`` gave these results. Every fault run stopped on its expected error within 15 s, and the two runs without the kb_syn set finished clean with every cover reached.
 
 ==================  =============================================================================  ==========================================
 name                fault                                                                          result
@@ -126,7 +124,7 @@ The architecture leaves the following open, and the models fix them:
 * The write queues of a bank sit in kb_supd, before sd_valid and ft_valid. A credit stands for an entry of kb_wmem's queue, is taken at validation and stays taken while the write waits in kb_supd, so no write waits for space at kb_wmem. The cycle model lets kb_supd hold its write queues for any number of cycles, so the protocol does not depend on S_LAT. S_LAT matters only for the guard.
 * An issue clears the change bit only when no delta for the codeword's address waits in kb_supd's write queue of its lane bank. The compare ignores the generation, so a waiting delta of a set that has left also keeps the bit. That costs at most a discarded result of the new codeword. A delta on sd_valid in the cycle of the issue counts as written.
 * A kb_syn delta sets the change bit, as the architecture states. kb_syn writes only into the forming set, whose codewords are never issued, and a result of an older generation of the slot fails the generation check, so both models also pass without this set (plan variants tag-syn-set and pipe-syn-set). kb_supd may therefore leave it out and needs no kb_syn input.
-* Deltas are not merged in kb_supd. Each delta is one entry and one credit, including two deltas to one entry in one cycle. The right-half flips of one result are one toggle entry and one credit, and each left-half flip is one more.
+* Deltas are not merged in kb_supd. Each delta and each toggle is one entry and one credit, including two deltas to one entry in one cycle.
 * A result is judged only when it holds every credit it needs if applied (syndrome, flip bank and flip credit), even when it will turn out to be discarded, so the credit check does not wait for the judgement. Results are judged strictly in the serial order, so a held result also holds every result behind it.
 * The flip credit is read as registered at the start of the cycle, and the accrual of a cycle can be used from the next one. A discarded result spends none. The credit returns to 0 when the carrier has no result waiting, so an idle carrier does not save up a burst. FLIP_BANK is 8 in the design, one cycle of the whole budget, so a carrier alone can use all 8 flips per cycle and the bank holds at least one 3-flip result.
 * A head result held by the flip credit alone waits at most 2 cycles in the design (a 3-flip result against a share of 2) and at most FLIP_HOLD_MAX cycles in the model. A new head that is held in the cycle its predecessor was judged starts its count at one.

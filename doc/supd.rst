@@ -50,8 +50,8 @@ win_*               in     per carrier                    window state of every 
 skip_off            in     CARRIERS                       applied RX_CFG.SKIP_OFF
 sd_valid            out    CARRIERS x LANES               syndrome delta, with sd_addr, sd_gen and sd_delta
 sd_credit           in     CARRIERS x LANES               one credit per delta that left a kb_wmem queue
-ft_valid            out    CARRIERS x 24                  toggle entry, with ft_row, ft_col (three column fields) and ft_gen
-ft_credit           in     CARRIERS x 24                  one credit per toggle entry that left a kb_wmem queue
+ft_valid            out    CARRIERS x 24                  flip toggle, with ft_row, ft_col and ft_gen
+ft_credit           in     CARRIERS x 24                  one credit per toggle that left a kb_wmem queue
 rel_valid           out    LANES                          release of a result without a correction (port 0)
 rel_carrier         out    LANES x CARRIER_W              carrier of the release
 rel_addr            out    LANES x ADDR_W                 codeword of the release
@@ -114,18 +114,16 @@ Each carrier holds a flip credit of 0 to 4. At the end of every cycle, each carr
 Apply stage and write queues
 ----------------------------
 
-The cycle after judging, the apply stage holds the applied results of the carrier: up to four own deltas and up to four flip lanes, each with its crossing. Each flip lane looks up h(j) and h(j') in ``kb_rom_h``. The own delta of a result is the XOR of the columns of its flip lanes, and it is sent as one write. At the end of the cycle every write enters the queue of its bank.
+The cycle after judging, the apply stage holds the applied results of the carrier: up to four own deltas and up to four flip lanes, each with its toggle and its crossing. Each flip lane looks up h(j) and h(j') in ``kb_rom_h``. The own delta of a result is the XOR of the columns of its flip lanes, and it is sent as one write. At the end of the cycle every write enters the queue of its bank.
 
-Toggles travel as toggle entries of one row with up to three column fields ({valid, column}). All right-half flips of a result lie in its own row r of block s, so they form one entry for flip bank (s, r mod 4). Each left-half flip lies in a row of its own in block s - 1 and forms an entry with one column. A flip lane leads an entry when its flip is left-half or is the first right-half flip of its result, and only a leading lane offers a toggle. The flips of one result take consecutive lanes, so the entry of a leading right-half lane m holds its own column in field 0 and, in field j, the column of lane m + j when that lane holds a right-half flip of the same result. The entry of a left-half lane holds its own column in field 0. A result therefore takes one toggle entry and one flip bank credit for its right half and one per left-half flip, while the flip credit still counts flips. The right-half entry and the left-half entries of a result go to different block slots, so they never share a bank, and two left-half flips can share a bank but never a row.
-
-A bank queue holds at most 4 writes and offers its head to kb_wmem in every cycle. A write is judged only with room in its bank: the writes held in the queue and the apply stage, plus those of the cycle, must not exceed 4 or the credits left toward kb_wmem. A toggle entry is one write. Every held write therefore has its kb_wmem credit, and a queue never waits. The last write of a result applied in cycle t leaves at t + 5 at the latest, within S_LAT. A credit is taken when a write leaves and returned by kb_wmem. Counted from the judgment, a write holds bank room for five cycles when nothing delays it (the judging cycle, the apply stage, the queue, the kb_wmem queue and the credit register of kb_wmem). At one write per cycle five of the six credits of a bank are in use. The sixth absorbs one cycle in which kb_wmem gives the bank to a kb_syn delta, a retirement read or an arrival clear. After that the kb_wmem queue keeps one more entry, so each further such cycle leaves the next write without room and stops the judging of the carrier for a cycle. A bank therefore takes one kb_supd write in each cycle that kb_wmem leaves it free, and a carrier whose results all fall in one lane is judged at one per cycle less one cycle per kb_syn delta of that lane (about 0.967 per cycle while a block arrives at the nominal rate). The right-half flips of a result are one entry in its flip bank, so results of one lane that flip one, two or three bits of their own row are judged at the same rate. A flush empties the apply stage and the queues of the carrier without taking credits. The room of a bank counts the writes of the apply stage also in a flush cycle, which judges nothing, so the flush stays off the bank checks.
+A bank queue holds at most 4 writes and offers its head to kb_wmem in every cycle. A write is judged only with room in its bank: the writes held in the queue and the apply stage, plus those of the cycle, must not exceed 4 or the credits left toward kb_wmem. Every held write therefore has its kb_wmem credit, and a queue never waits. The last write of a result applied in cycle t leaves at t + 5 at the latest, within S_LAT. A credit is taken when a write leaves and returned by kb_wmem. Counted from the judgment, a write holds bank room for five cycles when nothing delays it (the judging cycle, the apply stage, the queue, the kb_wmem queue and the credit register of kb_wmem). At one write per cycle five of the six credits of a bank are in use. The sixth absorbs one cycle in which kb_wmem gives the bank to a kb_syn delta, a retirement read or an arrival clear. After that the kb_wmem queue keeps one more entry, so each further such cycle leaves the next write without room and stops the judging of the carrier for a cycle. A bank therefore takes one kb_supd write in each cycle that kb_wmem leaves it free, and a carrier whose results all fall in one lane is judged at one per cycle less one cycle per kb_syn delta of that lane (about 0.967 per cycle while a block arrives at the nominal rate). The right-half flips of a result lie in its own row, so they all go to one flip bank, one toggle and one credit each. Results of one lane that each flip two bits of their row are judged at one per two cycles. A flush empties the apply stage and the queues of the carrier without taking credits. The room of a bank counts the writes of the apply stage also in a flush cycle, which judges nothing, so the flush stays off the bank checks.
 
 Toggles carry ft_gen, the generation of the block that holds the bit: win_gen of the block slot, or win_gen - 1 when the block slot is the forming slot, taken from the window of the cycle before the judgment.
 
 Testbench view
 --------------
 
-Every write of a result applied by the end of a cycle is in the apply stage, a queue of kb_supd or kb_wmem, so the RAMs and the queues of both units hold each applied result whole at every cycle. The top-level syndrome invariant reads the signals below through VPI (marked ``public_flat_rd`` in ``dv/tb/top/top.vlt``). Names are relative to ``kb_top.u_supd.g_carrier[c].u_carrier``. A delta entry is {delta, generation, address} with the address in the low ADDR_W bits, and a toggle entry is {generation, columns, row} with the row in the low ROW_W bits and column field j ({valid, column}, ROW_W + 1 bits) at bit ROW_W + (ROW_W + 1) j.
+Every write of a result applied by the end of a cycle is in the apply stage, a queue of kb_supd or kb_wmem, so the RAMs and the queues of both units hold each applied result whole at every cycle. The top-level syndrome invariant reads the signals below through VPI (marked ``public_flat_rd`` in ``dv/tb/top/top.vlt``). Names are relative to ``kb_top.u_supd.g_carrier[c].u_carrier``. A delta entry is {delta, generation, address} with the address in the low ADDR_W bits, and a toggle entry is {generation, column, row} with the row in the low ROW_W bits.
 
 =================================================  =========================  ==============================================================
 name                                               width                      content
@@ -133,7 +131,7 @@ name                                               width                      co
 ``g_lane[l].u_bank.u_queue.entry_valid_reg``       4                          occupied entries of the delta queue of lane bank l
 ``g_lane[l].u_bank.u_queue.entry_data_reg``        4 x (ADDR_W + GEN_W + 32)  delta entries
 ``g_flip[k].u_bank.u_queue.entry_valid_reg``       4                          occupied entries of the toggle queue of flip bank k
-``g_flip[k].u_bank.u_queue.entry_data_reg``        4 x (GEN_W + 4 ROW_W + 3)  toggle entries
+``g_flip[k].u_bank.u_queue.entry_data_reg``        4 x (GEN_W + 2 ROW_W)      toggle entries
 ``u_apply.own_valid_reg``                          4                          applied results in the apply stage
 ``u_apply.own_lane_reg``                           4 x LANE_W                 lane of each result
 ``u_apply.own_addr_reg``                           4 x ADDR_W                 bank address of each result
@@ -143,8 +141,6 @@ name                                               width                      co
 ``u_apply.flip_pos_reg``                           4 x POS_W                  position j of the flip in its result's codeword
 ``u_apply.flip_bank_reg``                          4 x 5                      flip bank of the toggle
 ``u_apply.flip_row_reg``, ``flip_col_reg``         4 x ROW_W                  row and column of the toggle
-``u_apply.flip_right_reg``                         4                          the flip is in the right half of its result's codeword
-``u_apply.flip_lead_reg``                          4                          the flip lane offers a toggle entry (see Apply stage and write queues)
 ``u_apply.flip_cross_reg``                         4                          the flip has a crossing delta
 ``u_apply.flip_cross_pos_reg``                     4 x POS_W                  position j' of the bit in the crossing codeword
 ``u_apply.flip_cross_lane_reg``                    4 x LANE_W                 lane of the crossing codeword
@@ -157,9 +153,9 @@ The delta of an apply stage entry is h(j) of every flip lane of the result for a
 Checks
 ------
 
-``kb_supd_chk`` is bound to every apply path. It recomputes the writes of each applied result from its positions and the window state of the cycle before the judgment, which it registers itself, with its own h(j), and follows each to its port. A toggle entry on ft_valid must name exactly the columns of the right half of one result or of one left-half flip, each column in one valid field. It asserts that every judged result is counted in or out of the window as that state gives, that every write offered to kb_wmem was sent by a result of the same carrier and leaves within S_LAT, that no write is lost, that the writes held per bank equal those validated and not yet offered, that no bank ever holds more writes than credits, that no flip lands on a retired bit or twice on one bit in a cycle, that every judged result leaves on its own port in the next cycle whatever the other carriers do and that nothing else leaves on it, that the flip credit is never overspent and holds a head for at most two cycles, that the result credits, the entries in the result RAM and the issue cycles in flight add up to ENTRIES, that no entry is written to a full RAM or read from an empty one, and that the carrier loses credit_ok only after its own head was held or a return cycle brought more results than one cycle judges. ``kb_supd_top_chk`` asserts one decode in flight per codeword and one release per decode, over port 0 and the judged ports of every carrier. The cover points of the specification (cov_flip_credit_hold, cov_stale_discard, cov_cross_forming, cov_cross_out, cov_same_bit, cov_flush_in_flight, cov_multi_validate) sit in ``kb_supd_chk``.
+``kb_supd_chk`` is bound to every apply path. It recomputes the writes of each applied result from its positions and the window state of the cycle before the judgment, which it registers itself, with its own h(j), and follows each to its port. It asserts that every judged result is counted in or out of the window as that state gives, that every write offered to kb_wmem was sent by a result of the same carrier and leaves within S_LAT, that no write is lost, that the writes held per bank equal those validated and not yet offered, that no bank ever holds more writes than credits, that no flip lands on a retired bit or twice on one bit in a cycle, that every judged result leaves on its own port in the next cycle whatever the other carriers do and that nothing else leaves on it, that the flip credit is never overspent and holds a head for at most two cycles, that the result credits, the entries in the result RAM and the issue cycles in flight add up to ENTRIES, that no entry is written to a full RAM or read from an empty one, and that the carrier loses credit_ok only after its own head was held or a return cycle brought more results than one cycle judges. ``kb_supd_top_chk`` asserts one decode in flight per codeword and one release per decode, over port 0 and the judged ports of every carrier. The cover points of the specification (cov_flip_credit_hold, cov_stale_discard, cov_cross_forming, cov_cross_out, cov_same_bit, cov_flush_in_flight, cov_multi_validate) sit in ``kb_supd_chk``.
 
-Four more checkers hold the invariants that the proof of the apply path rests on, and they run in every Verilator build of the unit. ``kb_supd_carrier_chk`` asserts that the flip credit never passes FLIP_BANK, that the candidates are a prefix of the serial order and each flips exactly as many bits as it counts, that no bank holds more writes than its credit register or has more credits than SD_CREDITS or FT_CREDITS, that the take from the head entry equals the one computed from the count of judged results, that the skid entries and the read in flight never exceed two, that a word read or a bypassed entry is written only into a free skid slot, and that the change bit looked up for every valid head result is the one at its own address. ``kb_supd_judge_chk`` asserts that the judged results are a prefix of the valid candidates and judge_count counts them, that only judged results are applied, that every crossing belongs to a flip, and that the results applied in one judgment fit the room of every bank, counted in toggle entries for a flip bank, and the flip credit. ``kb_supd_apply_chk`` asserts that the flips of the applied results fit the flip lanes, that one cycle later the apply stage offers exactly as many toggle entries and deltas to each bank as the applied results sent there (one entry for the right half of a result and one per left-half flip), and that it offers nothing in a flush cycle or in the cycle after a reset or a flush. ``kb_supd_wqueue_chk`` asserts for every write queue that a push never passes the free entries, that the valid entries run from the read pointer to the write pointer, and that the entry count follows the pushes and the head that leaves.
+Four more checkers hold the invariants that the proof of the apply path rests on, and they run in every Verilator build of the unit. ``kb_supd_carrier_chk`` asserts that the flip credit never passes FLIP_BANK, that the candidates are a prefix of the serial order and each flips exactly as many bits as it counts, that no bank holds more writes than its credit register or has more credits than SD_CREDITS or FT_CREDITS, that the take from the head entry equals the one computed from the count of judged results, that the skid entries and the read in flight never exceed two, that a word read or a bypassed entry is written only into a free skid slot, and that the change bit looked up for every valid head result is the one at its own address. ``kb_supd_judge_chk`` asserts that the judged results are a prefix of the valid candidates and judge_count counts them, that only judged results are applied, that every crossing belongs to a flip, and that the results applied in one judgment fit the room of every bank and the flip credit. ``kb_supd_apply_chk`` asserts that the flips of the applied results fit the flip lanes, that one cycle later the apply stage offers exactly as many toggles and deltas to each bank as the applied results sent there, and that it offers nothing in a flush cycle or in the cycle after a reset or a flush. ``kb_supd_wqueue_chk`` asserts for every write queue that a push never passes the free entries, that the valid entries run from the read pointer to the write pointer, and that the entry count follows the pushes and the head that leaves.
 
 Formal
 ------

@@ -61,7 +61,7 @@ Unit tests
      - the 64-row case of test-supd in which one carrier returns one corrected result per cycle, all in lane 15, for every row of that lane in two sets. Every result must leave on the carrier's judged release port of lane 15 at the same offset from its issue, and credit_ok must stay high, run alone
      - passing
    * - test-supd-one-lane-full
-     - the full-size lane cases of test-supd, run alone. One carrier returns corrected results in lane 15, issued one per cycle while credit_ok is high. With one left-half flip each and the next block arriving at about the nominal row rate, the results must be judged within one cycle per result plus one per kb_syn row of lane 15 that arrives meanwhile. With two and with three flips in the right half of their own row, all in one set, each result is one toggle entry in one flip bank, and they must be judged at 0.95 results per cycle or more
+     - the full-size lane cases of test-supd, run alone. One carrier returns corrected results in lane 15, issued one per cycle while credit_ok is high. With one left-half flip each and the next block arriving at about the nominal row rate, the results must be judged within one cycle per result plus one per kb_syn row of lane 15 that arrives meanwhile. With two flips in the right half of their own row, all in one set, they must take at least two cycles each in their flip bank
      - passing
    * - test-wmem-guard-carry
      - toggles for rows 0 to 25 of the next block chosen in every cycle from the last rows of a block's reads through read gaps of 0, 20 and 200 cycles, each offered 7 cycles later, which must land before their retirement reads

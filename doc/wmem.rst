@@ -23,16 +23,16 @@ constant    value   meaning
 ==========  ======  ==================================================================================
 RET_LAT     2       cycles from ret_valid to ret_data and ret_flip
 RD_LAT      2       cycles from rd_valid to rd_data
-L_FT        13      most cycles from ft_valid to the cycle in which the toggle entry is written
+L_FT        13      most cycles from ft_valid to the cycle in which the toggle is written
 CLEAR       6 RPL   cycles of the syndrome store clear (192 at full size)
 ==========  ======  ==================================================================================
 
-L_FT is 2 FT_CREDITS + 1 for an even FT_CREDITS and 2 FT_CREDITS + 2 for an odd one (see Guard below for its derivation). The specification allows at most 19 cycles (see Guard below), so FT_CREDITS may be raised to 8 without a change to G. Both queues hold six entries because a write holds its credit for five cycles from its judgment in kb_supd when nothing delays it, and one more entry keeps a bank taking one write per cycle across a single cycle taken by kb_syn, a retirement read or an arrival clear. That entry stays in use afterwards, so while kb_supd writes a bank in every cycle each later cycle taken by those users costs kb_supd one write. A flip bank of the block being read or written still loses up to two cycles of four to those users, as counted in L_FT below. kb_wmem_chk checks that L_FT stays within the 19 cycles.
+L_FT is 2 FT_CREDITS + 1 for an even FT_CREDITS and 2 FT_CREDITS + 2 for an odd one. The specification allows at most 19 cycles (see Guard below), so FT_CREDITS may be raised to 8 without a change to G. Both queues hold six entries because a write holds its credit for five cycles from its judgment in kb_supd when nothing delays it, and one more entry keeps a bank taking one write per cycle across a single cycle taken by kb_syn, a retirement read or an arrival clear. That entry stays in use afterwards, so while kb_supd writes a bank in every cycle each later cycle taken by those users costs kb_supd one write. A flip bank of the block being read or written still loses up to two cycles of four to those users, as counted in L_FT below. kb_wmem_chk checks that L_FT stays within the 19 cycles.
 
 Ports
 -----
 
-Vectors per lane bank hold bank b in slice b. Vectors per flip bank hold bank k = 4 s + (r mod 4) for block slot s and row r in slice k. Widths use the names of ``kb_defs.vh`` (SYN_W 32, GEN_W 4, EPOCH_W 4, SLOT_W 3, ROW_W 9, FT_COL_W 30).
+Vectors per lane bank hold bank b in slice b. Vectors per flip bank hold bank k = 4 s + (r mod 4) for block slot s and row r in slice k. Widths use the names of ``kb_defs.vh`` (SYN_W 32, GEN_W 4, EPOCH_W 4, SLOT_W 3, ROW_W 9).
 
 ===============  =====  ===================  ======================================================================
 port             dir    width                description
@@ -64,11 +64,11 @@ sd_addr          in     LANES x ADDR_W       bank address {s, q}
 sd_gen           in     LANES x GEN_W        generation of slot s when the delta was made
 sd_delta         in     LANES x SYN_W        syndrome delta
 sd_credit        out    LANES                one delta left the bank queue
-ft_valid         in     24                   kb_supd toggle entry per flip bank
-ft_row           in     24 x ROW_W           row of the entry (row mod 4 equals k mod 4)
-ft_col           in     24 x FT_COL_W        three column fields of the entry, field j in bits 10 j and up: valid bit 9, column in bits 8:0
+ft_valid         in     24                   kb_supd flip toggle per flip bank
+ft_row           in     24 x ROW_W           row of the toggle (row mod 4 equals k mod 4)
+ft_col           in     24 x ROW_W           column of the toggle
 ft_gen           in     24 x GEN_W           generation of the block that owns the toggled row (see Flip plane)
-ft_credit        out    24                   one toggle entry left the flip bank queue
+ft_credit        out    24                   one toggle left the flip bank queue
 rd_valid         in     LANES                kb_sched issue read per lane bank
 rd_addr          in     LANES x ADDR_W       bank address {s, q}
 rd_data          out    LANES x SYN_W        syndrome, RD_LAT cycles after rd_valid
@@ -119,28 +119,26 @@ read     retirement read, toggle issue        the retirement read wins
 write    arrival clear, toggle write          a toggle issues only when no clear is due in its write cycle
 =======  ===================================  ===================================
 
-Retirement reads the row with the data plane, in the same cycle and with the same latency. The arriving row writes an all-zero word two cycles after it moves. A toggle entry from kb_supd names one row and one to three of its columns. Entries enter a queue of FT_CREDITS entries and are applied as read-modify-writes: the head is read in one cycle (the issue) and written back in the next with every valid column inverted. A row is one bank word, which the wrapper tiles over eight fakeregfile_128x64 macros at full size. All macros of a word share the address and the enables of both ports, so an entry takes one read and one write whether its columns lie in one, two or three macros. ft_credit is returned in the cycle after an entry leaves the queue. The head issues in a cycle in which the bank has no retirement read and no arrival clear is due in the next cycle.
+Retirement reads the row with the data plane, in the same cycle and with the same latency. The arriving row writes an all-zero word two cycles after it moves. Toggles from kb_supd enter a queue of FT_CREDITS entries and are applied as read-modify-writes: the head is read in one cycle (the issue) and written back with its column inverted in the next. ft_credit is returned in the cycle after an entry leaves the queue. The head issues in a cycle in which the bank has no retirement read and no arrival clear is due in the next cycle.
 
-While an entry is in its write cycle, a head for the same word and generation leaves the queue in that cycle and its columns are inverted by the same write, so two toggles of one bit cancel. A head for the same word with another generation waits one cycle. A word is therefore never read in the cycle in which it is written.
+While a toggle is in its write cycle, a head for the same word and generation leaves the queue in that cycle and its column is inverted by the same write, so two toggles of one bit cancel. A head for the same word with another generation waits one cycle. A word is therefore never read in the cycle in which it is written.
 
-Every entry carries ft_gen, the generation of the block it was validated for. The owner of row r of block slot s is the block of generation win_gen[s] when s is not the forming slot. In the forming slot it is the arriving block (win_gen[s]) once row r of that block has moved, and the retiring block (win_gen[s] - 1) before. An entry whose stamp is not the generation of the owner of its row in its write cycle is dropped whole without a write. The guard makes this impossible, and kb_wmem_chk flags every such drop, so the rule only keeps a late toggle off the rows of the next block.
+Every toggle carries ft_gen, the generation of the block it was validated for. The owner of row r of block slot s is the block of generation win_gen[s] when s is not the forming slot. In the forming slot it is the arriving block (win_gen[s]) once row r of that block has moved, and the retiring block (win_gen[s] - 1) before. A toggle whose stamp is not the generation of the owner of its row in its write cycle is dropped without a write. The guard makes this impossible, and kb_wmem_chk flags every such drop, so the rule only keeps a late toggle off the rows of the next block.
 
-Rows of one block are read in order and arrive in order, at most one per cycle, so each of the two other users takes a bank in at most one cycle of four and together they hold off the issue in at most two cycles of four. An entry has at most FT_CREDITS - 1 entries ahead of it, each of one issue cycle, so it issues within 2 FT_CREDITS cycles of ft_valid and is written one cycle later (L_FT). A merge takes a head without an issue cycle, and a same-word wait needs two generations in one queue, which the guard excludes, so neither lengthens the bound.
+Rows of one block are read in order and arrive in order, at most one per cycle, so each of the two other users takes a bank in at most one cycle of four and together they hold off the issue in at most two cycles of four. A toggle therefore issues within 2 FT_CREDITS cycles of ft_valid and is written one cycle later (L_FT). A merge takes a head without an issue cycle, and a same-word wait needs two generations in one queue, which the guard excludes, so neither lengthens the bound.
 
 Guard
 -----
 
-A row counts as retired from L = 27 cycles before its retirement read, so every toggle entry of a result judged before that must be written before the read. The time from the judgment of a result to the write of its entries is made up as follows.
+A row counts as retired from L = 27 cycles before its retirement read, so every toggle of a result judged before that must be written before the read. The time from the judgment of a result to the write of its toggle is made up as follows.
 
 =============================================================  =======================
 step                                                           cycles
 =============================================================  =======================
 the cycle of the judgment                                      1
-kb_supd offers the entry on ft_valid (S_LAT)                   at most 7
-kb_wmem writes the entry (L_FT)                                at most 19 (13 as built)
+kb_supd offers the toggle on ft_valid (S_LAT)                  at most 7
+kb_wmem writes the toggle (L_FT)                               at most 19 (13 as built)
 =============================================================  =======================
-
-L_FT is 2 FT_CREDITS (E + 1) + 1 for an even FT_CREDITS, with E the extra read-modify-writes of an entry whose columns span bank words. The columns of an entry lie in one row, which is one word read and written in one port cycle, so E = 0 and L_FT = 13. A bank whose macros were addressed one by one would need up to three read-modify-writes for an entry of three columns (E = 2, L_FT = 37), past the budget of 19.
 
 A result judged in cycle t has its toggles written by cycle t + 26. kb_supd judges against the window state of cycle t - 1, and a row that is not retired in cycle t - 1 is read in cycle t + 27 or later. The guard is counted in cycles, so it holds across the end of a block and through a read gap of any length. The constants are ``KB_S_LAT``, ``KB_L_FT`` and ``KB_GUARD_CYCLES`` in kb_defs.vh, and kb_out takes its lead of L + 1 cycles from them.
 
@@ -241,10 +239,10 @@ name                                                 width                conten
 ``g_lane[l].u_bank.modify_delta_reg``                SYN_W                the delta
 ``g_flip[k].u_bank.u_queue.valid_reg``               FT_CREDITS           occupied entries of the toggle queue
 ``g_flip[k].u_bank.u_queue.live_reg``                FT_CREDITS           live entries
-``g_flip[k].u_bank.u_queue.data_reg``                FT_CREDITS x 41      entry e in bits 41 e and up: floor(r / 4) (7), three column fields (FT_COL_W, as on ft_col), generation (GEN_W)
-``g_flip[k].u_bank.modify_valid_reg``                1                    an entry is in the write stage and is written at the end of the cycle, together with a head that merges into it
+``g_flip[k].u_bank.u_queue.data_reg``                FT_CREDITS x 20      entry e in bits 20 e and up: floor(r / 4) (7), column (ROW_W), generation (GEN_W)
+``g_flip[k].u_bank.modify_valid_reg``                1                    a toggle is in the write stage and is written at the end of the cycle, together with a head that merges into it
 ``g_flip[k].u_bank.modify_addr_reg``                 7                    its floor(r / 4)
-``g_flip[k].u_bank.modify_cols_reg``                 FT_COL_W             its column fields
+``g_flip[k].u_bank.modify_col_reg``                  ROW_W                its column
 ``g_flip[k].u_bank.zero_valid_reg``                  1                    the arrival clear of the bank is written at the end of the cycle
 ``ret_valid``, ``ret_slot``, ``ret_row``             ports                retirement read of this cycle
 ``ret_data``, ``ret_flip``                           ports                rows of the retirement read made RET_LAT cycles earlier
@@ -254,7 +252,7 @@ name                                                 width                conten
 ``g_flip[k].pending_reg`` in kb_supd                 7                    bit j: a kb_supd toggle reaches flip bank k j cycles on
 ===================================================  ===================  =================================================================================================
 
-An entry reads as its syndrome when its epoch equals epoch_reg and its generation equals the field of its slot in gen_reg, and as zero otherwise. A delta in a queue, in the modify step or on the ports counts for the entry it names when it is valid, live in the queue, and carries the current generation of a slot that is active or forming, while the clear is not running. A toggle entry counts when it is valid and live, and it toggles each of its valid columns. The view of an entry is the tag-checked RAM word with the queued deltas and the delta in the modify step that count for it added, and the view of a flip row is the RAM word with its queued toggle entries and the entry in the write stage added. Writes on the ports are added by the testbench as described below.
+An entry reads as its syndrome when its epoch equals epoch_reg and its generation equals the field of its slot in gen_reg, and as zero otherwise. A delta in a queue, in the modify step or on the ports counts for the entry it names when it is valid, live in the queue, and carries the current generation of a slot that is active or forming, while the clear is not running. A toggle counts when it is valid and live. The view of an entry is the tag-checked RAM word with the queued deltas and the delta in the modify step that count for it added, and the view of a flip row is the RAM word with its queued toggles and the toggle in the write stage added. Writes on the ports are added by the testbench as described below.
 
 Block slot s is complete when both planes hold every row of one block. This is the case when blocks_reg is 6 or greater than s and s is not arrive_slot_reg. The arriving slot is complete once the last row moved is row ROWS - 1 of that slot and its flip clear is done (clear_row_valid_reg and the zero_valid_reg of its bank low).
 
@@ -269,9 +267,9 @@ Every set is therefore compared in the cycle after each boundary from the one th
 Verification
 ------------
 
-The bound checker ``kb_wmem_chk`` asserts that credits never go negative or above their start, that every accepted delta is written or dropped (a per-bank count that must be zero whenever the bank is idle), that no toggle is written to a row already read by retirement (``toggle_before_read``) or written by the arriving block, that no toggle is dropped for a rewritten row and that every ft_gen names the block of its slot (both waived by the plusarg ``+stale_toggles`` of the stale_toggle case), that every toggle entry is written within L_FT cycles of ft_valid, that every entry on ft_col has at least one valid column, no valid column at or above ROWS and no valid column twice, that a data plane bank never sees a read and a write in one cycle, that addresses stay within the carrier's store, that the clear lasts CLEAR cycles, that win_retire_slot and win_retire_ng follow the guard strobes, that the guard block is never behind the left half of the oldest set nor more than two blocks ahead of it (``guard_in_window``), that every retirement read finds its row retired since L cycles before (``read_retired_in_time``), and that every issue read of an active slot returns exactly RD_LAT cycles later the XOR of all deltas accepted for the entry, from a shadow model of the store.
+The bound checker ``kb_wmem_chk`` asserts that credits never go negative or above their start, that every accepted delta is written or dropped (a per-bank count that must be zero whenever the bank is idle), that no toggle is written to a row already read by retirement (``toggle_before_read``) or written by the arriving block, that no toggle is dropped for a rewritten row and that every ft_gen names the block of its slot (both waived by the plusarg ``+stale_toggles`` of the stale_toggle case), that every toggle is written within L_FT cycles of ft_valid, that a data plane bank never sees a read and a write in one cycle, that addresses stay within the carrier's store, that the clear lasts CLEAR cycles, that win_retire_slot and win_retire_ng follow the guard strobes, that the guard block is never behind the left half of the oldest set nor more than two blocks ahead of it (``guard_in_window``), that every retirement read finds its row retired since L cycles before (``read_retired_in_time``), and that every issue read of an active slot returns exactly RD_LAT cycles later the XOR of all deltas accepted for the entry, from a shadow model of the store.
 
-The testbench in ``dv/tb/wmem`` drives the unit with a C++ model of its specified behaviour: window state, syndrome entries with their generations, data plane and flip plane. It checks every output in every cycle, every issue read and retirement read against the model, and at quiet points the last write report of every entry against the model syndrome. It runs from random RAM contents at three sizes: ROWS 64 with 16 lanes (all cases), ROWS 510 with 16 lanes (flush, toggle_run, guard_edge and issue_drain) and ROWS 8 with 4 lanes (all cases). The stale_toggle and guard_carry cases run on their own at ROWS 64. The testbench sends a guard strobe for every row 28 cycles before its read, and it sends random toggles only into rows the guard has not reached. In the toggle_run, random, guard_edge and guard_carry cases a toggle entry holds one to three columns in random fields, in a third of the entries within one 64-column macro of the word, and its unused fields carry random columns without their valid bit. The other cases send one column in field 0. The cases are listed below.
+The testbench in ``dv/tb/wmem`` drives the unit with a C++ model of its specified behaviour: window state, syndrome entries with their generations, data plane and flip plane. It checks every output in every cycle, every issue read and retirement read against the model, and at quiet points the last write report of every entry against the model syndrome. It runs from random RAM contents at three sizes: ROWS 64 with 16 lanes (all cases), ROWS 510 with 16 lanes (flush, toggle_run, guard_edge and issue_drain) and ROWS 8 with 4 lanes (all cases). The stale_toggle and guard_carry cases run on their own at ROWS 64. The testbench sends a guard strobe for every row 28 cycles before its read, and it sends random toggles only into rows the guard has not reached. The cases are listed below.
 
 ==============  ==========================================================================================
 case            stimulus

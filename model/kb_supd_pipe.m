@@ -2,9 +2,7 @@
 -- in its right half) and slot 1 holds codeword Y (set s + 1, bit b in its
 -- left half). A slot is also the lane, the engine and the syndrome bank of
 -- its codeword, and each bank holds the one entry of its slot. A syndrome is
--- two parity bits, b and a private bit. The private bit of the codeword in
--- slot 0 lies in its own row beside b, so the right half of its result is one
--- toggle entry of the flip bank of b. A second carrier is seen only through
+-- two parity bits, b and a private bit. A second carrier is seen only through
 -- its claim on the flip budget.
 
 const
@@ -28,11 +26,6 @@ type
     p : boolean;
   end;
   qidx_t : 0..SD_CREDITS - 1;
-  fidx_t : 0..FT_CREDITS - 1;
-  fcount_t : 0..FT_CREDITS;
-
-  -- toggle entries of the flip bank of b, each held as whether it toggles b
-  fqueue_t : array [fidx_t] of boolean;
   dstage_t : 0..DECODE_LAT - 1;
   flip_t : 0..FLIP_BANK;
 
@@ -117,8 +110,7 @@ var
 
   -- kb_wmem syndrome banks and the flip bank of b
   bank : array [slot_t] of bank_t;
-  ft_queue : fcount_t;
-  ft_q : fqueue_t;
+  ft_queue : 0..FT_CREDITS;
   ft_credit_back : boolean;
 
   -- kb_sched
@@ -136,8 +128,7 @@ var
   change : array [slot_t] of boolean;
   wq_n : array [slot_t] of 0..SD_CREDITS;
   wq : array [slot_t] of array [qidx_t] of entry_t;
-  fq_n : fcount_t;
-  fq : fqueue_t;
+  fq_n : 0..FT_CREDITS;
   sd_credit : array [slot_t] of 0..SD_CREDITS;
   ft_credit : 0..FT_CREDITS;
 
@@ -355,24 +346,6 @@ begin
   k.n := k.n + 1;
 end;
 
-procedure push_entry(var n : fcount_t; var q : fqueue_t; with_b : boolean);
-begin
-  assert n < FT_CREDITS "toggle queue overflow";
-  q[n] := with_b;
-  n := n + 1;
-end;
-
-procedure pop_entry(var n : fcount_t; var q : fqueue_t);
-begin
-  for i : fidx_t do
-    if i + 1 < n then
-      q[i] := q[i + 1];
-    end;
-  end;
-  n := n - 1;
-  undefine q[n];
-end;
-
 procedure dequeue(var k : bank_t);
 begin
   for i : qidx_t do
@@ -423,9 +396,7 @@ begin
     rej_ok[sl] := false;
   end;
   fq_n := 0;
-  undefine fq;
   ft_queue := 0;
-  undefine ft_q;
   ft_credit_back := false;
   ft_credit := FT_CREDITS;
   flip_credit := 0;
@@ -504,8 +475,6 @@ var issue : array [slot_t] of boolean;
     accepted : array [slot_t] of syn_t;
     offer : array [slot_t] of delta_t;
     ft_offer : boolean;
-    ft_offer_b : boolean;
-    entry : boolean;
     in_d : delta_t;
     out : decode_t;
     change_set : array [slot_t] of boolean;
@@ -565,10 +534,8 @@ begin
     end;
   end;
   ft_offer := !hold & fq_n > 0;
-  ft_offer_b := false;
   if ft_offer then
-    ft_offer_b := fq[0];
-    pop_entry(fq_n, fq);
+    fq_n := fq_n - 1;
   end;
 
   -- deltas reaching kb_wmem in this cycle
@@ -777,9 +744,7 @@ begin
       if r.s.b & judge_cross[o] & credit_left[o] = 0 then
         stall := true;
       end;
-      -- one toggle entry for the right half of X's row, one for Y's flip of b
-      entry := r.s.b | (h = 0 & r.s.p);
-      if entry & ft_left = 0 then
+      if r.s.b & ft_left = 0 then
         stall := true;
       end;
       if flips(r.s) > flip_left then
@@ -793,16 +758,11 @@ begin
                 !(r.s.b & judge_retired) & !change[h] & !change_set[h];
         if pass then
           flip_left := flip_left - flips(r.s);
-          if entry then
-            push_entry(fq_n, fq, r.s.b);
-            ft_left := ft_left - 1;
-            cover "one toggle entry flips b and the private bit of X"
-              h = 0 & r.s.b & r.s.p;
-            cover "toggle entry without b" !r.s.b;
-          end;
           if r.s.b then
             assert err_b "bit b flipped without an error";
             err_b := false;
+            fq_n := fq_n + 1;
+            ft_left := ft_left - 1;
             if old_retired then
               cover "flip of b applied in the cycle after b retired" true;
             end;
@@ -913,15 +873,13 @@ begin
   -- flip bank of b: one toggle per cycle unless the row traffic holds it
   ft_credit_back := false;
   if ft_queue > 0 & !busy then
-    if ft_q[0] then
-      fp_b := !fp_b;
-    end;
-    pop_entry(ft_queue, ft_q);
+    fp_b := !fp_b;
+    ft_queue := ft_queue - 1;
     ft_credit_back := true;
   end;
   if ft_offer then
     assert ft_queue < FT_CREDITS "flip queue overflow";
-    push_entry(ft_queue, ft_q, ft_offer_b);
+    ft_queue := ft_queue + 1;
   end;
 
   -- kb_sched bitmaps: a set wins over a clear, and a leave over both

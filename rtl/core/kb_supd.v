@@ -53,7 +53,7 @@ module kb_supd #(
     input  wire [                 CARRIERS*LANES-1:0] sd_credit,
     output wire [          CARRIERS*`KB_FT_BANKS-1:0] ft_valid,
     output wire [CARRIERS*`KB_FT_BANKS*`KB_ROW_W-1:0] ft_row,
-    output wire [CARRIERS*`KB_FT_BANKS*`KB_FT_COL_W-1:0] ft_col,
+    output wire [CARRIERS*`KB_FT_BANKS*`KB_ROW_W-1:0] ft_col,
     output wire [CARRIERS*`KB_FT_BANKS*`KB_GEN_W-1:0] ft_gen,
     input  wire [          CARRIERS*`KB_FT_BANKS-1:0] ft_credit,
 
@@ -276,7 +276,7 @@ module kb_supd #(
           .sd_delta       (sd_delta[c*LANES*SYN_W+:LANES*SYN_W]),
           .ft_valid       (ft_valid[c*FT_BANKS+:FT_BANKS]),
           .ft_row         (ft_row[c*FT_BANKS*ROW_W+:FT_BANKS*ROW_W]),
-          .ft_col         (ft_col[c*FT_BANKS*`KB_FT_COL_W+:FT_BANKS*`KB_FT_COL_W]),
+          .ft_col         (ft_col[c*FT_BANKS*ROW_W+:FT_BANKS*ROW_W]),
           .ft_gen         (ft_gen[c*FT_BANKS*GEN_W+:FT_BANKS*GEN_W])
       );
     end

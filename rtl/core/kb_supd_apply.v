@@ -16,7 +16,6 @@ module kb_supd_apply #(
     input wire [         JUDGE*ADDR_W-1:0] own_addr,
     input wire [      JUDGE*`KB_GEN_W-1:0] own_gen,
     input wire [              JUDGE*3-1:0] flip_valid,
-    input wire [              JUDGE*3-1:0] flip_right,
     input wire [    JUDGE*3*`KB_POS_W-1:0] pos,
     input wire [    JUDGE*3*`KB_POS_W-1:0] cross_pos,
     input wire [JUDGE*3*`KB_FT_BANK_W-1:0] tog_bank,
@@ -33,10 +32,10 @@ module kb_supd_apply #(
     output wire [                      (JUDGE+FLIPS)*LANE_W-1:0] sd_src_lane,
     output wire [(JUDGE+FLIPS)*(ADDR_W+`KB_GEN_W+`KB_SYN_W)-1:0] sd_src_data,
 
-    // toggle entries
-    output wire [               FLIPS-1:0] ft_src_valid,
-    output wire [ FLIPS*`KB_FT_BANK_W-1:0] ft_src_bank,
-    output wire [FLIPS*`KB_FT_ENTRY_W-1:0] ft_src_data,
+    // toggles
+    output wire [                        FLIPS-1:0] ft_src_valid,
+    output wire [          FLIPS*`KB_FT_BANK_W-1:0] ft_src_bank,
+    output wire [FLIPS*(`KB_GEN_W+2*`KB_ROW_W)-1:0] ft_src_data,
 
     // writes held in the apply stage, also in a flush cycle
     output wire [JUDGE+FLIPS-1:0] sd_src_held,
@@ -51,15 +50,10 @@ module kb_supd_apply #(
   localparam OWNER_W = (JUDGE > 1) ? $clog2(JUDGE) : 1;
   localparam START_W = $clog2(3 * JUDGE + 1);
   localparam SD_W = ADDR_W + GEN_W + SYN_W;
-  localparam FT_W = `KB_FT_ENTRY_W;
-  localparam FIELD_W = ROW_W + 1;
-  localparam COLS_W = `KB_FT_COL_W;
+  localparam FT_W = GEN_W + 2 * ROW_W;
 
-  // flip k of the i-th applied result takes flip lane start_i + k, and a lane leads a toggle
-  // entry when its flip is left-half or the first right-half flip of its result
+  // flip k of the i-th applied result takes flip lane start_i + k
   reg [        FLIPS-1:0] lane_valid;
-  reg [        FLIPS-1:0] lane_right;
-  reg [        FLIPS-1:0] lane_lead;
   reg [FLIPS*OWNER_W-1:0] lane_owner;
   reg [        FLIPS-1:0] lane_cross;
   reg [  FLIPS*POS_W-1:0] lane_pos;
@@ -77,10 +71,7 @@ module kb_supd_apply #(
     integer flip;
     integer lane;
     reg [START_W-1:0] start;
-    reg right_before;
     lane_valid = {FLIPS{1'b0}};
-    lane_right = {FLIPS{1'b0}};
-    lane_lead = {FLIPS{1'b0}};
     lane_owner = {FLIPS * OWNER_W{1'b0}};
     lane_cross = {FLIPS{1'b0}};
     lane_pos = {FLIPS * POS_W{1'b0}};
@@ -94,14 +85,11 @@ module kb_supd_apply #(
     lane_cross_gen = {FLIPS * GEN_W{1'b0}};
     start = {START_W{1'b0}};
     for (index = 0; index < JUDGE; index = index + 1) begin
-      right_before = 1'b0;
       for (flip = 0; flip < 3; flip = flip + 1) begin
         for (lane = 0; lane < FLIPS; lane = lane + 1) begin
           if (applied[index] && flip_valid[index*3+flip] &&
               ({{(32 - START_W) {1'b0}}, start} + flip == lane)) begin
             lane_valid[lane] = 1'b1;
-            lane_right[lane] = flip_right[index*3+flip];
-            lane_lead[lane] = !(flip_right[index*3+flip] && right_before);
             lane_owner[lane*OWNER_W+:OWNER_W] = index[OWNER_W-1:0];
             lane_cross[lane] = cross_valid[index*3+flip];
             lane_pos[lane*POS_W+:POS_W] = pos[(index*3+flip)*POS_W+:POS_W];
@@ -114,9 +102,6 @@ module kb_supd_apply #(
             lane_cross_addr[lane*ADDR_W+:ADDR_W] = cross_addr[(index*3+flip)*ADDR_W+:ADDR_W];
             lane_cross_gen[lane*GEN_W+:GEN_W] = cross_gen[(index*3+flip)*GEN_W+:GEN_W];
           end
-        end
-        if (flip_valid[index*3+flip] && flip_right[index*3+flip]) begin
-          right_before = 1'b1;
         end
       end
       if (applied[index]) begin
@@ -133,8 +118,6 @@ module kb_supd_apply #(
   reg [ JUDGE*ADDR_W-1:0] own_addr_reg;
   reg [  JUDGE*GEN_W-1:0] own_gen_reg;
   reg [        FLIPS-1:0] flip_valid_reg;
-  reg [        FLIPS-1:0] flip_right_reg;
-  reg [        FLIPS-1:0] flip_lead_reg;
   reg [FLIPS*OWNER_W-1:0] flip_owner_reg;
   reg [        FLIPS-1:0] flip_cross_reg;
   reg [  FLIPS*POS_W-1:0] flip_pos_reg;
@@ -161,8 +144,6 @@ module kb_supd_apply #(
     own_lane_reg <= own_lane;
     own_addr_reg <= own_addr;
     own_gen_reg <= own_gen;
-    flip_right_reg <= lane_right;
-    flip_lead_reg <= lane_lead;
     flip_owner_reg <= lane_owner;
     flip_cross_reg <= lane_cross;
     flip_pos_reg <= lane_pos;
@@ -202,33 +183,11 @@ module kb_supd_apply #(
         flip_cross_addr_reg[m*ADDR_W+:ADDR_W]
       };
 
-      // The entry of a right-half lane takes the columns of the next lanes that hold right-half
-      // flips of the same result, in the field of their distance from it. Flip lanes of one
-      // result are consecutive, so no right-half flip of it lies before its leading lane. An
-      // unused field is all zeros, so an entry never carries the data of another lane.
-      wire [COLS_W-1:0] columns;
-
-      assign columns[0+:FIELD_W] = {1'b1, flip_col_reg[m*ROW_W+:ROW_W]};
-      for (genvar field = 1; field < `KB_FT_COLS; field = field + 1) begin : g_field
-        if (m + field < FLIPS) begin : g_lane
-          localparam NEXT = m + field;
-
-          wire joins = flip_right_reg[m] && flip_valid_reg[NEXT] && flip_right_reg[NEXT] &&
-              (flip_owner_reg[NEXT*OWNER_W+:OWNER_W] == flip_owner_reg[m*OWNER_W+:OWNER_W]);
-
-          assign columns[field*FIELD_W+:FIELD_W] = {
-            joins, flip_col_reg[NEXT*ROW_W+:ROW_W] & {ROW_W{joins}}
-          };
-        end else begin : g_none
-          assign columns[field*FIELD_W+:FIELD_W] = {FIELD_W{1'b0}};
-        end
-      end
-
-      assign ft_src_held[m] = flip_valid_reg[m] && flip_lead_reg[m];
-      assign ft_src_valid[m] = ft_src_held[m] && !flush;
+      assign ft_src_held[m] = flip_valid_reg[m];
+      assign ft_src_valid[m] = flip_valid_reg[m] && !flush;
       assign ft_src_bank[m*BANK_W+:BANK_W] = flip_bank_reg[m*BANK_W+:BANK_W];
       assign ft_src_data[m*FT_W+:FT_W] = {
-        flip_tog_gen_reg[m*GEN_W+:GEN_W], columns, flip_row_reg[m*ROW_W+:ROW_W]
+        flip_tog_gen_reg[m*GEN_W+:GEN_W], flip_col_reg[m*ROW_W+:ROW_W], flip_row_reg[m*ROW_W+:ROW_W]
       };
     end
   endgenerate

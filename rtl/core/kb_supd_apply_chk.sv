@@ -1,8 +1,7 @@
 `include "kb_defs.vh"
 
 // The apply stage offers, one cycle after the judgment, exactly as many writes to each bank as
-// the applied results send there: one toggle entry for the right half of a result and one per
-// left-half flip, and the own delta and the crossings.
+// the applied results send there.
 module kb_supd_apply_chk #(
     parameter LANE_W = `KB_LANE_W,
     parameter JUDGE  = `KB_JUDGE,
@@ -15,7 +14,6 @@ module kb_supd_apply_chk #(
     input wire [                JUDGE-1:0] applied,
     input wire [         JUDGE*LANE_W-1:0] own_lane,
     input wire [              JUDGE*3-1:0] flip_valid,
-    input wire [              JUDGE*3-1:0] flip_right,
     input wire [JUDGE*3*`KB_FT_BANK_W-1:0] tog_bank,
     input wire [              JUDGE*3-1:0] cross_valid,
     input wire [       JUDGE*3*LANE_W-1:0] cross_lane,
@@ -24,16 +22,8 @@ module kb_supd_apply_chk #(
     input wire [(JUDGE+FLIPS)*LANE_W-1:0] sd_src_lane,
     input wire [               FLIPS-1:0] ft_src_valid,
     input wire [ FLIPS*`KB_FT_BANK_W-1:0] ft_src_bank,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // only the column fields of an entry are checked here
-    input wire [FLIPS*`KB_FT_ENTRY_W-1:0] ft_src_data,
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire [         JUDGE+FLIPS-1:0] sd_src_held,
-    input wire [               FLIPS-1:0] ft_src_held,
-
-    // flip lanes of the apply stage
-    input wire [FLIPS-1:0] lane_valid,
-    input wire [FLIPS-1:0] lane_lead
+    input wire [               FLIPS-1:0] ft_src_held
 );
 
   localparam BANK_W = `KB_FT_BANK_W;
@@ -42,9 +32,6 @@ module kb_supd_apply_chk #(
   localparam SOURCES = JUDGE + FLIPS;
   localparam COUNT_W = 5;
   localparam [COUNT_W-1:0] FLIP_LANES = FLIPS;
-  localparam ROW_W = `KB_ROW_W;
-  localparam FIELD_W = ROW_W + 1;
-  localparam FT_W = `KB_FT_ENTRY_W;
 
   // flips of the applied results: a prefix mask each, and no more than the flip lanes
   reg [COUNT_W-1:0] flips;
@@ -68,27 +55,6 @@ module kb_supd_apply_chk #(
   end
 
   wire fits = masks_ok && flips <= FLIP_LANES;
-
-  // a flip leads a toggle entry when it is left-half or the first right-half flip of its result
-  reg [JUDGE*3-1:0] leads;
-  integer lead_index;
-  integer lead_flip;
-  integer earlier;
-
-  always @(*) begin
-    for (lead_index = 0; lead_index < JUDGE; lead_index = lead_index + 1) begin
-      for (lead_flip = 0; lead_flip < 3; lead_flip = lead_flip + 1) begin
-        leads[lead_index*3+lead_flip] = flip_valid[lead_index*3+lead_flip];
-        if (flip_right[lead_index*3+lead_flip]) begin
-          for (earlier = 0; earlier < lead_flip; earlier = earlier + 1) begin
-            if (flip_valid[lead_index*3+earlier] && flip_right[lead_index*3+earlier]) begin
-              leads[lead_index*3+lead_flip] = 1'b0;
-            end
-          end
-        end
-      end
-    end
-  end
 
   a_flips_fit :
   assert property (@(posedge clk) !rst_n || (fits));
@@ -117,26 +83,7 @@ module kb_supd_apply_chk #(
       || (sd_src_valid == (sd_src_held & {SOURCES{!flush}})
           && ft_src_valid == (ft_src_held & {FLIPS{!flush}})));
 
-  // only a leading lane holds and offers an entry, and an unused field of an entry is zero
-  a_lead_only :
-  assert property (@(posedge clk) !rst_n || (ft_src_held == (lane_valid & lane_lead)
-      && (ft_src_valid & ~ft_src_held) == {FLIPS{1'b0}}));
-
-  genvar lane;
-  genvar field;
-  generate
-    for (lane = 0; lane < FLIPS; lane = lane + 1) begin : g_entry
-      for (field = 0; field < `KB_FT_COLS; field = field + 1) begin : g_field
-        wire [FIELD_W-1:0] value = ft_src_data[lane*FT_W+ROW_W+field*FIELD_W+:FIELD_W];
-
-        a_unused_field_zero :
-        assert property (@(posedge clk) !rst_n || !ft_src_valid[lane] || value[ROW_W]
-            || value == {FIELD_W{1'b0}});
-      end
-    end
-  endgenerate
-
-  // toggle entries per flip bank
+  // toggles per flip bank
   genvar bank;
   generate
     for (bank = 0; bank < FT_BANKS; bank = bank + 1) begin : g_flip_bank
@@ -153,7 +100,7 @@ module kb_supd_apply_chk #(
         offered = {COUNT_W{1'b0}};
         held = {COUNT_W{1'b0}};
         for (source = 0; source < JUDGE * 3; source = source + 1) begin
-          sent = sent + {{(COUNT_W - 1) {1'b0}}, applied[source/3] && leads[source]
+          sent = sent + {{(COUNT_W - 1) {1'b0}}, applied[source/3] && flip_valid[source]
               && tog_bank[source*BANK_W+:BANK_W] == BANK};
         end
         for (source = 0; source < FLIPS; source = source + 1) begin
@@ -231,7 +178,6 @@ bind kb_supd_apply kb_supd_apply_chk #(
     .applied     (applied),
     .own_lane    (own_lane),
     .flip_valid  (flip_valid),
-    .flip_right  (flip_right),
     .tog_bank    (tog_bank),
     .cross_valid (cross_valid),
     .cross_lane  (cross_lane),
@@ -240,8 +186,5 @@ bind kb_supd_apply kb_supd_apply_chk #(
     .ft_src_valid(ft_src_valid),
     .ft_src_bank (ft_src_bank),
     .sd_src_held (sd_src_held),
-    .ft_src_data (ft_src_data),
-    .ft_src_held (ft_src_held),
-    .lane_valid  (flip_valid_reg),
-    .lane_lead   (flip_lead_reg)
+    .ft_src_held (ft_src_held)
 );

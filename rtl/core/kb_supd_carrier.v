@@ -55,14 +55,14 @@ module kb_supd_carrier #(
     output wire [       LANES-1:0] release_dirty,
 
     // writes to kb_wmem
-    output wire [                    LANES-1:0] sd_valid,
-    output wire [             LANES*ADDR_W-1:0] sd_addr,
-    output wire [          LANES*`KB_GEN_W-1:0] sd_gen,
-    output wire [          LANES*`KB_SYN_W-1:0] sd_delta,
-    output wire [             `KB_FT_BANKS-1:0] ft_valid,
-    output wire [   `KB_FT_BANKS*`KB_ROW_W-1:0] ft_row,
-    output wire [`KB_FT_BANKS*`KB_FT_COL_W-1:0] ft_col,
-    output wire [   `KB_FT_BANKS*`KB_GEN_W-1:0] ft_gen
+    output wire [                 LANES-1:0] sd_valid,
+    output wire [          LANES*ADDR_W-1:0] sd_addr,
+    output wire [       LANES*`KB_GEN_W-1:0] sd_gen,
+    output wire [       LANES*`KB_SYN_W-1:0] sd_delta,
+    output wire [          `KB_FT_BANKS-1:0] ft_valid,
+    output wire [`KB_FT_BANKS*`KB_ROW_W-1:0] ft_row,
+    output wire [`KB_FT_BANKS*`KB_ROW_W-1:0] ft_col,
+    output wire [`KB_FT_BANKS*`KB_GEN_W-1:0] ft_gen
 );
 
   localparam RPL = 1 << Q_W;
@@ -88,8 +88,7 @@ module kb_supd_carrier #(
   localparam ENTRY_PTR_W = $clog2(ENTRIES);
   localparam ENTRY_COUNT_W = ENTRY_PTR_W + 2;
   localparam SD_W = ADDR_W + GEN_W + SYN_W;
-  localparam FT_W = `KB_FT_ENTRY_W;
-  localparam FT_COL_W = `KB_FT_COL_W;
+  localparam FT_W = GEN_W + 2 * ROW_W;
   localparam SD_SOURCES = V + FLIPS;
 
   // result fields, and candidate entries with their lane
@@ -353,7 +352,6 @@ module kb_supd_carrier #(
       .own_addr    (cand_own_addr_reg),
       .own_gen     (cand_gen),
       .flip_valid  (cand_flip_valid_reg),
-      .flip_right  (cand_flip_right_reg),
       .pos         (cand_pos),
       .cross_pos   (cand_cross_pos_reg),
       .tog_bank    (cand_tog_bank_reg),
@@ -450,8 +448,8 @@ module kb_supd_carrier #(
       );
 
       assign ft_row[b*ROW_W+:ROW_W] = out_data[0+:ROW_W];
-      assign ft_col[b*FT_COL_W+:FT_COL_W] = out_data[ROW_W+:FT_COL_W];
-      assign ft_gen[b*GEN_W+:GEN_W] = out_data[ROW_W+FT_COL_W+:GEN_W];
+      assign ft_col[b*ROW_W+:ROW_W] = out_data[ROW_W+:ROW_W];
+      assign ft_gen[b*GEN_W+:GEN_W] = out_data[2*ROW_W+:GEN_W];
     end
   endgenerate
 

@@ -167,7 +167,6 @@ bind kb_supd_carrier kb_supd_judge_chk #(
     .cand_lane      (cand_lane),
     .cand_count     (cand_count),
     .cand_flip_valid(cand_flip_valid_reg),
-    .cand_flip_right(cand_flip_right_reg),
     .cand_tog_bank  (cand_tog_bank_reg),
     .cand_cross_lane(cand_cross_lane_reg),
     .cross_exists   (cross_exists),

@@ -66,7 +66,7 @@ module kb_supd_chk #(
     input wire [                 LANES-1:0] sd_credit,
     input wire [          `KB_FT_BANKS-1:0] ft_valid,
     input wire [`KB_FT_BANKS*`KB_ROW_W-1:0] ft_row,
-    input wire [`KB_FT_BANKS*`KB_FT_COL_W-1:0] ft_col,
+    input wire [`KB_FT_BANKS*`KB_ROW_W-1:0] ft_col,
     input wire [`KB_FT_BANKS*`KB_GEN_W-1:0] ft_gen,
     input wire [          `KB_FT_BANKS-1:0] ft_credit
 );
@@ -79,8 +79,6 @@ module kb_supd_chk #(
   localparam ROW_W = `KB_ROW_W;
   localparam SYN_W = `KB_SYN_W;
   localparam FT_BANKS = `KB_FT_BANKS;
-  localparam FT_COL_W = `KB_FT_COL_W;
-  localparam FIELD_W = ROW_W + 1;
   localparam S_LAT = `KB_S_LAT;
   localparam RPL = 1 << Q_W;
   localparam E_LANE = 0;
@@ -140,10 +138,9 @@ module kb_supd_chk #(
     longint due;
   } delta_t;
 
-  // a toggle entry: one row and the set of its columns
   typedef struct {
     int row;
-    logic [511:0] cols;
+    int col;
     int gen;
     longint due;
   } toggle_t;
@@ -193,7 +190,7 @@ module kb_supd_chk #(
         assert (ft_out[b] >= 0 && ft_out[b] <= FT_CREDITS)
         else
           $error(
-              "kb_supd: flip bank %0d holds %0d toggle entries for %0d credits", b, ft_out[b], FT_CREDITS
+              "kb_supd: flip bank %0d holds %0d toggles for %0d credits", b, ft_out[b], FT_CREDITS
           );
       end
 
@@ -212,7 +209,7 @@ module kb_supd_chk #(
       assert (flush || toggles[b].size() == int'(ft_held[b*ROOM_W+:ROOM_W]))
       else
         $error(
-            "kb_supd: flip bank %0d holds %0d toggle entries, %0d validated",
+            "kb_supd: flip bank %0d holds %0d toggles, %0d validated",
             b,
             ft_held[b*ROOM_W+:ROOM_W],
             toggles[b].size()
@@ -258,47 +255,24 @@ module kb_supd_chk #(
         if (!ft_valid[b]) continue;
         begin
           int row;
-          logic [511:0] cols;
-          int fields;
+          int col;
           int gen;
           int found;
-          row    = int'(ft_row[b*ROW_W+:ROW_W]);
-          gen    = int'(ft_gen[b*GEN_W+:GEN_W]);
-          cols   = '0;
-          fields = 0;
-          for (int f = 0; f < 3; f++) begin
-            logic [FIELD_W-1:0] field;
-            field = ft_col[b*FT_COL_W+f*FIELD_W+:FIELD_W];
-            if (field[ROW_W]) begin
-              cols[field[ROW_W-1:0]] = 1'b1;
-              fields++;
-            end
-          end
-
-          // the valid columns of an entry are distinct, so none is lost in the set
-          assert (fields > 0 && $countones(cols) == fields)
-          else
-            $error(
-                "kb_supd: flip bank %0d toggle entry of row %0d with %0d fields and %0d columns",
-                b,
-                row,
-                fields,
-                $countones(
-                    cols
-                )
-            );
+          row   = int'(ft_row[b*ROW_W+:ROW_W]);
+          col   = int'(ft_col[b*ROW_W+:ROW_W]);
+          gen   = int'(ft_gen[b*GEN_W+:GEN_W]);
           found = -1;
           foreach (toggles[b][e])
-          if (found < 0 && toggles[b][e].row == row && toggles[b][e].cols == cols &&
+          if (found < 0 && toggles[b][e].row == row && toggles[b][e].col == col &&
               toggles[b][e].gen == gen)
             found = e;
           assert (found >= 0)
           else
             $error(
-                "kb_supd: flip bank %0d toggle entry of row %0d, %0d columns, that no result sent",
+                "kb_supd: flip bank %0d toggle row %0d col %0d that no judged result sent",
                 b,
                 row,
-                fields
+                col
             );
           if (found >= 0) begin
             assert (cycle - toggles[b][found].due <= S_LAT)
@@ -338,9 +312,6 @@ module kb_supd_chk #(
         int gen;
         int row;
         logic [31:0] own;
-        logic [511:0] right_cols;
-        int right_gen;
-        int right_block;
         entry = cand_entry_reg[index*ENTRY_W+:ENTRY_W];
         lane  = int'(entry[E_LANE+:LANE_W]);
         addr  = int'(cand_own_addr_reg[index*ADDR_W+:ADDR_W]);
@@ -349,9 +320,6 @@ module kb_supd_chk #(
         gen   = int'(entry[E_GEN+:GEN_W]);
         row   = (addr % RPL) * LANES + lane;
         for (int flip = 0; flip < 3; flip++) bits[index][flip] = -1;
-        right_cols = '0;
-        right_gen = 0;
-        right_block = -1;
 
         // the set of a judged result counts as in the window from the window of the cycle before
         if (judged[index] && seen_valid) begin
@@ -406,17 +374,7 @@ module kb_supd_chk #(
           block_gen = int'(seen_gen[block*GEN_W+:GEN_W]);
           if (block == int'(seen_forming))
             block_gen = (block_gen + (1 << GEN_W) - 1) % (1 << GEN_W);
-          // the right half of a result is one entry, each left-half flip one of its own
-          if (right) begin
-            right_cols[bit_col] = 1'b1;
-            right_gen   = block_gen;
-            right_block = block;
-          end else begin
-            logic [511:0] one;
-            one = '0;
-            one[bit_col] = 1'b1;
-            toggles[4*block+bit_row%4].push_back('{bit_row, one, block_gen, cycle});
-          end
+          toggles[4*block+bit_row%4].push_back('{bit_row, bit_col, block_gen, cycle});
           bits[index][flip] = (block * ROWS + bit_row) * ROWS + bit_col;
 
           // the crossing codeword through the same bit
@@ -440,8 +398,6 @@ module kb_supd_chk #(
                                               int'(seen_gen[cross_slot*GEN_W+:GEN_W]),
                                               columns[cross_pos], cycle});
         end
-        if (right_block >= 0)
-          toggles[4*right_block+row%4].push_back('{row, right_cols, right_gen, cycle});
         deltas[lane].push_back('{addr, gen, own, cycle});
       end
 

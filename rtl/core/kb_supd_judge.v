@@ -180,20 +180,6 @@ module kb_supd_judge #(
     end
   endgenerate
 
-  // a flip takes a toggle entry when it is left-half or the first right-half flip of its result,
-  // because the right half of a result is one entry
-  generate
-    for (i = 0; i < JUDGE; i = i + 1) begin : g_lead
-      wire [2:0] valid = cand_flip_valid[i*3+:3];
-      wire [2:0] right = cand_flip_right[i*3+:3] & valid;
-      wire [2:0] lead;
-
-      assign lead[0] = valid[0];
-      assign lead[1] = valid[1] && !(right[1] && right[0]);
-      assign lead[2] = valid[2] && !(right[2] && (right[0] || right[1]));
-    end
-  endgenerate
-
   // writes of each candidate per bank, counted against the room left by earlier candidates
   wire [JUDGE*FT_BANKS-1:0] ft_block;
   wire [   JUDGE*LANES-1:0] sd_block;
@@ -205,7 +191,7 @@ module kb_supd_judge #(
       for (i = 0; i < JUDGE; i = i + 1) begin : g_cand
         wire [2:0] hit;
         for (k = 0; k < 3; k = k + 1) begin : g_flip
-          assign hit[k] = g_lead[i].lead[k] &&
+          assign hit[k] = cand_flip_valid[i*3+k] &&
               (cand_tog_bank[(i*3+k)*BANK_W+:BANK_W] == b[BANK_W-1:0]);
         end
         wire [USE_W-1:0] uses = {{(USE_W - 1) {1'b0}}, hit[0]} + {{(USE_W - 1) {1'b0}}, hit[1]} +

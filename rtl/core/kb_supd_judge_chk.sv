@@ -1,7 +1,6 @@
 `include "kb_defs.vh"
 
-// The results applied in one judgment fit the room of every bank and the flip credit. A result
-// takes one flip bank entry for its right half and one per left-half flip.
+// The results applied in one judgment fit the room of every bank and the flip credit.
 // kb_supd_judge has no clock, so kb_supd_carrier_chk.sv binds this checker to the apply path.
 module kb_supd_judge_chk #(
     parameter LANES  = `KB_LANES,
@@ -20,7 +19,6 @@ module kb_supd_judge_chk #(
     input wire [         JUDGE*LANE_W-1:0] cand_lane,
     input wire [              JUDGE*2-1:0] cand_count,
     input wire [              JUDGE*3-1:0] cand_flip_valid,
-    input wire [              JUDGE*3-1:0] cand_flip_right,
     input wire [JUDGE*3*`KB_FT_BANK_W-1:0] cand_tog_bank,
     input wire [       JUDGE*3*LANE_W-1:0] cand_cross_lane,
     input wire [              JUDGE*3-1:0] cross_exists,
@@ -76,27 +74,6 @@ module kb_supd_judge_chk #(
   assert property (@(posedge clk) !rst_n || (flips <= {{(COUNT_W - FLIP_W) {1'b0}}, flip_credit}
       && flips == {{(COUNT_W - FLIP_W) {1'b0}}, flip_spend}));
 
-  // a flip leads a toggle entry when it is left-half or the first right-half flip of its result
-  reg [JUDGE*3-1:0] leads;
-  integer lead_index;
-  integer lead_flip;
-  integer earlier;
-
-  always @(*) begin
-    for (lead_index = 0; lead_index < JUDGE; lead_index = lead_index + 1) begin
-      for (lead_flip = 0; lead_flip < 3; lead_flip = lead_flip + 1) begin
-        leads[lead_index*3+lead_flip] = cand_flip_valid[lead_index*3+lead_flip];
-        if (cand_flip_right[lead_index*3+lead_flip]) begin
-          for (earlier = 0; earlier < lead_flip; earlier = earlier + 1) begin
-            if (cand_flip_valid[lead_index*3+earlier] && cand_flip_right[lead_index*3+earlier]) begin
-              leads[lead_index*3+lead_flip] = 1'b0;
-            end
-          end
-        end
-      end
-    end
-  end
-
   genvar bank;
   generate
     for (bank = 0; bank < FT_BANKS; bank = bank + 1) begin : g_flip_bank
@@ -108,7 +85,7 @@ module kb_supd_judge_chk #(
       always @(*) begin
         uses = {COUNT_W{1'b0}};
         for (source = 0; source < JUDGE * 3; source = source + 1) begin
-          uses = uses + {{(COUNT_W - 1) {1'b0}}, applied[source/3] && leads[source]
+          uses = uses + {{(COUNT_W - 1) {1'b0}}, applied[source/3] && cand_flip_valid[source]
               && cand_tog_bank[source*BANK_W+:BANK_W] == BANK};
         end
       end

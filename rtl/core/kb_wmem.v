@@ -48,7 +48,7 @@ module kb_wmem #(
     // flip toggles from kb_supd
     input wire [`KB_BLOCK_SLOTS*4-1:0] ft_valid,
     input wire [`KB_BLOCK_SLOTS*4*`KB_ROW_W-1:0] ft_row,
-    input wire [`KB_BLOCK_SLOTS*4*`KB_FT_COL_W-1:0] ft_col,
+    input wire [`KB_BLOCK_SLOTS*4*`KB_ROW_W-1:0] ft_col,
     input wire [`KB_BLOCK_SLOTS*4*`KB_GEN_W-1:0] ft_gen,
     output wire [`KB_BLOCK_SLOTS*4-1:0] ft_credit,
 
@@ -219,7 +219,7 @@ module kb_wmem #(
           .owner_rows    ((win_forming == BANK_SLOT) ? forming_rows : ROWS_COUNT),
           .ft_valid      (ft_valid[bank]),
           .ft_addr       (ft_row[bank*ROW_W+2+:BANK_ADDR_W]),
-          .ft_cols       (ft_col[bank*`KB_FT_COL_W+:`KB_FT_COL_W]),
+          .ft_col        (ft_col[bank*ROW_W+:ROW_W]),
           .ft_gen        (ft_gen[bank*GEN_W+:GEN_W]),
           .ft_credit     (ft_credit[bank]),
           .ret_valid     (ret_valid && (ret_bank == bank)),

@@ -39,7 +39,7 @@ module kb_wmem_chk #(
 
     input logic [          `KB_BLOCK_SLOTS*4-1:0] ft_valid,
     input logic [`KB_BLOCK_SLOTS*4*`KB_ROW_W-1:0] ft_row,
-    input logic [`KB_BLOCK_SLOTS*4*`KB_FT_COL_W-1:0] ft_col,
+    input logic [`KB_BLOCK_SLOTS*4*`KB_ROW_W-1:0] ft_col,
     input logic [`KB_BLOCK_SLOTS*4*`KB_GEN_W-1:0] ft_gen,
     input logic [          `KB_BLOCK_SLOTS*4-1:0] ft_credit,
 
@@ -83,9 +83,6 @@ module kb_wmem_chk #(
   localparam int DEPTH = SLOTS << Q_W;
   localparam int BANK_ADDR_W = $clog2((ROWS + 3) / 4);
   localparam int RD_LAT = 2;
-  localparam int FT_COL_W = `KB_FT_COL_W;
-  localparam int FIELD_W = ROW_W + 1;
-  // every column of an entry lies in one bank word, so an entry is one read-modify-write
   localparam int L_FT = 2 * FT_CREDITS + 1 + FT_CREDITS % 2;
   localparam int CLEARS = SLOTS << Q_W;
 
@@ -450,11 +447,7 @@ module kb_wmem_chk #(
       localparam int SLOT = bank / 4;
       localparam int PHASE = bank % 4;
       wire [ROW_W-1:0] row_lane = ft_row[bank*ROW_W+:ROW_W];
-      wire [FT_COL_W-1:0] cols_lane = ft_col[bank*FT_COL_W+:FT_COL_W];
-      wire [FIELD_W-1:0] field0 = cols_lane[0+:FIELD_W];
-      wire [FIELD_W-1:0] field1 = cols_lane[FIELD_W+:FIELD_W];
-      wire [FIELD_W-1:0] field2 = cols_lane[2*FIELD_W+:FIELD_W];
-      wire [2:0] fields_valid = {field2[ROW_W], field1[ROW_W], field0[ROW_W]};
+      wire [ROW_W-1:0] col_lane = ft_col[bank*ROW_W+:ROW_W];
       wire [BANK_ADDR_W-1:0] write_addr = toggle_addr[bank*BANK_ADDR_W+:BANK_ADDR_W];
       int write_row;
       int credits;
@@ -465,22 +458,8 @@ module kb_wmem_chk #(
 
       assign write_row = 4 * int'(write_addr) + PHASE;
 
-      assert property (ft_valid[bank] |-> (int'(row_lane) < ROWS) && (row_lane[1:0] == 2'(PHASE)));
-
-      // an entry names one to three distinct columns of its row
-      toggle_columns :
-      assert property (ft_valid[bank] |-> (fields_valid != 3'b000) &&
-          (!field0[ROW_W] || int'(field0[ROW_W-1:0]) < ROWS) &&
-          (!field1[ROW_W] || int'(field1[ROW_W-1:0]) < ROWS) &&
-          (!field2[ROW_W] || int'(field2[ROW_W-1:0]) < ROWS) &&
-          !(field0[ROW_W] && field1[ROW_W] && field0[ROW_W-1:0] == field1[ROW_W-1:0]) &&
-          !(field0[ROW_W] && field2[ROW_W] && field0[ROW_W-1:0] == field2[ROW_W-1:0]) &&
-          !(field1[ROW_W] && field2[ROW_W] && field1[ROW_W-1:0] == field2[ROW_W-1:0]))
-      else $error("flip bank %0d: toggle entry with fields %03b", bank, fields_valid);
-      cov_toggle_two_columns :
-      cover property (ft_valid[bank] && $countones(fields_valid) == 2);
-      cov_toggle_three_columns :
-      cover property (ft_valid[bank] && fields_valid == 3'b111);
+      assert property (ft_valid[bank] |-> (int'(row_lane) < ROWS) && (int'(col_lane) < ROWS) &&
+                                          (row_lane[1:0] == 2'(PHASE)));
       assert property (toggle_write[bank] |-> write_row < ROWS);
 
       // the stamp names the block in the slot, which is the retiring one in the forming slot

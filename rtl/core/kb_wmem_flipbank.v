@@ -16,11 +16,11 @@ module kb_wmem_flipbank #(
     input wire [  `KB_ROW_W:0] owner_rows,
 
     // kb_supd toggle
-    input  wire                    ft_valid,
-    input  wire [ BANK_ADDR_W-1:0] ft_addr,
-    input  wire [`KB_FT_COL_W-1:0] ft_cols,
-    input  wire [   `KB_GEN_W-1:0] ft_gen,
-    output wire                    ft_credit,
+    input  wire                   ft_valid,
+    input  wire [BANK_ADDR_W-1:0] ft_addr,
+    input  wire [  `KB_ROW_W-1:0] ft_col,
+    input  wire [  `KB_GEN_W-1:0] ft_gen,
+    output wire                   ft_credit,
 
     // retirement read of this bank
     input  wire                   ret_valid,
@@ -41,33 +41,21 @@ module kb_wmem_flipbank #(
 
   localparam ROW_W = `KB_ROW_W;
   localparam GEN_W = `KB_GEN_W;
-  localparam FIELD_W = ROW_W + 1;
-  localparam COLS_W = `KB_FT_COL_W;
   localparam COUNT_W = `KB_ROW_W + 1;
   localparam DEPTH = (ROWS + 3) / 4;
-  localparam ENTRY_W = GEN_W + COLS_W + BANK_ADDR_W;
+  localparam ENTRY_W = GEN_W + ROW_W + BANK_ADDR_W;
   localparam integer PHASE_VALUE = PHASE;
   localparam [1:0] PHASE_BITS = PHASE_VALUE[1:0];
 
   // entry fields
   localparam ADDR_LSB = 0;
-  localparam COLS_LSB = BANK_ADDR_W;
-  localparam GEN_LSB = BANK_ADDR_W + COLS_W;
+  localparam COL_LSB = BANK_ADDR_W;
+  localparam GEN_LSB = BANK_ADDR_W + ROW_W;
 
-  // The valid columns of an entry lie in one row word, and every macro of the word shares its
-  // address, so one write inverts them all.
-  function automatic [ROWS-1:0] column_bits;
-    input [COLS_W-1:0] columns;
-    integer field;
-    reg [FIELD_W-1:0] value;
+  function automatic [ROWS-1:0] column_bit;
+    input [ROW_W-1:0] column;
     begin
-      column_bits = {ROWS{1'b0}};
-      for (field = 0; field < `KB_FT_COLS; field = field + 1) begin
-        value = columns[field*FIELD_W+:FIELD_W];
-        if (value[ROW_W]) begin
-          column_bits = column_bits ^ ({{ROWS - 1{1'b0}}, 1'b1} << value[ROW_W-1:0]);
-        end
-      end
+      column_bit = {{ROWS - 1{1'b0}}, 1'b1} << column;
     end
   endfunction
 
@@ -83,12 +71,12 @@ module kb_wmem_flipbank #(
   wire [FT_CREDITS*ENTRY_W-1:0] entry_data;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [BANK_ADDR_W-1:0] head_addr = head_entry[ADDR_LSB+:BANK_ADDR_W];
-  wire [COLS_W-1:0] head_cols = head_entry[COLS_LSB+:COLS_W];
+  wire [ROW_W-1:0] head_col = head_entry[COL_LSB+:ROW_W];
   wire [GEN_W-1:0] head_gen = head_entry[GEN_LSB+:GEN_W];
 
   reg modify_valid_reg;
   reg [BANK_ADDR_W-1:0] modify_addr_reg;
-  reg [COLS_W-1:0] modify_cols_reg;
+  reg [ROW_W-1:0] modify_col_reg;
   reg [GEN_W-1:0] modify_gen_reg;
 
   // a head for the word being written joins that write, and any other toggle of that word waits
@@ -107,7 +95,7 @@ module kb_wmem_flipbank #(
       .rst_n      (rst_n),
       .kill       (flush || clearing),
       .push       (ft_valid),
-      .push_data  ({ft_gen, ft_cols, ft_addr}),
+      .push_data  ({ft_gen, ft_col, ft_addr}),
       .head_valid (head_valid),
       .head_data  (head_entry),
       .pop        (issue || merge),
@@ -127,10 +115,10 @@ module kb_wmem_flipbank #(
   reg zero_valid_reg;
   reg [BANK_ADDR_W-1:0] zero_addr_reg;
   wire [ROWS-1:0] lookup_row;
-  wire [ROWS-1:0] modify_bits = column_bits(
-      modify_cols_reg
-  ) ^ (merge ? column_bits(
-      head_cols
+  wire [ROWS-1:0] modify_bits = column_bit(
+      modify_col_reg
+  ) ^ (merge ? column_bit(
+      head_col
   ) : {ROWS{1'b0}});
 
   always @(posedge clk) begin
@@ -146,7 +134,7 @@ module kb_wmem_flipbank #(
   always @(posedge clk) begin
     if (issue) begin
       modify_addr_reg <= head_addr;
-      modify_cols_reg <= head_cols;
+      modify_col_reg  <= head_col;
       modify_gen_reg  <= head_gen;
     end
     if (clear_valid) begin

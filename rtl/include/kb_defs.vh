@@ -56,11 +56,6 @@
 `define KB_WRITE_DEPTH 4
 `define KB_S_LAT 7
 
-// toggle entry: one row and up to three of its columns, each a valid bit above the column
-`define KB_FT_COLS 3
-`define KB_FT_COL_W (`KB_FT_COLS * (`KB_ROW_W + 1))
-`define KB_FT_ENTRY_W (`KB_GEN_W + `KB_FT_COL_W + `KB_ROW_W)
-
 // guard in cycles: the judgment cycle, S_LAT and the longest toggle write time L_FT
 `define KB_L_FT 19
 `define KB_GUARD_CYCLES (1 + `KB_S_LAT + `KB_L_FT)

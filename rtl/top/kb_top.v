@@ -137,7 +137,7 @@ module kb_top #(
   wire [CARRIERS*LANES-1:0] sd_credit;
   wire [CARRIERS*FLIP_BANKS-1:0] ft_valid;
   wire [CARRIERS*FLIP_BANKS*ROW_W-1:0] ft_row;
-  wire [CARRIERS*FLIP_BANKS*`KB_FT_COL_W-1:0] ft_col;
+  wire [CARRIERS*FLIP_BANKS*ROW_W-1:0] ft_col;
   wire [CARRIERS*FLIP_BANKS*GEN_W-1:0] ft_gen;
   wire [CARRIERS*FLIP_BANKS-1:0] ft_credit;
 
@@ -333,7 +333,7 @@ module kb_top #(
           .sd_credit      (sd_credit[c*LANES+:LANES]),
           .ft_valid       (ft_valid[c*FLIP_BANKS+:FLIP_BANKS]),
           .ft_row         (ft_row[c*FLIP_BANKS*ROW_W+:FLIP_BANKS*ROW_W]),
-          .ft_col         (ft_col[c*FLIP_BANKS*`KB_FT_COL_W+:FLIP_BANKS*`KB_FT_COL_W]),
+          .ft_col         (ft_col[c*FLIP_BANKS*ROW_W+:FLIP_BANKS*ROW_W]),
           .ft_gen         (ft_gen[c*FLIP_BANKS*GEN_W+:FLIP_BANKS*GEN_W]),
           .ft_credit      (ft_credit[c*FLIP_BANKS+:FLIP_BANKS]),
           .rd_valid       (rd_valid[c*LANES+:LANES]),

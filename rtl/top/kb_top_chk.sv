@@ -14,7 +14,7 @@ module kb_top_chk #(
     input wire [     CARRIERS*LANES*`KB_SYN_W-1:0] supd_sd_delta,
     input wire [          CARRIERS*FLIP_BANKS-1:0] supd_ft_valid,
     input wire [CARRIERS*FLIP_BANKS*`KB_ROW_W-1:0] supd_ft_row,
-    input wire [CARRIERS*FLIP_BANKS*`KB_FT_COL_W-1:0] supd_ft_col,
+    input wire [CARRIERS*FLIP_BANKS*`KB_ROW_W-1:0] supd_ft_col,
     input wire [               CARRIERS*LANES-1:0] sched_rd_valid,
     input wire [        CARRIERS*LANES*ADDR_W-1:0] sched_rd_addr,
     input wire [               CARRIERS*LANES-1:0] sched_wr_valid,
@@ -41,7 +41,7 @@ module kb_top_chk #(
       wire [LANES*SYN_W-1:0] sd_delta = g_carrier[c].u_wmem.sd_delta;
       wire [FLIP_BANKS-1:0] ft_valid = g_carrier[c].u_wmem.ft_valid;
       wire [FLIP_BANKS*ROW_W-1:0] ft_row = g_carrier[c].u_wmem.ft_row;
-      wire [FLIP_BANKS*`KB_FT_COL_W-1:0] ft_col = g_carrier[c].u_wmem.ft_col;
+      wire [FLIP_BANKS*ROW_W-1:0] ft_col = g_carrier[c].u_wmem.ft_col;
       wire [LANES-1:0] rd_valid = g_carrier[c].u_wmem.rd_valid;
       wire [LANES*ADDR_W-1:0] rd_addr = g_carrier[c].u_wmem.rd_addr;
       wire [LANES-1:0] wr_valid = g_carrier[c].u_wmem.wr_valid;
@@ -59,7 +59,7 @@ module kb_top_chk #(
       assert property (disable iff (!rst_n) ft_valid == supd_ft_valid[c*FLIP_BANKS+:FLIP_BANKS]);
       assert property (disable iff (!rst_n)
           (ft_row == supd_ft_row[c*FLIP_BANKS*ROW_W+:FLIP_BANKS*ROW_W])
-          && (ft_col == supd_ft_col[c*FLIP_BANKS*`KB_FT_COL_W+:FLIP_BANKS*`KB_FT_COL_W]));
+          && (ft_col == supd_ft_col[c*FLIP_BANKS*ROW_W+:FLIP_BANKS*ROW_W]));
 
       // syndrome reads and dirty writes of the scheduler
       assert property (disable iff (!rst_n) rd_valid == sched_rd_valid[c*LANES+:LANES]);

@@ -17,7 +17,6 @@ module kb_supd_apply_seen #(
     input wire [         JUDGE*ADDR_W-1:0] own_addr,
     input wire [      JUDGE*`KB_GEN_W-1:0] own_gen,
     input wire [              JUDGE*3-1:0] flip_valid,
-    input wire [              JUDGE*3-1:0] flip_right,
     input wire [    JUDGE*3*`KB_POS_W-1:0] pos,
     input wire [    JUDGE*3*`KB_POS_W-1:0] cross_pos,
     input wire [JUDGE*3*`KB_FT_BANK_W-1:0] tog_bank,
@@ -34,11 +33,11 @@ module kb_supd_apply_seen #(
     output wire [(JUDGE+FLIPS)*(ADDR_W+`KB_GEN_W+`KB_SYN_W)-1:0] sd_src_data,
     output wire [                                     FLIPS-1:0] ft_src_valid,
     output wire [                       FLIPS*`KB_FT_BANK_W-1:0] ft_src_bank,
-    output wire [                      FLIPS*`KB_FT_ENTRY_W-1:0] ft_src_data
+    output wire [             FLIPS*(`KB_GEN_W+2*`KB_ROW_W)-1:0] ft_src_data
 );
 
   localparam SD_W = ADDR_W + `KB_GEN_W + `KB_SYN_W;
-  localparam FT_W = `KB_FT_ENTRY_W;
+  localparam FT_W = `KB_GEN_W + 2 * `KB_ROW_W;
 
   wire [(JUDGE+FLIPS)*SD_W-1:0] sd_data;
   wire [        FLIPS*FT_W-1:0] ft_data;
@@ -57,7 +56,6 @@ module kb_supd_apply_seen #(
       .own_addr    (own_addr),
       .own_gen     (own_gen),
       .flip_valid  (flip_valid),
-      .flip_right  (flip_right),
       .pos         (pos),
       .cross_pos   (cross_pos),
       .tog_bank    (tog_bank),

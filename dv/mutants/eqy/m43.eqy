@@ -13,14 +13,11 @@ flatten
 opt_dff
 dffinit -ff $sdff Q SRST_VALUE -ff $sdffe Q SRST_VALUE -ff $sdffce Q SRST_VALUE kb_supd_apply_seen
 
-# the toggle column of an unfilled lane and the data it reaches stay inside one sequential partition,
-# with the column fields of the entries and the flags that join a lane to an entry
+# the toggle column of an unfilled lane and the data it reaches stay inside one sequential partition
 [match kb_supd_apply_seen]
 gold-nomatch u_apply.lane_valid
 gold-nomatch u_apply.lane_col
 gold-nomatch u_apply.flip_col_reg
-gold-nomatch u_apply.g_flip.*.columns
-gold-nomatch u_apply.g_flip.*.g_field.*.g_lane.joins
 gold-nomatch ft_data
 gold-nomatch u_apply.ft_src_data
 

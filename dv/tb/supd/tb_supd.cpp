@@ -46,10 +46,6 @@ constexpr int GEN_W = 4;
 constexpr int EPOCH_W = 4;
 constexpr int SYN_W = 32;
 constexpr int FT_BANKS = 24;
-// a toggle entry names up to three columns of its row, each a valid bit above the column
-constexpr int FT_COLS = 3;
-constexpr int FT_FIELD_W = ROW_W + 1;
-constexpr int FT_COL_W = FT_COLS * FT_FIELD_W;
 constexpr int RD_LAT = 2;
 constexpr int RET_LAT = 2;
 constexpr int SYN_LAT = 3;
@@ -561,20 +557,13 @@ class Bench {
       for (int bank = 0; bank < FT_BANKS; bank++) {
         if (!get(top->ft_valid, c * FT_BANKS + bank, 1) || settling) continue;
         int row = static_cast<int>(get(top->ft_row, (c * FT_BANKS + bank) * ROW_W, ROW_W));
+        int col = static_cast<int>(get(top->ft_col, (c * FT_BANKS + bank) * ROW_W, ROW_W));
         int slot = bank / 4;
+        flips_now++;
+        toggles_seen++;
         k.last_activity = cycle;
-        std::vector<int> cols;
-        for (int field = 0; field < FT_COLS; field++) {
-          int lsb = (c * FT_BANKS + bank) * FT_COL_W + field * FT_FIELD_W;
-          if (get(top->ft_col, lsb + ROW_W, 1))
-            cols.push_back(static_cast<int>(get(top->ft_col, lsb, ROW_W)));
-        }
-        if (cols.empty()) {
-          fail("carrier %d toggle entry in bank %d to row %d without a column", c, bank, row);
-          continue;
-        }
-        if (row % 4 != bank % 4 || row >= ROWS) {
-          fail("carrier %d toggle in bank %d to row %d", c, bank, row);
+        if (row % 4 != bank % 4 || row >= ROWS || col >= ROWS) {
+          fail("carrier %d toggle in bank %d to row %d col %d", c, bank, row, col);
           continue;
         }
         int block = k.block_for(slot, row);
@@ -582,25 +571,16 @@ class Bench {
           fail("carrier %d toggle into empty block slot %d", c, slot);
           continue;
         }
-        for (size_t i = 0; i < cols.size(); i++) {
-          int col = cols[i];
-          if (col >= ROWS || std::count(cols.begin(), cols.begin() + i, col)) {
-            fail("carrier %d toggle in bank %d to row %d col %d", c, bank, row, col);
-            continue;
-          }
-          flips_now++;
-          toggles_seen++;
-          uint64_t key = Carrier::bit_key(block, row, col);
-          auto it = k.expected_toggles.find(key);
-          if (it == k.expected_toggles.end() || it->second == 0) {
-            fail("carrier %d toggle of block %d row %d col %d that no sent correction holds", c,
-                 block, row, col);
-          } else {
-            it->second--;
-          }
-          k.toggle_count[key]++;
-          k.flips[slot][row * ROWS + col] ^= 1;
+        uint64_t key = Carrier::bit_key(block, row, col);
+        auto it = k.expected_toggles.find(key);
+        if (it == k.expected_toggles.end() || it->second == 0) {
+          fail("carrier %d toggle of block %d row %d col %d that no sent correction holds", c,
+               block, row, col);
+        } else {
+          it->second--;
         }
+        k.toggle_count[key]++;
+        k.flips[slot][row * ROWS + col] ^= 1;
       }
       for (int lane = 0; lane < LANES; lane++) {
         if (get(top->sd_valid, c * LANES + lane, 1)) {
@@ -2100,93 +2080,75 @@ bool last_done(const std::vector<uint64_t>& done) {
 }
 
 // corrected results of one lane issued one per cycle while credit_ok allows, each flipping
-// "flips" bits of its own row in the right half, so each result is one toggle entry in one flip
-// bank. A stream takes the rows of the lane in sets first_set to last_set, and a bench runs its
-// streams one after the other.
-struct LaneStream {
-  int flips;
-  int first_set;
-  int last_set;
-  int count;
-};
-
-void case_one_lane_rate(const std::vector<LaneStream>& streams, bool arriving) {
-  int last_set = 0;
-  for (const LaneStream& stream : streams) last_set = std::max(last_set, stream.last_set);
-  const int blocks = last_set + 1;
-  Directed d(133, arriving ? blocks + 1 : blocks);
+// "flips" bits of its own row in the right half, so all toggles of a result land in one flip bank
+void case_one_lane_rate(int flips, int count, bool arriving) {
+  Directed d(133, 5);
   const int lane = LANES - 1;
-  std::vector<std::vector<std::pair<int, int>>> targets(streams.size());
-  for (size_t s = 0; s < streams.size(); s++) {
-    const LaneStream& stream = streams[s];
-    for (int n = stream.first_set; n <= stream.last_set; n++) {
-      for (int row = lane; row < ROWS && static_cast<int>(targets[s].size()) < stream.count;
-           row += LANES) {
-        // columns away from lane 15, so that only the own deltas load lane bank 15
-        for (int f = 0; f < stream.flips; f++) {
-          int col = (row * 7 + n + 5 * f) % ROWS;
-          while (col % LANES == lane) col = (col + 1) % ROWS;
-          d.error(n, row, col);
-        }
-        targets[s].push_back({n, row});
+  std::vector<std::pair<int, int>> targets;
+  // two-flip results stay in one set, so that their toggles share one flip bank
+  const int last_set = flips > 1 ? 1 : 3;
+  for (int n = 1; n <= last_set && static_cast<int>(targets.size()) < count; n++) {
+    for (int row = lane; row < ROWS && static_cast<int>(targets.size()) < count; row += LANES) {
+      // columns away from lane 15, so that only the own deltas load lane bank 15
+      for (int f = 0; f < flips; f++) {
+        int col = (row * 7 + n + 5 * f) % ROWS;
+        while (col % LANES == lane) col = (col + 1) % ROWS;
+        d.error(n, row, col);
       }
+      targets.push_back({n, row});
     }
   }
-  d.blocks(blocks);
+  d.blocks(4);
   // the next block arrives at about the nominal row rate, one row per 1.9 cycles
   if (arriving) {
     d.k().gap_percent = 48;
     d.runner.start_next(d.c);
   }
-  for (size_t s = 0; s < streams.size(); s++) {
-    const int flips = streams[s].flips;
-    const std::vector<std::pair<int, int>>& stream = targets[s];
-    std::vector<uint64_t> done(stream.size(), 0);
-    uint64_t first = 0, last = 0, low_cycles = 0, wait_cycles = 0, syn_writes = 0;
-    int last_row = 0;
-    d.bench.on_cycle = [&](Bench& bench) {
-      if (!get(bench.top->credit_ok, d.c, 1)) low_cycles++;
-      Carrier& k = bench.carriers[d.c];
-      if (k.arriving >= 0 && k.next_row != last_row) {
-        if (first && !last_done(done) && (k.next_row - 1) % LANES == lane) syn_writes++;
-        last_row = k.next_row;
-      }
-      for (size_t i = 0; i < stream.size(); i++) {
-        if (done[i] || !released(bench, d.c, d.slot(stream[i].first), stream[i].second)) continue;
-        done[i] = bench.cycle;
-        if (!first) first = bench.cycle;
-        last = bench.cycle;
-      }
-    };
-    for (size_t i = 0; i < stream.size(); i++) {
-      while (!get(d.bench.top->credit_ok, d.c, 1)) {
-        wait_cycles++;
-        d.steps(1);
-      }
-      d.force(stream[i].first, stream[i].second);
+  std::vector<uint64_t> done(targets.size(), 0);
+  uint64_t first = 0, last = 0, low_cycles = 0, wait_cycles = 0, syn_writes = 0;
+  int last_row = 0;
+  d.bench.on_cycle = [&](Bench& bench) {
+    if (!get(bench.top->credit_ok, d.c, 1)) low_cycles++;
+    Carrier& k = bench.carriers[d.c];
+    if (k.arriving >= 0 && k.next_row != last_row) {
+      if (first && !last_done(done) && (k.next_row - 1) % LANES == lane) syn_writes++;
+      last_row = k.next_row;
+    }
+    for (size_t i = 0; i < targets.size(); i++) {
+      if (done[i] || !released(bench, d.c, d.slot(targets[i].first), targets[i].second)) continue;
+      done[i] = bench.cycle;
+      if (!first) first = bench.cycle;
+      last = bench.cycle;
+    }
+  };
+  for (size_t i = 0; i < targets.size(); i++) {
+    while (!get(d.bench.top->credit_ok, d.c, 1)) {
+      wait_cycles++;
       d.steps(1);
     }
-    d.runner.settle(d.c);
-    d.bench.on_cycle = nullptr;
-    for (size_t i = 0; i < stream.size(); i++)
-      if (!done[i]) fail("result %zu of %d flips in lane %d never released", i, flips, lane);
-    const uint64_t span = last - first + 1;
-    std::printf("  %zu results of %d flips in lane %d judged in %llu cycles (%.3f per cycle), "
-                "credit_ok low in %llu cycles, issue held %llu cycles, %llu rows of the lane "
-                "arrived\n",
-                stream.size(), flips, lane, static_cast<unsigned long long>(span),
-                double(stream.size()) / double(span), static_cast<unsigned long long>(low_cycles),
-                static_cast<unsigned long long>(wait_cycles),
-                static_cast<unsigned long long>(syn_writes));
-    // the right half of a result is one toggle entry, so the flip bank takes a result per cycle
-    if (flips > 1 && double(stream.size()) < 0.95 * double(span))
-      fail("%zu results of %d flips judged in %llu cycles, below 0.95 per cycle", stream.size(),
-           flips, static_cast<unsigned long long>(span));
-    // one judged result per cycle, less at most one cycle for every kb_syn delta of the lane
-    if (flips == 1 && span > stream.size() + syn_writes)
-      fail("%zu results judged in %llu cycles with %llu kb_syn rows of the lane", stream.size(),
-           static_cast<unsigned long long>(span), static_cast<unsigned long long>(syn_writes));
+    d.force(targets[i].first, targets[i].second);
+    d.steps(1);
   }
+  d.runner.settle(d.c);
+  d.bench.on_cycle = nullptr;
+  for (size_t i = 0; i < targets.size(); i++)
+    if (!done[i]) fail("result %zu in lane %d never released", i, lane);
+  const uint64_t span = last - first + 1;
+  std::printf("  %zu results of %d flips in lane %d judged in %llu cycles (%.3f per cycle), "
+              "credit_ok low in %llu cycles, issue held %llu cycles, %llu rows of the lane arrived\n",
+              targets.size(), flips, lane, static_cast<unsigned long long>(span),
+              double(targets.size()) / double(span), static_cast<unsigned long long>(low_cycles),
+              static_cast<unsigned long long>(wait_cycles),
+              static_cast<unsigned long long>(syn_writes));
+  // one toggle per flip and one toggle per cycle in the flip bank of the lane
+  const uint64_t bound = static_cast<uint64_t>(flips) * (targets.size() - 1) + 1;
+  if (flips > 1 && span < bound)
+    fail("%zu results judged in %llu cycles, faster than one flip bank allows", targets.size(),
+         static_cast<unsigned long long>(span));
+  // one judged result per cycle, less at most one cycle for every kb_syn delta of the lane
+  if (flips == 1 && span > targets.size() + syn_writes)
+    fail("%zu results judged in %llu cycles with %llu kb_syn rows of the lane", targets.size(),
+         static_cast<unsigned long long>(span), static_cast<unsigned long long>(syn_writes));
   d.finish();
 }
 
@@ -2655,10 +2617,9 @@ int main(int argc, char** argv) {
   } else {
     run_case("full size smoke", [] { case_random(21, 4, ROWS / 4, 10, 100, 2); });
     run_case("corrected results in one lane, one flip each, full size, a block arriving",
-             [] { case_one_lane_rate({{1, 1, 3, 93}}, true); });
-    // two-flip results in set 1, then three-flip results in set 2, on one bench
-    run_case("corrected results in one lane, two and three flips in one flip bank, full size",
-             [] { case_one_lane_rate({{2, 1, 1, 31}, {3, 2, 2, 31}}, false); });
+             [] { case_one_lane_rate(1, 93, true); });
+    run_case("corrected results in one lane, two flips in one flip bank, full size",
+             [] { case_one_lane_rate(2, 31, false); });
     run_case("full size same bit", [] { case_same_bit(true, 0); });
     run_case("sparse entries of three results in every cycle, full size", [] { case_sparse_rate(); });
     run_each("guard carry into the next block, read gap ", {0, 20, 200}, case_guard_carry);

@@ -85,7 +85,7 @@ CARRIERS
     output wire [                                CARRIERS*LANES*`KB_SYN_W-1:0] sd_delta,
     output wire [                                             CARRIERS*24-1:0] ft_valid,
     output wire [                                   CARRIERS*24*`KB_ROW_W-1:0] ft_row,
-    output wire [                                CARRIERS*24*`KB_FT_COL_W-1:0] ft_col,
+    output wire [                                   CARRIERS*24*`KB_ROW_W-1:0] ft_col,
     output wire [                                   CARRIERS*24*`KB_GEN_W-1:0] ft_gen,
 
     // results judged in this cycle, read from each apply path
@@ -190,7 +190,7 @@ CARRIERS
           .sd_credit      (sd_credit[c*LANES+:LANES]),
           .ft_valid       (ft_valid[c*24+:24]),
           .ft_row         (ft_row[c*24*`KB_ROW_W+:24*`KB_ROW_W]),
-          .ft_col         (ft_col[c*24*`KB_FT_COL_W+:24*`KB_FT_COL_W]),
+          .ft_col         (ft_col[c*24*`KB_ROW_W+:24*`KB_ROW_W]),
           .ft_gen         (ft_gen[c*24*`KB_GEN_W+:24*`KB_GEN_W]),
           .ft_credit      (ft_credit[c*24+:24]),
           .rd_valid       (rd_valid[c*LANES+:LANES]),

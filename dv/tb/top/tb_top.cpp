@@ -879,7 +879,6 @@ class PoolProbe {
     for (int c = 0; c < kCarriers; ++c) {
       std::string wmem = "g_carrier[" + std::to_string(c) + "].u_wmem.";
       ft_valid_[c] = at(wmem + "ft_valid");
-      ft_col_[c] = at(wmem + "ft_col");
       active_[c] = at(wmem + "u_ctrl.active_reg");
       epoch_[c] = at(wmem + "u_ctrl.epoch_reg");
       forming_[c] = at(wmem + "u_ctrl.forming_reg");
@@ -1142,13 +1141,7 @@ class PoolProbe {
 
     uint64_t credit = credit_ok_.value();
     for (int c = 0; c < kCarriers; ++c) {
-      // a toggle entry holds up to three columns, each with a valid bit above its 9 bits
-      uint64_t entries = ft_valid_[c].value(), flips = 0;
-      std::vector<uint64_t> cols = ft_col_[c].read();
-      for (int k = 0; k < 24; ++k) {
-        if (!((entries >> k) & 1)) continue;
-        for (int f = 0; f < 3; ++f) flips += Signal::field(cols, 30 * k + 10 * f + 9, 1);
-      }
+      uint64_t flips = __builtin_popcountll(ft_valid_[c].value());
       current.flips[c] += flips;
       current.positions[c] += flips;
       if (!((credit >> c) & 1)) {
@@ -1345,7 +1338,6 @@ class PoolProbe {
   Signal res_side_;
   std::array<Signal, 3> res_pos_;
   std::array<Signal, kCarriers> ft_valid_;
-  std::array<Signal, kCarriers> ft_col_;
   std::array<Signal, kCarriers> active_;
   std::array<Signal, kCarriers> epoch_;
   std::array<Signal, kCarriers> forming_;
@@ -4302,14 +4294,10 @@ class ResultTrace {
         int64_t block = block_of(slot, cycle);
         // the forming slot still holds the retiring block until its rows are rewritten
         if (uint64_t(slot) == forming && g != Signal::field(gens, slot * 4, 4)) block -= 6;
-        std::printf("trace%s t=%lld toggle block %lld row %llu (slot %d gen %llu), columns",
+        std::printf("trace%s t=%lld toggle block %lld row %llu col %llu (slot %d gen %llu)\n",
                     label.c_str(), (long long)t, (long long)block,
-                    (unsigned long long)Signal::field(rows, 9 * k, 9), slot, (unsigned long long)g);
-        for (int f = 0; f < 3; ++f) {
-          uint64_t field = Signal::field(cols, 30 * k + 10 * f, 10);
-          if (field >> 9) std::printf(" %llu", (unsigned long long)(field & 511));
-        }
-        std::printf("\n");
+                    (unsigned long long)Signal::field(rows, 9 * k, 9),
+                    (unsigned long long)Signal::field(cols, 9 * k, 9), slot, (unsigned long long)g);
       }
     }
 

@@ -182,10 +182,6 @@ class WmemProbe {
   static constexpr int kLaneWidth = 4;
   static constexpr int kPosWidth = 10;
   static constexpr int kBankWidth = 5;
-  // a toggle entry holds three columns of one row, each a valid bit above the column
-  static constexpr int kColumnFields = 3;
-  static constexpr int kColumnField = kRowWidth + 1;
-  static constexpr int kColumnsWidth = kColumnFields * kColumnField;
 
   WmemProbe(const std::string& top, int carrier, std::string* missing) {
     std::string wmem = top + ".kb_top.g_carrier[" + std::to_string(carrier) + "].u_wmem";
@@ -222,8 +218,6 @@ class WmemProbe {
     flip_bank_ = at(apply + "flip_bank_reg");
     flip_row_ = at(apply + "flip_row_reg");
     flip_col_ = at(apply + "flip_col_reg");
-    flip_right_ = at(apply + "flip_right_reg");
-    flip_lead_ = at(apply + "flip_lead_reg");
     flip_cross_lane_ = at(apply + "flip_cross_lane_reg");
     flip_cross_addr_ = at(apply + "flip_cross_addr_reg");
     flip_cross_gen_ = at(apply + "flip_cross_gen_reg");
@@ -243,7 +237,7 @@ class WmemProbe {
       f.queue_data = at(bank + "u_queue.data_reg");
       f.modify_valid = at(bank + "modify_valid_reg");
       f.modify_addr = at(bank + "modify_addr_reg");
-      f.modify_cols = at(bank + "modify_cols_reg");
+      f.modify_col = at(bank + "modify_col_reg");
       f.zero_valid = at(bank + "zero_valid_reg");
       std::string queue = supd + ".g_flip[" + std::to_string(k) + "].u_bank.u_queue.";
       f.supd_valid = at(queue + "entry_valid_reg");
@@ -271,19 +265,9 @@ class WmemProbe {
   bool leave() const { return leave_.value(); }
   uint32_t active() const { return uint32_t(active_.value()); }
 
-  // queue entries: a delta is {gen, addr, delta} and a toggle {gen, columns, addr}, low field first
+  // queue entries: a delta is {gen, addr, delta} and a toggle {gen, col, addr}, low field first
   static constexpr int kDeltaEntry = kSynWidth + kAddrWidth + kGenWidth;
-  static constexpr int kToggleEntry = kFlipAddrWidth + kColumnsWidth + kGenWidth;
-
-  // the valid columns of the column fields that start at bit lsb
-  static std::vector<int> columns(const std::vector<uint64_t>& bits, int lsb) {
-    std::vector<int> out;
-    for (int f = 0; f < kColumnFields; ++f) {
-      uint64_t field = Signal::field(bits, lsb + f * kColumnField, kColumnField);
-      if ((field >> kRowWidth) & 1) out.push_back(int(field & ((uint64_t(1) << kRowWidth) - 1)));
-    }
-    return out;
-  }
+  static constexpr int kToggleEntry = kFlipAddrWidth + kRowWidth + kGenWidth;
 
   int leaving() const {
     int slot = (int(forming_.value()) + 1) % kBlockSlots;
@@ -340,22 +324,20 @@ class WmemProbe {
     const FlipBank& f = flip_[4 * block_slot + row % 4];
     int addr = row / 4;
     std::vector<uint64_t> word = f.ram.read(addr);
-    auto toggle = [&](const std::vector<int>& cols) {
-      for (int col : cols) word[col >> 6] ^= uint64_t(1) << (col & 63);
-    };
+    auto toggle = [&](int col) { word[col >> 6] ^= uint64_t(1) << (col & 63); };
     if (f.modify_valid.value() && int(f.modify_addr.value()) == addr) {
-      toggle(columns(f.modify_cols.read(), 0));
+      toggle(int(f.modify_col.value()));
     }
     std::vector<uint64_t> queue = f.queue_data.read();
     uint64_t queued = f.queue_valid.value() & f.queue_live.value();
     for (int e = 0; e < f.queue_valid.width(); ++e) {
       int lsb = e * kToggleEntry;
       if (((queued >> e) & 1) && int(Signal::field(queue, lsb, kFlipAddrWidth)) == addr) {
-        toggle(columns(queue, lsb + kFlipAddrWidth));
+        toggle(int(Signal::field(queue, lsb + kFlipAddrWidth, kRowWidth)));
       }
     }
     for (const SupdToggle& t : supd_toggles(4 * block_slot + row % 4)) {
-      if (t.row == row) toggle(t.cols);
+      if (t.row == row) toggle(t.col);
     }
     std::copy(word.begin(), word.end(), bits);
   }
@@ -380,7 +362,7 @@ class WmemProbe {
   };
   struct SupdToggle {
     int row;
-    std::vector<int> cols;
+    int col;
   };
 
   std::vector<SupdDelta> supd_deltas(int lane) const {
@@ -431,31 +413,19 @@ class WmemProbe {
     const FlipBank& f = flip_[bank];
     std::vector<uint64_t> data = f.supd_data.read();
     uint64_t valid = f.supd_valid.value();
-    // a kb_supd toggle entry is {gen, columns, row}
-    const int width = kRowWidth + kColumnsWidth + kGenWidth;
+    const int width = 2 * kRowWidth + kGenWidth;
     for (int e = 0; e < f.supd_valid.width(); ++e) {
       if (!((valid >> e) & 1)) continue;
-      out.push_back({int(Signal::field(data, e * width, kRowWidth)), columns(data, e * width + kRowWidth)});
+      out.push_back({int(Signal::field(data, e * width, kRowWidth)),
+                     int(Signal::field(data, e * width + kRowWidth, kRowWidth))});
     }
-    // A flip lane of the apply stage offers an entry when it leads one. The entry of a right-half
-    // lane also holds the columns of the later lanes with right-half flips of its result.
-    uint64_t valid_lanes = flip_valid_.value(), right = flip_right_.value();
-    uint64_t entries = valid_lanes & flip_lead_.value();
+    uint64_t flip_valid = flip_valid_.value();
     std::vector<uint64_t> banks = flip_bank_.read(), rows = flip_row_.read(), cols = flip_col_.read();
-    std::vector<uint64_t> owner = flip_owner_.read();
-    const int flips = flip_valid_.width();
-    const int owner_width = own_valid_.width() > 1 ? flip_owner_.width() / flips : 1;
-    auto lane_owner = [&](int m) { return Signal::field(owner, m * owner_width, owner_width); };
-    for (int m = 0; m < flips; ++m) {
-      if (!((entries >> m) & 1) || int(Signal::field(banks, m * kBankWidth, kBankWidth)) != bank)
+    for (int m = 0; m < flip_valid_.width(); ++m) {
+      if (!((flip_valid >> m) & 1) || int(Signal::field(banks, m * kBankWidth, kBankWidth)) != bank)
         continue;
-      SupdToggle t{int(Signal::field(rows, m * kRowWidth, kRowWidth)), {}};
-      t.cols.push_back(int(Signal::field(cols, m * kRowWidth, kRowWidth)));
-      for (int next = m + 1; next < flips && next < m + kColumnFields && ((right >> m) & 1); ++next) {
-        if (((valid_lanes >> next) & 1) && ((right >> next) & 1) && lane_owner(next) == lane_owner(m))
-          t.cols.push_back(int(Signal::field(cols, next * kRowWidth, kRowWidth)));
-      }
-      out.push_back(t);
+      out.push_back({int(Signal::field(rows, m * kRowWidth, kRowWidth)),
+                     int(Signal::field(cols, m * kRowWidth, kRowWidth))});
     }
     return out;
   }
@@ -481,7 +451,7 @@ class WmemProbe {
   struct FlipBank {
     TiledRam ram;
     Signal queue_valid, queue_live, queue_data;
-    Signal modify_valid, modify_addr, modify_cols, zero_valid, supd_valid, supd_data;
+    Signal modify_valid, modify_addr, modify_col, zero_valid, supd_valid, supd_data;
   };
   struct LaneBank {
     TiledRam update, issue;
@@ -503,7 +473,7 @@ class WmemProbe {
   Signal last_valid_, last_slot_, last_phase_, last_addr_, leave_;
   Signal ret_valid_, ret_slot_, ret_row_, ret_data_, ret_flip_;
   Signal own_valid_, own_lane_, own_addr_, own_gen_, flip_valid_, flip_owner_, flip_cross_;
-  Signal flip_pos_, flip_cross_pos_, flip_bank_, flip_row_, flip_col_, flip_right_, flip_lead_;
+  Signal flip_pos_, flip_cross_pos_, flip_bank_, flip_row_, flip_col_;
   Signal flip_cross_lane_, flip_cross_addr_, flip_cross_gen_;
   std::array<TiledRam, 2 * kBlockSlots> data_;
   std::array<FlipBank, kFlipBanks> flip_;

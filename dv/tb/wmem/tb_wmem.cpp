@@ -1,4 +1,3 @@
-#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -39,12 +38,6 @@ constexpr int kSlots = 6;
 constexpr int kFlipBanks = 24;
 constexpr int kSlotW = 3;
 constexpr int kRowW = 9;
-// a toggle entry names up to three columns of its row, each a valid bit above the column
-constexpr int kFtCols = 3;
-constexpr int kFtFieldW = kRowW + 1;
-constexpr int kFtColW = kFtCols * kFtFieldW;
-// columns of the flip plane held by one macro of a bank word at full size
-constexpr int kMacroBits = 64;
 constexpr int kSynW = 32;
 constexpr int kGenW = 4;
 
@@ -161,7 +154,6 @@ struct Knobs {
                                  // and through the read gap
   int drain_lane = -1;          // lane read every cycle and sent a delta whenever it has credit
   double p_stale_toggle = 0.0;  // toggles into rewritten rows, which kb_wmem must drop
-  int max_columns = 1;          // columns of one toggle entry, 1 to kFtCols
   bool explicit_only = false;   // run only when named with +test=
 };
 
@@ -169,7 +161,7 @@ struct PendingToggle {
   long cycle;
   int bank;
   int row;
-  std::vector<int> cols;
+  int col;
   int gen;
 };
 
@@ -353,9 +345,7 @@ class Bench {
   void drive_syn(bool flush, int& syn_lane, int& syn_addr);
   void drive_deltas(bool flush, int syn_lane, int syn_addr);
   void drive_toggles();
-  void put_toggle(int bank, int row, const std::vector<int>& cols, int gen);
-  std::vector<int> pick_columns();
-  void flip_columns(int slot, int row, const std::vector<int>& cols);
+  void put_toggle(int bank, int row, int col, int gen);
   void drive_reads();
   void check_outputs(bool flush);
   void quiet_check();
@@ -586,45 +576,11 @@ void Bench::drive_deltas(bool flush, int syn_lane, int syn_addr) {
   }
 }
 
-void Bench::put_toggle(int bank, int row, const std::vector<int>& cols, int gen) {
+void Bench::put_toggle(int bank, int row, int col, int gen) {
   put_bits(top_->ft_valid, bank, 1, 1);
   put_bits(top_->ft_row, bank * kRowW, kRowW, row);
-  // Entries of several columns use random fields and put a random column into the invalid
-  // ones, which kb_wmem must ignore. Single columns go into field 0, as before the fields.
-  bool spread = knobs_.max_columns > 1;
-  int field[kFtCols] = {-1, -1, -1};
-  int start = spread && cols.size() < kFtCols ? pick(kFtCols) : 0;
-  for (size_t i = 0; i < cols.size(); i++) field[(start + i) % kFtCols] = cols[i];
-  for (int f = 0; f < kFtCols; f++) {
-    uint64_t value = field[f] >= 0 ? (uint64_t(1) << kRowW) | uint64_t(field[f])
-                     : spread      ? pick(kRows)
-                                   : 0;
-    put_bits(top_->ft_col, bank * kFtColW + f * kFtFieldW, kFtFieldW, value);
-  }
+  put_bits(top_->ft_col, bank * kRowW, kRowW, col);
   put_bits(top_->ft_gen, bank * kGenW, kGenW, gen);
-}
-
-// one to max_columns distinct columns, in one macro of the bank word in a third of the entries
-std::vector<int> Bench::pick_columns() {
-  std::vector<int> cols;
-  if (knobs_.max_columns <= 1) {
-    cols.push_back(pick(kRows));
-    return cols;
-  }
-  int count = 1 + pick(knobs_.max_columns);
-  bool one_macro = pick(3) == 0;
-  int base = one_macro ? kMacroBits * pick((kRows + kMacroBits - 1) / kMacroBits) : 0;
-  int span = one_macro ? std::min(kMacroBits, kRows - base) : kRows;
-  count = std::min(count, span);
-  while (static_cast<int>(cols.size()) < count) {
-    int col = base + pick(span);
-    if (std::find(cols.begin(), cols.end(), col) == cols.end()) cols.push_back(col);
-  }
-  return cols;
-}
-
-void Bench::flip_columns(int slot, int row, const std::vector<int>& cols) {
-  for (int col : cols) flip_[slot][row][col / 32] ^= 1u << (col % 32);
 }
 
 void Bench::drive_toggles() {
@@ -646,12 +602,12 @@ void Bench::drive_toggles() {
     int slot = block % kSlots;
     int bank = slot * 4 + row % 4;
     if (used[bank] || ft_credits_[bank] == 0) return false;
-    std::vector<int> cols = pick_columns();
+    int col = pick(kRows);
     used[bank] = true;
     ft_credits_[bank]--;
-    put_toggle(bank, row, cols, block_gen(slot));
+    put_toggle(bank, row, col, block_gen(slot));
     if (!clearing() && !top_->flush) {
-      flip_columns(slot, row, cols);
+      flip_[slot][row][col / 32] ^= 1u << (col % 32);
       toggles_++;
     }
     return true;
@@ -665,9 +621,9 @@ void Bench::drive_toggles() {
       if (row < kRows && !used[bank] && ft_credits_[bank] > 0) {
         used[bank] = true;
         ft_credits_[bank]--;
-        std::vector<int> cols = pick_columns();
+        int col = pick(kRows);
         int gen = pick(16);
-        put_toggle(bank, row, cols, gen);
+        put_toggle(bank, row, col, gen);
       }
     }
     return;
@@ -680,8 +636,8 @@ void Bench::drive_toggles() {
     guard_queue_.pop_front();
     int slot = toggle.bank / 4;
     used[toggle.bank] = true;
-    put_toggle(toggle.bank, toggle.row, toggle.cols, toggle.gen);
-    flip_columns(slot, toggle.row, toggle.cols);
+    put_toggle(toggle.bank, toggle.row, toggle.col, toggle.gen);
+    flip_[slot][toggle.row][toggle.col / 32] ^= 1u << (toggle.col % 32);
     toggles_++;
     guard_toggles_++;
   }
@@ -694,7 +650,7 @@ void Bench::drive_toggles() {
     int row = guard_ng_ + ((bank % 4) - guard_ng_ % 4 + 4) % 4;
     if (row < kRows && ft_credits_[bank] > 0) {
       ft_credits_[bank]--;
-      guard_queue_.push_back({cycle_ + kSLat, bank, row, pick_columns(), block_gen(slot)});
+      guard_queue_.push_back({cycle_ + kSLat, bank, row, pick(kRows), block_gen(slot)});
     }
   }
 
@@ -723,7 +679,7 @@ void Bench::drive_toggles() {
       if (best < 0) continue;
       int bank = slot * 4 + best;
       ft_credits_[bank]--;
-      guard_queue_.push_back({cycle_ + kSLat, bank, edge[best], pick_columns(), block_gen(slot)});
+      guard_queue_.push_back({cycle_ + kSLat, bank, edge[best], pick(kRows), block_gen(slot)});
       edge[best] = -1;
       sent++;
     }
@@ -740,7 +696,7 @@ void Bench::drive_toggles() {
     if (!used[bank] && ft_credits_[bank] > 0) {
       used[bank] = true;
       ft_credits_[bank]--;
-      put_toggle(bank, row, pick_columns(), (gen_[slot] + 15) % 16);
+      put_toggle(bank, row, pick(kRows), (gen_[slot] + 15) % 16);
       stale_toggles_++;
     }
   }
@@ -1078,7 +1034,7 @@ int main(int argc, char** argv) {
       {.name = "read_race", .seed = 15, .cycles = run,
        .p_sd = 1.0, .p_rd = 1.0, .p_focus = 0.5},
       {.name = "toggle_run", .seed = 16, .cycles = run,
-       .p_ft = 0.9, .p_toggle_run = 0.3, .retire_pace = 2, .max_columns = 3},
+       .p_ft = 0.9, .p_toggle_run = 0.3, .retire_pace = 2},
       {.name = "arrival_race", .seed = 17, .cycles = run,
        .p_row = 1.0, .p_ft = 1.0, .p_arrival_bank = 0.8, .retire_pace = 1},
       {.name = "gating", .seed = 18, .cycles = 16 * block * T_SCALE,
@@ -1087,19 +1043,17 @@ int main(int argc, char** argv) {
        .p_sd = 0.6, .p_ft = 0.8, .p_rd = 0.6, .flushes = {9 * block, 9 * block + kClears / 2, 20 * block}},
       {.name = "random", .seed = 20, .cycles = 60 * block * T_SCALE,
        .p_toggle_run = 0.05, .p_arrival_bank = 0.2, .p_leave_delta = 0.3, .retire_pace = 1,
-       .flushes = {15 * block, 33 * block + 7, 47 * block + 3}, .p_flush = 1.0 / (12.0 * block),
-       .max_columns = 3},
+       .flushes = {15 * block, 33 * block + 7, 47 * block + 3}, .p_flush = 1.0 / (12.0 * block)},
 
       // one flip bank of the guard block kept full of toggles just outside the guard
       {.name = "guard_edge", .seed = 21, .cycles = run,
-       .p_row = 1.0, .p_ft = 0.3, .retire_delay = 0, .guard_fill = true, .max_columns = 3},
+       .p_row = 1.0, .p_ft = 0.3, .retire_delay = 0, .guard_fill = true},
       // lane 0 read for issue in every cycle while its deltas drain
       {.name = "issue_drain", .seed = 22, .cycles = run,
        .p_stale = 0.0, .p_merge = 0.0, .drain_lane = 0},
       // rows 0 to 25 of the next block through read gaps of 0, 20 and 200 cycles
       {.name = "guard_carry", .seed = 24, .cycles = 24 * block * T_SCALE,
-       .p_row = 1.0, .p_ft = 0.3, .read_gaps = {0, 20, 200}, .next_block_fill = true, .max_columns = 3,
-       .explicit_only = true},
+       .p_row = 1.0, .p_ft = 0.3, .read_gaps = {0, 20, 200}, .next_block_fill = true, .explicit_only = true},
       // needs +stale_toggles, which lets kb_wmem_chk expect the drops
       {.name = "stale_toggle", .seed = 23, .cycles = run,
        .p_row = 1.0, .p_stale_toggle = 0.5, .explicit_only = true},

@@ -70,10 +70,10 @@ The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP 
 | spare slots over the 64 intervals after weight 255 had work in lanes 0 to 7 only for 16 intervals beside three saturated carriers of weight 1, full size | +0.03%, -0.00%, +0.03% and +0.48% of the shares (per-lane deficits) | make test-sched-debt |
 | lane-cycles without a checked head, four saturated carriers leaving once per interval in the same cycle, 16 intervals | 0 at the middle and full size (544 and 692 with the removal of a leaving slot's candidates at the strobe, and 1,712 and 2,423 before it) | make test-sched-leave |
 | corrected results of one carrier in entries of three per return cycle, and one per cycle in one lane | judged at 3.00 per cycle at 64 rows (63 results in 21 cycles) and at full size (510 in 170 cycles); the eight results of lane 15 released in 8 cycles, each 16 cycles after its issue | make test-supd, make test-supd-one-lane |
-| corrected results of one carrier in lane 15 at full size, one flip each with a block arriving, and two and three flips in their own row | 93 results judged in 95 cycles (0.979 per cycle) while three rows of the lane arrived; 31 results in 31 cycles (1.000 per cycle) with two flips and with three | make test-supd-one-lane-full |
+| corrected results of one carrier in lane 15 at full size, one flip each with a block arriving, and two flips in their own row | 93 results judged in 95 cycles (0.979 per cycle) while three rows of the lane arrived; 31 results in 61 cycles (0.508 per cycle) | make test-supd-one-lane-full |
 | floor at the proof size (two carriers, four lanes, 8 rows, interval 24, floor 40) for a carrier with SKIP_OFF and three ready codewords in every lane, checked heads derived from the bitmaps | proved for every interval by k-induction, with a still window and across set leaves (doc/sched.rst, Formal) | make formal-sched |
 | no flip or syndrome delta lost or duplicated by kb_supd and its write queues, proof size | proved for every reachable state by assume-guarantee over the parts of an apply path, one assumption on kb_wmem checked in simulation only (doc/supd.rst, Formal) | make formal-supd |
-| Murphi models of the update protocol with queued writes, several results judged per cycle against the window of the cycle before, and the flip credit | 3,835,506 and 242,881 states, no error, 233 s and 501 s on one thread | make model MODEL_THREADS=1 MODEL_TIMEOUT=1200 |
+| Murphi models of the update protocol with queued writes, several results judged per cycle against the window of the cycle before, and the flip credit | 3,835,506 and 193,591 states, no error | make model |
 | kb_bch engine, ASAP7 slow corner, 2.5 ns, no wire parasitics | 11,300 cells, worst slack +1,187 ps, latency 7 cycles | make syn-bch |
 | kb_syn at full size, ASAP7 slow corner, 2.5 ns, after global placement and buffering, ideal clock | 261,622 cells, worst slack +543 ps | make syn-syn |
 | kb_bch, kb_syn, kb_enc, kb_rxsync, kb_txfrm, kb_regs and kb_stat, each alone through the flow's synthesis, ASAP7 slow corner, 2.5 ns, no wire load, ideal clock, 750 ps outside the block on each port | 15,202, 337,442, 276,122, 45,391, 33,147, 3,616 and 17,148 cells, worst slack +1,155, +949, +778, +982, +837, +808 and +1,371 ps | syn/synth.sh with DESIGN_NAME set to the unit, while that script still ran the flow's synthesis |
