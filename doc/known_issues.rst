@@ -40,8 +40,9 @@ Missed targets and weaknesses
 * The first delivered block is the weakest block after lock. The model itself leaves residual errors in it at 4.0e-3 for 6 of 600 seeds with two priming blocks, and for seed 210 at some line offsets, through a miscorrection that ping-pongs with the crossing codewords until the row retires. With three priming blocks it leaves none of 600 seeds (``make ber``).
 * Mutants m42 and m43 of kb_supd are proved equivalent with eqy on kb_supd_apply alone, behind a mask of the data of every source whose valid is low and with the column table replaced by a stub. That the write queues and their probe never read such data is proved by ``make formal-supd``, but that kb_supd_carrier routes the sources of the apply stage to nothing but its banks rests on reading kb_supd_carrier, not on a proof (doc/mutants.rst).
 
-* The Murphi cycle model of kb_supd (``kb_supd_pipe``) runs 501 s on one verifier thread on a loaded machine, past the five minutes that a model may take, since the toggle entry of up to three columns raised it to 242,881 states. It has not been cut down, and ``make model`` passes only with ``MODEL_TIMEOUT=1200`` there (doc/murphi.rst).
 * ``make test-top-sharing-half-lanes`` does not reproduce design review finding 41 at the top. With skipping on, the light carrier decodes each dirty codeword of lanes 0 to 7 about once, never reaches its floor and so banks no debt, and the case passed on the global deficit as well. Only ``make test-sched-debt``, which drives kb_sched directly, shows the finding.
+
+* The CPU time of CI has grown beyond the 2.7 CPU-hours it took before the lane deficits of kb_sched. ``.ci/run`` on commit 617666a took 14,273 s of CPU time (43 minutes on eight cores loaded by other builds), and ``make test-sched`` alone ran 1,449 s there, because the 64 lane deficits of kb_sched_arb and the checker that recomputes them make the kb_sched model slower. No trim elsewhere has paid for it yet.
 
 Verification notes
 ------------------

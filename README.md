@@ -21,7 +21,7 @@ The specification is doc/interface.rst. The window memory, the scheduler, the pr
 
 All units are written and wired into kb_top (rtl/top) with its final ports for four carriers. The update network (kb_supd) judges up to four corrected results per carrier and cycle against credits and a changed-since-issue bit per codeword, with per-bank write queues, a flip credit per carrier, a result queue in a RAM macro with a two-entry skid FIFO, and a judged release port of its own per carrier and lane in kb_sched. The scheduler (kb_sched) is pipelined, with a two-stage scan per carrier and lane, candidates stamped with epoch and generation, and floor grants that stop exactly at the floor. The retirement guard is stated in cycles and runs across block boundaries and read gaps. The RAM wrappers map every array over 4,096 bits to the ASAP7 fakeram7 and fakeregfile macros, with simulation models in rtl/ram/models, and every test runs on them. The arrays that stay in flops are listed with their reasons in doc/interface.rst.
 
-The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP and client model, and an APB host. Four carriers at the recorded input error rate deliver clean blocks with exact corrected-bit counts, a carrier at that rate keeps its floor beside three aggressor carriers, every block on every carrier sees the same latency, and the register map, alarms, snapshots, resets, loss of lock and client backpressure are exercised at the top. Spare slots divide by weight within 5% for weights 1, 2, 5 and 8 and for 1, 255, 1 and 255, after a weight change in service and after a light carrier becomes saturated, and after a carrier worked in half the lanes before it became saturated, and a weight-0 carrier beside saturated carriers gets exactly its floor. A carrier with skipping off and weight 0 beside three saturated carriers delivers clean blocks at the rate recorded for skipping off (2.75e-3) with its floor in every interval, and kb_sched stops granting a leaving set in time for its results to be judged, so no result of the isolation cases is discarded by the window rule. One top-level case and the middle-size transition cases of kb_sched fail and are listed in doc/known_issues.rst. In synthesis at full size, on the RTL of commit 622c364, every unit met 2.5 ns except kb_sched and kb_supd. Both meet it since: kb_sched with +438 ps with its per-lane deficits (make syn-sched on the RTL of commit 8543606, before the leave cutoff, which has not been timed) and the pipelined kb_supd with four carriers at full size with +291 ps (before the toggle entry of up to three columns, which has not been timed). make synth has no slack for kb_top as a whole. A netlist of kb_top at one carrier, two lanes and 354 rows leaves reset with every control output known in Icarus, but no top-level test has passed on a netlist yet. kb_regs, kb_stat, kb_txfrm, kb_bch, kb_enc and kb_out have been laid out clean, kb_regs, kb_bch, kb_enc and kb_out with the committed SDC (see Synthesis, Gate level, Layout and doc/known_issues.rst).
+The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP and client model, and an APB host. Four carriers at the recorded input error rate deliver clean blocks with exact corrected-bit counts, a carrier at that rate keeps its floor beside three aggressor carriers, every block on every carrier sees the same latency, and the register map, alarms, snapshots, resets, loss of lock and client backpressure are exercised at the top. Spare slots divide by weight within 5% for weights 1, 2, 5 and 8 and for 1, 255, 1 and 255, after a weight change in service and after a light carrier becomes saturated, and after a carrier worked in half the lanes before it became saturated, and a weight-0 carrier beside saturated carriers gets exactly its floor. A carrier with skipping off and weight 0 beside three saturated carriers delivers clean blocks at the rate recorded for skipping off (2.75e-3) with its floor in every interval, and kb_sched stops granting a leaving set in time for its results to be judged, so no result of the isolation cases is discarded by the window rule. One top-level case and the middle-size transition cases of kb_sched fail and are listed in doc/known_issues.rst. In synthesis at full size, on the RTL of commit 622c364, every unit met 2.5 ns except kb_sched and kb_supd. Both meet it since: kb_sched with +438 ps with its per-lane deficits (make syn-sched on the RTL of commit 8543606, before the leave cutoff, which has not been timed) and the pipelined kb_supd with four carriers at full size with +291 ps (make syn-supd on the RTL of commit 5ed7ad7, before the judging backlog of the leave cutoff, which has not been timed). make synth has no slack for kb_top as a whole. A netlist of kb_top at one carrier, two lanes and 354 rows leaves reset with every control output known in Icarus, but no top-level test has passed on a netlist yet. kb_regs, kb_stat, kb_txfrm, kb_bch, kb_enc and kb_out have been laid out clean, kb_regs, kb_bch, kb_enc and kb_out with the committed SDC (see Synthesis, Gate level, Layout and doc/known_issues.rst).
 
 | unit | own test | what the test covers |
 | --- | --- | --- |
@@ -106,10 +106,10 @@ Other targets, outside CI: `make model` (Murphi, needs the rumur package), `make
 
 | target | property | kind | time on one core |
 | --- | --- | --- | --- |
-| make formal-sched | a carrier with SKIP_OFF and three ready codewords in every lane gets its floor in every interval, with a still window and across set leaves | unbounded, k-induction, and two covers that reach the first interval start (step 26) | 221 s of CPU time |
-| make formal-supd | kb_supd neither loses nor duplicates a flip or a syndrome delta | unbounded, eight part proofs by k-induction and PDR, each assuming only what the proof of its driver asserts, and a proof of the judging backlog that the leave cutoff reads | 193 s of CPU time |
+| make formal-sched | a carrier with SKIP_OFF and three ready codewords in every lane gets its floor in every interval, with a still window and across set leaves | unbounded, k-induction, and two covers that reach the first interval start (step 26) | 242 s of CPU time |
+| make formal-supd | kb_supd neither loses nor duplicates a flip or a syndrome delta | unbounded, eight part proofs by k-induction and PDR, each assuming only what the proof of its driver asserts, and a proof of the judging backlog that the leave cutoff reads | 183 s of CPU time |
 
-Both CPU times were measured on the design with the lane deficits, the leave cutoff and the toggle entry of up to three columns, while the machine's eight cores were loaded (a load average of 11 to 27). doc/sched.rst and doc/supd.rst describe the harnesses, and doc/known_issues.rst the limits of each proof.
+Both CPU times were measured on the design with the leave cutoff, before the lane deficits were merged, while the machine's eight cores were loaded (a load average of 11 to 27). doc/sched.rst and doc/supd.rst describe the harnesses, and doc/known_issues.rst the limits of each proof.
 
 ## Synthesis
 
