@@ -2,9 +2,13 @@
 set clk_period 2500
 create_clock -name clk -period $clk_period [get_ports clk]
 
-# The neighbours (DSP, client and register host) launch and capture on the same clock
-# and take up to 30% of the cycle outside the block. Their outputs change no earlier
-# than 50 ps after the edge at their flops, and their inputs must hold for 20 ps after it.
+# The neighbours (DSP, client, register host and the other units of kb_top) launch and
+# capture on the same clock and take up to 30% of the cycle outside the block. Their
+# inputs must hold for 20 ps after the edge at their flops. Their outputs can change
+# 30 ps after it, because some unit-to-unit paths have no logic between two flops and the
+# fastest flop of the fast-corner library (DFFHQNx1 in asap7sc7p5t_SEQ_RVT_FF_nldm_220123,
+# CLK to QN) switches 32.2 ps after its clock at the smallest slew and load of its table.
+# The slow corner's flops are slower, so the same figure holds at both corners.
 # They sit on the same clock tree as the block, so that edge reaches their flops a clock
 # insertion delay after the clock root, as it reaches the block's own flops once its tree
 # is built. The port delays are therefore taken from the clock pin of one register of the
@@ -14,7 +18,7 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # buffers for the whole insertion delay of the tree (kb_out: 7,582 of them and still
 # -162.5 ps), and an output would have that delay added to its setup path.
 set port_max [expr {0.3 * $clk_period}]
-set input_min 50
+set input_min 30
 set output_min -20
 set neighbour_clock [lindex [all_registers -clock_pins] 0]
 set inputs [delete_from_list [all_inputs] [get_ports clk]]
