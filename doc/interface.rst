@@ -128,7 +128,7 @@ The first block of a transmission is encoded against an all-zero B(-1), and its 
 Transmit path
 -------------
 
-The transmitter of a carrier starts a block every 975 or 974 cycles, in the repeating pattern 975, 975, 975, 975, 974. The average interval of 974.8 cycles carries 243,712 payload bits in 2,437 ns, which is 100.005 Gb/s, so a client at exactly 100 Gb/s is never held back for long. The line words of consecutive blocks form one unbroken bit stream. A line word is sent on a cycle chosen by a rate accumulator so that exactly 260,100 bits leave in each block interval on average. The first block starts 16 cycles after the first cycle in which the transmitter is enabled, so that the FIFO can fill, and the first valid line word carries its marker at bit 0. A word whose first bit is at offset o of block k, of length L (975 or 974 cycles), is sent 12 + ceil(o L / 260,100) cycles after the start of the block.
+The transmitter of a carrier starts a block every 975 or 974 cycles, in the repeating pattern 975, 975, 975, 975, 974. The average interval of 974.8 cycles carries 243,712 payload bits in 2,437 ns, which is 100.005 Gb/s, so a client at exactly 100 Gb/s is never held back for long. The line words of consecutive blocks form one unbroken bit stream. A line word is sent on a cycle chosen by a rate accumulator so that exactly 260,100 bits leave in each block interval on average. The first block starts 16 cycles after the first cycle in which the transmitter is enabled, so that the FIFO can fill, and the first valid line word carries its marker at bit 0. A word whose first bit is at offset o of block k, of length L (975 or 974 cycles), is sent D + ceil(o L / B) cycles after the start of the block, where B = ROWS^2 and D = 10 + ceil(320 x 975 / B), which is 12 at 510 rows and 13 at 354.
 
 Client words enter a 16-word FIFO. A block takes 952 words, or 951 when the framer justifies it. At the start of each block the framer looks at the FIFO level. When fewer than 8 words are waiting, the block is justified: header bit JUSTIFY is set, client word 951 of the block is a fixed fill word (zero before scrambling), and the receiver drops it. This keeps the transmit FIFO near half full for any client between 99.98 and 100.005 Gb/s.
 
@@ -136,7 +136,7 @@ When a payload word must be built into a row and the FIFO is empty, a fill word 
 
 While the transmitter is disabled, m_line_valid stays low and s_axis_tready is low. A disable takes effect in its first cycle: the block in progress is cut short, the FIFO contents are dropped, and a later enable starts a new transmission with SEQUENCE 0 and an all-zero B(-1). The FIFO level that decides justification is the level at the start of the block, when every word of the previous block has been taken. One justified word per block lets the framer follow a client down to 99.90 Gb/s.
 
-A justified block is counted in TX_JUSTIFY when the line word that carries the last bit of its header (column 67 of row 0) is sent. By the pacing rule above, that word leaves 12 cycles after the block start, or 13 when the header ends past the line word that holds bit 0 of the block. A block that a disable cuts short before that word is not counted. A disable written to TX_CFG takes effect in the cycle after a block start, so that block is never counted. A fill word is counted in TX_UNDERRUN in the cycle after it is taken, whether or not its row is later sent, so TX_UNDERRUN includes the fill words of a block cut short by a disable. The justification word of a justified block is not counted in TX_UNDERRUN.
+A justified block is counted in TX_JUSTIFY in the cycle after the line word that carries the last bit of its header (column 67 of row 0) is sent. By the pacing rule above, that word leaves D cycles after the block start, or D + 1 when the header ends past the line word that holds bit 0 of the block. A block that a disable cuts short before that word is not counted. A disable written to TX_CFG takes effect in the cycle after a block start, so that block is never counted. A fill word is counted in TX_UNDERRUN in the cycle after it is taken, whether or not its row is later sent, so TX_UNDERRUN includes the fill words of a block cut short by a disable. The justification word of a justified block is not counted in TX_UNDERRUN.
 
 Receive path
 ------------
@@ -154,7 +154,7 @@ CONFIRM     the marker is expected 260,100 bits after the previous one. A compar
 LOCK        the marker is expected every 260,100 bits. At most 6 differing bits is good and clears the bad count. A bad compare counts, and the block boundary is kept where it was expected. Four bad compares in a row are a loss of lock.
 ==========  ===================================================================================================
 
-The block whose marker moved the receiver into LOCK is the first block after lock. It and the two blocks after it are priming blocks (see Window). The receiver leaves LOCK and flushes the carrier on a loss of lock, on a rate alarm, on a line stop, or when the receive direction is disabled.
+The block whose marker moved the receiver into LOCK is the first block after lock. It and the two blocks after it are priming blocks (see Window). The receiver leaves LOCK and flushes the carrier on a loss of lock, on a rate alarm, on a line stop, or when the receive direction is disabled. After an enable that applies at the end of cycle A, the hunt covers every marker that ends in a line word taken in A + 1 or later. Whether it finds one that ends in a word taken in the 8 cycles before is free.
 
 Line stop and rate alarm
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -215,7 +215,7 @@ Client output
 
 Each retired row of a delivered block contributes its information columns (478 bits, or 410 for row 0), after correction and descrambling, to the client stream. The 952 client words of a block (951 when its header has JUSTIFY set) are presented in order, and the last has m_axis_tlast set. A corrected bit is the received bit XOR the XOR of all flips applied to it.
 
-The client output has a 64-word elastic buffer, and retirement never waits for it. When m_axis_tvalid has been high without m_axis_tready for more than BP_LIMIT cycles, the BACKPRESSURE alarm is raised. Words enter the buffer one per cycle in stream order, and a word completed in the same cycle as an earlier one waits up to two cycles to enter. A word that finds the buffer full when it enters is dropped and counted in CLIENT_DROP. The buffer is full when it holds 64 words that the client has not taken, the word presented on m_axis_tdata included, and the place of a word taken by the client is free from the next cycle. A stall that fills the buffer therefore drops one run of consecutive words, and every word that enters after the first cycle in which the client takes a word again is kept, as long as the client stays ready. When the last word of a block is dropped, no word of that block carries m_axis_tlast, and the next block follows its kept words directly. When a carrier is flushed while a packet is open at the client, that is while the last word that entered the buffer did not carry m_axis_tlast, one zero word with m_axis_tlast and m_axis_tuser set closes the packet. This also closes a packet left open by a dropped last word. The words of the flushed block that have not entered the buffer by the flush are discarded and not counted. The closing word enters the buffer in the first cycle after the flush in which the buffer is not full, ahead of every later word, and a word of a later block that reaches the buffer from the cycle after the flush up to and including that cycle is dropped and counted in CLIENT_DROP. A flush while no packet is open sends no closing word.
+The client output has a 64-word elastic buffer, and retirement never waits for it. When m_axis_tvalid has been high without m_axis_tready for more than BP_LIMIT cycles, the BACKPRESSURE alarm is raised. Words enter the buffer one per cycle in stream order, and a word completed in the same cycle as an earlier one waits up to two cycles to enter. A word that enters the buffer in cycle t can be presented from cycle t + 3. A word that finds the buffer full when it enters is dropped and counted in CLIENT_DROP. The buffer is full when it holds 64 words that the client has not taken, the word presented on m_axis_tdata included, and the place of a word taken by the client is free from the next cycle. A stall that fills the buffer therefore drops one run of consecutive words, and every word that enters after the first cycle in which the client takes a word again is kept, as long as the client stays ready. When the last word of a block is dropped, no word of that block carries m_axis_tlast, and the next block follows its kept words directly. When a carrier is flushed while a packet is open at the client, that is while the last word that entered the buffer did not carry m_axis_tlast, one zero word with m_axis_tlast and m_axis_tuser set closes the packet. This also closes a packet left open by a dropped last word. The words of the flushed block that have not entered the buffer by the flush are discarded and not counted. The closing word enters the buffer in the first cycle after the flush in which the buffer is not full, ahead of every later word, and a word of a later block that reaches the buffer from the cycle after the flush up to and including that cycle is dropped and counted in CLIENT_DROP. A flush while no packet is open sends no closing word.
 
 Decoding pool
 -------------
@@ -287,7 +287,7 @@ The lane deficits bound what any carrier can owe or be owed, whatever its earlie
 
 An active carrier whose ready work keeps a checked candidate in every lane in every cycle of an interval receives at least 2,550 slots in it. A carrier with less ready work is still served in every lane: in the cycles in which it holds credit_ok and is at least 32 slots short of its floor, a ready codeword of the carrier is issued within 768 such cycles of becoming ready. The scan reaches it after at most the other positions of its lane, and the floor-group rotation puts the carrier first in the lane at least once in every 4 cycles, so each queue position before it is granted or dropped within 4 of those cycles. The only condition that can hold such a carrier below its floor is the withdrawal of credit_ok by kb_supd, which happens when its own flips exceed its share of the flip budget, so it throttles only itself.
 
-Under saturation (all four carriers active with skipping off) each carrier receives its 2,550 floor slots in every interval, and its spare slots over 64 intervals are within 5% of 64 x 5,400 W_c / (W_0 + W_1 + W_2 + W_3). A carrier with weight 0 receives no spare slot.
+Under saturation (all four carriers active with skipping off) each carrier receives its 2,550 floor slots in every interval, and its spare slots over 64 intervals are within 5% of 64 x 5,400 W_c / (W_0 + W_1 + W_2 + W_3). The same bound holds when two or three carriers are saturated and the others inactive, with the sum taken over the saturated carriers and the spare slots being the pool less their floors. A carrier with weight 0 receives no spare slot.
 
 Decode and update
 ~~~~~~~~~~~~~~~~~
@@ -400,7 +400,7 @@ slots per interval         seeds whose first delivered block keeps residual erro
 Errors, flush and reconfiguration
 ---------------------------------
 
-A flush returns one carrier's receive side to its state after reset, without touching any other carrier. Its epoch is incremented, its sets leave the window, its timers and pointers restart, its results in the pool are discarded, and its syndrome store is cleared (192 cycles) before it takes rows again. A carrier is flushed on a loss of lock, a rate alarm, a line stop, and when its receive direction is disabled or its receive settings change from a value that needs it (RX_CFG.ENABLE cleared).
+A flush returns one carrier's receive side to its state after reset, without touching any other carrier. Its epoch is incremented, its sets leave the window, its timers and pointers restart, its results in the pool are discarded, and its syndrome store is cleared (in the cycles given under Reset) before it takes rows again. A carrier is flushed on a loss of lock, a rate alarm, a line stop, and when its receive direction is disabled or its receive settings change from a value that needs it (RX_CFG.ENABLE cleared).
 
 Per-carrier settings are written to shadow registers and take effect as follows.
 
@@ -416,7 +416,7 @@ Each setting has a bit in PENDING that is set by a write to its shadow register 
 
 The receive block boundary is confirmed a fixed MARK_LAT = 16 cycles after the marker (``KB_MARK_LAT``), because the marker compare and the lock decision are pipelined. Let T be the cycle in which the line word holding bit 0 of a block's marker is taken. A receive setting written in access cycle w applies at the end of cycle T + 16 of the first such block with T + 16 > w, so the new value acts from cycle T + 17, and PENDING.RX_CFG and PENDING.BP_LIMIT read 1 in an access in cycle T + 16 and 0 in an access in cycle T + 17. A write with T + 16 = w is the write in the cycle of the apply above.
 
-A setting that applies at a transmit block start or at the start of a scheduling interval follows the same rule. It applies at the end of that cycle (the cycle of the block start, or the first cycle of the interval) and acts from the next cycle, and its PENDING bit reads 1 in an access in that cycle and 0 in an access in the next. The first scheduling interval begins in the first cycle after rst_n rises, and every later one 975 cycles after the one before. An enable written to TX_CFG while the transmitter is disabled therefore acts from the second cycle of the next interval. s_axis_tready rises in that cycle, the first block starts 16 cycles later, and the first line word of that block is sent 12 cycles after the block start, 29 cycles after the first cycle of the interval.
+A setting that applies at a transmit block start or at the start of a scheduling interval follows the same rule. It applies at the end of that cycle (the cycle of the block start, or the first cycle of the interval) and acts from the next cycle, and its PENDING bit reads 1 in an access in that cycle and 0 in an access in the next. The first scheduling interval begins in the first cycle after rst_n rises, and every later one 975 cycles after the one before. An enable written to TX_CFG while the transmitter is disabled therefore acts from the second cycle of the next interval. s_axis_tready rises in that cycle, the first block starts 16 cycles later, and the first line word of that block is sent D cycles after the block start (see Transmit path), D + 17 cycles after the first cycle of the interval.
 
 A loss of lock does not wait for the block boundary. The marker compare ends in the line word that holds the last marker bit, and the fourth bad compare flushes the carrier a fixed number of cycles after that word. Let E be the cycle in which the line word holding bit 47 of the fourth bad marker is taken. E equals T when the marker lies in one line word, and otherwise it is the cycle of the next line word. Every effect of the loss of lock falls in a fixed cycle after E:
 
@@ -434,10 +434,12 @@ marker search                          in HUNT from E + 6, covering every offset
 
 The loss of lock therefore comes before the boundary T + 16 when E is at most T + 10, which always holds at the transmit pacing of this document. The block of the fourth bad marker is never confirmed then, so no receive setting applies at its boundary, and a setting still pending applies at the start of the next scheduling interval. When the DSP holds valid low after a split marker for so long that E is later than T + 10, the boundary is confirmed at T + 16 first, and the flush still follows in E + 6.
 
+A receive disable that applies at the end of cycle A flushes the carrier in A + 2, and the effects in the table above that apply to a disable follow that cycle as they follow E + 6.
+
 Registers
 ---------
 
-The register file is 32 bits wide on APB4 with byte addresses. Every transfer completes with PREADY high in its access phase and no wait states. A read of an unmapped address returns zero with PSLVERR set, and a write to an unmapped or read-only address is ignored with PSLVERR set. An address whose two low bits are not zero is unmapped. Writes honour PSTRB, and a write to a shadow register sets its PENDING bit whatever its strobes. A read of a shadow register returns the last value written, which may not have taken effect yet. Read data shows the state at the start of the access cycle, so a counter read right after a write to CTRL.SNAP already returns the new snapshot.
+The register file is 32 bits wide on APB4 with byte addresses. Every transfer completes with PREADY high in its access phase and no wait states. A read of an unmapped address returns zero with PSLVERR set, and a write to an unmapped or read-only address is ignored with PSLVERR set. An address whose two low bits are not zero is unmapped. Writes honour PSTRB, and a write to a shadow register sets its PENDING bit whatever its strobes. Bits outside the fields of a register, and the bits of carriers that the build does not have, read as zero and ignore writes. A shadow register reads back its fields as last written, which may not have taken effect yet. Read data shows the state at the start of the access cycle, so a counter read right after a write to CTRL.SNAP already returns the new snapshot.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -456,7 +458,7 @@ offset   name          access  fields
 
 irq is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. An alarm event and a write of 1 to its IRQ_STATUS bit in the same cycle leave the bit set.
 
-Sets 1, 2 and 3 after lock hold a priming block, whose errors partly stay uncorrected by design. Their codewords are not counted in NONZERO and do not raise UNCORR.
+Sets 1, 2 and 3 after lock hold a priming block, whose errors partly stay uncorrected by design. Their codewords are not counted in NONZERO and do not raise the UNCORR alarm. Their rejected decodes count in the UNCORR counter.
 
 =========  ============  =========================================================
 alarm (a)  name          event
@@ -467,9 +469,11 @@ alarm (a)  name          event
 3          BACKPRESSURE  client not ready for more than BP_LIMIT cycles
 4          DROP          client word dropped
 5          UNDERRUN      transmit fill word inserted
-6          UNCORR        a codeword left the window with a nonzero syndrome
+6          UNCORR        a codeword left the window at a retirement with a nonzero syndrome
 7          LOCK          lock acquired
 =========  ============  =========================================================
+
+LOL is present while the receive direction is enabled and not in LOCK, LOCK while it is in LOCK, and BACKPRESSURE while m_axis_tvalid has been high without m_axis_tready for more than BP_LIMIT cycles. Every other alarm is present only in the cycle of its event, the cycle before IRQ_STATUS shows it.
 
 Carrier registers
 ~~~~~~~~~~~~~~~~~
@@ -481,18 +485,18 @@ offset   name            access  fields
 =======  ==============  ======  ===================================================================
 0x00     RX_CFG          RW      shadow. [0] ENABLE, [1] SKIP_OFF. Reset 0
 0x04     TX_CFG          RW      shadow. [0] ENABLE. Reset 0
-0x08     WEIGHT          RW      [7:0] weight for spare slots. Reset 1
+0x08     WEIGHT          RW      shadow. [7:0] weight for spare slots. Reset 1
 0x0C     BP_LIMIT        RW      shadow. [15:0] cycles. Reset 64
 0x10     PENDING         RO      [0] RX_CFG, [1] TX_CFG, [2] WEIGHT, [3] BP_LIMIT
-0x14     STATUS          RO      [1:0] receive state (0 HUNT, 1 CONFIRM, 2 LOCK), [2] active, [3] transmitter running, [4] syndrome store clear in progress
-0x18     RX_HEADER       RO      [19:0] header of the last retired block
+0x14     STATUS          RO      [1:0] receive state (0 HUNT, 1 CONFIRM, 2 LOCK), [2] active, [3] transmitter running (the applied TX_CFG.ENABLE, one cycle late), [4] syndrome store clear in progress
+0x18     RX_HEADER       RO      [19:0] header of the last retired block. Reset 0
 0x20     CORR_ONES       RO      snapshot: delivered bits received as 1 and corrected to 0
 0x24     CORR_ZEROS      RO      snapshot: delivered bits received as 0 and corrected to 1
 0x28     UNCORR          RO      snapshot: decodes with a rejected outcome
-0x2C     NONZERO         RO      snapshot: codewords of sets 4 and up that left the window with a nonzero syndrome
+0x2C     NONZERO         RO      snapshot: codewords of sets 4 and up that left the window at a retirement with a nonzero syndrome
 0x30     SLOTS_LO        RO      snapshot: decode slots used, bits 31:0
 0x34     SLOTS_HI        RO      snapshot: decode slots used, bits 47:32
-0x38     SLOTS_MIN       RO      snapshot: fewest slots used in one completed interval while active
+0x38     SLOTS_MIN       RO      snapshot: fewest slots used in one interval in all of whose cycles the carrier was active
 0x3C     BLOCKS          RO      snapshot: blocks delivered
 0x40     PRIMING         RO      snapshot: priming blocks
 0x44     CLIENT_DROP     RO      snapshot: client words dropped
@@ -501,7 +505,7 @@ offset   name            access  fields
 0x50     LOCK_LOSS       RO      snapshot: flushes of the receive side
 =======  ==============  ======  ===================================================================
 
-Counters are 32 bits (SLOTS 48 bits) and wrap. SLOTS_MIN starts at all ones and is reset by SNAP_CLEAR. CORR_ONES and CORR_ZEROS count every delivered bit of a block, including its marker, header and parity bits, so on a block whose errors were all corrected they sum to the number of errors received in that block. A priming block's bits are not counted. A block is counted in BLOCKS or PRIMING after the retirement read of its row 509 and before the first client word of the next block is presented, so a snapshot taken while a block's words are being delivered does not yet count that block.
+Counters are 32 bits (SLOTS 48 bits) and wrap. Sets that leave at a flush are not counted. SLOTS_MIN starts at all ones and is reset by SNAP_CLEAR. An interval counts as completed, for INTERVAL and SLOTS_MIN, in the first cycle of the interval after it. The intervals after a lock count from the first whole one, with the slots they used, and the interval of a flush does not count. CORR_ONES and CORR_ZEROS count every delivered bit of a block, including its marker, header and parity bits, so on a block whose errors were all corrected they sum to the number of errors received in that block. A priming block's bits are not counted. A block is counted in BLOCKS or PRIMING after the retirement read of its row 509 and before the first client word of the next block is presented, so a snapshot taken while a block's words are being delivered does not yet count that block.
 
 BLOCKS counts a delivered block in the cycle after kb_out writes its last client word (the word with m_axis_tlast) into the client buffer, whether or not the client has taken the earlier words. A block closed by a flush is not counted. The buffer holds at most 64 words, so for a block of which no word was dropped a snapshot counts it once the client has taken its last word, and never while the client has taken fewer than 888 of its words (887 for a justified block). A snapshot taken while the client has taken between 888 and 951 words of such a block counts it exactly when its last word has entered the buffer. A block whose last word was dropped is counted all the same, in the cycle after that word reached the buffer and was dropped.
 
@@ -532,7 +536,7 @@ counters             zero                                      LOCK_LOSS counts 
 
 A block that was being delivered when rst_n fell is never closed by tlast, so the client must discard a partial block when it sees the reset. No client word is taken while a transmitter is disabled or in reset, so a word on offer then is the first one taken when it runs again.
 
-Every carrier's syndrome store is cleared in the 192 cycles after reset and after each flush, and the carrier takes no row before its clear is complete. This matters because the entries carry only a few bits of epoch and generation, and old or random contents could otherwise match them.
+Every carrier's syndrome store is cleared in the 6 x 2^ceil(log2(ceil(ROWS / LANES))) cycles after reset and after each flush (192 at full size), and the carrier takes no row before its clear is complete. This matters because the entries carry only a few bits of epoch and generation, and old or random contents could otherwise match them.
 
 Unit interfaces
 ---------------
