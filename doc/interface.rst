@@ -215,7 +215,7 @@ Client output
 
 Each retired row of a delivered block contributes its information columns (478 bits, or 410 for row 0), after correction and descrambling, to the client stream. The 952 client words of a block (951 when its header has JUSTIFY set) are presented in order, and the last has m_axis_tlast set. A corrected bit is the received bit XOR the XOR of all flips applied to it.
 
-The client output has a 64-word elastic buffer, and retirement never waits for it. When m_axis_tvalid has been high without m_axis_tready for more than BP_LIMIT cycles, the BACKPRESSURE alarm is raised. Words enter the buffer one per cycle in stream order, and a word completed in the same cycle as an earlier one waits up to two cycles to enter. A word that enters the buffer in cycle t can be presented from cycle t + 3. A word that finds the buffer full when it enters is dropped and counted in CLIENT_DROP. The buffer is full when it holds 64 words that the client has not taken, the word presented on m_axis_tdata included, and the place of a word taken by the client is free from the next cycle. A stall that fills the buffer therefore drops one run of consecutive words, and every word that enters after the first cycle in which the client takes a word again is kept, as long as the client stays ready. When the last word of a block is dropped, no word of that block carries m_axis_tlast, and the next block follows its kept words directly. When a carrier is flushed while a packet is open at the client, that is while the last word that entered the buffer did not carry m_axis_tlast, one zero word with m_axis_tlast and m_axis_tuser set closes the packet. This also closes a packet left open by a dropped last word. The words of the flushed block that have not entered the buffer by the flush are discarded and not counted. The closing word enters the buffer in the first cycle after the flush in which the buffer is not full, ahead of every later word, and a word of a later block that reaches the buffer from the cycle after the flush up to and including that cycle is dropped and counted in CLIENT_DROP. A flush while no packet is open sends no closing word.
+The client output has a 64-word elastic buffer, and retirement never waits for it. When m_axis_tvalid has been high without m_axis_tready for more than BP_LIMIT cycles, the BACKPRESSURE alarm is raised. Words enter the buffer one per cycle in stream order, and a word completed in the same cycle as an earlier one waits up to two cycles to enter. A word that enters the buffer in cycle t can be presented from cycle t + 3. A word that finds the buffer full when it enters is dropped and counted in CLIENT_DROP. The buffer is full when it holds 64 words that the client has not taken, the word presented on m_axis_tdata included, and the place of a word taken by the client is free from the next cycle. A stall that fills the buffer therefore drops one run of consecutive words, and every word that enters after the first cycle in which the client takes a word again is kept, as long as the client stays ready. When the last word of a block is dropped, no word of that block carries m_axis_tlast, and the next block follows its kept words directly. When a carrier is flushed while a packet is open at the client, that is while the last word that entered the buffer did not carry m_axis_tlast, one zero word with m_axis_tlast and m_axis_tuser set closes the packet. This also closes a packet left open by a dropped last word. The words of the flushed block that have not entered the buffer before the cycle of the flush are discarded and not counted. The closing word enters the buffer in the first cycle after the flush in which the buffer is not full, ahead of every later word, and a word of a later block that reaches the buffer from the cycle after the flush up to and including that cycle is dropped and counted in CLIENT_DROP. A flush while no packet is open sends no closing word.
 
 Decoding pool
 -------------
