@@ -391,6 +391,7 @@ module kb_out #(
   wire closing = close_reg && !flush;
   wire push0_taken;
   wire buffer_drop;
+  wire last_judged;
   wire packet_open;
 
   kb_out_buffer #(
@@ -408,6 +409,7 @@ module kb_out #(
       .push1_last   (word1_last),
       .push0_taken  (push0_taken),
       .drop         (buffer_drop),
+      .last_judged  (last_judged),
       .packet_open  (packet_open),
       .m_axis_tdata (m_axis_tdata),
       .m_axis_tvalid(m_axis_tvalid),
@@ -419,7 +421,12 @@ module kb_out #(
   // words of the next block that meet a waiting closing word find the buffer full
   wire lost0 = offer0 && close_reg;
   wire lost1 = offer1 && close_reg;
-  wire block_end = (offer0 && word0_last) || (offer1 && word1_last);
+
+  // A block is counted when the buffer admits or drops its last word, or when that word is lost
+  // behind a closing word. A word offered on port 1 waits in the hold stage, and a flush there
+  // discards it, so the offer alone does not count.
+  wire last_lost = (lost0 && word0_last) || (lost1 && word1_last);
+  wire block_end = last_judged || last_lost;
 
   // The close is owed when the client holds an open packet, not when a block was offered.
   // A last word still in the hold stage at the flush is discarded with it, and a block whose

@@ -16,6 +16,7 @@ module kb_out_buffer #(
     input  wire                    push1_last,
     output wire                    push0_taken,
     output wire                    drop,
+    output wire                    last_judged,
     output wire                    packet_open,
 
     output wire [`KB_CLIENT_W-1:0] m_axis_tdata,
@@ -65,6 +66,9 @@ module kb_out_buffer #(
   wire admit = head_valid && !full;
   assign drop = head_valid && full;
   wire [2:0] rest = total - 3'd1;
+
+  // last word of a block admitted or dropped, the closing word aside
+  assign last_judged = head_valid && head[CLIENT_W] && !head[CLIENT_W+1];
 
   // the rest move up in the hold stage
   reg [ENTRY_W-1:0] hold0_next;

@@ -30,7 +30,12 @@ module kb_out_chk #(
     input wire                buffer_drop,
     input wire [         2:0] buffer_waiting,
     input wire                buffer_admit,
-    input wire [CLIENT_W+1:0] buffer_head
+    input wire [CLIENT_W+1:0] buffer_head,
+    input wire                word0_valid,
+    input wire                word0_last,
+    input wire                word1_valid,
+    input wire                word1_last,
+    input wire                block_delivered
 );
 
   localparam [ROW_W-1:0] LAST_ROW = ROWS - 1;
@@ -120,6 +125,24 @@ module kb_out_chk #(
   assert property (disable iff (!rst_n) buffer_drop |-> !head_user)
   else $error("kb_out: closing word dropped");
 
+  // delivered blocks, counted from the judgment of the last word or its loss behind a closing word
+  wire last_word_judged = (buffer_admit || buffer_drop) && head_last && !head_user;
+  wire last_word_lost = close_owed_reg && !flush &&
+      ((word0_valid && word0_last) || (word1_valid && word1_last));
+  reg block_owed_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      block_owed_reg <= 1'b0;
+    end else begin
+      block_owed_reg <= last_word_judged || last_word_lost;
+    end
+  end
+
+  block_counted_after_last_word :
+  assert property (disable iff (!rst_n) block_delivered == block_owed_reg)
+  else $error("kb_out: block counted with no last word judged or lost, or not counted");
+
   // timers
   timer_queue_never_full_on_arm :
   assert property (disable iff (!rst_n) mark_valid |-> !timer_full)
@@ -203,25 +226,30 @@ bind kb_out kb_out_chk #(
     .DEN     (DEN),
     .LEAD    (LEAD)
 ) u_kb_out_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .flush         (flush),
-    .mark_valid    (mark_valid),
-    .timer_full    (timer_full),
-    .guard_valid   (guard_valid),
-    .guard_slot    (guard_slot),
-    .guard_row     (guard_row),
-    .ret_valid     (ret_valid),
-    .ret_slot      (ret_slot),
-    .ret_row       (ret_row),
-    .m_axis_tdata  (m_axis_tdata),
-    .m_axis_tvalid (m_axis_tvalid),
-    .m_axis_tready (m_axis_tready),
-    .m_axis_tlast  (m_axis_tlast),
-    .m_axis_tuser  (m_axis_tuser),
-    .buffer_level  (u_buffer.level_reg),
-    .buffer_drop   (u_buffer.drop),
-    .buffer_waiting(u_buffer.total),
-    .buffer_admit  (u_buffer.admit),
-    .buffer_head   (u_buffer.head)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .flush          (flush),
+    .mark_valid     (mark_valid),
+    .timer_full     (timer_full),
+    .guard_valid    (guard_valid),
+    .guard_slot     (guard_slot),
+    .guard_row      (guard_row),
+    .ret_valid      (ret_valid),
+    .ret_slot       (ret_slot),
+    .ret_row        (ret_row),
+    .m_axis_tdata   (m_axis_tdata),
+    .m_axis_tvalid  (m_axis_tvalid),
+    .m_axis_tready  (m_axis_tready),
+    .m_axis_tlast   (m_axis_tlast),
+    .m_axis_tuser   (m_axis_tuser),
+    .buffer_level   (u_buffer.level_reg),
+    .buffer_drop    (u_buffer.drop),
+    .buffer_waiting (u_buffer.total),
+    .buffer_admit   (u_buffer.admit),
+    .buffer_head    (u_buffer.head),
+    .word0_valid    (word0_valid),
+    .word0_last     (word0_last),
+    .word1_valid    (word1_valid),
+    .word1_last     (word1_last),
+    .block_delivered(block_delivered)
 );
