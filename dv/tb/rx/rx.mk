@@ -18,11 +18,25 @@ $(RX_BUILD)/rxsync/Vkb_rxsync: $(RXSYNC_SOURCES) $(RX_TB)/tb_rxsync.cpp $(RX_TB)
 	verilator $(RX_FLAGS) $(call coverage_exe,kb_rxsync) --top-module kb_rxsync --Mdir $(RX_BUILD)/rxsync -o Vkb_rxsync \
 		$(RXSYNC_SOURCES) $(abspath $(RX_TB)/tb_rxsync.cpp)
 
-$(RX_BUILD)/out/Vkb_out: $(OUT_SOURCES) $(RX_TB)/tb_out.cpp $(RX_TB)/rx_bench.h dv/model/kb_model.cpp \
-		dv/model/kb_model.h rtl/include/kb_defs.vh
+OUT_DEPS := $(OUT_SOURCES) $(RX_TB)/tb_out.cpp $(RX_TB)/rx_bench.h dv/model/kb_model.cpp \
+	dv/model/kb_model.h rtl/include/kb_defs.vh
+OUT_VERILATE := verilator $(RX_FLAGS) -CFLAGS -I$(abspath dv/model) --top-module kb_out -o Vkb_out
+
+$(RX_BUILD)/out/Vkb_out: $(OUT_DEPS)
 	mkdir -p $(RX_BUILD)/out
-	verilator $(RX_FLAGS) $(call coverage_exe,kb_out) -CFLAGS -I$(abspath dv/model) --top-module kb_out \
-		--Mdir $(RX_BUILD)/out -o Vkb_out \
+	$(OUT_VERILATE) $(call coverage_exe,kb_out) --Mdir $(RX_BUILD)/out \
+		$(OUT_SOURCES) $(abspath $(RX_TB)/tb_out.cpp) $(abspath dv/model/kb_model.cpp)
+
+# kb_out also at the rows of the gate-level size. Verilator takes a -G value as a sized
+# 32-bit constant and reports every sized localparam derived from it, also with -GROWS=510,
+# so WIDTHTRUNC is off in this build only.
+OUT_SMALL_ROWS := 354
+OUT_SMALL := $(RX_BUILD)/out$(OUT_SMALL_ROWS)/Vkb_out
+
+$(OUT_SMALL): $(OUT_DEPS)
+	mkdir -p $(dir $@)
+	$(OUT_VERILATE) $(call coverage_exe,kb_out) -GROWS=$(OUT_SMALL_ROWS) -Wno-WIDTHTRUNC \
+		-CFLAGS -DTB_ROWS=$(OUT_SMALL_ROWS) --Mdir $(dir $@) \
 		$(OUT_SOURCES) $(abspath $(RX_TB)/tb_out.cpp) $(abspath dv/model/kb_model.cpp)
 
 .PHONY: test-rx test-rx-rxsync test-rx-out
@@ -32,7 +46,10 @@ test-rx: test-rx-rxsync test-rx-out
 test-rx-rxsync: $(RX_BUILD)/rxsync/Vkb_rxsync
 	$(RX_BUILD)/rxsync/Vkb_rxsync
 
-test-rx-out: $(RX_BUILD)/out/Vkb_out
-	$(RX_BUILD)/out/Vkb_out
+test-rx-out: $(RX_BUILD)/out/Vkb_out $(OUT_SMALL)
+	@status=0; \
+	echo "kb_out at ROWS 510"; $(RX_BUILD)/out/Vkb_out || status=1; \
+	echo "kb_out at ROWS $(OUT_SMALL_ROWS)"; $(OUT_SMALL) || status=1; \
+	exit $$status
 
 TESTS += test-rx

@@ -19,11 +19,16 @@ namespace {
 
 using namespace rx;
 
-// frame and output rules
-constexpr int kRows = kb::kRows;
-constexpr int kInfo = kb::kInfo;
+// frame and output rules, at the size of the build
+#ifndef TB_ROWS
+#define TB_ROWS 510
+#endif
+constexpr int kRows = TB_ROWS;
+constexpr int kInfo = kRows - kb::kParity;
 constexpr int kOverhead = kb::kOverhead;
-constexpr int kWords = kb::kClientWords;
+constexpr int kPayloadBits = kRows * kInfo - kOverhead;
+constexpr int kWords = kPayloadBits / kb::kClientWidth;
+static_assert(kPayloadBits % kb::kClientWidth == 0, "a block holds whole client words");
 constexpr int kHeaderColumn = kb::kMarkerWidth;
 constexpr int kHeaderWidth = kb::kHeaderWidth;
 constexpr int kJustifyBit = kb::kJustifyBit;
@@ -36,6 +41,11 @@ constexpr uint64_t kRetLat = 2;
 constexpr uint64_t kOutLat = 10;
 // guard strobes lead the reads by the guard of 27 cycles plus the cycle kb_wmem registers them
 constexpr uint64_t kLead = 28;
+// a word that enters the buffer in cycle t can be presented from t + 3
+constexpr uint64_t kEntryLat = 3;
+
+// first client word after the marker word, from the row that completes it
+const uint64_t kFirstWord = kDelay + read_offset(kb::first_word_row(kRows)) + kOutLat;
 
 const kb::Code& code() {
   static const kb::Code instance;
@@ -46,7 +56,7 @@ const kb::Code& code() {
 const std::vector<uint8_t>& descrambler() {
   static std::vector<uint8_t> seq;
   if (seq.empty()) {
-    int n = kb::kPayloadBits + 31;
+    int n = kPayloadBits + 31;
     std::vector<uint8_t> s(n, 1);
     for (int k = 31; k < n; ++k) s[k] = s[k - 31] ^ s[k - 28];
     seq.assign(s.begin() + 31, s.end());
@@ -69,6 +79,23 @@ std::vector<kb::Word256> client_words(const kb::Block& block, uint32_t* header) 
   }
   if ((h >> kJustifyBit) & 1) words.pop_back();
   return words;
+}
+
+// marker, header and scrambled payload of a block after the frame layout, parity columns clear
+kb::Block frame_block(const std::vector<kb::Word256>& words, bool justify, uint32_t sequence) {
+  kb::Block block(kRows);
+  for (int b = 0; b < kb::kMarkerWidth; ++b) block.set(0, b, (kb::kMarker >> b) & 1);
+  uint32_t header = (sequence & 0xffff) | uint32_t(justify) << kJustifyBit;
+  for (int b = 0; b < kHeaderWidth; ++b) block.set(0, kHeaderColumn + b, (header >> b) & 1);
+  const auto& seq = descrambler();
+  int n = 0;
+  for (int r = 0; r < kRows; ++r) {
+    for (int c = r == 0 ? kOverhead : 0; c < kInfo; ++c, ++n) {
+      bool fill = justify && n / 256 == kWords - 1;
+      block.set(r, c, (!fill && words[n / 256].bit(n % 256)) ^ seq[n]);
+    }
+  }
+  return block;
 }
 
 struct Stored {
@@ -105,6 +132,7 @@ class OutBench : public UnitBench<Vkb_out> {
   uint64_t ones = 0;
   uint64_t zeros = 0;
   uint64_t delivered = 0;
+  std::vector<uint64_t> delivered_cycles;
   uint64_t priming = 0;
   uint64_t drops = 0;
   std::map<uint64_t, Stored> blocks;  // by global block number
@@ -124,10 +152,22 @@ class OutBench : public UnitBench<Vkb_out> {
     for (auto& w : words) {
       for (auto& q : w.w) q = rng_();
     }
-    const kb::Block& sent = tx_.send(words, justify);
+    // the model's transmitter frames the product size, and the bench framer, checked against
+    // it there, every other size
+    if (kRows == kb::kRows) {
+      s.data = tx_.send(words, justify);
+      kb::Block framed = frame_block(words, justify, uint32_t(tx_.blocks() - 1));
+      for (int r = 0; r < kRows; ++r) {
+        for (int c = 0; c < kInfo; ++c) framer_errors_ += framed.get(r, c) != s.data.get(r, c);
+      }
+    } else {
+      s.data = frame_block(words, justify, uint32_t(framed_++));
+      for (int r = 0; r < kRows; ++r) {
+        for (int c = kInfo; c < kRows; ++c) s.data.set(r, c, rng_() & 1);
+      }
+    }
     if (justify) words.pop_back();
     s.sent = words;
-    s.data = sent;
     s.flip = kb::Block(kRows);
     for (int e = 0; e < errors; ++e) {
       int r = rng_() % kRows;
@@ -185,7 +225,7 @@ class OutBench : public UnitBench<Vkb_out> {
 
     // window memory: rows return RET_LAT cycles after the read, garbage otherwise
     bool back = !returns_.empty() && returns_.front().cycle == cycle;
-    for (int i = 0; i < 16; ++i) {
+    for (int i = 0; i < int(t.ret_data.Words); ++i) {
       t.ret_data[i] = uint32_t(rng_());
       t.ret_flip[i] = uint32_t(rng_());
     }
@@ -224,6 +264,7 @@ class OutBench : public UnitBench<Vkb_out> {
   }
 
   uint64_t unread() const { return reads_.size(); }
+  uint64_t framer_errors() const { return framer_errors_; }
   uint64_t bad_reads() const { return bad_reads_; }
   const std::vector<uint64_t>& flush_cycles() const { return flush_cycles_; }
 
@@ -239,9 +280,10 @@ class OutBench : public UnitBench<Vkb_out> {
     int slot;
   };
 
-  static void put_row(VlWide<16>& port, const uint64_t* bits) {
-    for (int i = 0; i < 16; ++i) port[i] = uint32_t(bits[i >> 1] >> (32 * (i & 1)));
-    port[15] &= (1u << (kRows - 15 * 32)) - 1;
+  template <std::size_t N>
+  static void put_row(VlWide<N>& port, const uint64_t* bits) {
+    for (std::size_t i = 0; i < N; ++i) port[i] = uint32_t(bits[i >> 1] >> (32 * (i & 1)));
+    port[N - 1] &= uint32_t((uint64_t(1) << (kRows - (N - 1) * 32)) - 1);
   }
 
   // a strobe or its absence against the head of its schedule, which is taken when due or strobed
@@ -292,6 +334,7 @@ class OutBench : public UnitBench<Vkb_out> {
     ones += t.corr_ones;
     zeros += t.corr_zeros;
     delivered += t.block_delivered;
+    if (t.block_delivered) delivered_cycles.push_back(cycle);
     priming += t.block_priming;
     drops += t.client_drop;
     headers_seen.back() = t.rx_header;
@@ -307,6 +350,8 @@ class OutBench : public UnitBench<Vkb_out> {
   uint64_t next_block_ = 0;
   uint64_t episode_base_ = 0;
   uint64_t bad_reads_ = 0;
+  uint64_t framer_errors_ = 0;
+  uint64_t framed_ = 0;
 };
 
 // marker words at the transmit pacing 975, 975, 975, 975, 974
@@ -405,6 +450,8 @@ void finish(OutBench& bench) {
   bench.log.check(!bench.assertion_failed(), "assertion failed in the checker");
   bench.log.check(bench.bad_reads() == 0, "%" PRIu64 " retirement reads off schedule",
                   bench.bad_reads());
+  bench.log.check(bench.framer_errors() == 0, "bench framer differs from the model in %" PRIu64
+                  " bits", bench.framer_errors());
   printf("%s %s\n", bench.log.errors ? "FAIL" : "PASS", bench.log.test.c_str());
 }
 
@@ -431,7 +478,7 @@ void check_blocks(OutBench& bench, const std::vector<uint64_t>& numbers, bool ti
     }
     if (timing && !words.empty()) {
       uint64_t latency = words[0].cycle - s.marker_cycle;
-      bench.log.check(latency == kDelay + kOutLat,
+      bench.log.check(latency == kFirstWord,
                       "block %" PRIu64 ": first word %" PRIu64 " cycles after the marker word",
                       numbers[i], latency);
     }
@@ -515,9 +562,9 @@ void test_stall(uint64_t seed) {
   bench.apply_reset(4);
   const int blocks = kPriming + 3;
   uint64_t t = lock_blocks(bench, 8, blocks, 500);
-  // stall in the middle of the second delivered block
+  // stall in the middle of the second delivered block, ending before its last word at any size
   const int first = kPriming;
-  uint64_t stall_from = bench.blocks[first + 1].marker_cycle + kDelay + 300;
+  uint64_t stall_from = bench.blocks[first + 1].marker_cycle + kDelay + 300 * kRows / 510;
   uint64_t stall_to = stall_from + 400;
   bench.ready = [&](uint64_t c) { return c < stall_from || c >= stall_to; };
   bench.run_until(t + kDelay + 1200);
@@ -577,7 +624,7 @@ void test_long_stall(uint64_t seed) {
   for (auto [index, start, length] : {std::array<uint64_t, 3>{2, 300, 250},
                                       std::array<uint64_t, 3>{6, 50, 600}}) {
     uint64_t n = kPriming + index;
-    uint64_t from = bench.blocks[n].marker_cycle + kDelay + kOutLat + start;
+    uint64_t from = bench.blocks[n].marker_cycle + kFirstWord + start;
     stalls.push_back({n, from, from + length});
   }
   bench.ready = [&](uint64_t c) {
@@ -600,7 +647,7 @@ void test_long_stall(uint64_t seed) {
   const Stored& reference = bench.blocks[kPriming];
   std::vector<uint64_t> offset;
   for (const ClientWord& w : got[0].words) offset.push_back(w.cycle - reference.marker_cycle);
-  bench.log.check(offset.size() == size_t(kWords) && offset[0] == kDelay + kOutLat,
+  bench.log.check(offset.size() == size_t(kWords) && offset[0] == kFirstWord,
                   "reference block: %zu words, first at %" PRIu64, offset.size(),
                   offset.empty() ? 0 : offset[0]);
 
@@ -735,7 +782,7 @@ void test_flush(uint64_t seed) {
     const Stored& s = bench.blocks[n];
     bench.log.check(whole_block(got[i].words, s.expected, true), "block %" PRIu64 " complete", n);
     if (timing && !got[i].words.empty()) {
-      bench.log.check(got[i].words[0].cycle == s.marker_cycle + kDelay + kOutLat,
+      bench.log.check(got[i].words[0].cycle == s.marker_cycle + kFirstWord,
                       "block %" PRIu64 " latency %" PRIu64, n,
                       got[i].words[0].cycle - s.marker_cycle);
     }
@@ -783,7 +830,7 @@ void test_flush_full(uint64_t seed) {
 
   // lock 1: the stall starts 100 words into the first delivered block and fills the buffer
   uint64_t t = lock_blocks(bench, 10, p + 2, 300);
-  stall_from = bench.blocks[p].marker_cycle + kDelay + kOutLat + 100;
+  stall_from = bench.blocks[p].marker_cycle + kFirstWord + 100;
   const uint64_t flush = stall_from + 200;
   bench.flush_at(flush);
   bench.run_until(flush + 20);
@@ -792,7 +839,7 @@ void test_flush_full(uint64_t seed) {
   // lock 2: the client returns 300 words into its first delivered block
   const uint64_t base = p + 2;
   t = lock_blocks(bench, 10, p + 2, 300, p + 1);
-  stall_to = bench.blocks[base + p].marker_cycle + kDelay + kOutLat + 300;
+  stall_to = bench.blocks[base + p].marker_cycle + kFirstWord + 300;
   bench.run_until(t + kDelay + 1100);
 
   std::vector<Delivery> got = split_blocks(bench.client);
@@ -955,9 +1002,164 @@ void test_reset(uint64_t seed) {
     bench.log.check(whole_block(got[i].words, s.expected, false), "block %zu after reset",
                     kPriming + i);
     bench.log.check(!got[i].words.empty() &&
-                        got[i].words[0].cycle == s.marker_cycle + kDelay + kOutLat,
+                        got[i].words[0].cycle == s.marker_cycle + kFirstWord,
                     "latency after reset");
   }
+  finish(bench);
+}
+
+// cycles of block_delivered in [from, to)
+std::vector<uint64_t> pulses(const OutBench& bench, uint64_t from, uint64_t to) {
+  std::vector<uint64_t> seen;
+  for (uint64_t c : bench.delivered_cycles) {
+    if (c >= from && c < to) seen.push_back(c);
+  }
+  return seen;
+}
+
+std::string cycle_list(const std::vector<uint64_t>& cycles) {
+  if (cycles.empty()) return "no cycle";
+  std::string text;
+  for (uint64_t c : cycles) text += (text.empty() ? "" : " ") + std::to_string(c);
+  return text;
+}
+
+// A delivered block counts in the cycle after its last word enters the buffer. That cycle W is
+// found from the presentation of the last word to a ready client behind an empty buffer. The
+// last row of a full block completes its last two words, so the second to last enters in W - 1
+// and the last waits to W. A justified block ends on a word of its own.
+void test_block_count(uint64_t seed) {
+  OutBench bench("block_count", seed);
+  bench.apply_reset(4);
+  const int p = kPriming;
+  uint64_t t = lock_blocks(bench, 10, p + 3, 300, p + 1);
+  bench.run_until(t + kDelay + 1100);
+
+  std::vector<Delivery> got = split_blocks(bench.client);
+  bench.log.check(got.size() == 3, "%zu client blocks, expected 3", got.size());
+  for (size_t i = 0; i < got.size() && i < 3; ++i) {
+    const uint64_t n = p + i;
+    const Stored& s = bench.blocks[n];
+    const auto& w = got[i].words;
+    const bool justified = (s.header >> kJustifyBit) & 1;
+    if (w.empty()) continue;
+    bool whole = whole_block(w, s.expected, true) && w.front().cycle == s.marker_cycle + kFirstWord;
+    bench.log.check(whole, "block %" PRIu64 ": %zu words from %" PRIu64 " cycles after the marker, "
+                    "expected %zu from %" PRIu64, n, w.size(), w.front().cycle - s.marker_cycle,
+                    s.expected.size(), kFirstWord);
+    if (w.size() < 2) continue;
+
+    const uint64_t last = w.back().cycle;
+    const uint64_t entry = last - kEntryLat;
+    if (!justified) {
+      bench.log.check(w[w.size() - 2].cycle + 1 == last,
+                      "block %" PRIu64 ": words %zu and %zu presented in %" PRIu64 " and %" PRIu64
+                      ", expected back to back", n, w.size() - 2, w.size() - 1,
+                      w[w.size() - 2].cycle, last);
+    }
+    const uint64_t from = i == 0 ? 0 : w.front().cycle;
+    const uint64_t to = i + 1 < got.size() ? got[i + 1].words.front().cycle : bench.cycle;
+    std::vector<uint64_t> seen = pulses(bench, from, to);
+    bench.log.check(seen.size() == 1 && seen[0] == entry + 1,
+                    "block %" PRIu64 " (%zu words, JUSTIFY %d, client ready): last word presented "
+                    "in %" PRIu64 ", so it entered the buffer in W = %" PRIu64 ". block_delivered "
+                    "expected in W + 1 = %" PRIu64 " only, seen in %s", n, w.size(), justified,
+                    last, entry, entry + 1, cycle_list(seen).c_str());
+  }
+  bench.log.check(bench.delivered == 3 && bench.priming == uint64_t(p),
+                  "delivered %" PRIu64 " priming %" PRIu64 ", expected 3 and %d", bench.delivered,
+                  bench.priming, p);
+  bench.log.check(bench.drops == 0, "%" PRIu64 " words dropped", bench.drops);
+  finish(bench);
+}
+
+// A flush in each cycle from W - 2 to W + 2 of a full block, W the cycle in which its last word
+// enters the buffer. The words that entered before the flush are kept. The block counts in W + 1
+// when its last word entered, and never when the flush closed it with the zero word.
+void test_block_count_flush(uint64_t seed) {
+  OutBench bench("block_count_flush", seed);
+  bench.watchdog = 200000;
+  bench.apply_reset(4);
+  const int p = kPriming;
+
+  // one lock with one delivered block, flushed at a cycle given from its marker word, and a
+  // flush after it to end the lock
+  struct Episode {
+    uint64_t marker;
+    size_t words;
+    size_t pulses;
+  };
+  auto episode = [&](int64_t flush_after) {
+    Episode e{0, bench.client.size(), bench.delivered_cycles.size()};
+    lock_blocks(bench, 10, p + 1, 300);
+    e.marker = bench.blocks.rbegin()->second.marker_cycle;
+    if (flush_after >= 0) bench.flush_at(e.marker + uint64_t(flush_after));
+    bench.run_until(e.marker + kDelay + 1200);
+    bench.flush_at(bench.cycle + 5);
+    bench.run_until(bench.cycle + 20);
+    return e;
+  };
+
+  // entry of every word of a clean block, relative to its marker word
+  Episode clean = episode(-1);
+  const Stored& reference = bench.blocks.rbegin()->second;
+  std::vector<ClientWord> words(bench.client.begin() + clean.words, bench.client.end());
+  bool whole = whole_block(words, reference.expected, true) && words.back().last;
+  bench.log.check(whole, "reference block: %zu words, expected the %zu of the block", words.size(),
+                  reference.expected.size());
+  if (!whole) {
+    finish(bench);
+    return;
+  }
+  std::vector<uint64_t> entry;
+  for (const ClientWord& w : words) entry.push_back(w.cycle - kEntryLat - clean.marker);
+  const uint64_t last_entry = entry.back();
+  const int count = int(entry.size());
+
+  for (int d = -2; d <= 2; ++d) {
+    const uint64_t flush_after = last_entry + d;
+    Episode e = episode(int64_t(flush_after));
+    const Stored& s = bench.blocks.rbegin()->second;
+    const uint64_t flush = e.marker + flush_after;
+    const uint64_t w_cycle = e.marker + last_entry;
+    std::vector<ClientWord> got(bench.client.begin() + e.words, bench.client.end());
+
+    // the words that entered before the flush, and the zero word when the last was not one
+    int kept = 0;
+    while (kept < count && entry[kept] < flush_after) ++kept;
+    const bool closed = kept < count;
+    bool ok = got.size() == size_t(kept + closed);
+    for (int k = 0; ok && k < kept; ++k) {
+      ok = got[k].data == s.expected[k] && !got[k].user && got[k].last == (k + 1 == count);
+    }
+    if (ok && closed) {
+      const ClientWord& z = got.back();
+      ok = z.data == kb::Word256() && z.last && z.user && z.cycle == flush + 1 + kEntryLat;
+    }
+    std::string want_words = closed ? ", then the zero word with tlast and tuser in " +
+                                          std::to_string(flush + 1 + kEntryLat)
+                                    : " with tlast on the last";
+    std::string seen_words = std::to_string(got.size()) + " words";
+    if (!got.empty()) {
+      seen_words += std::string(", the last ") + (got.back().user ? "with" : "without") +
+                    " tuser in " + std::to_string(got.back().cycle);
+    }
+    bench.log.check(ok, "flush in W %+d (cycle %" PRIu64 "), W = %" PRIu64 ": expected words 0 to "
+                    "%d%s, seen %s", d, flush, w_cycle, kept - 1, want_words.c_str(),
+                    seen_words.c_str());
+
+    std::vector<uint64_t> seen(bench.delivered_cycles.begin() + e.pulses,
+                               bench.delivered_cycles.end());
+    std::vector<uint64_t> expected;
+    if (!closed) expected.push_back(w_cycle + 1);
+    std::string want_count = closed ? "in no cycle" : "in W + 1 = " + std::to_string(w_cycle + 1) +
+                                                          " only";
+    bench.log.check(seen == expected, "flush in W %+d (cycle %" PRIu64 "), last word due to "
+                    "enter in W = %" PRIu64 ": %s. block_delivered expected %s, seen in %s", d,
+                    flush, w_cycle, closed ? "the flush closed the block" : "the last word entered "
+                    "before the flush", want_count.c_str(), cycle_list(seen).c_str());
+  }
+  bench.log.check(bench.drops == 0, "%" PRIu64 " words dropped", bench.drops);
   finish(bench);
 }
 
@@ -970,5 +1172,7 @@ int main(int argc, char** argv) {
                        {"stall", test_stall, 23},       {"flush", test_flush, 24},
                        {"reset", test_reset, 25},       {"long_stall", test_long_stall, 26},
                        {"flush_full", test_flush_full, 27},  {"flush_edges", test_flush_edges, 28},
+                       {"block_count", test_block_count, 29},
+                       {"block_count_flush", test_block_count_flush, 30},
                    });
 }
