@@ -65,7 +65,8 @@ module kb_out #(
   localparam ACC_W = $clog2(DEN) + 1;
   localparam [ACC_W-1:0] ACC_STEP = NUM - DEN;
   localparam [ACC_W-1:0] ACC_WRAP = DEN;
-  localparam [ROW_W-1:0] LAST_ROW = ROWS - 1;
+  localparam LAST_ROW_VALUE = ROWS - 1;
+  localparam [ROW_W-1:0] LAST_ROW = LAST_ROW_VALUE[ROW_W-1:0];
   localparam [SLOT_W-1:0] LAST_SLOT = SLOTS - 1;
 
   // bit counts

@@ -31,6 +31,8 @@ module kb_out_chk #(
     input wire [         2:0] buffer_waiting,
     input wire                buffer_admit,
     input wire [CLIENT_W+1:0] buffer_head,
+    input wire                buffer_push0_taken,
+    input wire                buffer_push1_enter,
     input wire                word0_valid,
     input wire                word0_last,
     input wire                word1_valid,
@@ -38,7 +40,8 @@ module kb_out_chk #(
     input wire                block_delivered
 );
 
-  localparam [ROW_W-1:0] LAST_ROW = ROWS - 1;
+  localparam LAST_ROW_VALUE = ROWS - 1;
+  localparam [ROW_W-1:0] LAST_ROW = LAST_ROW_VALUE[ROW_W-1:0];
   localparam CYCLE_W = 16;
 
   default clocking cb @(posedge clk);
@@ -125,6 +128,11 @@ module kb_out_chk #(
   assert property (disable iff (!rst_n) buffer_drop |-> !head_user)
   else $error("kb_out: closing word dropped");
 
+  // the hold stage takes the word of port 1 behind that of port 0 only
+  second_word_behind_first :
+  assert property (disable iff (!rst_n) buffer_push1_enter |-> buffer_push0_taken)
+  else $error("kb_out: word of port 1 entered without the word of port 0");
+
   // delivered blocks, counted from the judgment of the last word or its loss behind a closing word
   wire last_word_judged = (buffer_admit || buffer_drop) && head_last && !head_user;
   wire last_word_lost = close_owed_reg && !flush &&
@@ -210,7 +218,8 @@ module kb_out_chk #(
   assert property (disable iff (!rst_n) ret_valid == strobe_valid_reg[LEAD-1] &&
                    (!ret_valid || (ret_slot == strobe_slot_reg[LEAD-1] &&
                                    ret_row == strobe_row_reg[LEAD-1])))
-  else $error("kb_out: read of slot %0d row %0d does not follow its guard strobe", ret_slot, ret_row);
+  else
+    $error("kb_out: read of slot %0d row %0d does not follow its guard strobe", ret_slot, ret_row);
 
 endmodule
 
@@ -226,30 +235,32 @@ bind kb_out kb_out_chk #(
     .DEN     (DEN),
     .LEAD    (LEAD)
 ) u_kb_out_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .flush          (flush),
-    .mark_valid     (mark_valid),
-    .timer_full     (timer_full),
-    .guard_valid    (guard_valid),
-    .guard_slot     (guard_slot),
-    .guard_row      (guard_row),
-    .ret_valid      (ret_valid),
-    .ret_slot       (ret_slot),
-    .ret_row        (ret_row),
-    .m_axis_tdata   (m_axis_tdata),
-    .m_axis_tvalid  (m_axis_tvalid),
-    .m_axis_tready  (m_axis_tready),
-    .m_axis_tlast   (m_axis_tlast),
-    .m_axis_tuser   (m_axis_tuser),
-    .buffer_level   (u_buffer.level_reg),
-    .buffer_drop    (u_buffer.drop),
-    .buffer_waiting (u_buffer.total),
-    .buffer_admit   (u_buffer.admit),
-    .buffer_head    (u_buffer.head),
-    .word0_valid    (word0_valid),
-    .word0_last     (word0_last),
-    .word1_valid    (word1_valid),
-    .word1_last     (word1_last),
-    .block_delivered(block_delivered)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .flush             (flush),
+    .mark_valid        (mark_valid),
+    .timer_full        (timer_full),
+    .guard_valid       (guard_valid),
+    .guard_slot        (guard_slot),
+    .guard_row         (guard_row),
+    .ret_valid         (ret_valid),
+    .ret_slot          (ret_slot),
+    .ret_row           (ret_row),
+    .m_axis_tdata      (m_axis_tdata),
+    .m_axis_tvalid     (m_axis_tvalid),
+    .m_axis_tready     (m_axis_tready),
+    .m_axis_tlast      (m_axis_tlast),
+    .m_axis_tuser      (m_axis_tuser),
+    .buffer_level      (u_buffer.level_reg),
+    .buffer_drop       (u_buffer.drop),
+    .buffer_waiting    (u_buffer.total),
+    .buffer_admit      (u_buffer.admit),
+    .buffer_head       (u_buffer.head),
+    .buffer_push0_taken(u_buffer.push0_taken),
+    .buffer_push1_enter(u_buffer.push1_enter),
+    .word0_valid       (word0_valid),
+    .word0_last        (word0_last),
+    .word1_valid       (word1_valid),
+    .word1_last        (word1_last),
+    .block_delivered   (block_delivered)
 );

@@ -37,10 +37,12 @@ module kb_out_pack #(
   // header fields
   localparam JUSTIFY_COLUMN = `KB_MARKER_W + 16;
 
-  localparam [TOTAL_W-1:0] FIRST_BITS = FIRST_LEN;
-  localparam [TOTAL_W-1:0] ROW_BITS = INFO_W;
-  localparam [WORD_INDEX_W-1:0] LAST_WORD = BLOCK_WORDS - 1;
-  localparam [WORD_INDEX_W-1:0] JUSTIFIED_LAST_WORD = BLOCK_WORDS - 2;
+  localparam LAST_WORD_VALUE = BLOCK_WORDS - 1;
+  localparam JUSTIFIED_LAST_WORD_VALUE = BLOCK_WORDS - 2;
+  localparam [TOTAL_W-1:0] FIRST_BITS = FIRST_LEN[TOTAL_W-1:0];
+  localparam [TOTAL_W-1:0] ROW_BITS = INFO_W[TOTAL_W-1:0];
+  localparam [WORD_INDEX_W-1:0] LAST_WORD = LAST_WORD_VALUE[WORD_INDEX_W-1:0];
+  localparam [WORD_INDEX_W-1:0] JUSTIFIED_LAST_WORD = JUSTIFIED_LAST_WORD_VALUE[WORD_INDEX_W-1:0];
 
   // masks over the state {s(n+30) .. s(n)} giving s(n + first + i)
   function [INFO_W*SCR_W-1:0] sequence_masks;

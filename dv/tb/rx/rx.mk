@@ -27,15 +27,13 @@ $(RX_BUILD)/out/Vkb_out: $(OUT_DEPS)
 	$(OUT_VERILATE) $(call coverage_exe,kb_out) --Mdir $(RX_BUILD)/out \
 		$(OUT_SOURCES) $(abspath $(RX_TB)/tb_out.cpp) $(abspath dv/model/kb_model.cpp)
 
-# kb_out also at the rows of the gate-level size. Verilator takes a -G value as a sized
-# 32-bit constant and reports every sized localparam derived from it, also with -GROWS=510,
-# so WIDTHTRUNC is off in this build only.
+# kb_out also at the rows of the gate-level size
 OUT_SMALL_ROWS := 354
 OUT_SMALL := $(RX_BUILD)/out$(OUT_SMALL_ROWS)/Vkb_out
 
 $(OUT_SMALL): $(OUT_DEPS)
 	mkdir -p $(dir $@)
-	$(OUT_VERILATE) $(call coverage_exe,kb_out) -GROWS=$(OUT_SMALL_ROWS) -Wno-WIDTHTRUNC \
+	$(OUT_VERILATE) $(call coverage_exe,kb_out) -GROWS=$(OUT_SMALL_ROWS) \
 		-CFLAGS -DTB_ROWS=$(OUT_SMALL_ROWS) --Mdir $(dir $@) \
 		$(OUT_SOURCES) $(abspath $(RX_TB)/tb_out.cpp) $(abspath dv/model/kb_model.cpp)
 
