@@ -13,10 +13,7 @@ foreach file [glob $out/*.lib] { read_liberty $file }
 read_verilog $out/$top.v
 link_design $top
 
-# the ASAP7 libraries count time in ps
-create_clock -name clk -period 2500 [get_ports clk]
-set_input_delay 0 -clock clk [delete_from_list [all_inputs] [get_ports clk]]
-set_output_delay 0 -clock clk [all_outputs]
+read_sdc syn/constraints.sdc
 
 # abc leaves high-fanout nets unbuffered, so repair them before timing, against the
 # wires of a global placement when there is one
