@@ -74,8 +74,8 @@ The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP 
 | floor at the proof size (two carriers, four lanes, 8 rows, interval 24, floor 40) for a carrier with SKIP_OFF and three ready codewords in every lane, checked heads derived from the bitmaps | proved for every interval by k-induction, with a still window and across set leaves (doc/sched.rst, Formal) | make formal-sched |
 | no flip or syndrome delta lost or duplicated by kb_supd and its write queues, proof size | proved for every reachable state by assume-guarantee over the parts of an apply path, one assumption on kb_wmem checked in simulation only (doc/supd.rst, Formal) | make formal-supd |
 | Murphi models of the update protocol with queued writes, several results judged per cycle against the window of the cycle before, and the flip credit | 3,835,506 and 193,591 states, no error | make model |
-| kb_bch engine, ASAP7 slow corner, 2.5 ns, no wire parasitics | 11,300 cells, worst slack +1,187 ps, latency 7 cycles | make syn-bch |
-| kb_syn at full size, ASAP7 slow corner, 2.5 ns, after global placement and buffering, ideal clock | 261,622 cells, worst slack +543 ps | make syn-syn |
+| kb_bch engine, ASAP7 slow corner, 2.5 ns, no wire parasitics, port delays of syn/constraints.sdc (750 ps outside the block on each port) | 11,300 cells, worst slack +1,187 ps (register to register; from the inputs +1,225 ps), latency 7 cycles | make syn-bch |
+| kb_syn at full size, ASAP7 slow corner, 2.5 ns, after global placement and buffering, ideal clock, port delays of syn/constraints.sdc | 261,622 cells, worst slack +543 ps (register to register; flush to syn_last through logic only +629 ps) | make syn-syn |
 | kb_bch, kb_syn, kb_enc, kb_rxsync, kb_txfrm, kb_regs and kb_stat, each alone through the flow's synthesis, ASAP7 slow corner, 2.5 ns, no wire load, ideal clock, 750 ps outside the block on each port | 15,202, 337,442, 276,122, 45,391, 33,147, 3,616 and 17,148 cells, worst slack +1,155, +949, +778, +982, +837, +808 and +1,371 ps | syn/synth.sh with DESIGN_NAME set to the unit, while that script still ran the flow's synthesis |
 | kb_out alone at full size through the flow's synthesis, same conditions, RTL of commit 23da997 | 35,810 cells (12 macros), worst slack +878 ps (rst_n to m_axis_tvalid), +1,791 ps from register to register | the flow's synth target with syn/config.mk (`make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk DESIGN_NAME=kb_out synth`, the first step of make pnr), its 1_synth.odb timed by OpenSTA with syn/report.tcl and syn/constraints.sdc |
 | kb_out at full size through the mapping of make synth, same timing conditions with nets of high fanout buffered by gain, RTL of commit 622c364 | 31,475 cells (12 macros), worst slack +943.8 ps (rst_n to m_axis_tlast), -1,487.8 ps before buffering | make synth, its kb_out netlist timed with syn/synth_timing.tcl |
