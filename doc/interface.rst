@@ -505,7 +505,7 @@ offset   name            access  fields
 0x50     LOCK_LOSS       RO      snapshot: flushes of the receive side
 =======  ==============  ======  ===================================================================
 
-Counters are 32 bits (SLOTS 48 bits) and wrap. The codewords of sets that leave at a flush are not counted in NONZERO. SLOTS_MIN starts at all ones and is reset by SNAP_CLEAR. An interval counts as completed, for INTERVAL and SLOTS_MIN, in the first cycle of the interval after it. The intervals after a lock count from the first whole one, with the slots they used, and the interval of a flush does not count. CORR_ONES and CORR_ZEROS count every delivered bit of a block, including its marker, header and parity bits, so on a block whose errors were all corrected they sum to the number of errors received in that block. A priming block's bits are not counted. A block is counted in BLOCKS or PRIMING after the retirement read of its row 509 and before the first client word of the next block is presented, so a snapshot taken while a block's words are being delivered does not yet count that block.
+Counters are 32 bits (SLOTS 48 bits) and wrap. The codewords of sets that leave at a flush are not counted in NONZERO. SLOTS_MIN starts at all ones and is reset by SNAP_CLEAR. An interval counts as completed, for INTERVAL and SLOTS_MIN, in the first cycle of the interval after it. The intervals after a lock count from the first whole one, with the slots they used, and the interval of a flush does not count. CORR_ONES and CORR_ZEROS count every delivered bit of a block, including its marker, header and parity bits, so on a block whose errors were all corrected they sum to the number of errors received in that block. A priming block's bits are not counted. The bits of a row are counted at its retirement read, also when a flush then discards its words before they enter the client buffer. A block is counted in BLOCKS or PRIMING after the retirement read of its row 509 and before the first client word of the next block is presented, so a snapshot taken while a block's words are being delivered does not yet count that block.
 
 BLOCKS counts a delivered block in the cycle after kb_out writes its last client word (the word with m_axis_tlast) into the client buffer, whether or not the client has taken the earlier words. A block closed by a flush is not counted. The buffer holds at most 64 words, so for a block of which no word was dropped a snapshot counts it once the client has taken its last word, and never while the client has taken fewer than 888 of its words (887 for a justified block). A snapshot taken while the client has taken between 888 and 951 words of such a block counts it exactly when its last word has entered the buffer. A block whose last word was dropped is counted all the same, in the cycle after that word reached the buffer and was dropped.
 
