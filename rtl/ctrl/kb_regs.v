@@ -1,15 +1,17 @@
 `include "kb_defs.vh"
 
 module kb_regs #(
-    parameter CARRIERS   = `KB_CARRIERS,
-    parameter LANES      = `KB_LANES,
-    parameter ROWS       = `KB_ROWS,
-    parameter COUNTER_W  = 32,
-    parameter SLOTS_W    = 48,
+    parameter CARRIERS    = `KB_CARRIERS,
+    parameter LANES       = `KB_LANES,
+    parameter ROWS        = `KB_ROWS,
+    parameter COUNTER_W   = 32,
+    parameter SLOTS_W     = 48,
     // register map widths, fixed
-    parameter ALARMS     = 8,
-    parameter STATE_W    = 2,
-    parameter BP_LIMIT_W = 16
+    parameter ALARMS      = 8,
+    parameter STATE_W     = 2,
+    parameter BP_LIMIT_W  = 16,
+    // derived widths
+    parameter ROW_COUNT_W = $clog2(ROWS + 1)
 ) (
     input wire clk,
     input wire rst_n,
@@ -37,8 +39,18 @@ module kb_regs #(
     input wire [             CARRIERS-1:0] tx_running,
     input wire [             CARRIERS-1:0] win_clearing,
     input wire [CARRIERS*`KB_HEADER_W-1:0] rx_header,
-    input wire [      CARRIERS*ALARMS-1:0] alarm_event,
-    input wire [      CARRIERS*ALARMS-1:0] alarm_level,
+
+    // alarm sources
+    input wire [            CARRIERS-1:0] flush,
+    input wire [          CARRIERS*2-1:0] flush_cause,
+    input wire [            CARRIERS-1:0] lock_event,
+    input wire [            CARRIERS-1:0] backpressure,
+    input wire [          CARRIERS*2-1:0] client_drop,
+    input wire [            CARRIERS-1:0] tx_underrun,
+    input wire [CARRIERS*ROW_COUNT_W-1:0] leave_nonzero,
+
+    // receiver in LOCK, for kb_sched
+    output wire [CARRIERS-1:0] rx_lock,
 
     // applied settings
     output wire [             CARRIERS-1:0] rx_enable,
@@ -120,6 +132,21 @@ module kb_regs #(
   localparam RX_CFG_ENABLE = 0;
   localparam RX_CFG_SKIP_OFF = 1;
   localparam [STATE_W-1:0] STATE_LOCK = 2'd2;
+
+  // alarm numbers
+  localparam ALARM_LOL = 0;
+  localparam ALARM_RATE = 1;
+  localparam ALARM_LINE_STOP = 2;
+  localparam ALARM_BACKPRESSURE = 3;
+  localparam ALARM_DROP = 4;
+  localparam ALARM_UNDERRUN = 5;
+  localparam ALARM_UNCORR = 6;
+  localparam ALARM_LOCK = 7;
+
+  // flush causes of kb_rxsync, of which a disable raises no alarm
+  localparam [1:0] CAUSE_LOL = 2'd0;
+  localparam [1:0] CAUSE_RATE = 2'd1;
+  localparam [1:0] CAUSE_LINE_STOP = 2'd2;
 
   // reset values
   localparam [RX_CFG_W-1:0] RX_CFG_RESET = 2'b00;
@@ -231,6 +258,50 @@ module kb_regs #(
   assign snap = snap_reg;
   assign snap_clear = snap_clear_reg;
 
+  // alarm events and levels
+  reg [CARRIERS-1:0] backpressure_reg;
+  wire [IRQ_W-1:0] alarm_event;
+  wire [IRQ_W-1:0] alarm_level;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      backpressure_reg <= {CARRIERS{1'b0}};
+    end else begin
+      backpressure_reg <= backpressure;
+    end
+  end
+
+  generate
+    for (c = 0; c < CARRIERS; c = c + 1) begin : g_alarm
+      wire [1:0] cause = flush_cause[c*2+:2];
+      wire [ALARMS-1:0] event_bits;
+      wire [ALARMS-1:0] level_bits;
+
+      assign rx_lock[c] = rx_state[c*STATE_W+:STATE_W] == STATE_LOCK;
+
+      assign event_bits[ALARM_LOL] = flush[c] & (cause == CAUSE_LOL);
+      assign event_bits[ALARM_RATE] = flush[c] & (cause == CAUSE_RATE);
+      assign event_bits[ALARM_LINE_STOP] = flush[c] & (cause == CAUSE_LINE_STOP);
+      assign event_bits[ALARM_BACKPRESSURE] = backpressure[c] & ~backpressure_reg[c];
+      assign event_bits[ALARM_DROP] = |client_drop[c*2+:2];
+      assign event_bits[ALARM_UNDERRUN] = tx_underrun[c];
+      assign event_bits[ALARM_UNCORR] = |leave_nonzero[c*ROW_COUNT_W+:ROW_COUNT_W];
+      assign event_bits[ALARM_LOCK] = lock_event[c];
+
+      assign level_bits[ALARM_LOL] = rx_enable[c] & ~rx_lock[c];
+      assign level_bits[ALARM_RATE] = event_bits[ALARM_RATE];
+      assign level_bits[ALARM_LINE_STOP] = event_bits[ALARM_LINE_STOP];
+      assign level_bits[ALARM_BACKPRESSURE] = backpressure[c];
+      assign level_bits[ALARM_DROP] = event_bits[ALARM_DROP];
+      assign level_bits[ALARM_UNDERRUN] = tx_underrun[c];
+      assign level_bits[ALARM_UNCORR] = event_bits[ALARM_UNCORR];
+      assign level_bits[ALARM_LOCK] = rx_lock[c];
+
+      assign alarm_event[c*ALARMS+:ALARMS] = event_bits;
+      assign alarm_level[c*ALARMS+:ALARMS] = level_bits;
+    end
+  endgenerate
+
   // interrupt status and enable
   reg [IRQ_W-1:0] irq_status_reg;
   reg [IRQ_W-1:0] irq_enable_reg;
@@ -310,7 +381,7 @@ module kb_regs #(
 
       // receive settings follow the block boundary only while there is one,
       // elsewhere they take the interval start like the weight
-      wire rx_boundary = rx_cfg_reg[RX_CFG_ENABLE] & (state == STATE_LOCK);
+      wire rx_boundary = rx_cfg_reg[RX_CFG_ENABLE] & rx_lock[c];
       wire tx_boundary = tx_enable_reg & tx_running[c];
       wire rx_now = rx_boundary ? mark_valid[c] : interval_start;
       wire tx_now = tx_boundary ? tx_block_start[c] : interval_start;

@@ -56,29 +56,11 @@ module kb_top #(
   localparam CLIENT_W = `KB_CLIENT_W;
   localparam HEADER_W = `KB_HEADER_W;
   localparam WEIGHT_W = `KB_WEIGHT_W;
-  localparam ALARMS = 8;
   localparam STATE_W = 2;
   localparam BP_LIMIT_W = 16;
   localparam ROW_COUNT_W = $clog2(ROWS + 1);
   localparam LANE_COUNT_W = $clog2(LANES + 1);
   localparam INTERVAL_COUNT_W = $clog2(LANES * INTERVAL + 1);
-
-  // alarm numbers
-  localparam ALARM_LOL = 0;
-  localparam ALARM_RATE = 1;
-  localparam ALARM_LINE_STOP = 2;
-  localparam ALARM_BACKPRESSURE = 3;
-  localparam ALARM_DROP = 4;
-  localparam ALARM_UNDERRUN = 5;
-  localparam ALARM_UNCORR = 6;
-  localparam ALARM_LOCK = 7;
-
-  // flush causes of kb_rxsync
-  localparam [1:0] CAUSE_LOL = 2'd0;
-  localparam [1:0] CAUSE_RATE = 2'd1;
-  localparam [1:0] CAUSE_LINE_STOP = 2'd2;
-
-  localparam [STATE_W-1:0] STATE_LOCK = 2'd2;
 
   // applied settings
   wire [CARRIERS-1:0] rx_enable;
@@ -173,19 +155,6 @@ module kb_top #(
   wire [CARRIERS*LANE_COUNT_W-1:0] slots_used;
   wire [CARRIERS*ROW_COUNT_W-1:0] leave_nonzero;
 
-  // alarms
-  wire [CARRIERS*ALARMS-1:0] alarm_event;
-  wire [CARRIERS*ALARMS-1:0] alarm_level;
-  reg [CARRIERS-1:0] backpressure_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      backpressure_reg <= {CARRIERS{1'b0}};
-    end else begin
-      backpressure_reg <= backpressure;
-    end
-  end
-
   genvar c;
   genvar l;
 
@@ -276,8 +245,6 @@ module kb_top #(
           .lock_event  (lock_event[c]),
           .rx_state    (rx_state[c*STATE_W+:STATE_W])
       );
-
-      assign rx_lock[c] = rx_state[c*STATE_W+:STATE_W] == STATE_LOCK;
 
       kb_syn #(
           .ROWS(ROWS)
@@ -386,28 +353,6 @@ module kb_top #(
           .client_drop    (client_drop[c*2+:2]),
           .backpressure   (backpressure[c])
       );
-
-      // alarm events and levels
-      wire flushing = flush[c];
-      wire [1:0] cause = flush_cause[c*2+:2];
-
-      assign alarm_event[c*ALARMS+ALARM_LOL] = flushing && (cause == CAUSE_LOL);
-      assign alarm_event[c*ALARMS+ALARM_RATE] = flushing && (cause == CAUSE_RATE);
-      assign alarm_event[c*ALARMS+ALARM_LINE_STOP] = flushing && (cause == CAUSE_LINE_STOP);
-      assign alarm_event[c*ALARMS+ALARM_BACKPRESSURE] = backpressure[c] && !backpressure_reg[c];
-      assign alarm_event[c*ALARMS+ALARM_DROP] = |client_drop[c*2+:2];
-      assign alarm_event[c*ALARMS+ALARM_UNDERRUN] = tx_underrun[c];
-      assign alarm_event[c*ALARMS+ALARM_UNCORR] = |leave_nonzero[c*ROW_COUNT_W+:ROW_COUNT_W];
-      assign alarm_event[c*ALARMS+ALARM_LOCK] = lock_event[c];
-
-      assign alarm_level[c*ALARMS+ALARM_LOL] = rx_enable[c] && !rx_lock[c];
-      assign alarm_level[c*ALARMS+ALARM_RATE] = alarm_event[c*ALARMS+ALARM_RATE];
-      assign alarm_level[c*ALARMS+ALARM_LINE_STOP] = alarm_event[c*ALARMS+ALARM_LINE_STOP];
-      assign alarm_level[c*ALARMS+ALARM_BACKPRESSURE] = backpressure[c];
-      assign alarm_level[c*ALARMS+ALARM_DROP] = alarm_event[c*ALARMS+ALARM_DROP];
-      assign alarm_level[c*ALARMS+ALARM_UNDERRUN] = tx_underrun[c];
-      assign alarm_level[c*ALARMS+ALARM_UNCORR] = alarm_event[c*ALARMS+ALARM_UNCORR];
-      assign alarm_level[c*ALARMS+ALARM_LOCK] = rx_lock[c];
     end
   endgenerate
 
@@ -578,8 +523,14 @@ module kb_top #(
       .tx_running      (tx_running),
       .win_clearing    (win_clearing),
       .rx_header       (rx_header),
-      .alarm_event     (alarm_event),
-      .alarm_level     (alarm_level),
+      .flush           (flush),
+      .flush_cause     (flush_cause),
+      .lock_event      (lock_event),
+      .backpressure    (backpressure),
+      .client_drop     (client_drop),
+      .tx_underrun     (tx_underrun),
+      .leave_nonzero   (leave_nonzero),
+      .rx_lock         (rx_lock),
       .rx_enable       (rx_enable),
       .skip_off        (skip_off),
       .bp_limit        (bp_limit),
@@ -600,7 +551,6 @@ module kb_top #(
       .snap_tx_justify (snap_tx_justify),
       .snap_lock_loss  (snap_lock_loss)
   );
-
 
   kb_stat #(
       .CARRIERS(CARRIERS),

@@ -18,7 +18,7 @@ REGS_SIZES := full proof narrow
 
 # 32-bit counters cannot wrap at the proof size within a test, the narrow build covers them
 REGS_TESTS_full :=
-REGS_TESTS_proof := +tests=reset_values,access_types,pslverr,pstrb,w1c_event,pending_apply,snapshot_atomic,snap_clear,slots_min,status_inputs,reset_traffic,random
+REGS_TESTS_proof := +tests=reset_values,access_types,pslverr,pstrb,w1c_event,alarm_inputs,pending_apply,snapshot_atomic,snap_clear,slots_min,status_inputs,reset_traffic,random
 REGS_TESTS_narrow :=
 
 regs_size = $(word $(2),$(REGS_SIZE_$(1)))

@@ -22,9 +22,13 @@ enum Counter {
   COUNTERS
 };
 
+// alarm numbers a of the specification, at bit 8 c + a
 enum Alarm { LOL, RATE, LINE_STOP, BACKPRESSURE, DROP, UNDERRUN, UNCORR_ALARM, LOCK, ALARMS };
 
 enum RxState { HUNT = 0, CONFIRM = 1, LOCKED = 2 };
+
+// flush_cause of kb_rxsync
+enum FlushCause { CAUSE_LOL = 0, CAUSE_RATE = 1, CAUSE_LINE_STOP = 2, CAUSE_DISABLE = 3 };
 
 struct Config {
   int carriers;
@@ -35,7 +39,9 @@ struct Config {
   int slots_w;
 };
 
-// every input of one cycle
+// every input of one cycle. As in kb_top, the flush, client drop, transmit
+// underrun and nonzero retirement inputs of the alarms are the increments of
+// LOCK_LOSS, CLIENT_DROP, TX_UNDERRUN and NONZERO.
 struct Inputs {
   bool rst_n = false;
   bool psel = false;
@@ -49,16 +55,18 @@ struct Inputs {
   uint32_t tx_block_start = 0;
   uint32_t tx_running = 0;
   uint32_t clearing = 0;
-  uint32_t alarm_event = 0;
-  uint32_t alarm_level = 0;
+  uint32_t lock_event = 0;
+  uint32_t backpressure = 0;
   uint32_t interval_active = 0;
   std::vector<uint32_t> rx_state;
+  std::vector<uint32_t> flush_cause;
   std::vector<uint32_t> rx_header;
   std::vector<uint32_t> interval_slots;
   std::vector<std::vector<uint32_t>> increment;
 
   explicit Inputs(int carriers = 4)
       : rx_state(carriers, 0),
+        flush_cause(carriers, 0),
         rx_header(carriers, 0),
         interval_slots(carriers, 0),
         increment(carriers, std::vector<uint32_t>(COUNTERS, 0)) {}
@@ -152,6 +160,7 @@ class Model {
   uint32_t irq_status = 0;
   uint32_t irq_enable = 0;
   uint32_t interval_count = 0;
+  uint32_t backpressure_before = 0;
 
   void reset() {
     for (auto& c : carriers) {
@@ -168,6 +177,7 @@ class Model {
     snap_request = false;
     irq_status = irq_enable = 0;
     interval_count = 0;
+    backpressure_before = 0;
   }
 
   int counter_width(int k) const { return k == SLOTS ? cfg.slots_w : cfg.counter_w; }
@@ -215,6 +225,46 @@ class Model {
     return write && access == RO;
   }
 
+  static uint32_t alarm_bit(int c, int a) { return 1u << (8 * c + a); }
+
+  // alarm table: the event of each alarm in this cycle
+  uint32_t alarm_events(const Inputs& in) const {
+    uint32_t events = 0;
+    for (int c = 0; c < cfg.carriers; c++) {
+      const std::vector<uint32_t>& inc = in.increment[c];
+      bool flush = inc[LOCK_LOSS] != 0;
+      uint32_t cause = in.flush_cause[c];
+      bool rise = ((in.backpressure & ~backpressure_before) >> c) & 1;
+      if (flush && cause == CAUSE_LOL) events |= alarm_bit(c, LOL);
+      if (flush && cause == CAUSE_RATE) events |= alarm_bit(c, RATE);
+      if (flush && cause == CAUSE_LINE_STOP) events |= alarm_bit(c, LINE_STOP);
+      if (rise) events |= alarm_bit(c, BACKPRESSURE);
+      if (inc[CLIENT_DROP] != 0) events |= alarm_bit(c, DROP);
+      if (inc[TX_UNDERRUN] != 0) events |= alarm_bit(c, UNDERRUN);
+      if (inc[NONZERO] != 0) events |= alarm_bit(c, UNCORR_ALARM);
+      if ((in.lock_event >> c) & 1) events |= alarm_bit(c, LOCK);
+    }
+    return events & alarm_mask();
+  }
+
+  // the alarms present now: lock lost while the receive direction is enabled,
+  // backpressure while it lasts, lock while in LOCK, and every other alarm in
+  // the cycle of its event
+  uint32_t alarm_levels(const Inputs& in) const {
+    uint32_t events = alarm_events(in);
+    uint32_t levels = 0;
+    for (int c = 0; c < cfg.carriers; c++) {
+      bool locked = in.rx_state[c] == LOCKED;
+      if ((carriers[c].rx_applied & 1) && !locked) levels |= alarm_bit(c, LOL);
+      levels |= events & (alarm_bit(c, RATE) | alarm_bit(c, LINE_STOP) | alarm_bit(c, DROP) |
+                          alarm_bit(c, UNCORR_ALARM));
+      if ((in.backpressure >> c) & 1) levels |= alarm_bit(c, BACKPRESSURE);
+      if (in.increment[c][TX_UNDERRUN] != 0) levels |= alarm_bit(c, UNDERRUN);
+      if (locked) levels |= alarm_bit(c, LOCK);
+    }
+    return levels & alarm_mask();
+  }
+
   bool active(int c, const Inputs& in) const {
     return (carriers[c].rx_applied & 1) && in.rx_state[c] == LOCKED;
   }
@@ -237,7 +287,7 @@ class Model {
         case IRQ_ENABLE:
           return irq_enable;
         case ALARM:
-          return in.alarm_level & alarm_mask();
+          return alarm_levels(in);
         case INTERVAL:
           return interval_count;
         default:
@@ -358,6 +408,7 @@ class Model {
     snap_request = false;
 
     // alarms
+    uint32_t events = alarm_events(in);
     uint32_t clear = 0;
 
     // bus write
@@ -407,7 +458,8 @@ class Model {
       }
     }
 
-    irq_status = ((irq_status & ~clear) | in.alarm_event) & alarm_mask();
+    irq_status = ((irq_status & ~clear) | events) & alarm_mask();
+    backpressure_before = in.backpressure;
     if (in.interval_start) interval_count++;
   }
 };

@@ -53,8 +53,12 @@ constexpr uint32_t kIntervalSlotsMax = TB_LANES * TB_INTERVAL;
 constexpr uint64_t kCycleLimit = 20000000;
 constexpr int kReportLimit = 12;
 
-// alarm numbers of the specification, used to drive the ports
-constexpr int kSpecAlarm[ALARMS] = {0, 1, 2, 3, 4, 5, 6, 7};
+// alarm numbers through the header, in the order of the model's table
+const int kAlarmNumber[ALARMS] = {KB_ALARM_LOL,    KB_ALARM_RATE,     KB_ALARM_LINE_STOP,
+                                  KB_ALARM_BACKPRESSURE, KB_ALARM_DROP, KB_ALARM_UNDERRUN,
+                                  KB_ALARM_UNCORR, KB_ALARM_LOCK};
+const char* const kAlarmName[ALARMS] = {"LOL",  "RATE",     "LINE_STOP", "BACKPRESSURE",
+                                        "DROP", "UNDERRUN", "UNCORR",    "LOCK"};
 
 const char* const kCounterName[COUNTERS] = {"CORR_ONES", "CORR_ZEROS",  "UNCORR",
                                             "NONZERO",   "SLOTS",       "BLOCKS",
@@ -321,11 +325,12 @@ class Bench {
     top->tx_block_start = in.tx_block_start;
     top->tx_running = in.tx_running;
     top->win_clearing = in.clearing;
-    top->alarm_event = in.alarm_event;
-    top->alarm_level = in.alarm_level;
+    top->lock_event = in.lock_event;
+    top->backpressure = in.backpressure;
     top->interval_active = in.interval_active;
     for (int c = 0; c < kCarriers; c++) {
       put_bits(top->rx_state, 2 * c, 2, in.rx_state[c]);
+      put_bits(top->flush_cause, 2 * c, 2, in.flush_cause[c]);
       put_bits(top->rx_header, 20 * c, 20, in.rx_header[c]);
       put_bits(top->interval_slots, kIntervalCountW * c, kIntervalCountW, in.interval_slots[c]);
       const std::vector<uint32_t>& inc = in.increment[c];
@@ -339,7 +344,7 @@ class Bench {
       put_bits(top->client_drop, 2 * c, 2, inc[CLIENT_DROP]);
       put_bits(top->tx_underrun, c, 1, inc[TX_UNDERRUN]);
       put_bits(top->tx_justify, c, 1, inc[TX_JUSTIFY]);
-      put_bits(top->lock_loss, c, 1, inc[LOCK_LOSS]);
+      put_bits(top->flush, c, 1, inc[LOCK_LOSS]);
     }
   }
 
@@ -349,11 +354,17 @@ class Bench {
   bool tx_enable(int c) { return get_bits(top->tx_enable, c, 1); }
   uint32_t weight(int c) { return static_cast<uint32_t>(get_bits(top->weight, 8 * c, 8)); }
   uint32_t bp_limit(int c) { return static_cast<uint32_t>(get_bits(top->bp_limit, 16 * c, 16)); }
+  bool rx_lock(int c) { return get_bits(top->rx_lock, c, 1); }
 
   void check_outputs() {
     if (top->s_apb_pready != in.rst_n) fail("pready %d with rst_n %d", top->s_apb_pready, in.rst_n);
     bool want_irq = in.rst_n && model.irq();
     if (top->irq != want_irq) fail("irq %d, expected %d", top->irq, want_irq);
+    for (int c = 0; c < kCarriers; c++) {
+      if (rx_lock(c) != (in.rx_state[c] == LOCKED)) {
+        fail("carrier %d rx_lock %d in receive state %u", c, rx_lock(c), in.rx_state[c]);
+      }
+    }
 
     // state is random until the first reset edge
     if (!reset_seen) return;
@@ -422,7 +433,7 @@ class Bench {
     in.interval_start = false;
     in.mark_valid = 0;
     in.tx_block_start = 0;
-    in.alarm_event = 0;
+    in.lock_event = 0;
     for (int c = 0; c < kCarriers; c++) {
       for (int k = 0; k < COUNTERS; k++) in.increment[c][k] = 0;
     }
@@ -518,10 +529,12 @@ class Bench {
     hook = nullptr;
     in.tx_running = 0;
     in.clearing = 0;
-    in.alarm_level = 0;
+    in.lock_event = 0;
+    in.backpressure = 0;
     in.interval_active = 0;
     for (int c = 0; c < kCarriers; c++) {
       in.rx_state[c] = HUNT;
+      in.flush_cause[c] = CAUSE_LOL;
       in.rx_header[c] = 0;
       in.interval_slots[c] = 0;
     }
@@ -558,6 +571,12 @@ class Bench {
     for (int c = 0; c < kCarriers; c++) {
       if (chance(t.mark)) in.mark_valid |= 1u << c;
       if (chance(t.tx_start)) in.tx_block_start |= 1u << c;
+
+      // the flush, drop, underrun and nonzero inputs are increments, the cause
+      // is random also without a flush
+      in.flush_cause[c] = static_cast<uint32_t>(rng() % 4);
+      if (chance(t.alarm)) in.lock_event |= 1u << c;
+      if (chance(t.alarm)) in.backpressure ^= 1u << c;
       if (chance(t.status)) {
         in.rx_state[c] = static_cast<uint32_t>(rng() % 3);
         in.tx_running ^= (rng() & 1) << c;
@@ -565,10 +584,6 @@ class Bench {
         in.rx_header[c] = static_cast<uint32_t>(rng()) & 0xFFFFF;
       }
     }
-    if (chance(t.alarm)) {
-      in.alarm_event = static_cast<uint32_t>(rng()) & static_cast<uint32_t>(rng()) & alarm_mask();
-    }
-    if (chance(t.status)) in.alarm_level = static_cast<uint32_t>(rng()) & alarm_mask();
   }
 
   void traffic(const Traffic& t) {
@@ -594,6 +609,55 @@ class Bench {
     cycle();
   }
 
+  // inputs that give the event of alarm a of carrier c in the coming cycle;
+  // backpressure stays high until the caller lowers it
+  void set_event(int c, int a) {
+    switch (a) {
+      case LOL:
+      case RATE:
+      case LINE_STOP:
+        in.increment[c][LOCK_LOSS] = 1;
+        in.flush_cause[c] = a == LOL ? CAUSE_LOL : a == RATE ? CAUSE_RATE : CAUSE_LINE_STOP;
+        break;
+      case BACKPRESSURE:
+        in.backpressure |= 1u << c;
+        break;
+      case DROP:
+        in.increment[c][CLIENT_DROP] = 1;
+        break;
+      case UNDERRUN:
+        in.increment[c][TX_UNDERRUN] = 1;
+        break;
+      case UNCORR_ALARM:
+        in.increment[c][NONZERO] = 1;
+        break;
+      default:
+        in.lock_event |= 1u << c;
+        break;
+    }
+  }
+
+  void pulse_alarm(int c, int a) {
+    set_event(c, a);
+    cycle();
+    in.backpressure &= ~(1u << c);
+  }
+
+  // every alarm of every carrier, in three cycles since a flush has one cause
+  void pulse_every_alarm() {
+    for (int a = 0; a < ALARMS; a++) {
+      if (a != RATE && a != LINE_STOP) {
+        for (int c = 0; c < kCarriers; c++) set_event(c, a);
+      }
+    }
+    cycle();
+    in.backpressure = 0;
+    for (int a : {RATE, LINE_STOP}) {
+      for (int c = 0; c < kCarriers; c++) set_event(c, a);
+      cycle();
+    }
+  }
+
   // a write whose access phase meets a strobe set by the given action
   bool write_during(uint32_t addr, uint32_t data, const std::function<void()>& action,
                     uint32_t strb = 0xF) {
@@ -604,6 +668,49 @@ class Bench {
     wait(id);
     hook = nullptr;
     return host.transfers[id].err;
+  }
+
+  // a read whose access phase meets inputs set by the given action
+  uint32_t read_during(uint32_t addr, const std::function<void()>& action) {
+    size_t id = host.submit(addr, false, 0, 0);
+    hook = [this, id, action]() {
+      if (host.phase == Host::ACCESS && host.current == id) action();
+    };
+    wait(id);
+    hook = nullptr;
+    if (host.transfers[id].err) fail("pslverr on a read of 0x%03x", addr);
+    return host.transfers[id].rdata;
+  }
+
+  // ALARM while alarm a of carrier c is present, then back to the quiet state
+  // with IRQ_STATUS cleared
+  uint32_t read_alarm_level(int c, int a) {
+    uint32_t value = 0;
+    const uint32_t rx_cfg = KB_CARRIER_REG(c, KB_REG_RX_CFG);
+    switch (a) {
+      case LOL:
+        write_ok(rx_cfg, KB_RX_CFG_ENABLE);
+        pulse_interval();
+        value = read_ok(KB_REG_ALARM);
+        write_ok(rx_cfg, 0);
+        pulse_interval();
+        break;
+      case BACKPRESSURE:
+        in.backpressure |= 1u << c;
+        value = read_ok(KB_REG_ALARM);
+        in.backpressure &= ~(1u << c);
+        break;
+      case LOCK:
+        in.rx_state[c] = LOCKED;
+        value = read_ok(KB_REG_ALARM);
+        in.rx_state[c] = HUNT;
+        break;
+      default:
+        value = read_during(KB_REG_ALARM, [this, c, a]() { set_event(c, a); });
+        break;
+    }
+    write_ok(KB_REG_IRQ_STATUS, 0xFFFFFFFFu);
+    return value;
   }
 
   void snapshot(bool clear) {
@@ -705,8 +812,7 @@ void test_access_types(Bench& b) {
       snprintf(what, sizeof what, "%s at 0x%03x after a write", r.name, r.addr);
       b.expect_eq(b.read_ok(r.addr), before, what);
     } else {
-      b.in.alarm_event = alarm_mask();
-      b.cycle();
+      b.pulse_every_alarm();
       snprintf(what, sizeof what, "%s after events", r.name);
       b.expect_eq(b.read_ok(r.addr), alarm_mask(), what);
       b.write_ok(r.addr, 0x00FF00FFu);
@@ -793,8 +899,7 @@ void test_pstrb(Bench& b) {
     b.write_ok(KB_REG_IRQ_ENABLE, 0xFFFFFFFFu, 1u << lane);
     b.expect_eq(b.read_ok(KB_REG_IRQ_ENABLE), (0xFFu << (8 * lane)) & alarm_mask(),
                 "IRQ_ENABLE after a one-byte write");
-    b.in.alarm_event = alarm_mask();
-    b.cycle();
+    b.pulse_every_alarm();
     b.write_ok(KB_REG_IRQ_STATUS, 0xFFFFFFFFu, 1u << lane);
     b.expect_eq(b.read_ok(KB_REG_IRQ_STATUS), alarm_mask() & ~(0xFFu << (8 * lane)),
                 "IRQ_STATUS after a one-byte clear");
@@ -819,18 +924,17 @@ void test_w1c_event(Bench& b) {
   const int last = kCarriers - 1;
   const uint32_t lol0 = KB_ALARM_BIT(0, KB_ALARM_LOL);
   const uint32_t lock_last = KB_ALARM_BIT(last, KB_ALARM_LOCK);
-  const uint32_t port_lol0 = 1u << (8 * 0 + kSpecAlarm[LOL]);
-  const uint32_t port_lock_last = 1u << (8 * last + kSpecAlarm[LOCK]);
 
   b.write_ok(KB_REG_IRQ_ENABLE, 0xFFFFFFFFu);
   b.expect(!b.top->irq, "irq without status");
-  b.in.alarm_event = alarm_mask();
-  b.cycle();
+  b.pulse_every_alarm();
   b.expect(b.top->irq, "irq low with every alarm set and enabled");
 
   // events in the access cycle of the clear
-  b.write_during(KB_REG_IRQ_STATUS, 0xFFFFFFFFu,
-                 [&]() { b.in.alarm_event = port_lol0 | port_lock_last; });
+  b.write_during(KB_REG_IRQ_STATUS, 0xFFFFFFFFu, [&]() {
+    b.set_event(0, LOL);
+    b.set_event(last, LOCK);
+  });
   b.expect_eq(b.read_ok(KB_REG_IRQ_STATUS), lol0 | lock_last,
               "IRQ_STATUS after a clear that met two events");
   b.cycle();
@@ -849,21 +953,182 @@ void test_w1c_event(Bench& b) {
   b.expect(!b.top->irq, "irq high with no alarm set");
 
   // each alarm of each carrier lands on its own bit
-  const int alarms[ALARMS] = {KB_ALARM_LOL,    KB_ALARM_RATE,     KB_ALARM_LINE_STOP,
-                              KB_ALARM_BACKPRESSURE, KB_ALARM_DROP, KB_ALARM_UNDERRUN,
-                              KB_ALARM_UNCORR, KB_ALARM_LOCK};
   for (int c = 0; c < kCarriers; c++) {
     for (int a = 0; a < ALARMS; a++) {
-      b.in.alarm_event = 1u << (8 * c + kSpecAlarm[a]);
-      b.cycle();
-      b.expect_eq(b.read_ok(KB_REG_IRQ_STATUS), KB_ALARM_BIT(c, alarms[a]), "IRQ_STATUS bit");
-      b.write_ok(KB_REG_IRQ_STATUS, KB_ALARM_BIT(c, alarms[a]));
-      b.in.alarm_level = 1u << (8 * c + kSpecAlarm[a]);
-      b.expect_eq(b.read_ok(KB_REG_ALARM), KB_ALARM_BIT(c, alarms[a]), "ALARM bit");
+      char what[64];
+      b.pulse_alarm(c, a);
+      snprintf(what, sizeof what, "IRQ_STATUS bit of %s", kAlarmName[a]);
+      b.expect_eq(b.read_ok(KB_REG_IRQ_STATUS), KB_ALARM_BIT(c, kAlarmNumber[a]), what);
+      b.write_ok(KB_REG_IRQ_STATUS, KB_ALARM_BIT(c, kAlarmNumber[a]));
+      snprintf(what, sizeof what, "ALARM bit of %s", kAlarmName[a]);
+      b.expect_eq(b.read_alarm_level(c, a), KB_ALARM_BIT(c, kAlarmNumber[a]), what);
     }
     b.expect_eq(KB_ALARM_CARRIER_MASK(c) & alarm_mask(), 0xFFu << (8 * c), "carrier alarm mask");
   }
-  b.in.alarm_level = 0;
+}
+
+// raw alarm inputs of each carrier against the alarm table, with exact values
+// of ALARM and IRQ_STATUS, so that no other bit moves
+void test_alarm_inputs(Bench& b) {
+  b.reset();
+  b.write_ok(KB_REG_IRQ_ENABLE, 0xFFFFFFFFu);
+  for (int c = 0; c < kCarriers; c++) {
+    const uint32_t self = 1u << c;
+    const uint32_t lol = KB_ALARM_BIT(c, KB_ALARM_LOL);
+    const uint32_t rate = KB_ALARM_BIT(c, KB_ALARM_RATE);
+    const uint32_t line_stop = KB_ALARM_BIT(c, KB_ALARM_LINE_STOP);
+    const uint32_t bp = KB_ALARM_BIT(c, KB_ALARM_BACKPRESSURE);
+    const uint32_t drop = KB_ALARM_BIT(c, KB_ALARM_DROP);
+    const uint32_t underrun = KB_ALARM_BIT(c, KB_ALARM_UNDERRUN);
+    const uint32_t uncorr = KB_ALARM_BIT(c, KB_ALARM_UNCORR);
+    const uint32_t lock = KB_ALARM_BIT(c, KB_ALARM_LOCK);
+    b.expect_eq(b.read_ok(KB_REG_ALARM), 0, "ALARM when quiet");
+    b.expect_eq(b.read_ok(KB_REG_IRQ_STATUS), 0, "IRQ_STATUS when quiet");
+
+    // backpressure: the rise is the event, the level follows the input
+    b.in.backpressure |= self;
+    b.cycle();
+    b.expect(b.top->irq, "carrier %d irq low after a backpressure rise", c);
+    b.expect_eq(b.read_ok(KB_REG_IRQ_STATUS), bp, "IRQ_STATUS after a backpressure rise");
+    b.expect_eq(b.read_ok(KB_REG_ALARM), bp, "ALARM with backpressure held");
+    b.write_ok(KB_REG_IRQ_STATUS, bp);
+    b.run(20);
+    b.expect_eq(b.read_ok(KB_REG_IRQ_STATUS), 0, "IRQ_STATUS with backpressure held");
+    b.expect(!b.top->irq, "carrier %d irq high with backpressure held after a clear", c);
+    b.expect_eq(b.read_ok(KB_REG_ALARM), bp, "ALARM with backpressure still held");
+    b.in.backpressure &= ~self;
+    b.cycle();
+    b.expect_eq(b.read_ok(KB_REG_ALARM), 0, "ALARM after a backpressure fall");
+    b.expect_eq(b.read_ok(KB_REG_IRQ_STATUS), 0, "IRQ_STATUS after a backpressure fall");
+
+    // low for exactly one cycle between two rises
+    b.in.backpressure |= self;
+    b.cycle();
+    b.write_ok(KB_REG_IRQ_STATUS, bp);
+    b.expect_eq(b.read_during(KB_REG_IRQ_STATUS, [&]() { b.in.backpressure &= ~self; }), 0,
+                "IRQ_STATUS in the one cycle without backpressure");
+    b.in.backpressure |= self;
+    b.cycle();
+    b.expect_eq(b.read_ok(KB_REG_IRQ_STATUS), bp, "IRQ_STATUS after a rise from one low cycle");
+
+    // a rise in the access cycle of its clear leaves the bit set
+    b.in.backpressure &= ~self;
+    b.cycle();
+    b.write_during(KB_REG_IRQ_STATUS, bp, [&]() { b.in.backpressure |= self; });
+    b.expect_eq(b.read_ok(KB_REG_IRQ_STATUS), bp, "IRQ_STATUS after a rise in its clear cycle");
+    b.in.backpressure &= ~self;
+    b.write_ok(KB_REG_IRQ_STATUS, 0xFFFFFFFFu);
+
+    // flush with each cause, RATE and LINE_STOP present in the flush cycle only
+    const uint32_t causes[] = {CAUSE_LOL, CAUSE_RATE, CAUSE_LINE_STOP, CAUSE_DISABLE};
+    const uint32_t cause_status[] = {lol, rate, line_stop, 0};
+    const uint32_t cause_level[] = {0, rate, line_stop, 0};
+    for (int k = 0; k < 4; k++) {
+      char what[64];
+      uint32_t level = b.read_during(KB_REG_ALARM, [&]() {
+        b.in.increment[c][LOCK_LOSS] = 1;
+        b.in.flush_cause[c] = causes[k];
+      });
+      snprintf(what, sizeof what, "ALARM in a flush with cause %u", causes[k]);
+      b.expect_eq(level, cause_level[k], what);
+      snprintf(what, sizeof what, "IRQ_STATUS after a flush with cause %u", causes[k]);
+      b.expect_eq(b.read_ok(KB_REG_IRQ_STATUS), cause_status[k], what);
+      b.expect_eq(b.read_ok(KB_REG_ALARM), 0, "ALARM after the flush");
+      b.write_ok(KB_REG_IRQ_STATUS, 0xFFFFFFFFu);
+
+      // the cause alone raises nothing
+      b.in.flush_cause[c] = causes[k];
+      b.run(3);
+      snprintf(what, sizeof what, "IRQ_STATUS with cause %u and no flush", causes[k]);
+      b.expect_eq(b.read_ok(KB_REG_IRQ_STATUS), 0, what);
+    }
+
+    // client drops of one and two words, a fill word, nonzero codewords
+    struct Strobe {
+      int counter;
+      uint32_t value;
+      uint32_t bit;
+      const char* what;
+    };
+    const Strobe strobes[] = {
+        {CLIENT_DROP, 1, drop, "one client word dropped"},
+        {CLIENT_DROP, 2, drop, "two client words dropped"},
+        {TX_UNDERRUN, 1, underrun, "a fill word"},
+        {NONZERO, 1, uncorr, "one nonzero codeword"},
+        {NONZERO, 1u << (kRowCountW - 1), uncorr, "nonzero count with its top bit only"},
+        {NONZERO, TB_ROWS, uncorr, "nonzero count of ROWS"},
+    };
+    for (const Strobe& strobe : strobes) {
+      char what[96];
+      uint32_t level = b.read_during(KB_REG_ALARM, [&]() {
+        b.in.increment[c][strobe.counter] = strobe.value;
+      });
+      snprintf(what, sizeof what, "ALARM with %s", strobe.what);
+      b.expect_eq(level, strobe.bit, what);
+      snprintf(what, sizeof what, "IRQ_STATUS after %s", strobe.what);
+      b.expect_eq(b.read_ok(KB_REG_IRQ_STATUS), strobe.bit, what);
+      b.expect_eq(b.read_ok(KB_REG_ALARM), 0, "ALARM after the strobe");
+      b.write_ok(KB_REG_IRQ_STATUS, 0xFFFFFFFFu);
+    }
+
+    // lock event, whose level is the LOCK state and not the event
+    uint32_t level = b.read_during(KB_REG_ALARM, [&]() { b.in.lock_event |= self; });
+    b.expect_eq(level, 0, "ALARM with a lock event in HUNT");
+    b.expect_eq(b.read_ok(KB_REG_IRQ_STATUS), lock, "IRQ_STATUS after a lock event");
+    b.write_ok(KB_REG_IRQ_STATUS, 0xFFFFFFFFu);
+
+    // receive state with the receive direction disabled, then enabled
+    const uint32_t rx_cfg = KB_CARRIER_REG(c, KB_REG_RX_CFG);
+    const uint32_t states[] = {KB_RX_STATE_HUNT, KB_RX_STATE_CONFIRM, KB_RX_STATE_LOCK,
+                               KB_RX_STATE_CONFIRM, KB_RX_STATE_LOCK, KB_RX_STATE_HUNT};
+    for (int enabled = 0; enabled < 2; enabled++) {
+      if (enabled) {
+        b.write_ok(rx_cfg, KB_RX_CFG_ENABLE);
+        b.pulse_interval();
+      }
+      for (uint32_t state : states) {
+        char what[64];
+        b.in.rx_state[c] = state;
+        b.cycle();
+        bool locked = state == KB_RX_STATE_LOCK;
+        uint32_t want = (enabled && !locked ? lol : 0) | (locked ? lock : 0);
+        snprintf(what, sizeof what, "ALARM in state %u, receive %s", state,
+                 enabled ? "enabled" : "disabled");
+        b.expect_eq(b.read_ok(KB_REG_ALARM), want, what);
+        b.expect(b.rx_lock(c) == locked, "carrier %d rx_lock %d in state %u", c, b.rx_lock(c),
+                 state);
+      }
+      b.expect_eq(b.read_ok(KB_REG_IRQ_STATUS), 0, "IRQ_STATUS after receive state changes");
+    }
+    b.write_ok(rx_cfg, 0);
+    b.pulse_interval();
+    b.expect_eq(b.read_ok(KB_REG_ALARM), 0, "ALARM after the receive direction is disabled");
+
+    // irq follows the enabled bits only
+    b.write_ok(KB_REG_IRQ_ENABLE, underrun);
+    b.pulse_alarm(c, DROP);
+    b.expect(!b.top->irq, "carrier %d irq high from a disabled alarm", c);
+    b.pulse_alarm(c, UNDERRUN);
+    b.expect(b.top->irq, "carrier %d irq low from an enabled alarm", c);
+    b.expect_eq(b.read_ok(KB_REG_IRQ_STATUS), drop | underrun, "IRQ_STATUS with two alarms");
+    b.write_ok(KB_REG_IRQ_STATUS, underrun);
+    b.cycle();
+    b.expect(!b.top->irq, "carrier %d irq high after its alarm was cleared", c);
+    b.write_ok(KB_REG_IRQ_STATUS, 0xFFFFFFFFu);
+    b.write_ok(KB_REG_IRQ_ENABLE, 0xFFFFFFFFu);
+  }
+
+  // backpressure held through reset rises in the first cycle after it
+  const uint32_t all = (1u << kCarriers) - 1;
+  b.in.backpressure = all;
+  b.run(3);
+  b.reset(2);
+  b.cycle();
+  uint32_t bp_all = 0;
+  for (int c = 0; c < kCarriers; c++) bp_all |= KB_ALARM_BIT(c, KB_ALARM_BACKPRESSURE);
+  b.expect_eq(b.read_ok(KB_REG_IRQ_STATUS), bp_all, "IRQ_STATUS with backpressure through reset");
+  b.expect_eq(b.read_ok(KB_REG_ALARM), bp_all, "ALARM with backpressure through reset");
+  b.in.backpressure = 0;
 }
 
 void test_pending_apply(Bench& b) {
@@ -1147,7 +1412,7 @@ void test_status_inputs(Bench& b) {
     }
     b.in.tx_running = static_cast<uint32_t>(b.rng()) & ((1u << kCarriers) - 1);
     b.in.clearing = static_cast<uint32_t>(b.rng()) & ((1u << kCarriers) - 1);
-    b.in.alarm_level = static_cast<uint32_t>(b.rng()) & alarm_mask();
+    b.in.backpressure = static_cast<uint32_t>(b.rng()) & ((1u << kCarriers) - 1);
     if (round == 10) {
       for (int c = 0; c < kCarriers; c++) b.write_ok(KB_CARRIER_REG(c, KB_REG_RX_CFG), KB_RX_CFG_ENABLE);
       b.pulse_interval();
@@ -1168,7 +1433,14 @@ void test_status_inputs(Bench& b) {
       b.expect_eq((header & KB_RX_HEADER_JUSTIFY) != 0, (b.in.rx_header[c] >> 16) & 1,
                   "RX_HEADER justify");
     }
-    b.expect_eq(b.read_ok(KB_REG_ALARM), b.in.alarm_level, "ALARM");
+    uint32_t alarm = 0;
+    for (int c = 0; c < kCarriers; c++) {
+      bool locked = b.in.rx_state[c] == KB_RX_STATE_LOCK;
+      if (round >= 10 && !locked) alarm |= KB_ALARM_BIT(c, KB_ALARM_LOL);
+      if ((b.in.backpressure >> c) & 1) alarm |= KB_ALARM_BIT(c, KB_ALARM_BACKPRESSURE);
+      if (locked) alarm |= KB_ALARM_BIT(c, KB_ALARM_LOCK);
+    }
+    b.expect_eq(b.read_ok(KB_REG_ALARM), alarm, "ALARM");
   }
 
   // intervals since reset
@@ -1320,6 +1592,7 @@ const Test kTests[] = {
     {"pslverr", test_pslverr},
     {"pstrb", test_pstrb},
     {"w1c_event", test_w1c_event},
+    {"alarm_inputs", test_alarm_inputs},
     {"pending_apply", test_pending_apply},
     {"snapshot_atomic", test_snapshot_atomic},
     {"snap_clear", test_snap_clear},
