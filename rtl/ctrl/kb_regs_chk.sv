@@ -1,10 +1,11 @@
 `include "kb_defs.vh"
 
 module kb_regs_chk #(
-    parameter CARRIERS   = `KB_CARRIERS,
-    parameter ALARMS     = 8,
-    parameter STATE_W    = 2,
-    parameter BP_LIMIT_W = 16
+    parameter CARRIERS    = `KB_CARRIERS,
+    parameter ALARMS      = 8,
+    parameter STATE_W     = 2,
+    parameter BP_LIMIT_W  = 16,
+    parameter ROW_COUNT_W = $clog2(`KB_ROWS + 1)
 ) (
     input wire clk,
     input wire rst_n,
@@ -30,6 +31,17 @@ module kb_regs_chk #(
     input wire [             CARRIERS-1:0] tx_enable,
     input wire [CARRIERS*`KB_WEIGHT_W-1:0] weight,
 
+    input wire [            CARRIERS-1:0] flush,
+    input wire [          CARRIERS*2-1:0] flush_cause,
+    input wire [            CARRIERS-1:0] lock_event,
+    input wire [            CARRIERS-1:0] backpressure,
+    input wire [          CARRIERS*2-1:0] client_drop,
+    input wire [            CARRIERS-1:0] tx_underrun,
+    input wire [CARRIERS*ROW_COUNT_W-1:0] leave_nonzero,
+    input wire [            CARRIERS-1:0] rx_lock,
+    input wire [     CARRIERS*ALARMS-1:0] alarm_event,
+    input wire [     CARRIERS*ALARMS-1:0] alarm_level,
+
     input wire [CARRIERS*ALARMS-1:0] irq_status_reg,
     input wire [CARRIERS*ALARMS-1:0] irq_enable_reg,
     input wire [     CARRIERS*4-1:0] pending
@@ -37,6 +49,15 @@ module kb_regs_chk #(
 
   localparam WEIGHT_W = `KB_WEIGHT_W;
   localparam [STATE_W-1:0] STATE_LOCK = 2'd2;
+  localparam ALARM_LOL = 0;
+  localparam ALARM_RATE = 1;
+  localparam ALARM_LINE_STOP = 2;
+  localparam ALARM_BACKPRESSURE = 3;
+  localparam ALARM_DROP = 4;
+  localparam ALARM_UNDERRUN = 5;
+  localparam ALARM_UNCORR = 6;
+  localparam ALARM_LOCK = 7;
+  localparam [1:0] CAUSE_DISABLE = 2'd3;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -85,6 +106,27 @@ module kb_regs_chk #(
   irq_is_enabled_status :
   assert property (irq == |(irq_status_reg & irq_enable_reg));
 
+  // a status bit rises only from its event, and every event sets its bit
+  status_takes_event :
+  assert property ($past(rst_n) |-> (irq_status_reg & $past(alarm_event)) == $past(alarm_event));
+
+  status_rises_on_event :
+  assert property ($past(rst_n) |-> (irq_status_reg & ~$past(irq_status_reg | alarm_event)) == 0);
+
+  // backpressure is an event at its rise, also in the first cycle after
+  // reset, and a level while it lasts
+  wire [CARRIERS-1:0] backpressure_event;
+  wire [CARRIERS-1:0] backpressure_level;
+
+  backpressure_event_at_rise :
+  assert property ($past(rst_n) |-> backpressure_event == (backpressure & ~$past(backpressure)));
+
+  backpressure_event_after_reset :
+  assert property (!$past(rst_n) |-> backpressure_event == backpressure);
+
+  backpressure_level_held :
+  assert property (backpressure_level == backpressure);
+
   // per-carrier properties compare with registered copies and use ##1 only,
   // because Verilator samples $past, $stable and |=> of the wrong loop
   // iteration inside a generate loop
@@ -131,16 +173,50 @@ module kb_regs_chk #(
 
       weight_moves_at_interval :
       assert property (!interval_q |-> weight_setting == weight_q);
+
+      // alarms of the carrier
+      wire [ALARMS-1:0] events = alarm_event[c*ALARMS+:ALARMS];
+      wire [ALARMS-1:0] levels = alarm_level[c*ALARMS+:ALARMS];
+      wire [1:0] cause = flush_cause[c*2+:2];
+      wire [2:0] flush_events = {events[ALARM_LINE_STOP], events[ALARM_RATE], events[ALARM_LOL]};
+      wire [2:0] cause_events = (cause == CAUSE_DISABLE) ? 3'b000 : 3'b001 << cause;
+
+      assign backpressure_event[c] = events[ALARM_BACKPRESSURE];
+      assign backpressure_level[c] = levels[ALARM_BACKPRESSURE];
+
+      rx_lock_is_lock_state :
+      assert property (rx_lock[c] == locked);
+
+      flush_event_of_cause :
+      assert property (flush_events == (flush[c] ? cause_events : 3'b000));
+
+      strobe_events :
+      assert property (events[ALARM_DROP] == |client_drop[c*2+:2] &&
+          events[ALARM_UNDERRUN] == tx_underrun[c] &&
+          events[ALARM_UNCORR] == |leave_nonzero[c*ROW_COUNT_W+:ROW_COUNT_W] &&
+          events[ALARM_LOCK] == lock_event[c]);
+
+      strobe_levels_with_event :
+      assert property (levels[ALARM_RATE] == events[ALARM_RATE] &&
+          levels[ALARM_LINE_STOP] == events[ALARM_LINE_STOP] &&
+          levels[ALARM_DROP] == events[ALARM_DROP] &&
+          levels[ALARM_UNDERRUN] == events[ALARM_UNDERRUN] &&
+          levels[ALARM_UNCORR] == events[ALARM_UNCORR]);
+
+      lock_levels_follow_state :
+      assert property (levels[ALARM_LOCK] == locked &&
+          levels[ALARM_LOL] == (rx_enable[c] && !locked));
     end
   endgenerate
 
 endmodule
 
 bind kb_regs kb_regs_chk #(
-    .CARRIERS  (CARRIERS),
-    .ALARMS    (ALARMS),
-    .STATE_W   (STATE_W),
-    .BP_LIMIT_W(BP_LIMIT_W)
+    .CARRIERS   (CARRIERS),
+    .ALARMS     (ALARMS),
+    .STATE_W    (STATE_W),
+    .BP_LIMIT_W (BP_LIMIT_W),
+    .ROW_COUNT_W(ROW_COUNT_W)
 ) u_kb_regs_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -163,6 +239,16 @@ bind kb_regs kb_regs_chk #(
     .bp_limit      (bp_limit),
     .tx_enable     (tx_enable),
     .weight        (weight),
+    .flush         (flush),
+    .flush_cause   (flush_cause),
+    .lock_event    (lock_event),
+    .backpressure  (backpressure),
+    .client_drop   (client_drop),
+    .tx_underrun   (tx_underrun),
+    .leave_nonzero (leave_nonzero),
+    .rx_lock       (rx_lock),
+    .alarm_event   (alarm_event),
+    .alarm_level   (alarm_level),
     .irq_status_reg(irq_status_reg),
     .irq_enable_reg(irq_enable_reg),
     .pending       (pending)
