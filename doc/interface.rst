@@ -609,4 +609,4 @@ The figures are per carrier at full size. The change bits of kb_supd (3,072 bits
 Statistics and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every counted event reaches kb_stat as an increment per carrier and cycle: corrected ones and zeros from kb_out (per row), rejected decodes from kb_supd, nonzero codewords of a leaving set from kb_sched, slots from kb_sched (two cycles after the grant, one after the read), delivered and priming blocks and client drops from kb_out, fill words and justified blocks from kb_txfrm, and flushes from kb_rxsync. kb_txfrm delays the justified-block increment to the cycle after the line word that ends the header, and finds that word from the line lag of kb_enc, which both units take from ``KB_LINE_LAG`` in kb_defs.vh. kb_regs drives the applied settings of each carrier (rx_enable, skip_off, bp_limit, tx_enable, weight) and takes the boundary strobes that apply them: ``mark_valid`` for receive, ``tx_block_start`` for transmit and ``interval_start`` from kb_sched.
+Every counted event reaches kb_stat as an increment per carrier and cycle: corrected ones and zeros from kb_out (per row), rejected decodes from kb_supd, nonzero codewords of a leaving set from kb_sched, slots from kb_sched (two cycles after the grant, one after the read), delivered and priming blocks and client drops from kb_out, fill words and justified blocks from kb_txfrm, and flushes from kb_rxsync. kb_txfrm delays the justified-block increment to the cycle after the line word that ends the header, and finds that word from the line lag of kb_enc, which both units take from ``KB_LINE_LAG`` in kb_defs.vh. kb_regs drives the applied settings of each carrier (rx_enable, skip_off, bp_limit, tx_enable, weight) and takes the boundary strobes that apply them: ``mark_valid`` for receive, ``tx_block_start`` for transmit and ``interval_start`` from kb_sched. It forms the alarm events and levels from the flush and its cause, the lock event and receive state from kb_rxsync, the backpressure level and client drops from kb_out, the fill words from kb_txfrm and the nonzero count of a leaving set from kb_sched, and drives the lock state (rx_lock) to kb_sched.

@@ -37,7 +37,7 @@ test-supd                  test-supd-proof-stale, the case ``stale discard sets 
 test-tx                    test-tx-full, the framer and encoder                        m24
 test-tx                    test-tx-enc, the encoder alone at 64 rows                   m25 m26
 test-rx                    test-rx-rxsync, kb_rxsync alone                             m10 m36
-test-rx                    test-rx-out, kb_out alone                                   m12 m14 m15 m28 m29 m33 m37
+test-rx                    test-rx-out-full, kb_out alone at 510 rows                  m12 m14 m15 m28 m29 m33 m37
 test-regs                  test-regs-proof, the proof size                             m30
 =========================  ==========================================================  ============
 

@@ -37,7 +37,7 @@ $(OUT_SMALL): $(OUT_DEPS)
 		-CFLAGS -DTB_ROWS=$(OUT_SMALL_ROWS) --Mdir $(dir $@) \
 		$(OUT_SOURCES) $(abspath $(RX_TB)/tb_out.cpp) $(abspath dv/model/kb_model.cpp)
 
-.PHONY: test-rx test-rx-rxsync test-rx-out
+.PHONY: test-rx test-rx-rxsync test-rx-out test-rx-out-full
 test-rx: test-rx-rxsync test-rx-out
 
 # random RAM and register contents at start, fixed seeds
@@ -49,5 +49,9 @@ test-rx-out: $(RX_BUILD)/out/Vkb_out $(OUT_SMALL)
 	echo "kb_out at ROWS 510"; $(RX_BUILD)/out/Vkb_out || status=1; \
 	echo "kb_out at ROWS $(OUT_SMALL_ROWS)"; $(OUT_SMALL) || status=1; \
 	exit $$status
+
+# the product size alone, for the mutants of kb_out
+test-rx-out-full: $(RX_BUILD)/out/Vkb_out
+	$(RX_BUILD)/out/Vkb_out
 
 TESTS += test-rx
