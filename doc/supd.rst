@@ -153,7 +153,7 @@ The delta of an apply stage entry is h(j) of every flip lane of the result for a
 Checks
 ------
 
-``kb_supd_chk`` is bound to every apply path. It recomputes the writes of each applied result from its positions and the window state of the cycle before the judgment, which it registers itself, with its own h(j), and follows each to its port. It asserts that every judged result is counted in or out of the window as that state gives, that every write offered to kb_wmem was sent by a result of the same carrier and leaves within S_LAT, that no write is lost, that the writes held per bank equal those validated and not yet offered, that no bank ever holds more writes than credits, that no flip lands on a retired bit or twice on one bit in a cycle, that every judged result leaves on its own port in the next cycle whatever the other carriers do and that nothing else leaves on it, that the flip credit is never overspent and holds a head for at most two cycles, that the result credits, the entries in the result RAM and the issue cycles in flight add up to ENTRIES, that no entry is written to a full RAM or read from an empty one, and that the carrier loses credit_ok only after its own head was held or a return cycle brought more results than one cycle judges. ``kb_supd_top_chk`` asserts one decode in flight per codeword and one release per decode, over port 0 and the judged ports of every carrier. The cover points of the specification (cov_flip_credit_hold, cov_stale_discard, cov_cross_forming, cov_cross_out, cov_same_bit, cov_flush_in_flight, cov_multi_validate) sit in ``kb_supd_chk``.
+``kb_supd_chk`` is bound to every apply path. It recomputes the writes of each applied result from its positions and the window state of the cycle before the judgment, which it registers itself, with its own h(j), and follows each to its port. It asserts that every judged result is counted in or out of the window as that state gives, that every write offered to kb_wmem was sent by a result of the same carrier and leaves within S_LAT, that no write is lost, that the writes held per bank equal those validated and not yet offered, that no bank ever holds more writes than credits, that no flip lands on a retired bit or twice on one bit in a cycle, that every judged result leaves on its own port in the next cycle whatever the other carriers do and that nothing else leaves on it, that the flip credit is never overspent and holds a head for at most two cycles, that the result credits, the entries in the result RAM and the issue cycles in flight add up to ENTRIES, that no entry is written to a full RAM or read from an empty one, that a candidate held by the judgment waits for the lane order behind the candidate before it, for the flip credit or for the room of a bank of its carrier, counted against the earlier candidates of the cycle, and that the carrier loses credit_ok only when such a wait, a return cycle with more results than one cycle judges or its own flush has occurred since its result queue was last empty. ``kb_supd_top_chk`` asserts one decode in flight per codeword and one release per decode, over port 0 and the judged ports of every carrier. The cover points of the specification (cov_flip_credit_hold, cov_stale_discard, cov_cross_forming, cov_cross_out, cov_same_bit, cov_flush_in_flight, cov_multi_validate) sit in ``kb_supd_chk``.
 
 Four more checkers hold the invariants that the proof of the apply path rests on, and they run in every Verilator build of the unit. ``kb_supd_carrier_chk`` asserts that the flip credit never passes FLIP_BANK, that the candidates are a prefix of the serial order and each flips exactly as many bits as it counts, that no bank holds more writes than its credit register or has more credits than SD_CREDITS or FT_CREDITS, that the take from the head entry equals the one computed from the count of judged results, that the skid entries and the read in flight never exceed two, that a word read or a bypassed entry is written only into a free skid slot, and that the change bit looked up for every valid head result is the one at its own address. ``kb_supd_judge_chk`` asserts that the judged results are a prefix of the valid candidates and judge_count counts them, that only judged results are applied, that every crossing belongs to a flip, and that the results applied in one judgment fit the room of every bank and the flip credit. ``kb_supd_apply_chk`` asserts that the flips of the applied results fit the flip lanes, that one cycle later the apply stage offers exactly as many toggles and deltas to each bank as the applied results sent there, and that it offers nothing in a flush cycle or in the cycle after a reset or a flush. ``kb_supd_wqueue_chk`` asserts for every write queue that a push never passes the free entries, that the valid entries run from the read pointer to the write pointer, and that the entry count follows the pushes and the head that leaves.
 

@@ -152,6 +152,45 @@ module kb_supd_chk #(
   int ft_out[FT_BANKS];
   longint cycle;
 
+  // a bit of a block slot retired in the window of the cycle before
+  function automatic bit retired(int block, int bit_row);
+    int age;
+    int retire_age;
+    age = (block - int'(seen_oldest) + 7) % 6;
+    retire_age = (int'(seen_retire_slot) - int'(seen_oldest) + 7) % 6;
+    return age < retire_age || (age == retire_age && bit_row < int'(seen_retire_ng));
+  endfunction
+
+  // flip bank, retirement and crossing lane bank of the flip at position j of a result of a set
+  // and row, with -1 for a crossing set out of the window
+  function automatic void flip_targets(input int slot, input int row, input int j, output int bank,
+                                       output int cross_lane, output bit gone);
+    bit right;
+    int block;
+    int bit_row;
+    int cross_slot;
+    int leave_slot;
+    right = j < ROWS;
+    block = right ? slot : (slot + SLOTS - 1) % SLOTS;
+    bit_row = right ? row : 2 * ROWS - 1 - j;
+    bank = 4 * block + bit_row % 4;
+    gone = retired(block, bit_row);
+    cross_slot = (slot + SLOTS - 1) % SLOTS;
+    leave_slot = (int'(seen_forming) + 1) % SLOTS;
+    if (right) cross_lane = (ROWS - 1 - j) % LANES;
+    else if (seen_active[cross_slot] && !(seen_leave && cross_slot == leave_slot))
+      cross_lane = bit_row % LANES;
+    else cross_lane = -1;
+  endfunction
+
+  // Row 5 of the review: a carrier loses credit only through its own results. The causes are a
+  // candidate held by the carrier's flip credit, by the room of its own banks or by the lane
+  // order behind the candidate before it, a return cycle with more results than one cycle
+  // judges, and its own flush. The flip credit is the one effect of the other carriers that the
+  // specification allows here. Each cause counts until the result queue has drained.
+  logic cause_reg;
+  wire  wide_entry = ($countones(push_valid) > V);
+
   // fired in the last cycle, for the cover points
   logic same_bit;
   logic cross_forming;
@@ -169,12 +208,110 @@ module kb_supd_chk #(
       foreach (toggles[b]) toggles[b].delete();
       foreach (sd_out[l]) sd_out[l] = 0;
       foreach (ft_out[b]) ft_out[b] = 0;
+      cause_reg <= 1'b0;
     end else begin
       int bits[V][3];
       int leave_slot;
       bit leave_full;
+      int held;
+      bit own_hold;
       leave_slot = (int'(seen_forming) + 1) % SLOTS;
       leave_full = seen_leave && seen_active[leave_slot];
+
+      // The first candidate that the judgment holds must wait for the lane order, the flip credit
+      // or the room of a bank. Room and credit are counted against the earlier candidates of the
+      // cycle that need them. The change bits are not seen here, so an earlier discard in the
+      // window counts as needing them.
+      held = -1;
+      own_hold = 0;
+      for (int index = V - 1; index >= 0; index--)
+      if (cand_valid_reg[index] && !judged[index]) held = index;
+      if (seen_valid && !flush && held >= 0 && (held == 0 || judged[held-1])) begin
+        int lane_load[LANES];
+        int flip_load[FT_BANKS];
+        bit lane_used[LANES];
+        bit flip_used[FT_BANKS];
+        int flips;
+        bit needs;
+        bit lane_wait;
+        bit credit_wait;
+        bit room_wait;
+        foreach (lane_load[l]) begin
+          lane_load[l] = 0;
+          lane_used[l] = 0;
+        end
+        foreach (flip_load[b]) begin
+          flip_load[b] = 0;
+          flip_used[b] = 0;
+        end
+        flips = 0;
+        needs = 0;
+        for (int index = 0; index <= held; index++) begin
+          logic [ENTRY_W-1:0] entry;
+          int lane;
+          int count;
+          int slot;
+          int gen;
+          int row;
+          int bank[3];
+          int cross_lane[3];
+          bit gone;
+          bit wants;
+          entry = cand_entry_reg[index*ENTRY_W+:ENTRY_W];
+          lane = int'(entry[E_LANE+:LANE_W]);
+          count = int'(entry[E_COUNT+:2]);
+          slot = int'(entry[E_SLOT+:SLOT_W]);
+          row = (int'(cand_own_addr_reg[index*ADDR_W+:ADDR_W]) % RPL) * LANES + lane;
+          gen = int'(entry[E_GEN+:GEN_W]);
+          wants = seen_active[slot] && int'(seen_gen[slot*GEN_W+:GEN_W]) == gen &&
+              !(leave_full && slot == leave_slot);
+          for (int flip = 0; flip < count; flip++) begin
+            flip_targets(slot, row, int'(entry[E_POS+flip*POS_W+:POS_W]), bank[flip],
+                         cross_lane[flip], gone);
+            if (gone) wants = 0;
+          end
+          if (index == held) needs = wants;
+          if (!(wants || (index < held && applied[index]))) continue;
+          flips += count;
+          lane_load[lane]++;
+          if (index == held) lane_used[lane] = 1;
+          for (int flip = 0; flip < count; flip++) begin
+            flip_load[bank[flip]]++;
+            if (index == held) flip_used[bank[flip]] = 1;
+            if (cross_lane[flip] >= 0) begin
+              lane_load[cross_lane[flip]]++;
+              if (index == held) lane_used[cross_lane[flip]] = 1;
+            end
+          end
+        end
+        lane_wait = held > 0 && cand_entry_reg[held*ENTRY_W+E_LANE+:LANE_W] <=
+            cand_entry_reg[(held-1)*ENTRY_W+E_LANE+:LANE_W];
+        credit_wait = needs && flips > int'(flip_credit);
+        room_wait = 0;
+        for (int l = 0; l < LANES; l++) begin
+          int room;
+          room = SD_CREDITS - sd_out[l];
+          if (room > `KB_WRITE_DEPTH) room = `KB_WRITE_DEPTH;
+          room -= deltas[l].size();
+          if (needs && lane_used[l] && lane_load[l] > room) room_wait = 1;
+        end
+        for (int b = 0; b < FT_BANKS; b++) begin
+          int room;
+          room = FT_CREDITS - ft_out[b];
+          if (room > `KB_WRITE_DEPTH) room = `KB_WRITE_DEPTH;
+          room -= toggles[b].size();
+          if (needs && flip_used[b] && flip_load[b] > room) room_wait = 1;
+        end
+        own_hold = lane_wait || credit_wait || room_wait;
+        assert (own_hold)
+        else
+          $error(
+              "kb_supd: candidate %0d held with its lane order, flip credit and bank room to spare",
+              held
+          );
+      end
+      if (flush || own_hold || wide_entry) cause_reg <= 1'b1;
+      else if (entry_count == 0 && !entry_holding && !(|cand_valid_reg)) cause_reg <= 1'b0;
 
       // credits: every write leaves with a credit, which kb_wmem returns once
       for (int l = 0; l < LANES; l++) begin
@@ -344,8 +481,6 @@ module kb_supd_chk #(
           int block;
           int bit_row;
           int bit_col;
-          int age;
-          int retire_age;
           int block_gen;
           int cross_slot;
           int cross_row;
@@ -359,9 +494,7 @@ module kb_supd_chk #(
           own ^= columns[j];
 
           // no flip of a retired position
-          age = (block - int'(seen_oldest) + 7) % 6;
-          retire_age = (int'(seen_retire_slot) - int'(seen_oldest) + 7) % 6;
-          assert (age > retire_age || (age == retire_age && bit_row >= int'(seen_retire_ng)))
+          assert (!retired(block, bit_row))
           else
             $error(
                 "kb_supd: flip at block slot %0d row %0d, retiring slot %0d below row %0d",
@@ -513,16 +646,8 @@ module kb_supd_chk #(
   // entries in the RAM and the issue cycles whose results have not returned always add up to the
   // depth, and no entry is written to a full RAM. The occupancy and the issue cycles in flight
   // are counted here from the strobes.
-  int   occupancy;
-  int   outstanding;
-
-  // row 5 of the review: a carrier loses credit only through its own results. The causes are
-  // its head held by its flip credit or by its own write queues, a
-  // return cycle with more results than one cycle judges, and its own flush. Each cause counts
-  // until the result queue has drained.
-  logic cause_reg;
-  wire  head_held = cand_valid_reg[0] && !judged[0];
-  wire  wide_entry = ($countones(push_valid) > V);
+  int occupancy;
+  int outstanding;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -550,16 +675,6 @@ module kb_supd_chk #(
       outstanding = outstanding + int'(issued) - int'(returned);
       assert (outstanding >= 0)
       else $error("kb_supd: return cycle without an issue cycle in flight");
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cause_reg <= 1'b0;
-    end else if (flush || head_held || wide_entry) begin
-      cause_reg <= 1'b1;
-    end else if (entry_count == 0 && !entry_holding && !(|cand_valid_reg)) begin
-      cause_reg <= 1'b0;
     end
   end
 
