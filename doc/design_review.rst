@@ -36,7 +36,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - One serial validation order for all carriers lets a carrier on a bad fiber stall the others through full bank queues.
      - high
      - Validation order per carrier, and a result enters validation only with credits for all its writes, so nothing after validation waits.
-     - make test-supd (credit exhaustion, flip sharing of at least 2 per waiting carrier, kb_supd_chk credit and write-slot assertions), make test-top-isolation and test-top-isolation-random (carrier 0 at 4.0e-3 with skipping off delivers clean and keeps at least 2,550 slots in every interval beside carriers on random payload, slipping markers and a stopped line)
+     - make test-supd (credit exhaustion, flip sharing of at least 2 per waiting carrier, kb_supd_chk credit and write-slot assertions), make test-supd-own-flips (credit_ok falls while the head is judged in every cycle and the result behind it waits for the carrier's own flip credit), make test-top-isolation and test-top-isolation-random (carrier 0 at 4.0e-3 with skipping off delivers clean and keeps at least 2,550 slots in every interval beside carriers on random payload, slipping markers and a stopped line)
    * - 6
      - A flip validated just ahead of retirement lands after the arriving row has been written and inverts a bit of the new block. Old flips were also never cleared.
      - high

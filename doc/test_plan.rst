@@ -57,6 +57,9 @@ Unit tests
    * - test-supd-credit
      - the four-carrier case of test-supd in which a carrier held by its flip credit, beside three carriers streaming 3-flip miscorrections, runs out of result credits and recovers, run alone
      - passing
+   * - test-supd-own-flips
+     - the 64-row case of test-supd in which every return cycle of one carrier brings two corrected results of three right-half flips, issued two per cycle while credit_ok is high. The head must be judged in every cycle while the result behind it waits for the flip credit, so the carrier is judged at one result per cycle until credit_ok falls, and every result must be applied with the syndromes, bits and toggles exact at the end, run alone
+     - passing
    * - test-supd-one-lane
      - the 64-row case of test-supd in which one carrier returns one corrected result per cycle, all in lane 15, for every row of that lane in two sets. Every result must leave on the carrier's judged release port of lane 15 at the same offset from its issue, and credit_ok must stay high, run alone
      - passing

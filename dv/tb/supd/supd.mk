@@ -53,6 +53,12 @@ test-supd-one-lane: $(SUPD_DIR)/reduced/Vtb_supd_top
 test-supd-one-lane-full: $(SUPD_DIR)/full/Vtb_supd_top
 	$(SUPD_DIR)/full/Vtb_supd_top "+case=corrected results in one lane"
 
+# the case of test-supd in which the candidates behind the head wait for the carrier's own flip
+# credit until credit_ok falls, alone
+.PHONY: test-supd-own-flips
+test-supd-own-flips: $(SUPD_DIR)/reduced/Vtb_supd_top
+	$(SUPD_DIR)/reduced/Vtb_supd_top "+case=wait for the carrier's flips"
+
 # the two-carrier build of 64 rows alone
 .PHONY: test-supd-reduced test-supd-proof-stale
 test-supd-reduced: $(SUPD_DIR)/reduced/Vtb_supd_top

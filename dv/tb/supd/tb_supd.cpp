@@ -1998,6 +1998,86 @@ void case_sparse_rate() {
   d.finish();
 }
 
+// row 5 of the review: the carrier's own flips hold the candidates behind its head. Every return
+// cycle brings two corrected results of three right-half flips each. A head fits the flip credit
+// of 4 in every cycle, the result behind it does not, so the carrier is judged at one result per
+// cycle from entries of two, its result RAM fills and credit_ok falls with no head ever held.
+// Set 2 corrects block 2 in the columns below ROWS / 2, which lie in rows of set 3 that are not
+// issued, and set 3 corrects its rows from ROWS / 2 in block 3.
+void case_own_flip_hold() {
+  Directed d(161, 4);
+  const int half = ROWS / 2;
+  std::vector<std::pair<int, int>> targets;
+  for (int row = 0; row < ROWS; row++) {
+    for (int f = 0; f < 3; f++) d.error(2, row, (row * 5 + 3 + 11 * f) % half);
+    targets.push_back({2, row});
+  }
+  for (int row = half; row < ROWS; row++) {
+    for (int f = 0; f < 3; f++) d.error(3, row, (row * 5 + 3 + 11 * f) % ROWS);
+    targets.push_back({3, row});
+  }
+  d.blocks(4);
+
+  // issue two codewords per cycle while credit_ok allows, as kb_sched grants them
+  uint64_t held_back = 0;
+  auto issue_pair = [&](size_t first) {
+    for (;;) {
+      for (size_t i = first; i < first + 2; i++)
+        d.bench.forced.push_back({d.c, d.slot(targets[i].first), targets[i].second, true});
+      d.steps(1);
+      if (d.k().in_flight[d.slot(targets[first].first) * ROWS + targets[first].second]) return;
+      held_back++;
+    }
+  };
+
+  // the first pair alone brings the flip credit up from its reset value
+  issue_pair(0);
+  d.runner.settle(d.c);
+  held_back = 0;
+
+  uint64_t first = 0, last = 0, judged = 0, head_held = 0, later_held = 0;
+  int most = 0;
+  const uint64_t applied_before = d.bench.applied_seen;
+  d.bench.on_cycle = [&](Bench& bench) {
+    int valid = static_cast<int>(get(bench.top->cand_valid, d.c * JUDGE, JUDGE));
+    int taken = static_cast<int>(get(bench.top->judged, d.c * JUDGE, JUDGE));
+    if ((valid & 1) && !(taken & 1)) head_held++;
+    for (int i = 1; i < JUDGE; i++)
+      if (((valid >> i) & 1) && ((taken >> (i - 1)) & 1) && !((taken >> i) & 1)) later_held++;
+    int now = __builtin_popcount(static_cast<unsigned>(taken));
+    if (!now) return;
+    if (!first) first = bench.cycle;
+    last = bench.cycle;
+    judged += now;
+    most = std::max(most, now);
+  };
+  for (size_t i = 2; i + 1 < targets.size(); i += 2) issue_pair(i);
+  d.runner.settle(d.c);
+  d.bench.on_cycle = nullptr;
+
+  const uint64_t count = targets.size() - 2;
+  const uint64_t applied = d.bench.applied_seen - applied_before;
+  std::printf("  %llu results of 3 flips judged in %llu cycles (at most %d in a cycle), %llu applied, "
+              "head held in %llu cycles, a later candidate held in %llu, issues held back by "
+              "credit_ok in %llu cycles\n",
+              static_cast<unsigned long long>(judged),
+              static_cast<unsigned long long>(first ? last - first + 1 : 0), most,
+              static_cast<unsigned long long>(applied), static_cast<unsigned long long>(head_held),
+              static_cast<unsigned long long>(later_held),
+              static_cast<unsigned long long>(held_back));
+  if (judged != count) fail("%llu results judged, %llu issued",
+                            static_cast<unsigned long long>(judged),
+                            static_cast<unsigned long long>(count));
+  if (applied != count) fail("%llu results applied, %llu corrected",
+                             static_cast<unsigned long long>(applied),
+                             static_cast<unsigned long long>(count));
+  if (head_held) fail("the head was held in %llu cycles, the case needs it judged in every cycle",
+                      static_cast<unsigned long long>(head_held));
+  if (!later_held) fail("no candidate behind the head waited for the flip credit");
+  if (!held_back) fail("credit_ok never fell");
+  d.finish();
+}
+
 // row 29 of the review: the corrected results of one carrier fall in one lane, one per return
 // cycle, so every entry of its result queue holds one result. Each must leave on the carrier's
 // own port of that lane at the same offset from its issue, the releases must keep the rate of
@@ -2598,6 +2678,9 @@ int main(int argc, char** argv) {
     run_case("port 0 release marks dirty under skip_off", [] { case_release_skip_off(); });
     if (LANES >= 16)
       run_case("sparse entries of three results in every cycle", [] { case_sparse_rate(); });
+    if (LANES >= 16)
+      run_case("credit_ok falls while the candidates behind the head wait for the carrier's flips",
+               [] { case_own_flip_hold(); });
     run_case("murphi-zz-top-credit-pool: clean results on every lane keep credit_ok",
              [] { case_clean_saturation(23); });
     if (ROWS > 2 * GUARD) {

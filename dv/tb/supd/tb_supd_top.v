@@ -88,7 +88,8 @@ CARRIERS
     output wire [                                   CARRIERS*24*`KB_ROW_W-1:0] ft_col,
     output wire [                                   CARRIERS*24*`KB_GEN_W-1:0] ft_gen,
 
-    // results judged in this cycle, read from each apply path
+    // candidates and results judged in this cycle, read from each apply path
+    output wire [                                          CARRIERS*`KB_JUDGE-1:0] cand_valid,
     output wire [                                          CARRIERS*`KB_JUDGE-1:0] judged,
     output wire [                            CARRIERS*`KB_JUDGE*$clog2(LANES)-1:0] judged_lane,
     output wire [CARRIERS*`KB_JUDGE*(`KB_SLOT_W+$clog2((ROWS+LANES-1)/LANES))-1:0] judged_addr
@@ -211,6 +212,7 @@ CARRIERS
           .win_clearing   (win_clearing[c])
       );
 
+      assign cand_valid[c*`KB_JUDGE+:`KB_JUDGE] = u_supd.g_carrier[c].u_carrier.cand_valid_reg;
       assign judged[c*`KB_JUDGE+:`KB_JUDGE] = u_supd.g_carrier[c].u_carrier.judged;
       assign judged_lane[c*`KB_JUDGE*LANE_W+:`KB_JUDGE*LANE_W] =
           u_supd.g_carrier[c].u_carrier.cand_lane;
