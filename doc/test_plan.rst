@@ -73,7 +73,7 @@ Unit tests
      - kb_txfrm and kb_enc against the model's transmitter bit for bit, justification, underrun, reset and disable, TX_JUSTIFY at disables from two cycles before to three after a justified block start and around the line word that ends its header, fill words of a block cut short
      - passing
    * - test-rx
-     - kb_rxsync and kb_out: lock rules, every offset, line stop, rate, retirement, client output. Flushes during delivery, during priming, between blocks, in every cycle from 12 before to 2 after the last word of a block is presented, after a dropped last word, and with the buffer full while the client stays stalled into the first delivered block of the next lock. Every client packet is one whole block or a prefix of one closed by the zero word, and the words lost behind a waiting closing word are counted in CLIENT_DROP
+     - kb_rxsync and kb_out: lock rules, every offset, line stop, rate, retirement, client output. Flushes during delivery, during priming, between blocks, in every cycle from 12 before to 2 after the last word of a block is presented, after a dropped last word, and with the buffer full while the client stays stalled into the first delivered block of the next lock. Every client packet is one whole block or a prefix of one closed by the zero word, and the words lost behind a waiting closing word are counted in CLIENT_DROP. kb_out runs at 510 and at 354 rows, and at both sizes a delivered block must be counted exactly in the cycle after its last word enters the buffer, full and justified, and a flush in each cycle from two before to two after that entry must count the block only when its last word entered
      - passing
    * - test-regs
      - kb_regs and kb_stat: register map, apply rules, snapshot, wrap, reset in traffic
