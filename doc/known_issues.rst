@@ -9,13 +9,13 @@ Failing and blocked tests
 Each target below runs in CI, is listed in ``dv/known_failures.txt`` and does not fail the run.
 
 
-* ``test-top-isolation-saturated``: carrier 0 at 4.0e-3 (channel seed 801) with skipping off and weight 0, beside three aggressors on random payload with skipping off and weight 255. The case expects 65 delivered blocks clean at the latency 5,850 + K_OUT and at least 2,550 slots in every interval. The slots hold (at least 2,550 in each of 70 intervals), but on the RTL of commit a8048e6 3 delivered blocks keep 14 residual bits and NONZERO is 29 (9 blocks, 29 bits and 42 on the RTL of commit 79de9e8, 7 blocks, 24 bits and 39 before the fix of design review finding 46, and 10 blocks, 28 bits and 48 with the shared release turns of kb_supd and the earlier refill rule of kb_sched), and kb_supd discards 3 results of carrier 0 by the window rule after their set left, where the case allows none. The reference model with the floor budget alone and skipping off leaves residual bits in 39 of 65 delivered blocks of the same channel at the line phase of the case (141 bits, NONZERO 207, ``kb_replay --seed 801 --skip-off --offset 30``) and in 26 to 52 over 39 phases 25 cycles apart, and none with skipping on at any of them. The specification (Correction target, Skipping and the targets) now owes the correction target and the error-free part of the isolation target only to a carrier with skipping on, and owes a carrier with skipping off and weight 0 its floor, the fixed latency and its counters, but not error-free blocks. The case therefore expects more than the specification owes. It stays as written, and ``test-top-isolation-saturated-skip`` is the case that the specification owes.
+* ``test-top-isolation-saturated``: carrier 0 at 4.0e-3 (channel seed 801) with skipping off and weight 0, beside three aggressors on random payload with skipping off and weight 255. The case expects 65 delivered blocks clean at the latency 5,850 + K_OUT and at least 2,550 slots in every interval. The slots hold (at least 2,550 in each of 70 intervals) and no result is discarded by the window rule, but on the RTL of commit 3d64bd9 3 delivered blocks keep 13 residual bits and NONZERO is 30. The reference model with the floor budget alone and skipping off leaves residual bits in 39 of 65 delivered blocks of the same channel at the line phase of the case (141 bits, NONZERO 207, ``kb_replay --seed 801 --skip-off --offset 30``) and in 26 to 52 over 39 phases 25 cycles apart, and none with skipping on at any of them. The specification (Correction target, Skipping and the targets) now owes the correction target and the error-free part of the isolation target only to a carrier with skipping on, and owes a carrier with skipping off and weight 0 its floor, the fixed latency and its counters, but not error-free blocks. The case therefore expects more than the specification owes. It stays as written, and ``test-top-isolation-saturated-skip`` is the case that the specification owes.
 * ``test-sched-transition-mid``: the four sharing cases of test-sched that follow a change of weight, work or credit, at the middle size (4 carriers, 16 lanes, 64 rows, interval 100, floor 320). Expected: the spare slots of the next 64 intervals within 5% of the weights. Seen with the lane deficits: weights 255:1:255:1 changed to 1:255:1:255 give the weight-1 carriers +20.00% and +60.00%, weight 0 then 1:255:255:255 gives carrier 0 +64.57%, and weights 255:1:2:4 with carrier 0 in two lanes then saturated give carriers 1 to 3 +7.46%, +6.18% and +8.42%. Weights 1:255:1:1 with carrier 1 credited one cycle in 8 pass (+0.78% at worst). An interval has 320 spare slots at this size, so a weight-1 carrier is owed 27 to 79 slots in 64 intervals, and one slot per lane, the granularity of a refill of the lane deficits, is already 20% to 60% of that. The same cases pass at full size in ``make test-sched``, so the target is met at the product size only.
 
 Features not yet built
 ----------------------
 
-* ``make pnr`` has laid out kb_regs, kb_stat, kb_txfrm, kb_bch, kb_enc (64 rows) and kb_out, all clean at both corners. kb_stat and kb_txfrm were laid out with the earlier SDC, which measured the port delays from the clock root, and kb_regs, kb_bch, kb_enc and kb_out with the committed SDC, which takes the port delays from a register's clock pin. kb_out had stopped in its clock tree step with the earlier SDC (7,582 hold buffers, worst hold slack -162.5 ps into ``corrected_reg``). With the current SDC its clock tree step needed 47 hold buffers, and after two detailed routes stopped by the out-of-memory killer while other builds held the machine, the third finished clean (README). kb_rxsync (at full size, since it does not elaborate at 64 rows), kb_wmem, kb_syn and kb_sched (four carriers, 4 lanes, 8 rows) have not been laid out. Only one layout runs at a time on the shared machine, and each takes 40 minutes to 2 hours there. kb_supd has no layout size under 40,000 cells (94,098 cells at one carrier, 4 lanes and 8 rows), so it is timed in synthesis only.
+* ``make pnr`` has laid out kb_regs, kb_stat, kb_txfrm, kb_bch, kb_enc (64 rows) and kb_out, all clean at both corners with the committed SDC (README). kb_rxsync (at full size, since it does not elaborate at 64 rows), kb_wmem, kb_syn and kb_sched (four carriers, 4 lanes, 8 rows) have not been laid out. kb_supd has no layout size under 40,000 cells (94,098 cells at one carrier, 4 lanes and 8 rows), so it is timed in synthesis only.
 * ``make synth`` has not finished on kb_top, so kb_top has no worst setup slack. Its run on the RTL of commit 622c364 mapped every unit, the top glue and the statistics (4,165,207 cells, README), and was stopped in its timing step, which starts three units at a time and would need about 48 minutes for kb_sched alone on the loaded machine. The unit netlists of that run were timed one at a time with syn/synth_timing.tcl instead, and every unit meets 2.5 ns except kb_sched (-28.2 ps) and kb_supd (-832.9 ps, below). kb_sched meets 2.5 ns since commit 26f8720 (+230.4 ps in ``make syn-sched``, README). Two earlier attempts through the flow's own synthesis step produced no figure (the out-of-memory killer after 63 minutes at 5.6 GB, then more than 20 minutes in Yosys's share pass at 3.4 GB).
 * The gate-level checks run at a reduced size only. ``make gl-synth``, ``make gl-reset`` and ``make gl-loop`` take the size of ``GL_PARAMS``, by default one carrier, two lanes and 354 rows with an interval of 975 and a floor of 1,600, and the RTL benches take the same size. kb_rxsync needs at least 320 rows, a block must hold whole client words (the geometry check of kb_txfrm_chk), which 354 is the smallest row count at or above 320 to give, and the floor of one carrier needs two lanes. ``make gl-synth`` on the RTL of commit 75bdaf3 gives 747,253 cells, and ``make gl-reset`` passes on that netlist (compile 3 minutes 40 seconds at 7.7 GB, run 2 minutes 17 seconds at 2.9 GB). The full-size netlist of ``make synth`` (4,165,207 cells, RTL of commit 622c364) remains out of reach for Icarus here. Its compile ran out of 8 GB after 32 seconds, and at about 10 kB per cell it would need about 40 GB, beyond the 23 GB of this machine.
 * ``make gl-loop`` has no result on a netlist. Its run on the 354-row netlist of commit 75bdaf3 had gone 9,000 cycles without a check failure when this was written, short of cycle 11,747 where its first block is due.
@@ -37,6 +37,8 @@ Missed targets and weaknesses
 * kb_sched does not meet the floor rule of doc/interface.rst (Decode and update) for a carrier with skipping on. The rule owes the floor to three ready codewords per lane at the start of every counted cycle, but a held candidate whose dirty bit a write report clears fails the head check and is dropped, and the scan adds only one candidate per cycle, so the lane can miss its favoured decision cycles while other codewords are ready. A cover on a copy of the formal harness with SKIP_OFF left free (proof size, carrier 0 credited and never flushed, a window that never moves, three ready codewords in every lane in every cycle) found a first interval in which SKIP_OFF is cleared in cycle 8 and write reports with wr_nonzero low clear held candidates, and carrier 0 receives 33 slots against a floor of 40. kb_sched holds a checked head only for a carrier with SKIP_OFF set (Scan order), so the floor rule or the design must change. No case with SKIP_OFF clear for a whole interval has been run.
 * Coverage. The top-level model counts cover points only, because its line-instrumented build took over an hour on this machine, so the line and branch figures of ``make coverage`` come from the unit tests alone. The four-carrier and full-size kb_supd models count cover points only as well, because their line-instrumented builds were the longest of the unit tests.
 * The ingress buffer of kb_rxsync (8 rows of 520 bits, 4,160 bits) is an array above 4,096 bits that stays in flops. No 1R1W macro of 8 words exists, so ``syn/config.mk`` raises the flow's memory limit (``SYNTH_MEMORY_MAX_BITS``) to exactly that size.
+* The sharing bound of Ranking for two or three saturated carriers beside inactive ones is stated but no test measures it. The sharing cases of test-top and test-sched saturate all four carriers.
+* Verilator puts line and branch points on always blocks only, so the alarm events and levels of kb_regs, which are continuous assignments, are measured by the checks of ``make test-regs`` and kb_regs_chk but not by the line figure of ``make coverage``.
 * The first delivered block is the weakest block after lock. The model itself leaves residual errors in it at 4.0e-3 for 6 of 600 seeds with two priming blocks, and for seed 210 at some line offsets, through a miscorrection that ping-pongs with the crossing codewords until the row retires. With three priming blocks it leaves none of 600 seeds (``make ber``).
 * Mutants m42 and m43 of kb_supd are proved equivalent with eqy on kb_supd_apply alone, behind a mask of the data of every source whose valid is low and with the column table replaced by a stub. That the write queues and their probe never read such data is proved by ``make formal-supd``, but that kb_supd_carrier routes the sources of the apply stage to nothing but its banks rests on reading kb_supd_carrier, not on a proof (doc/mutants.rst).
 

@@ -21,7 +21,7 @@ The specification is doc/interface.rst. The window memory, the scheduler, the pr
 
 All units are written and wired into kb_top (rtl/top) with its final ports for four carriers. The update network (kb_supd) judges up to four corrected results per carrier and cycle against credits and a changed-since-issue bit per codeword, with per-bank write queues, a flip credit per carrier, a result queue in a RAM macro with a two-entry skid FIFO, and a judged release port of its own per carrier and lane in kb_sched. The scheduler (kb_sched) is pipelined, with a two-stage scan per carrier and lane, candidates stamped with epoch and generation, and floor grants that stop exactly at the floor. The retirement guard is stated in cycles and runs across block boundaries and read gaps. The RAM wrappers map every array over 4,096 bits to the ASAP7 fakeram7 and fakeregfile macros, with simulation models in rtl/ram/models, and every test runs on them. The arrays that stay in flops are listed with their reasons in doc/interface.rst.
 
-The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP and client model, and an APB host. Four carriers at the recorded input error rate deliver clean blocks with exact corrected-bit counts, a carrier at that rate keeps its floor beside three aggressor carriers, every block on every carrier sees the same latency, and the register map, alarms, snapshots, resets, loss of lock and client backpressure are exercised at the top. Spare slots divide by weight within 5% for weights 1, 2, 5 and 8 and for 1, 255, 1 and 255, after a weight change in service and after a light carrier becomes saturated, and after a carrier worked in half the lanes before it became saturated, and a weight-0 carrier beside saturated carriers gets exactly its floor. A carrier with skipping off and weight 0 beside three saturated carriers delivers clean blocks at the rate recorded for skipping off (2.75e-3) with its floor in every interval, and kb_sched stops granting a leaving set in time for its results to be judged, so no result of the isolation cases is discarded by the window rule. One top-level case and the middle-size transition cases of kb_sched fail and are listed in doc/known_issues.rst. In synthesis at full size, on the RTL of commit 622c364, every unit met 2.5 ns except kb_sched and kb_supd. Both meet it since: kb_sched with +438 ps with its per-lane deficits (make syn-sched on the RTL of commit 8543606, before the leave cutoff, which has not been timed) and the pipelined kb_supd with four carriers at full size with +291 ps (make syn-supd on the RTL of commit 5ed7ad7, before the judging backlog of the leave cutoff, which has not been timed). make synth has no slack for kb_top as a whole. A netlist of kb_top at one carrier, two lanes and 354 rows leaves reset with every control output known in Icarus, but no top-level test has passed on a netlist yet. kb_regs, kb_stat, kb_txfrm, kb_bch, kb_enc and kb_out have been laid out clean, kb_regs, kb_bch, kb_enc and kb_out with the committed SDC (see Synthesis, Gate level, Layout and doc/known_issues.rst).
+The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP and client model, and an APB host. Four carriers at the recorded input error rate deliver clean blocks with exact corrected-bit counts, a carrier at that rate keeps its floor beside three aggressor carriers, every block on every carrier sees the same latency, and the register map, alarms, snapshots, resets, loss of lock and client backpressure are exercised at the top. Spare slots divide by weight within 5% for weights 1, 2, 5 and 8 and for 1, 255, 1 and 255, after a weight change in service and after a light carrier becomes saturated, and after a carrier worked in half the lanes before it became saturated, and a weight-0 carrier beside saturated carriers gets exactly its floor. A carrier with skipping off and weight 0 beside three saturated carriers delivers clean blocks at the rate recorded for skipping off (2.75e-3) with its floor in every interval, and kb_sched stops granting a leaving set in time for its results to be judged, so no result of the isolation cases is discarded by the window rule. One top-level case and the middle-size transition cases of kb_sched fail and are listed in doc/known_issues.rst. In synthesis at full size, on the RTL of commit 622c364, every unit met 2.5 ns except kb_sched and kb_supd. Both meet it since: kb_sched with +438 ps with its per-lane deficits (make syn-sched on the RTL of commit 8543606, before the leave cutoff, which has not been timed) and the pipelined kb_supd with four carriers at full size with +291 ps (make syn-supd on the RTL of commit 5ed7ad7, before the judging backlog of the leave cutoff, which has not been timed). make synth has no slack for kb_top as a whole. A netlist of kb_top at one carrier, two lanes and 354 rows leaves reset with every control output known in Icarus, but no top-level test has passed on a netlist yet. kb_regs, kb_stat, kb_txfrm, kb_bch, kb_enc and kb_out are laid out clean at both corners with the committed SDC (see Synthesis, Gate level, Layout and doc/known_issues.rst).
 
 | unit | own test | what the test covers |
 | --- | --- | --- |
@@ -169,11 +169,11 @@ No top-level test has passed on a netlist. The loopback on the 354-row netlist h
 
 ## Layout
 
-`make pnr` takes each unit of syn/pnr/units.txt alone through the stock OpenROAD flow (syn/pnr/all.sh and syn/pnr/run.sh), one unit at a time, from synthesis to the final report, with syn/config.mk and syn/constraints.sdc. `DESIGN_NAME` picks the unit and `KB_PARAMS` its size. The clock is 2.5 ns, setup and hold are repaired and checked at the slow and fast corners (CORNERS = WC BC), and every input and output has the separate minimum and maximum delays of the SDC. The SDC takes those delays from the clock pin of one register of the unit (`-reference_pin`), because the neighbours sit on the same clock tree: with the ideal clock of synthesis and placement that pin sees the edge at the clock root, and after the clock tree step it sees the insertion delay of each corner, so a port path has the same insertion at both ends. Hold is repaired to 20 ps above zero (`HOLD_SLACK_MARGIN`). Macros are placed with a 2 um halo and joined to the power grid by the platform's macro grid from M4 to M5, and the fake macros have no GDS (`GDS_ALLOW_EMPTY`). `PNR_WORK` sets the work folder, `PNR_UNITS` picks units, and `NUM_CORES` sets the threads of a layout. A layout can go on from its last finished step with `RESUME=1` (for example `RESUME=1 sh syn/pnr/run.sh kb_regs build/pnr/kb_regs`).
+`make pnr` takes each unit of syn/pnr/units.txt alone through the stock OpenROAD flow (syn/pnr/all.sh and syn/pnr/run.sh), one unit at a time, from synthesis to the final report, with syn/config.mk and syn/constraints.sdc. `DESIGN_NAME` picks the unit and `KB_PARAMS` its size. The clock is 2.5 ns, setup and hold are repaired and checked at the slow and fast corners (CORNERS = WC BC), and every input and output has the separate minimum and maximum delays of the SDC (750 ps and 30 ps on the inputs, 750 ps and -20 ps on the outputs). The SDC takes those delays from the clock pin of one register of the unit (`-reference_pin`), because the neighbours sit on the same clock tree: with the ideal clock of synthesis and placement that pin sees the edge at the clock root, and after the clock tree step it sees the insertion delay of each corner, so a port path has the same insertion at both ends. Hold is repaired to 20 ps above zero (`HOLD_SLACK_MARGIN`). Macros are placed with a 2 um halo and joined to the power grid by the platform's macro grid from M4 to M5, and the fake macros have no GDS (`GDS_ALLOW_EMPTY`). `PNR_WORK` sets the work folder, `PNR_UNITS` picks units, and `NUM_CORES` sets the threads of a layout. A layout can go on from its last finished step with `RESUME=1` (for example `RESUME=1 sh syn/pnr/run.sh kb_regs build/pnr/kb_regs`).
 
 | unit | size in make pnr | reason |
 | --- | --- | --- |
-| kb_regs | full | 3,616 cells, at 20% utilization so that its 1,970 pins fit on the edge |
+| kb_regs | full | below 40,000 cells, at 20% utilization so that its 1,978 pins fit on the edge |
 | kb_stat, kb_out, kb_txfrm, kb_bch | full | below 40,000 cells |
 | kb_rxsync | full | 45,391 cells, just past 40,000, and it does not elaborate below 320 rows |
 | kb_syn, kb_enc | 64 rows per block | 337,442 and 276,122 cells at full size |
@@ -183,17 +183,15 @@ No top-level test has passed on a netlist. The loopback on the 354-row netlist h
 
 `make pnr-report` (syn/pnr/report.py) reads the flow's reports of each unit and prints its cells, area, utilization, worst setup and hold slack at each corner, routed nets and router DRC count. The corner figures come from syn/pnr/corners.tcl, which the flow runs after its final report with the extracted parasitics, and are the worst path over all path groups. The report fails on a missing report or field, a metric that is not a number, an unparsed line, a corner without a constrained path, a router report whose violations disagree with the router's own count, a report older than the step before it (left from an earlier run after a failed resume) or a unit that is not clean.
 
-kb_regs is laid out with the committed SDC from commit a8048e6 (four threads), clean in 35 minutes, with a detailed route of 22 minutes at a peak of 3.6 GB.
+The six units below are laid out clean at both corners with the committed SDC, one or two layouts at a time with three or four threads (`NUM_CORES`), each on the commit given. The RTL of kb_enc, kb_stat, kb_txfrm and kb_bch is the same at every commit of the table, and kb_out and kb_regs are laid out on their present RTL. kb_rxsync, kb_wmem, kb_syn and kb_sched have not been laid out.
 
-The other units are laid out from commit 6d89158 or later, one after the other with two threads (`make pnr PNR_UNITS=... NUM_CORES=2`), beside the tests and synthesis runs of the shared machine. The RTL of kb_stat, kb_txfrm and kb_bch has not changed since 6d89158. kb_stat is laid out clean in 88 minutes, of which global routing took 20 and detailed routing 60, with the router at a peak of 6.3 GB. kb_txfrm (33,475 cells from synthesis) is laid out clean in about 2 hours, of which global routing took 13 minutes and detailed routing 87, with the router at a peak of 11.0 GB. kb_bch is laid out with the committed SDC from commit a8048e6 (four threads), clean, with a detailed route of 2 hours at a peak of 11.1 GB. kb_out (from commit b0395bc) stopped in the clock tree step with the earlier SDC: hold repair reached the resizer's buffer limit after 7,582 hold buffers with a worst hold slack of -162.5 ps at the fast corner into `corrected_reg`, whose inputs come from the retirement read ports with the 50 ps minimum input delay measured from the clock root, shorter than the insertion delay of the clock tree. With the port delays taken from a register's clock pin (commit 5ed7ad7), the clock tree step of kb_out found 53 endpoints with hold violations and inserted 47 hold buffers. Its detailed route was stopped twice by the out-of-memory killer while CI runs and a gate-level compile held the machine (at 14.6 GB with eight threads and at 9.6 GB with four), and a third run from its global route with eight threads finished clean in 21 minutes at a peak of 14.8 GB. kb_rxsync did not elaborate at 64 rows (the gearbox needs at least one line word of 320 bits per row), so it now runs at full size. kb_enc was then laid out at 64 rows from commit 1e0c713 with the port delays taken from a register's clock pin (see the first paragraph of this section), with eight threads, clean in 39 minutes, with no hold buffer at all, of which detailed routing took 15 minutes at a peak of 13.0 GB. The units above it were laid out with the earlier SDC, which measured the port delays from the clock root. kb_rxsync, kb_wmem, kb_syn and kb_sched have not been laid out.
+| unit | instances | area um2 | utilization | WC setup | WC hold | BC setup | BC hold | nets routed | DRC | run time, peak memory | commit | measured by |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| kb_regs | 5,890 | 636 | 26.8% | +638.4 ps | +42.2 ps | +835.4 ps | +30.1 ps | 7,246 of 7,246 | 0 | 11 min, 5.7 GB | 8bda12b | make pnr PNR_UNITS=kb_regs, make pnr-report |
+| kb_stat | 19,335 | 2,768 | 43.2% | +619.3 ps | +58.8 ps | +1,256.9 ps | +34.1 ps | 18,383 of 18,383 | 0 | 14 min, 6.5 GB | a33e9c3 | make pnr PNR_UNITS=kb_stat, make pnr-report |
+| kb_txfrm | 34,394 | 4,801 | 41.3% | +752.7 ps | +50.4 ps | +909.4 ps | +32.6 ps | 32,788 of 32,788 | 0 | 39 min, 11.0 GB | a33e9c3 | make pnr PNR_UNITS=kb_txfrm, make pnr-report |
+| kb_bch | 15,381 | 1,644 | 40.7% | +978.6 ps | +19.4 ps | +1,403.0 ps | +24.3 ps | 14,739 of 14,739 | 0 | 23 min, 6.1 GB | a33e9c3 | make pnr PNR_UNITS=kb_bch, make pnr-report |
+| kb_enc (64 rows) | 39,572 | 5,248 | 40.9% | +393.5 ps | +38.9 ps | +874.9 ps | +30.6 ps | 37,659 of 37,659 | 0 | 39 min, 12.1 GB | b591cf6 | make pnr PNR_UNITS=kb_enc, make pnr-report |
+| kb_out | 38,074 | 6,625 | 41.6% | +819.1 ps | +45.5 ps | +913.0 ps | +9.5 ps | 37,474 of 37,474 | 0 | 47 min, 13.1 GB | 4ff3681 | make pnr PNR_UNITS=kb_out, make pnr-report |
 
-| unit | instances | area um2 | utilization | WC setup | WC hold | BC setup | BC hold | nets routed | DRC | commit | measured by |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| kb_regs | 5,789 | 626 | 26.4% | +653.7 ps | +71.5 ps | +842.1 ps | +41.1 ps | 7,143 of 7,143 | 0 | a8048e6 | make pnr PNR_UNITS=kb_regs, make pnr-report |
-| kb_stat | 21,463 | 2,924 | 45.7% | +709.3 ps | +88.3 ps | +1,336.2 ps | +51.6 ps | 20,511 of 20,511 | 0 | 6d89158 | make pnr PNR_UNITS=kb_stat, make pnr-report |
-| kb_txfrm | 38,271 | 5,083 | 43.7% | +503.9 ps | +89.9 ps | +770.9 ps | +45.1 ps | 36,665 of 36,665 | 0 | 6d89158 | make pnr PNR_UNITS=kb_txfrm, make pnr-report |
-| kb_bch | 15,304 | 1,639 | 40.5% | +981.1 ps | +32.3 ps | +1,402.1 ps | +28.6 ps | 14,662 of 14,662 | 0 | a8048e6 | make pnr PNR_UNITS=kb_bch, make pnr-report |
-| kb_enc (64 rows) | 39,572 | 5,248 | 40.9% | +393.5 ps | +58.9 ps | +874.9 ps | +35.9 ps | 37,659 of 37,659 | 0 | 1e0c713 | make pnr PNR_UNITS=kb_enc, make pnr-report |
-| kb_out | 37,907 | 6,613 | 41.6% | +790.6 ps | +58.1 ps | +882.3 ps | +27.0 ps | 37,376 of 37,376 | 0 | 5ed7ad7 | make pnr PNR_UNITS=kb_out, make pnr-report |
-
-The instance counts include the tap cells and the hold buffers of the clock tree step (none in kb_regs, 2,128 in kb_stat, 3,877 in kb_txfrm, 13 in kb_bch, none in kb_enc and 47 in kb_out). In kb_regs the worst setup path at both corners runs from the rx_state input to PRDATA, and the worst hold path from PADDR into the address register at the slow corner and from a BP_LIMIT register to its output at the fast corner. In kb_stat 1,174 of the hold buffers sit behind the count inputs (interval_slots, corr_ones, corr_zeros and the others), whose 50 ps minimum input delay is shorter than the insertion delay of the clock tree. The 4,171 buffers of timing repair, the hold buffers among them, raise its utilization from the 40% of the floorplan to 45.7%. Its worst setup path at both corners runs from the snap input into the transmit underrun counter of carrier 0, and its worst hold path at the fast corner from the low half of a split slot counter into its value register. In kb_txfrm the worst setup path at both corners runs from the tx_enable input to the tx_block_start output, and the worst hold path from one stage of the header delay line into the next. In kb_bch the worst setup path at both corners runs from the syndrome input into the first stage of the error locator, and the worst hold path from the sideband input into the first carry stage at the slow corner and between two carry stages at the fast corner.
+The instance counts include the tap cells and the buffers of timing repair. Hold is repaired against the 20 ps margin before routing, and routing and extraction take up to 10.5 ps of it back at the fast corner (kb_out, +9.5 ps). kb_regs has 1,978 pins at 20% utilization.
