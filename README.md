@@ -29,11 +29,11 @@ The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP 
 | kb_wmem | make test-wmem | syndrome store deltas, forwarding and merging, issue reads, flip toggles with their block generation, toggles at the guard, the guard in cycles across block boundaries and read gaps of 0, 20 and 200 cycles (make test-wmem-guard-carry), retirement reads, row gating, flush and clear from random RAM contents |
 | RAM wrappers | make test-ram | every wrapper size the units use, on the macro models, against a behavioural array |
 | kb_sched | make test-sched | two-stage scan order, ranking, floor grants that stop exactly at the floor, deficit, sharing of spare slots and held candidates across a set leave and a flush, against a cycle-level C++ model at three sizes |
-| kb_supd | make test-supd | kb_supd with kb_wmem at four sizes: judging order, same-bit and double-crossing races, stale discards, the Murphi counterexamples, flip credit under three streaming carriers, result credit exhaustion, judged releases beside loaded carriers and in the cycle after judging, the guard in cycles, validation rate with dense entries and with entries of three results in every cycle, one corrected result per cycle in one lane (make test-supd-one-lane) |
+| kb_supd | make test-supd | kb_supd with kb_wmem at four sizes: judging order, same-bit and double-crossing races, stale discards, the Murphi counterexamples, flip credit under three streaming carriers, result credit exhaustion, judged releases beside loaded carriers and in the cycle after judging, the guard in cycles, validation rate with dense entries and with entries of three results in every cycle, one corrected result per cycle in one lane (make test-supd-one-lane), credit_ok falling while the results behind a judged head wait for the carrier's own flips (make test-supd-own-flips) |
 | kb_syn | make test-syn | row syndromes and column accumulator deltas against an independent C++ computation at three sizes |
 | kb_txfrm, kb_enc | make test-tx | the model's transmitter bit for bit, justification, underrun, reset and disable |
-| kb_rxsync, kb_out | make test-rx | marker search at every offset, lock rules, line stop, rate alarm, retirement schedule, descrambling, packing, justification, backpressure, drops of exactly one run of words in a long client stall, guard strobes, flushes (with the buffer full through a relock, in every cycle around the end of a block, after a dropped last word) |
-| kb_regs, kb_stat | make test-regs | every register, PSLVERR, strobes, W1C, pending and apply, snapshot atomicity, counter wrap, reset in traffic |
+| kb_rxsync, kb_out | make test-rx | marker search at every offset, lock rules, line stop, rate alarm, retirement schedule, descrambling, packing, justification, backpressure, drops of exactly one run of words in a long client stall, guard strobes, flushes (with the buffer full through a relock, in every cycle around the end of a block, after a dropped last word), the delivered-block count in the cycle after the last word enters the buffer, and kb_out at 510 and 354 rows |
+| kb_regs, kb_stat | make test-regs | every register, PSLVERR, strobes, W1C, pending and apply, snapshot atomicity, counter wrap, reset in traffic, the alarm events and levels from their sources |
 | reference model | make test-model | encoder and decoder against the galois vectors, stall, guard and budget cases |
 
 ## Results
