@@ -145,6 +145,12 @@ class SchedModel {
     closed_.assign(c, 0);
     rotate_ = 0;
     cycle_ = 0;
+    slots_ = p / k_.rpl;
+    slot_of_.resize(p);
+    for (int q = 0; q < p; ++q) slot_of_[q] = q / k_.rpl;
+    present_.assign(l, std::vector<uint8_t>(p, 0));
+    for (int lane = 0; lane < l; ++lane)
+      for (int q = 0; q < p; ++q) present_[lane][q] = exists(lane, q);
   }
 
   bool exists(int lane, int position) const {
@@ -193,14 +199,14 @@ class SchedModel {
 
   // ready by the bitmaps and the window of this cycle
   bool ready(int mask, bool skip_off, int c, int l, int p) const {
-    return exists(l, p) && ((mask >> (p / k_.rpl)) & 1) && !inflight_[c][l][p] &&
+    return present_[l][p] && ((mask >> slot_of_[p]) & 1) && !inflight_[c][l][p] &&
            (dirty_[c][l][p] || skip_off);
   }
 
   // open to the scan: ready by the window of the previous cycle, not flushed
   // then, and not held
   bool open(int c, int l, int p) const {
-    return exists(l, p) && ((scan_active_[c] >> (p / k_.rpl)) & 1) && !inflight_[c][l][p] &&
+    return present_[l][p] && ((scan_active_[c] >> slot_of_[p]) & 1) && !inflight_[c][l][p] &&
            !held_[c][l][p] && (dirty_[c][l][p] || scan_skip_[c]);
   }
 
@@ -208,17 +214,26 @@ class SchedModel {
   // previous cycle and not taken in it, outside a slot about to leave (-1 for
   // none)
   int scan(int c, int l, int skipped_slot) const {
-    for (int step = 0; step < k_.positions; ++step) {
-      int p = (pointer_[c][l] + step) % k_.positions;
-      if (view_[c][l][p] && p / k_.rpl != skipped_slot) return p;
-    }
+    const uint8_t* view = view_[c][l].data();
+    int pointer = pointer_[c][l];
+    for (int p = pointer; p < k_.positions; ++p)
+      if (view[p] && slot_of_[p] != skipped_slot) return p;
+    for (int p = 0; p < pointer; ++p)
+      if (view[p] && slot_of_[p] != skipped_slot) return p;
     return -1;
   }
 
   bool work(const SchedInputs& in, int c, int l) const {
     int mask = ready_slots(in, c);
-    for (int p = 0; p < k_.positions; ++p)
-      if (ready(mask, in.skip_off[c], c, l, p)) return true;
+    bool skip_off = in.skip_off[c];
+    const uint8_t* present = present_[l].data();
+    const uint8_t* inflight = inflight_[c][l].data();
+    const uint8_t* dirty = dirty_[c][l].data();
+    for (int slot = 0; slot < slots_; ++slot) {
+      if (!((mask >> slot) & 1)) continue;
+      for (int p = slot * k_.rpl; p < (slot + 1) * k_.rpl; ++p)
+        if (present[p] && !inflight[p] && (dirty[p] || skip_off)) return true;
+    }
     return false;
   }
 
@@ -369,10 +384,8 @@ class SchedModel {
         spare[g][l] = 1;
     }
 
-    // ranking for the next cycle
-    std::vector<std::vector<uint8_t>> rotation;
-    std::vector<std::vector<std::vector<uint8_t>>> heavier;
-    order(in, rotation, heavier);
+    // ranking for the next cycle, formed in buffers kept from cycle to cycle
+    order(in, rotation_next_, heavier_next_);
     // per lane, the carriers past their floor decide when a refill is due and
     // set its size, and every carrier with work in the lane takes it
     std::vector<std::vector<uint8_t>> backlog(C, std::vector<uint8_t>(L, 0)), eligible = backlog;
@@ -428,8 +441,8 @@ class SchedModel {
     deficit_ = deficit_next;
     cycle_ = d.interval_end ? 0 : cycle_ + 1;
     rotate_ = (rotate_ + 1) % C;
-    rotation_ = rotation;
-    heavier_ = heavier;
+    rotation_.swap(rotation_next_);
+    heavier_.swap(heavier_next_);
     backlog_ = backlog;
     eligible_ = eligible;
     refill_ = refill;
@@ -463,8 +476,26 @@ class SchedModel {
         if (staying < k_.depth) found[l] = scan(c, l, depart_slot);
         // what the scan may take in the next cycle; a position of the oldest
         // set is not open in the cycle before its leave nor in the strobe cycle
-        for (int p = 0; p < P; ++p)
-          view_[c][l][p] = open(c, l, p) && p != found[l] && p / k_.rpl != leave_slot && p / k_.rpl != depart_slot;
+        int open_slots = scan_active_[c];
+        if (leave_slot >= 0) open_slots &= ~(1 << leave_slot);
+        if (depart_slot >= 0) open_slots &= ~(1 << depart_slot);
+        const uint8_t* present = present_[l].data();
+        const uint8_t* inflight = inflight_[c][l].data();
+        const uint8_t* held = held_[c][l].data();
+        const uint8_t* dirty = dirty_[c][l].data();
+        uint8_t* view = view_[c][l].data();
+        uint8_t skip = scan_skip_[c] != 0;
+        // the bitmaps hold 0 or 1, so the terms combine bit by bit
+        for (int slot = 0; slot < slots_; ++slot) {
+          int first = slot * k_.rpl, last = first + k_.rpl;
+          if (!((open_slots >> slot) & 1)) {
+            std::fill(view + first, view + last, 0);
+            continue;
+          }
+          for (int p = first; p < last; ++p)
+            view[p] = present[p] & (inflight[p] ^ 1) & (held[p] ^ 1) & (dirty[p] | skip);
+        }
+        if (found[l] >= 0) view[found[l]] = 0;
       }
 
       if (in.flush[c]) {
@@ -491,10 +522,15 @@ class SchedModel {
       }
       if (leave) left_sets_[c] = std::min(left_sets_[c] + 1, kPriming);
       for (int l = 0; l < L; ++l) {
-        std::vector<uint8_t> set(P, 0), clear(P, 0), release(P, 0);
+        // a set wins over a clear of the same position, and a leave clears its slot last
+        int set[3], clear[2];
+        int sets = 0, clears = 0;
         if (in.wr_valid[c][l] && in.wr_addr[c][l] < P) {
           int a = in.wr_addr[c][l];
-          (in.wr_nonzero[c][l] ? set : clear)[a] = 1;
+          if (in.wr_nonzero[c][l])
+            set[sets++] = a;
+          else
+            clear[clears++] = a;
           nonzero_[c][l][a] = in.wr_nonzero[c][l];
         }
         // port 0 names its carrier, and port 1 belongs to the carrier
@@ -504,21 +540,17 @@ class SchedModel {
           int a = port == 0 ? in.rel_addr[l] : in.judged_addr[c][l];
           bool dirty = port == 0 ? in.rel_dirty[l] : in.judged_dirty[c][l];
           if (a >= P) continue;
-          release[a] = 1;
-          if (dirty && ((active_mask >> (a / k_.rpl)) & 1)) set[a] = 1;
+          inflight_[c][l][a] = 0;
+          if (dirty && ((active_mask >> slot_of_[a]) & 1)) set[sets++] = a;
         }
         int issued_addr = d.carrier[l] == c ? d.addr[l] : -1;
-        if (issued_addr >= 0) clear[issued_addr] = 1;
-        for (int p = 0; p < P; ++p) {
-          if (set[p])
-            dirty_[c][l][p] = 1;
-          else if (clear[p])
-            dirty_[c][l][p] = 0;
-          if (release[p]) inflight_[c][l][p] = 0;
-          if (leave && p / k_.rpl == drop_slot) {
-            dirty_[c][l][p] = 0;
-            nonzero_[c][l][p] = 0;
-          }
+        if (issued_addr >= 0) clear[clears++] = issued_addr;
+        for (int i = 0; i < clears; ++i) dirty_[c][l][clear[i]] = 0;
+        for (int i = 0; i < sets; ++i) dirty_[c][l][set[i]] = 1;
+        if (leave && drop_slot * k_.rpl < P) {
+          int first = drop_slot * k_.rpl;
+          std::fill(dirty_[c][l].begin() + first, dirty_[c][l].begin() + first + k_.rpl, 0);
+          std::fill(nonzero_[c][l].begin() + first, nonzero_[c][l].begin() + first + k_.rpl, 0);
         }
         if (issued_addr >= 0) inflight_[c][l][issued_addr] = 1;
         if (pop[l]) {
@@ -601,6 +633,8 @@ class SchedModel {
   std::vector<int> left_sets_;
   std::vector<std::vector<uint8_t>> rotation_;
   std::vector<std::vector<std::vector<uint8_t>>> heavier_;  // [lane][a][b]
+  std::vector<std::vector<uint8_t>> rotation_next_;
+  std::vector<std::vector<std::vector<uint8_t>>> heavier_next_;
   std::vector<std::vector<uint8_t>> backlog_, eligible_;
   std::vector<std::vector<int>> refill_;
   std::vector<int> last_weight_;
@@ -609,4 +643,8 @@ class SchedModel {
   std::vector<uint8_t> closing_, closed_;
   int rotate_ = 0;
   int cycle_ = 0;
+  // slot of each position, and the positions that hold a row in each lane
+  int slots_ = 0;
+  std::vector<int> slot_of_;
+  std::vector<std::vector<uint8_t>> present_;
 };

@@ -76,25 +76,30 @@ void put(T& port, int lsb, int width, uint64_t value) {
   port = static_cast<T>(word);
 }
 
+// wide ports a word at a time
 template <std::size_t N>
 uint64_t get(const VlWide<N>& port, int lsb, int width) {
   uint64_t value = 0;
-  for (int b = 0; b < width; ++b) {
+  for (int b = 0; b < width;) {
     int index = lsb + b;
-    value |= static_cast<uint64_t>((port[index / 32] >> (index % 32)) & 1u) << b;
+    int shift = index % 32;
+    int take = std::min(32 - shift, width - b);
+    value |= ((static_cast<uint64_t>(port[index / 32]) >> shift) & mask(take)) << b;
+    b += take;
   }
   return value;
 }
 
 template <std::size_t N>
 void put(VlWide<N>& port, int lsb, int width, uint64_t value) {
-  for (int b = 0; b < width; ++b) {
+  for (int b = 0; b < width;) {
     int index = lsb + b;
-    uint32_t bit = 1u << (index % 32);
-    if ((value >> b) & 1)
-      port[index / 32] |= bit;
-    else
-      port[index / 32] &= ~bit;
+    int shift = index % 32;
+    int take = std::min(32 - shift, width - b);
+    uint32_t field = static_cast<uint32_t>(mask(take) << shift);
+    uint32_t bits = static_cast<uint32_t>(((value >> b) & mask(take)) << shift);
+    port[index / 32] = (port[index / 32] & ~field) | bits;
+    b += take;
   }
 }
 
