@@ -44,8 +44,6 @@ Missed targets and weaknesses
 
 * ``make test-top-sharing-half-lanes`` does not reproduce design review finding 41 at the top. With skipping on, the light carrier decodes each dirty codeword of lanes 0 to 7 about once, never reaches its floor and so banks no debt, and the case passed on the global deficit as well. Only ``make test-sched-debt``, which drives kb_sched directly, shows the finding.
 
-* The CPU time of CI has grown beyond the 2.7 CPU-hours it took before the lane deficits of kb_sched. ``.ci/run`` on commit 617666a took 14,273 s of CPU time (43 minutes on eight cores loaded by other builds), and ``make test-sched`` alone ran 1,449 s there, because the 64 lane deficits of kb_sched_arb and the checker that recomputes them make the kb_sched model slower. No trim elsewhere has paid for it yet.
-
 Verification notes
 ------------------
 

@@ -82,7 +82,7 @@ The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP 
 | macros of one carrier's window memory | 24 fakeram7_256x256 (data plane), 256 fakeregfile_128x64 (flip plane and two syndrome copies) | rtl/ram wrappers, make test-ram |
 | kb_top at full size, RTL of commit 622c364 | 4,165,207 cells, 526,406 flops, 1,232 macros; every unit meets 2.5 ns except kb_sched (-28.2 ps) and kb_supd (-832.9 ps), see Synthesis | make synth, stopped in its timing step |
 | mutants | 32 killed, 4 proved equivalent with eqy, 1 waived, of 37 | make mutants, python3 scripts/mutants.py run |
-| line and branch coverage of the shipped RTL over the unit tests (test-supd at its 64-row size only), and the 18 cover points over the unit and top-level tests | 97.0% of lines, 98.5% of branches, every cover point hit (commit b84f94b) | scripts/coverage.py of make coverage, on the data of an instrumented test run (make ci) |
+| line and branch coverage of the shipped RTL over the unit tests (test-supd at its 64-row size only), and the 18 cover points over the unit and top-level tests | 97.1% of lines, 98.7% of branches, every cover point hit (commit 5d55f98) | scripts/coverage.py of make coverage, on the data of an instrumented test run (make ci) |
 
 ## Test
 
@@ -96,7 +96,7 @@ The mutants target applies each of the 37 deliberate one-line faults (deliberate
 
 The checks need Verilator 5 with verilator_coverage, slang, Yosys with read_slang, SymbiYosys with yices, bitwuzla, btormc (Boolector's model checker) and yosys-abc, g++ and Python 3 with the packages in dv/model/requirements.txt. The test part ends with a line of the form `N passed, N failed`. Tests listed in dv/known_failures.txt run and are reported but do not fail the run, and so does a coverage miss listed there.
 
-`bash .ci/run` on a clean clone with an empty HOME took 16 minutes 35 seconds of wall time and 4,844 s of CPU time (4,427 s user and 417 s system) on this machine's eight cores (commit b84f94b, 154 jobs, with a gate-level run in Icarus beside it), and passed with the three known failures, 97.0% of lines and 98.5% of branches. The line figure rose from 93.9% on commit 4284903 (18 minutes 6 seconds, 6,540 s of CPU time), and the change was not traced to its source. A mutant copy now keeps only its log once its run ends, and the run as a whole takes about 5 GB of disk, which .ci/run checks for (10 GB free) before it starts. The run before the cuts below took 27 minutes 24 seconds and 8,703 s of CPU time (commit f8baa0b, 153 jobs). Its mutant jobs took 3,185 s of that, because most mutants built every size of their unit test and m41 ran every case of test-supd-reduced to its cycle watchdog (802 s). Each mutant now runs against the one size or case of its unit test that kills it, and the copies after the first of a target take their unchanged objects from ccache (doc/mutants.rst). `/usr/bin/time -v make ci JOBS=4` with `EQY_JOBS=2` and an empty ccache folder then took 37 minutes 1 second of wall time and 7,019 s of CPU time (6,529 s user and 491 s system, about 117 CPU-minutes) on commit 9be56d7, while other jobs loaded the machine (load 8 to 13 on its eight cores). It passed with the five known failures and the same coverage as before. Its mutant jobs took 1,370 s, 695 s of them in the three eqy proofs. The largest parts are now the unit model builds (2,151 s, of which the four kb_supd builds take 1,332 s), the top-level cases (1,585 s) and the top-level model build (555 s on four cores). On two cores, `bash .ci/run` under `taskset -c 0,1` on a clean clone with an empty HOME took 55 minutes 24 seconds of wall time and 6,292 s of CPU time (5,868 s user and 425 s system) on commit 021cc85, with 153 jobs, while other builds and a layout shared the machine. It passed with the five known failures of that commit, 93.7% of lines and 98.0% of branches.
+`bash .ci/run` on a clean clone with an empty HOME took 12 minutes 22 seconds of wall time and 4,527 s of CPU time (4,224 s user and 303 s system) on this machine's eight cores (commit 5d55f98, 157 jobs, with a three-thread layout beside it), and passed with the two known failures, 97.1% of lines and 98.7% of branches. The run takes about 5 GB of disk, which .ci/run checks for (10 GB free) before it starts.
 
 Other targets, outside CI: `make model` (Murphi, needs the rumur package), `make ber`, `make synth`, `make syn-bch`, `make syn-syn`, `make syn-sched`, `make syn-supd`, `make pnr` and `make pnr-report` (need the OpenROAD flow scripts in `$FLOW_HOME`).
 
