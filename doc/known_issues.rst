@@ -15,7 +15,7 @@ Each target below runs in CI, is listed in ``dv/known_failures.txt`` and does no
 Features not yet built
 ----------------------
 
-* ``make pnr`` has laid out kb_regs, kb_stat, kb_txfrm, kb_bch, kb_enc (64 rows) and kb_out, all clean at both corners with the committed SDC (README). kb_rxsync (at full size, since it does not elaborate at 64 rows), kb_wmem, kb_syn and kb_sched (four carriers, 4 lanes, 8 rows) have not been laid out. kb_supd has no layout size under 40,000 cells (94,098 cells at one carrier, 4 lanes and 8 rows), so it is timed in synthesis only.
+* ``make pnr`` has laid out kb_regs, kb_stat, kb_txfrm, kb_bch, kb_enc (64 rows), kb_out and kb_sched (four carriers, 4 lanes, 8 rows), all clean at both corners with the committed SDC (README). kb_rxsync (at full size, since it does not elaborate at 64 rows), kb_wmem and kb_syn have not been laid out. kb_supd has no layout size under 40,000 cells (94,098 cells at one carrier, 4 lanes and 8 rows), so it is timed in synthesis only.
 * ``make synth`` has not finished on kb_top, so kb_top has no worst setup slack. Its run on the RTL of commit 622c364 mapped every unit, the top glue and the statistics (4,165,207 cells, README), and was stopped in its timing step, which starts three units at a time and would need about 48 minutes for kb_sched alone on the loaded machine. The unit netlists of that run were timed one at a time with syn/synth_timing.tcl instead, and every unit meets 2.5 ns except kb_sched (-28.2 ps) and kb_supd (-832.9 ps, below). kb_sched meets 2.5 ns since commit 26f8720 (+230.4 ps in ``make syn-sched``, README). Two earlier attempts through the flow's own synthesis step produced no figure (the out-of-memory killer after 63 minutes at 5.6 GB, then more than 20 minutes in Yosys's share pass at 3.4 GB).
 * The gate-level checks run at a reduced size only. ``make gl-synth``, ``make gl-reset`` and ``make gl-loop`` take the size of ``GL_PARAMS``, by default one carrier, two lanes and 354 rows with an interval of 975 and a floor of 1,600, and the RTL benches take the same size. kb_rxsync needs at least 320 rows, a block must hold whole client words (the geometry check of kb_txfrm_chk), which 354 is the smallest row count at or above 320 to give, and the floor of one carrier needs two lanes. ``make gl-synth`` on the RTL of commit 75bdaf3 gives 747,253 cells, and ``make gl-reset`` passes on that netlist (compile 3 minutes 40 seconds at 7.7 GB, run 2 minutes 17 seconds at 2.9 GB). The full-size netlist of ``make synth`` (4,165,207 cells, RTL of commit 622c364) remains out of reach for Icarus here. Its compile ran out of 8 GB after 32 seconds, and at about 10 kB per cell it would need about 40 GB, beyond the 23 GB of this machine.
 * ``make gl-loop`` has no result on a netlist. Its run on the 354-row netlist of commit 75bdaf3 had gone 9,000 cycles without a check failure when this was written, short of cycle 11,747 where its first block is due.

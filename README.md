@@ -21,7 +21,7 @@ The specification is doc/interface.rst. The window memory, the scheduler, the pr
 
 All units are written and wired into kb_top (rtl/top) with its final ports for four carriers. The update network (kb_supd) judges up to four corrected results per carrier and cycle against credits and a changed-since-issue bit per codeword, with per-bank write queues, a flip credit per carrier, a result queue in a RAM macro with a two-entry skid FIFO, and a judged release port of its own per carrier and lane in kb_sched. The scheduler (kb_sched) is pipelined, with a two-stage scan per carrier and lane, candidates stamped with epoch and generation, and floor grants that stop exactly at the floor. The retirement guard is stated in cycles and runs across block boundaries and read gaps. The RAM wrappers map every array over 4,096 bits to the ASAP7 fakeram7 and fakeregfile macros, with simulation models in rtl/ram/models, and every test runs on them. The arrays that stay in flops are listed with their reasons in doc/interface.rst.
 
-The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP and client model, and an APB host. Four carriers at the recorded input error rate deliver clean blocks with exact corrected-bit counts, a carrier at that rate keeps its floor beside three aggressor carriers, every block on every carrier sees the same latency, and the register map, alarms, snapshots, resets, loss of lock and client backpressure are exercised at the top. Spare slots divide by weight within 5% for weights 1, 2, 5 and 8 and for 1, 255, 1 and 255, after a weight change in service and after a light carrier becomes saturated, and after a carrier worked in half the lanes before it became saturated, and a weight-0 carrier beside saturated carriers gets exactly its floor. A carrier with skipping off and weight 0 beside three saturated carriers delivers clean blocks at the rate recorded for skipping off (2.75e-3) with its floor in every interval, and kb_sched stops granting a leaving set in time for its results to be judged, so no result of the isolation cases is discarded by the window rule. One top-level case and the middle-size transition cases of kb_sched fail and are listed in doc/known_issues.rst. In synthesis at full size, on the RTL of commit 622c364, every unit met 2.5 ns except kb_sched and kb_supd. Both meet it since: kb_sched with +438 ps with its per-lane deficits (make syn-sched on the RTL of commit 8543606, before the leave cutoff, which has not been timed) and the pipelined kb_supd with four carriers at full size with +291 ps (make syn-supd on the RTL of commit 5ed7ad7, before the judging backlog of the leave cutoff, which has not been timed). make synth has no slack for kb_top as a whole. A netlist of kb_top at one carrier, two lanes and 354 rows leaves reset with every control output known in Icarus, but no top-level test has passed on a netlist yet. kb_regs, kb_stat, kb_txfrm, kb_bch, kb_enc and kb_out are laid out clean at both corners with the committed SDC (see Synthesis, Gate level, Layout and doc/known_issues.rst).
+The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP and client model, and an APB host. Four carriers at the recorded input error rate deliver clean blocks with exact corrected-bit counts, a carrier at that rate keeps its floor beside three aggressor carriers, every block on every carrier sees the same latency, and the register map, alarms, snapshots, resets, loss of lock and client backpressure are exercised at the top. Spare slots divide by weight within 5% for weights 1, 2, 5 and 8 and for 1, 255, 1 and 255, after a weight change in service and after a light carrier becomes saturated, and after a carrier worked in half the lanes before it became saturated, and a weight-0 carrier beside saturated carriers gets exactly its floor. A carrier with skipping off and weight 0 beside three saturated carriers delivers clean blocks at the rate recorded for skipping off (2.75e-3) with its floor in every interval, and kb_sched stops granting a leaving set in time for its results to be judged, so no result of the isolation cases is discarded by the window rule. One top-level case and the middle-size transition cases of kb_sched fail and are listed in doc/known_issues.rst. In synthesis at full size, on the RTL of commit 622c364, every unit met 2.5 ns except kb_sched and kb_supd. Both meet it since: kb_sched with +438 ps with its per-lane deficits (make syn-sched on the RTL of commit 8543606, before the leave cutoff, which has not been timed) and the pipelined kb_supd with four carriers at full size with +291 ps (make syn-supd on the RTL of commit 5ed7ad7, before the judging backlog of the leave cutoff, which has not been timed). make synth has no slack for kb_top as a whole. A netlist of kb_top at one carrier, two lanes and 354 rows leaves reset with every control output known in Icarus, but no top-level test has passed on a netlist yet. kb_regs, kb_stat, kb_txfrm, kb_bch, kb_enc, kb_out and kb_sched (at its layout size) are laid out clean at both corners with the committed SDC (see Synthesis, Gate level, Layout and doc/known_issues.rst).
 
 | unit | own test | what the test covers |
 | --- | --- | --- |
@@ -183,7 +183,7 @@ No top-level test has passed on a netlist. The loopback on the 354-row netlist h
 
 `make pnr-report` (syn/pnr/report.py) reads the flow's reports of each unit and prints its cells, area, utilization, worst setup and hold slack at each corner, routed nets and router DRC count. The corner figures come from syn/pnr/corners.tcl, which the flow runs after its final report with the extracted parasitics, and are the worst path over all path groups. The report fails on a missing report or field, a metric that is not a number, an unparsed line, a corner without a constrained path, a router report whose violations disagree with the router's own count, a report older than the step before it (left from an earlier run after a failed resume) or a unit that is not clean.
 
-The six units below are laid out clean at both corners with the committed SDC, one or two layouts at a time with three or four threads (`NUM_CORES`), each on the commit given. The RTL of kb_enc, kb_stat, kb_txfrm and kb_bch is the same at every commit of the table, and kb_out and kb_regs are laid out on their present RTL. kb_rxsync, kb_wmem, kb_syn and kb_sched have not been laid out.
+The seven units below are laid out clean at both corners with the committed SDC, one or two layouts at a time with three or four threads (`NUM_CORES`), each on the commit given. The RTL of kb_enc, kb_stat, kb_txfrm, kb_bch and kb_sched is the same at every commit of the table, and kb_out and kb_regs are laid out on their present RTL. kb_rxsync, kb_wmem and kb_syn have not been laid out.
 
 | unit | instances | area um2 | utilization | WC setup | WC hold | BC setup | BC hold | nets routed | DRC | run time, peak memory | commit | measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -193,5 +193,6 @@ The six units below are laid out clean at both corners with the committed SDC, o
 | kb_bch | 15,381 | 1,644 | 40.7% | +978.6 ps | +19.4 ps | +1,403.0 ps | +24.3 ps | 14,739 of 14,739 | 0 | 23 min, 6.1 GB | a33e9c3 | make pnr PNR_UNITS=kb_bch, make pnr-report |
 | kb_enc (64 rows) | 39,572 | 5,248 | 40.9% | +393.5 ps | +38.9 ps | +874.9 ps | +30.6 ps | 37,659 of 37,659 | 0 | 39 min, 12.1 GB | b591cf6 | make pnr PNR_UNITS=kb_enc, make pnr-report |
 | kb_out | 38,074 | 6,625 | 41.6% | +819.1 ps | +45.5 ps | +913.0 ps | +9.5 ps | 37,474 of 37,474 | 0 | 47 min, 13.1 GB | 4ff3681 | make pnr PNR_UNITS=kb_out, make pnr-report |
+| kb_sched (four carriers, 4 lanes, 8 rows) | 44,400 | 5,148 | 41.9% | +173.9 ps | +14.8 ps | +1,033.2 ps | +19.2 ps | 43,556 of 43,556 | 0 | 52 min, 12.3 GB | a33e9c3 | make pnr PNR_UNITS=kb_sched, make pnr-report |
 
-The instance counts include the tap cells and the buffers of timing repair. Hold is repaired against the 20 ps margin before routing, and routing and extraction take up to 10.5 ps of it back at the fast corner (kb_out, +9.5 ps). kb_regs has 1,978 pins at 20% utilization.
+The instance counts include the tap cells and the buffers of timing repair. Hold is repaired against the 20 ps margin before routing, and routing and extraction take up to 10.5 ps of it back at the fast corner (kb_out, +9.5 ps) and 5.2 ps at the slow corner (kb_sched, +14.8 ps). kb_regs has 1,978 pins at 20% utilization.
