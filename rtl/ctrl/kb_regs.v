@@ -133,21 +133,6 @@ module kb_regs #(
   localparam RX_CFG_SKIP_OFF = 1;
   localparam [STATE_W-1:0] STATE_LOCK = 2'd2;
 
-  // alarm numbers
-  localparam ALARM_LOL = 0;
-  localparam ALARM_RATE = 1;
-  localparam ALARM_LINE_STOP = 2;
-  localparam ALARM_BACKPRESSURE = 3;
-  localparam ALARM_DROP = 4;
-  localparam ALARM_UNDERRUN = 5;
-  localparam ALARM_UNCORR = 6;
-  localparam ALARM_LOCK = 7;
-
-  // flush causes of kb_rxsync, of which a disable raises no alarm
-  localparam [1:0] CAUSE_LOL = 2'd0;
-  localparam [1:0] CAUSE_RATE = 2'd1;
-  localparam [1:0] CAUSE_LINE_STOP = 2'd2;
-
   // reset values
   localparam [RX_CFG_W-1:0] RX_CFG_RESET = 2'b00;
   localparam [WEIGHT_W-1:0] WEIGHT_RESET = 8'd1;
@@ -279,23 +264,23 @@ module kb_regs #(
 
       assign rx_lock[c] = rx_state[c*STATE_W+:STATE_W] == STATE_LOCK;
 
-      assign event_bits[ALARM_LOL] = flush[c] & (cause == CAUSE_LOL);
-      assign event_bits[ALARM_RATE] = flush[c] & (cause == CAUSE_RATE);
-      assign event_bits[ALARM_LINE_STOP] = flush[c] & (cause == CAUSE_LINE_STOP);
-      assign event_bits[ALARM_BACKPRESSURE] = backpressure[c] & ~backpressure_reg[c];
-      assign event_bits[ALARM_DROP] = |client_drop[c*2+:2];
-      assign event_bits[ALARM_UNDERRUN] = tx_underrun[c];
-      assign event_bits[ALARM_UNCORR] = |leave_nonzero[c*ROW_COUNT_W+:ROW_COUNT_W];
-      assign event_bits[ALARM_LOCK] = lock_event[c];
+      assign event_bits[`KB_ALARM_LOL] = flush[c] & (cause == `KB_CAUSE_LOL);
+      assign event_bits[`KB_ALARM_RATE] = flush[c] & (cause == `KB_CAUSE_RATE);
+      assign event_bits[`KB_ALARM_LINE_STOP] = flush[c] & (cause == `KB_CAUSE_LINE_STOP);
+      assign event_bits[`KB_ALARM_BACKPRESSURE] = backpressure[c] & ~backpressure_reg[c];
+      assign event_bits[`KB_ALARM_DROP] = |client_drop[c*2+:2];
+      assign event_bits[`KB_ALARM_UNDERRUN] = tx_underrun[c];
+      assign event_bits[`KB_ALARM_UNCORR] = |leave_nonzero[c*ROW_COUNT_W+:ROW_COUNT_W];
+      assign event_bits[`KB_ALARM_LOCK] = lock_event[c];
 
-      assign level_bits[ALARM_LOL] = rx_enable[c] & ~rx_lock[c];
-      assign level_bits[ALARM_RATE] = event_bits[ALARM_RATE];
-      assign level_bits[ALARM_LINE_STOP] = event_bits[ALARM_LINE_STOP];
-      assign level_bits[ALARM_BACKPRESSURE] = backpressure[c];
-      assign level_bits[ALARM_DROP] = event_bits[ALARM_DROP];
-      assign level_bits[ALARM_UNDERRUN] = tx_underrun[c];
-      assign level_bits[ALARM_UNCORR] = event_bits[ALARM_UNCORR];
-      assign level_bits[ALARM_LOCK] = rx_lock[c];
+      assign level_bits[`KB_ALARM_LOL] = rx_enable[c] & ~rx_lock[c];
+      assign level_bits[`KB_ALARM_RATE] = event_bits[`KB_ALARM_RATE];
+      assign level_bits[`KB_ALARM_LINE_STOP] = event_bits[`KB_ALARM_LINE_STOP];
+      assign level_bits[`KB_ALARM_BACKPRESSURE] = backpressure[c];
+      assign level_bits[`KB_ALARM_DROP] = event_bits[`KB_ALARM_DROP];
+      assign level_bits[`KB_ALARM_UNDERRUN] = tx_underrun[c];
+      assign level_bits[`KB_ALARM_UNCORR] = event_bits[`KB_ALARM_UNCORR];
+      assign level_bits[`KB_ALARM_LOCK] = rx_lock[c];
 
       assign alarm_event[c*ALARMS+:ALARMS] = event_bits;
       assign alarm_level[c*ALARMS+:ALARMS] = level_bits;

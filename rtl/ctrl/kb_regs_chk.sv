@@ -49,15 +49,6 @@ module kb_regs_chk #(
 
   localparam WEIGHT_W = `KB_WEIGHT_W;
   localparam [STATE_W-1:0] STATE_LOCK = 2'd2;
-  localparam ALARM_LOL = 0;
-  localparam ALARM_RATE = 1;
-  localparam ALARM_LINE_STOP = 2;
-  localparam ALARM_BACKPRESSURE = 3;
-  localparam ALARM_DROP = 4;
-  localparam ALARM_UNDERRUN = 5;
-  localparam ALARM_UNCORR = 6;
-  localparam ALARM_LOCK = 7;
-  localparam [1:0] CAUSE_DISABLE = 2'd3;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -178,11 +169,13 @@ module kb_regs_chk #(
       wire [ALARMS-1:0] events = alarm_event[c*ALARMS+:ALARMS];
       wire [ALARMS-1:0] levels = alarm_level[c*ALARMS+:ALARMS];
       wire [1:0] cause = flush_cause[c*2+:2];
-      wire [2:0] flush_events = {events[ALARM_LINE_STOP], events[ALARM_RATE], events[ALARM_LOL]};
-      wire [2:0] cause_events = (cause == CAUSE_DISABLE) ? 3'b000 : 3'b001 << cause;
+      wire [2:0] flush_events = {
+        events[`KB_ALARM_LINE_STOP], events[`KB_ALARM_RATE], events[`KB_ALARM_LOL]
+      };
+      wire [2:0] cause_events = (cause == `KB_CAUSE_DISABLE) ? 3'b000 : 3'b001 << cause;
 
-      assign backpressure_event[c] = events[ALARM_BACKPRESSURE];
-      assign backpressure_level[c] = levels[ALARM_BACKPRESSURE];
+      assign backpressure_event[c] = events[`KB_ALARM_BACKPRESSURE];
+      assign backpressure_level[c] = levels[`KB_ALARM_BACKPRESSURE];
 
       rx_lock_is_lock_state :
       assert property (rx_lock[c] == locked);
@@ -191,21 +184,21 @@ module kb_regs_chk #(
       assert property (flush_events == (flush[c] ? cause_events : 3'b000));
 
       strobe_events :
-      assert property (events[ALARM_DROP] == |client_drop[c*2+:2] &&
-          events[ALARM_UNDERRUN] == tx_underrun[c] &&
-          events[ALARM_UNCORR] == |leave_nonzero[c*ROW_COUNT_W+:ROW_COUNT_W] &&
-          events[ALARM_LOCK] == lock_event[c]);
+      assert property (events[`KB_ALARM_DROP] == |client_drop[c*2+:2] &&
+          events[`KB_ALARM_UNDERRUN] == tx_underrun[c] &&
+          events[`KB_ALARM_UNCORR] == |leave_nonzero[c*ROW_COUNT_W+:ROW_COUNT_W] &&
+          events[`KB_ALARM_LOCK] == lock_event[c]);
 
       strobe_levels_with_event :
-      assert property (levels[ALARM_RATE] == events[ALARM_RATE] &&
-          levels[ALARM_LINE_STOP] == events[ALARM_LINE_STOP] &&
-          levels[ALARM_DROP] == events[ALARM_DROP] &&
-          levels[ALARM_UNDERRUN] == events[ALARM_UNDERRUN] &&
-          levels[ALARM_UNCORR] == events[ALARM_UNCORR]);
+      assert property (levels[`KB_ALARM_RATE] == events[`KB_ALARM_RATE] &&
+          levels[`KB_ALARM_LINE_STOP] == events[`KB_ALARM_LINE_STOP] &&
+          levels[`KB_ALARM_DROP] == events[`KB_ALARM_DROP] &&
+          levels[`KB_ALARM_UNDERRUN] == events[`KB_ALARM_UNDERRUN] &&
+          levels[`KB_ALARM_UNCORR] == events[`KB_ALARM_UNCORR]);
 
       lock_levels_follow_state :
-      assert property (levels[ALARM_LOCK] == locked &&
-          levels[ALARM_LOL] == (rx_enable[c] && !locked));
+      assert property (levels[`KB_ALARM_LOCK] == locked &&
+          levels[`KB_ALARM_LOL] == (rx_enable[c] && !locked));
     end
   endgenerate
 

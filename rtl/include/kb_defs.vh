@@ -97,6 +97,22 @@
 `define KB_SCR_W 31
 `define KB_SCR_TAP 28
 
+// flush causes of kb_rxsync, numbered as the alarms they raise (a disable raises none)
+`define KB_CAUSE_LOL 2'd0
+`define KB_CAUSE_RATE 2'd1
+`define KB_CAUSE_LINE_STOP 2'd2
+`define KB_CAUSE_DISABLE 2'd3
+
+// alarm numbers within the byte of a carrier in IRQ_STATUS, IRQ_ENABLE and ALARM
+`define KB_ALARM_LOL 0
+`define KB_ALARM_RATE 1
+`define KB_ALARM_LINE_STOP 2
+`define KB_ALARM_BACKPRESSURE 3
+`define KB_ALARM_DROP 4
+`define KB_ALARM_UNDERRUN 5
+`define KB_ALARM_UNCORR 6
+`define KB_ALARM_LOCK 7
+
 // registers
 `define KB_APB_ADDR_W 12
 `define KB_APB_DATA_W 32

@@ -60,12 +60,6 @@ module kb_rxsync #(
   localparam [1:0] STATE_CONFIRM = 2'd1;
   localparam [1:0] STATE_LOCK = 2'd2;
 
-  // flush causes, numbered as the alarms
-  localparam [1:0] CAUSE_LOL = 2'd0;
-  localparam [1:0] CAUSE_RATE = 2'd1;
-  localparam [1:0] CAUSE_LINE_STOP = 2'd2;
-  localparam [1:0] CAUSE_DISABLE = 2'd3;
-
   // line input
   reg [LINE_W-1:0] word_reg;
   reg [TAIL_W-1:0] prev_tail_reg;
@@ -245,7 +239,7 @@ module kb_rxsync #(
     lock_now = 1'b0;
     abort = 1'b0;
     flush_now = 1'b0;
-    cause_next = CAUSE_DISABLE;
+    cause_next = `KB_CAUSE_DISABLE;
 
     case (state_reg)
       STATE_HUNT: begin
@@ -285,16 +279,16 @@ module kb_rxsync #(
 
     if (disable_hit) begin
       flush_now  = 1'b1;
-      cause_next = CAUSE_DISABLE;
+      cause_next = `KB_CAUSE_DISABLE;
     end else if (lol_hit) begin
       flush_now  = 1'b1;
-      cause_next = CAUSE_LOL;
+      cause_next = `KB_CAUSE_LOL;
     end else if (rate_hit) begin
       flush_now  = 1'b1;
-      cause_next = CAUSE_RATE;
+      cause_next = `KB_CAUSE_RATE;
     end else if (line_stop_hit) begin
       flush_now  = 1'b1;
-      cause_next = CAUSE_LINE_STOP;
+      cause_next = `KB_CAUSE_LINE_STOP;
     end
 
     if (flush_now || !rx_enable) begin
@@ -328,7 +322,7 @@ module kb_rxsync #(
       mark_valid           <= 1'b0;
       mark_block           <= 2'd0;
       flush                <= 1'b0;
-      flush_cause          <= CAUSE_DISABLE;
+      flush_cause          <= `KB_CAUSE_DISABLE;
       lock_event           <= 1'b0;
     end else begin
       state_reg   <= state_next;

@@ -1,3 +1,5 @@
+`include "kb_defs.vh"
+
 module kb_rxsync_chk #(
     parameter ROWS  = 510,
     parameter ROW_W = 9
@@ -22,8 +24,6 @@ module kb_rxsync_chk #(
 );
 
   localparam [1:0] STATE_LOCK = 2'd2;
-  localparam [1:0] CAUSE_RATE = 2'd1;
-  localparam [1:0] CAUSE_DISABLE = 2'd3;
   localparam [ROW_W-1:0] LAST_ROW = ROWS - 1;
 
   default clocking cb @(posedge clk);
@@ -65,8 +65,8 @@ module kb_rxsync_chk #(
   assert property (gear_push && fifo_full |-> rx_state == STATE_LOCK);
 
   overflow_is_rate :
-  assert property (gear_push && fifo_full && rx_enable |=> flush_cause != CAUSE_DISABLE &&
-                   (flush_cause <= CAUSE_RATE));
+  assert property (gear_push && fifo_full && rx_enable |=> flush_cause != `KB_CAUSE_DISABLE &&
+                   (flush_cause <= `KB_CAUSE_RATE));
 
   // strobes
   marks_only_in_lock :
