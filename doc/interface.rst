@@ -136,7 +136,7 @@ When a payload word must be built into a row and the FIFO is empty, a fill word 
 
 While the transmitter is disabled, m_line_valid stays low and s_axis_tready is low. A disable takes effect in its first cycle: the block in progress is cut short, the FIFO contents are dropped, and a later enable starts a new transmission with SEQUENCE 0 and an all-zero B(-1). The FIFO level that decides justification is the level at the start of the block, when every word of the previous block has been taken. One justified word per block lets the framer follow a client down to 99.90 Gb/s.
 
-A justified block is counted in TX_JUSTIFY in the cycle after the line word that carries the last bit of its header (column 67 of row 0) is sent. By the pacing rule above, that word leaves D cycles after the block start, or D + 1 when the header ends past the line word that holds bit 0 of the block. A block that a disable cuts short before that word is not counted. A disable written to TX_CFG takes effect in the cycle after a block start, so that block is never counted. A fill word is counted in TX_UNDERRUN in the cycle after it is taken, whether or not its row is later sent, so TX_UNDERRUN includes the fill words of a block cut short by a disable. The justification word of a justified block is not counted in TX_UNDERRUN.
+A justified block is counted in TX_JUSTIFY D + 1 cycles after its block start, or D + 2 when its header (column 67 of row 0) ends past the line word that holds bit 0 of the block. At 510 rows this is the cycle after the line word that carries the last bit of the header is sent. A block is not counted when a disable takes effect before the cycle in which it would be counted; at 510 rows that is a disable that cuts the block short before that line word is sent. A disable written to TX_CFG takes effect in the cycle after a block start, so that block is never counted. A fill word is counted in TX_UNDERRUN in the cycle after it is taken, whether or not its row is later sent, so TX_UNDERRUN includes the fill words of a block cut short by a disable. The justification word of a justified block is not counted in TX_UNDERRUN.
 
 Receive path
 ------------
@@ -215,7 +215,7 @@ Client output
 
 Each retired row of a delivered block contributes its information columns (478 bits, or 410 for row 0), after correction and descrambling, to the client stream. The 952 client words of a block (951 when its header has JUSTIFY set) are presented in order, and the last has m_axis_tlast set. A corrected bit is the received bit XOR the XOR of all flips applied to it.
 
-The client output has a 64-word elastic buffer, and retirement never waits for it. When m_axis_tvalid has been high without m_axis_tready for more than BP_LIMIT cycles, the BACKPRESSURE alarm is raised. Words enter the buffer one per cycle in stream order, and a word completed in the same cycle as an earlier one waits up to two cycles to enter. A word that enters the buffer in cycle t can be presented from cycle t + 3. A word that finds the buffer full when it enters is dropped and counted in CLIENT_DROP. The buffer is full when it holds 64 words that the client has not taken, the word presented on m_axis_tdata included, and the place of a word taken by the client is free from the next cycle. A stall that fills the buffer therefore drops one run of consecutive words, and every word that enters after the first cycle in which the client takes a word again is kept, as long as the client stays ready. When the last word of a block is dropped, no word of that block carries m_axis_tlast, and the next block follows its kept words directly. When a carrier is flushed while a packet is open at the client, that is while the last word that entered the buffer did not carry m_axis_tlast, one zero word with m_axis_tlast and m_axis_tuser set closes the packet. This also closes a packet left open by a dropped last word. The words of the flushed block that have not entered the buffer before the cycle of the flush are discarded and not counted. The closing word enters the buffer in the first cycle after the flush in which the buffer is not full, ahead of every later word, and a word of a later block that reaches the buffer from the cycle after the flush up to and including that cycle is dropped and counted in CLIENT_DROP. A flush while no packet is open sends no closing word.
+The client output has a 64-word elastic buffer, and retirement never waits for it. When m_axis_tvalid has been high without m_axis_tready for more than BP_LIMIT cycles, the BACKPRESSURE alarm is raised. Words enter the buffer one per cycle in stream order, and a word completed in the same cycle as an earlier one waits up to two cycles to enter. A word that enters the buffer in cycle t can be presented from cycle t + 3. A word that finds the buffer full when it enters is dropped and counted in CLIENT_DROP. The buffer is full when it holds 64 words that the client has not taken, the word presented on m_axis_tdata included, and the place of a word taken by the client is free from the next cycle. A stall that fills the buffer therefore drops one run of consecutive words, and every word that enters after the first cycle in which the client takes a word again is kept, as long as the client stays ready. When the last word of a block is dropped, no word of that block carries m_axis_tlast, and the next block follows its kept words directly. When a carrier is flushed while a packet is open at the client, that is while the last word that entered the buffer did not carry m_axis_tlast, one zero word with m_axis_tlast and m_axis_tuser set closes the packet. This also closes a packet left open by a dropped last word. The words of the flushed block that have not entered the buffer before the cycle of the flush are discarded and not counted. The closing word enters the buffer in the first cycle after the flush in which the buffer is not full, ahead of every later word, and a word of a later block that is completed from the cycle after the flush up to and including that cycle is dropped and counted in CLIENT_DROP. A flush while no packet is open sends no closing word.
 
 Decoding pool
 -------------
@@ -507,7 +507,7 @@ offset   name            access  fields
 
 Counters are 32 bits (SLOTS 48 bits) and wrap. The codewords of sets that leave at a flush are not counted in NONZERO. SLOTS_MIN starts at all ones and is reset by SNAP_CLEAR. An interval counts as completed, for INTERVAL and SLOTS_MIN, in the first cycle of the interval after it. The intervals after a lock count from the first whole one, with the slots they used, and the interval of a flush does not count. CORR_ONES and CORR_ZEROS count every delivered bit of a block, including its marker, header and parity bits, so on a block whose errors were all corrected they sum to the number of errors received in that block. A priming block's bits are not counted. The bits of a row are counted at its retirement read, also when a flush then discards its words before they enter the client buffer. A block is counted in BLOCKS or PRIMING after the retirement read of its row 509 and before the first client word of the next block is presented, so a snapshot taken while a block's words are being delivered does not yet count that block.
 
-BLOCKS counts a delivered block in the cycle after kb_out writes its last client word (the word with m_axis_tlast) into the client buffer, whether or not the client has taken the earlier words. A block closed by a flush is not counted. The buffer holds at most 64 words, so for a block of which no word was dropped a snapshot counts it once the client has taken its last word, and never while the client has taken fewer than 888 of its words (887 for a justified block). A snapshot taken while the client has taken between 888 and 951 words of such a block counts it exactly when its last word has entered the buffer. A block whose last word was dropped is counted all the same, in the cycle after that word reached the buffer and was dropped.
+BLOCKS counts a delivered block in the cycle after kb_out writes its last client word (the word with m_axis_tlast) into the client buffer, whether or not the client has taken the earlier words. A block closed by a flush is not counted. The buffer holds at most 64 words, so for a block of which no word was dropped a snapshot counts it once the client has taken its last word, and never while the client has taken fewer than 888 of its words (887 for a justified block). A snapshot taken while the client has taken between 888 and 951 words of such a block counts it exactly when its last word has entered the buffer. A block whose last word was dropped is counted all the same: in the cycle after that word entered the buffer and was dropped, or, for a word dropped behind a closing word, in the cycle after it was completed.
 
 A snapshot copies every counter of every carrier in one cycle, the cycle after the write to CTRL. An event in that cycle is counted in the snapshot. With SNAP_CLEAR the live counters restart from zero in the next cycle, so no event is lost or counted twice. A read of a counter register returns its value at the last snapshot.
 
@@ -609,4 +609,4 @@ The figures are per carrier at full size. The change bits of kb_supd (3,072 bits
 Statistics and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every counted event reaches kb_stat as an increment per carrier and cycle: corrected ones and zeros from kb_out (per row), rejected decodes from kb_supd, nonzero codewords of a leaving set from kb_sched, slots from kb_sched (two cycles after the grant, one after the read), delivered and priming blocks and client drops from kb_out, fill words and justified blocks from kb_txfrm, and flushes from kb_rxsync. kb_txfrm delays the justified-block increment to the cycle after the line word that ends the header, and finds that word from the line lag of kb_enc, which both units take from ``KB_LINE_LAG`` in kb_defs.vh. kb_regs drives the applied settings of each carrier (rx_enable, skip_off, bp_limit, tx_enable, weight) and takes the boundary strobes that apply them: ``mark_valid`` for receive, ``tx_block_start`` for transmit and ``interval_start`` from kb_sched. It forms the alarm events and levels from the flush and its cause, the lock event and receive state from kb_rxsync, the backpressure level and client drops from kb_out, the fill words from kb_txfrm and the nonzero count of a leaving set from kb_sched, and drives the lock state (rx_lock) to kb_sched.
+Every counted event reaches kb_stat as an increment per carrier and cycle: corrected ones and zeros from kb_out (per row), rejected decodes from kb_supd, nonzero codewords of a leaving set from kb_sched, slots from kb_sched (two cycles after the grant, one after the read), delivered and priming blocks and client drops from kb_out, fill words and justified blocks from kb_txfrm, and flushes from kb_rxsync. kb_txfrm delays the justified-block increment to D + 1 cycles after the block start, or D + 2 when the header ends past the line word that holds bit 0 of the block, and takes D, the line lag of kb_enc, from ``KB_LINE_LAG`` in kb_defs.vh, as kb_enc does. kb_regs drives the applied settings of each carrier (rx_enable, skip_off, bp_limit, tx_enable, weight) and takes the boundary strobes that apply them: ``mark_valid`` for receive, ``tx_block_start`` for transmit and ``interval_start`` from kb_sched. It forms the alarm events and levels from the flush and its cause, the lock event and receive state from kb_rxsync, the backpressure level and client drops from kb_out, the fill words from kb_txfrm and the nonzero count of a leaving set from kb_sched, and drives the lock state (rx_lock) to kb_sched.

@@ -86,9 +86,12 @@
 `define KB_PACE_SHORT 974
 `define KB_PACE_PERIOD 5
 
-// Line lag of kb_enc, which kb_txfrm also needs: cycles from a transmit block start to
-// the line word holding bit 0 of that block. A word that straddles two blocks delays the
-// later block by up to the second term, and the first covers the framer and encoder.
+// Line lag of kb_enc, which kb_txfrm also needs: D of the pacing rule, the cycles from a
+// transmit block start to a line word whose first bit is bit 0 of that block. When bit 0
+// lies at bit p of a word that began in the block before, that word leaves
+// floor(p L / B) cycles earlier: up to one cycle at 510 rows and two at 354. A word that
+// straddles two blocks delays the later block by up to the second term, and the first
+// covers the framer and encoder.
 `define KB_TX_PIPELINE 10
 `define KB_LINE_LAG(rows, pace_long) \
   (`KB_TX_PIPELINE + (`KB_LINE_W * (pace_long) + (rows) * (rows) - 1) / ((rows) * (rows)))

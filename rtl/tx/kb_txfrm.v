@@ -49,7 +49,8 @@ module kb_txfrm #(
   localparam BLOCK_BITS = ROWS * ROWS;
   localparam SKEW_W = $clog2(LINE_W);
 
-  // cycles from a block start to the line word holding bit 0 of the block
+  // D of the pacing rule: cycles from a block start to a line word whose first
+  // bit is bit 0 of the block (see KB_LINE_LAG)
   localparam HEADER_LAG = `KB_LINE_LAG(ROWS, PACE_LONG);
 
   localparam integer LAST_STEP_VALUE = BLOCK_WORDS - 1;
@@ -303,7 +304,7 @@ module kb_txfrm #(
   assign info_row   = info_row_reg;
 
   // skew_reg holds the bit of the line word where the next block begins. A
-  // header that ends past that word leaves one cycle later, in the next word.
+  // header that ends past that word leaves in the next word.
   reg [SKEW_W-1:0] skew_reg;
 
   wire [SKEW_W-1:0] skew_next = (skew_reg >= SKEW_BACK) ? skew_reg - SKEW_BACK :
@@ -318,9 +319,11 @@ module kb_txfrm #(
     end
   end
 
-  // a justified block is reported in the cycle after the line word that ends
-  // its header, and a disable before that word clears the delay line, so the
-  // block is not counted
+  // a justified block is reported HEADER_LAG + 1 cycles after its start, or
+  // HEADER_LAG + 2 when its header ends past the word that holds bit 0
+  // (header_late); at 510 rows that is the cycle after the line word that ends
+  // the header. A disable before then clears the delay line, so the block is
+  // not counted.
   reg [HEADER_LAG:0] header_delay_reg;
 
   wire justify_start = block_start && justify_now;
