@@ -96,7 +96,7 @@ The mutants target applies each of the 37 deliberate one-line faults (deliberate
 
 The checks need Verilator 5 with verilator_coverage, slang, Yosys with read_slang, SymbiYosys with yices, bitwuzla, btormc (Boolector's model checker) and yosys-abc, g++ and Python 3 with the packages in dv/model/requirements.txt. The test part ends with a line of the form `N passed, N failed`. Tests listed in dv/known_failures.txt run and are reported but do not fail the run, and so does a coverage miss listed there.
 
-`bash .ci/run` on a clean clone with an empty HOME took 12 minutes 22 seconds of wall time and 4,527 s of CPU time (4,224 s user and 303 s system) on this machine's eight cores (commit 5d55f98, 157 jobs, with a three-thread layout beside it), and passed with the two known failures, 97.1% of lines and 98.7% of branches. The run takes about 5 GB of disk, which .ci/run checks for (10 GB free) before it starts.
+`bash .ci/run` on a clean clone with an empty HOME took 14 minutes 49 seconds of wall time and 6,351 s of CPU time (6,081 s user and 270 s system) on an eight-core machine at 2.25 GHz (commit 4948fce, 157 jobs, nothing else running), and passed with the two known failures, 97.1% of lines and 98.7% of branches. The run takes about 5 GB of disk, which .ci/run checks for (10 GB free) before it starts.
 
 Other targets, outside CI: `make model` (Murphi, needs the rumur package), `make ber`, `make synth`, `make syn-bch`, `make syn-syn`, `make syn-sched`, `make syn-supd`, `make pnr` and `make pnr-report` (need the OpenROAD flow scripts in `$FLOW_HOME`).
 
