@@ -131,7 +131,7 @@ module kb_regs #(
   localparam PENDING_BP_LIMIT = 3;
   localparam RX_CFG_ENABLE = 0;
   localparam RX_CFG_SKIP_OFF = 1;
-  localparam [STATE_W-1:0] STATE_LOCK = 2'd2;
+  localparam [STATE_W-1:0] STATE_LOCK = `KB_RX_LOCK;
 
   // reset values
   localparam [RX_CFG_W-1:0] RX_CFG_RESET = 2'b00;

@@ -48,7 +48,7 @@ module kb_regs_chk #(
 );
 
   localparam WEIGHT_W = `KB_WEIGHT_W;
-  localparam [STATE_W-1:0] STATE_LOCK = 2'd2;
+  localparam [STATE_W-1:0] STATE_LOCK = `KB_RX_LOCK;
 
   default clocking cb @(posedge clk);
   endclocking

@@ -100,6 +100,11 @@
 `define KB_SCR_W 31
 `define KB_SCR_TAP 28
 
+// receive states of kb_rxsync, as STATUS reads them
+`define KB_RX_HUNT 2'd0
+`define KB_RX_CONFIRM 2'd1
+`define KB_RX_LOCK 2'd2
+
 // flush causes of kb_rxsync, numbered as the alarms they raise (a disable raises none)
 `define KB_CAUSE_LOL 2'd0
 `define KB_CAUSE_RATE 2'd1

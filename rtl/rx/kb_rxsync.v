@@ -56,9 +56,9 @@ module kb_rxsync #(
   localparam [1:0] BLOCK_SATURATE = 2'd3;
 
   // receive states
-  localparam [1:0] STATE_HUNT = 2'd0;
-  localparam [1:0] STATE_CONFIRM = 2'd1;
-  localparam [1:0] STATE_LOCK = 2'd2;
+  localparam [1:0] STATE_HUNT = `KB_RX_HUNT;
+  localparam [1:0] STATE_CONFIRM = `KB_RX_CONFIRM;
+  localparam [1:0] STATE_LOCK = `KB_RX_LOCK;
 
   // line input
   reg [LINE_W-1:0] word_reg;

@@ -23,7 +23,7 @@ module kb_rxsync_chk #(
     input wire             fifo_full
 );
 
-  localparam [1:0] STATE_LOCK = 2'd2;
+  localparam [1:0] STATE_LOCK = `KB_RX_LOCK;
   localparam [ROW_W-1:0] LAST_ROW = ROWS - 1;
 
   default clocking cb @(posedge clk);

@@ -183,7 +183,7 @@ No top-level test has passed on a netlist. The loopback on the 354-row netlist h
 
 `make pnr-report` (syn/pnr/report.py) reads the flow's reports of each unit and prints its cells, area, utilization, worst setup and hold slack at each corner, routed nets and router DRC count. The corner figures come from syn/pnr/corners.tcl, which the flow runs after its final report with the extracted parasitics, and are the worst path over all path groups. The report fails on a missing report or field, a metric that is not a number, an unparsed line, a corner without a constrained path, a router report whose violations disagree with the router's own count, a report older than the step before it (left from an earlier run after a failed resume) or a unit that is not clean.
 
-The seven units below are laid out clean at both corners with the committed SDC, one or two layouts at a time with three or four threads (`NUM_CORES`), each on the commit given. The RTL of kb_enc, kb_stat, kb_txfrm, kb_bch and kb_sched is the same at every commit of the table, kb_out is laid out on its present RTL, and kb_regs on RTL that differs from the present only in taking its alarm numbers and flush causes from kb_defs.vh. kb_rxsync, kb_wmem and kb_syn have not been laid out.
+The seven units below are laid out clean at both corners with the committed SDC, one or two layouts at a time with three or four threads (`NUM_CORES`), each on the commit given. The RTL of kb_enc, kb_stat, kb_txfrm, kb_bch and kb_sched is the same at every commit of the table, kb_out is laid out on its present RTL, and kb_regs on RTL that differs from the present only in taking its alarm numbers, flush causes and receive-state value from kb_defs.vh. kb_rxsync, kb_wmem and kb_syn have not been laid out.
 
 | unit | instances | area um2 | utilization | WC setup | WC hold | BC setup | BC hold | nets routed | DRC | run time, peak memory | commit | measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
