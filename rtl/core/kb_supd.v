@@ -297,21 +297,26 @@ module kb_supd #(
   reg [CARRIERS*PUSH_FLIPS_W-1:0] pushed_flips_next;
   reg [CARRIERS*BACKLOG_W-1:0] backlog_next;
 
-  // results and flips that enter each queue in this cycle
+  // Results and flips that enter each queue in this cycle. The lane terms are
+  // summed with no select between the adds, so that synthesis builds one adder
+  // tree after the late epoch compare instead of a chain of sixteen, and the
+  // flush clears the sums.
   always @(*) begin : backlog_count
     integer carrier;
     integer lane;
+    reg [COUNT_W-1:0] results;
+    reg [PUSH_FLIPS_W-1:0] flips;
     for (carrier = 0; carrier < CARRIERS; carrier = carrier + 1) begin
-      pushed_next[carrier*COUNT_W+:COUNT_W] = {COUNT_W{1'b0}};
-      pushed_flips_next[carrier*PUSH_FLIPS_W+:PUSH_FLIPS_W] = {PUSH_FLIPS_W{1'b0}};
+      results = {COUNT_W{1'b0}};
+      flips = {PUSH_FLIPS_W{1'b0}};
       for (lane = 0; lane < LANES; lane = lane + 1) begin
-        if (push_valid[carrier*LANES+lane] && !flush[carrier]) begin
-          pushed_next[carrier*COUNT_W+:COUNT_W] = pushed_next[carrier*COUNT_W+:COUNT_W] + 1'b1;
-          pushed_flips_next[carrier*PUSH_FLIPS_W+:PUSH_FLIPS_W] =
-              pushed_flips_next[carrier*PUSH_FLIPS_W+:PUSH_FLIPS_W]
-              + {{(PUSH_FLIPS_W - 2) {1'b0}}, in_count_reg[lane*2+:2]};
-        end
+        results = results + {{(COUNT_W - 1) {1'b0}}, push_valid[carrier*LANES+lane]};
+        flips = flips + ({{(PUSH_FLIPS_W - 2) {1'b0}}, in_count_reg[lane*2+:2]}
+            & {PUSH_FLIPS_W{push_valid[carrier*LANES+lane]}});
       end
+      pushed_next[carrier*COUNT_W+:COUNT_W] = flush[carrier] ? {COUNT_W{1'b0}} : results;
+      pushed_flips_next[carrier*PUSH_FLIPS_W+:PUSH_FLIPS_W] =
+          flush[carrier] ? {PUSH_FLIPS_W{1'b0}} : flips;
     end
   end
 
