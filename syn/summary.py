@@ -307,6 +307,7 @@ def main():
         if worst is None or slack < worst[0]:
             worst = (slack, name)
     print("worst setup slack %.1f ps in %s" % worst)
+    missed = worst[0] < 0
 
     # arrays in flops above the macro limit, one line per mapped module that holds them
     print("flop arrays above %d bits (module: array bits):" % ARRAY_BITS)
@@ -322,6 +323,12 @@ def main():
     for step in ("elaboration", "statistics"):
         seconds, memory = time_figures(out / "time" / step)
         print("%s %.0f min, peak memory %.1f GB" % (step, seconds / 60, memory))
+
+    # a negative slack anywhere fails the run, after the whole summary is written
+    if missed:
+        print("result: fails, negative setup slack in %s" % worst[1])
+        sys.exit(1)
+    print("result: meets 2.5 ns in every timed unit")
 
 
 if __name__ == "__main__":

@@ -176,5 +176,8 @@ if [ $failed = 1 ]; then
   exit 1
 fi
 
-python3 syn/summary.py "$out" "$design" >"$out/summary.txt"
+# the summary is printed whole before a negative slack fails the run
+status=0
+python3 syn/summary.py "$out" "$design" >"$out/summary.txt" || status=$?
 cat "$out/summary.txt"
+exit $status
