@@ -138,14 +138,15 @@ syn-supd:
 synth:
 	sh syn/synth.sh $(BUILD)/synth
 
-# layouts of the units of syn/pnr/units.txt, one at a time (PNR_UNITS picks some)
+# layouts of the units of syn/pnr/units.txt, one at a time (PNR_UNITS picks some), after a
+# check that the rows lay out every unit of kb_top
 PNR_WORK ?= $(BUILD)/pnr
 PNR_UNITS ?=
 pnr:
 	sh syn/pnr/all.sh $(PNR_WORK) $(PNR_UNITS)
 
 pnr-report:
-	$(PYTHON) syn/pnr/report.py $(PNR_WORK) $(or $(PNR_UNITS),$(shell sed -n 's/^\(kb_[a-z_]*\).*/\1/p' syn/pnr/units.txt))
+	$(PYTHON) syn/pnr/report.py $(PNR_WORK) $(PNR_UNITS)
 
 # kb_top in Icarus, outside CI: from X on a netlist of make gl-synth with the flow's ASAP7
 # cell models and the macro models (gl-reset), the same on the RTL (gl-reset-rtl), and a

@@ -1,22 +1,39 @@
 #!/bin/sh
-# layouts of the units named (every unit of syn/pnr/units.txt when none is), one after the
-# other, then the report
+# layouts of the units named (every layout row of syn/pnr/units.txt when none is), one
+# after the other, then the report
 # usage: syn/pnr/all.sh work-folder [unit ...] (from the repository root)
 work=${1:?usage: syn/pnr/all.sh work-folder [unit ...]}
 shift
-units=${*:-$(sed -n 's/^\(kb_[a-z_]*\).*/\1/p' syn/pnr/units.txt)}
-failed=0
-for unit in $units; do
-  line=$(grep "^$unit " syn/pnr/units.txt) || {
-    echo "pnr: $unit is not in syn/pnr/units.txt" >&2
-    exit 1
-  }
-  set -- $line
+: "${FLOW_HOME:?FLOW_HOME must name the OpenROAD flow scripts}"
+test -x /usr/bin/time || {
+  echo "pnr: /usr/bin/time is missing" >&2
+  exit 1
+}
+
+# Every unit of kb_top must have a row, whole or by its parts, before any layout starts.
+rows=$(python3 syn/pnr/report.py --rows "$@") || exit 1
+
+# a failed unit does not stop the ones after it
+units=
+failed=
+newline='
+'
+IFS=$newline
+for row in $rows; do
+  IFS=' '
+  set -- $row
+  unit=$1
   utilization=$2
   shift 2
-  [ "$*" = - ] && shift
+  units="$units $unit"
   echo "pnr $unit $*"
-  CORE_UTILIZATION=$utilization sh syn/pnr/run.sh "$unit" "$work/$unit" "$@" || failed=1
+  CORE_UTILIZATION=$utilization sh syn/pnr/run.sh "$unit" "$work/$unit" "$@" || failed="$failed $unit"
+  IFS=$newline
 done
-python3 syn/pnr/report.py "$work" $units || failed=1
-exit $failed
+IFS=' '
+
+python3 syn/pnr/report.py "$work" $units || failed="$failed report"
+if [ -n "$failed" ]; then
+  echo "pnr: failed:$failed" >&2
+  exit 1
+fi
