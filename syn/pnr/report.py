@@ -390,7 +390,7 @@ def spef_connectivity(path):
     return nets, connected, open_nets
 
 
-def unit_row(work, unit, notes):
+def unit_row(work, unit, layouts, notes):
     logs = work / unit / "logs/asap7" / unit / "base"
     reports = work / unit / "reports/asap7" / unit / "base"
     results = work / unit / "results/asap7" / unit / "base"
@@ -401,13 +401,24 @@ def unit_row(work, unit, notes):
     listed = violations(reports / "5_route_drc.rpt")
     slacks, (nets, routed), problems = corners(reports / "6_corners.rpt", unit, notes)
 
+    # the size laid out must be that of the row
+    if unit in layouts:
+        record = work / unit / "row"
+        if not record.is_file():
+            raise UnitError("%s is missing" % record)
+        row_utilization, values = layouts[unit]
+        expected = " ".join([unit, row_utilization] + values)
+        if record.read_text().split() != expected.split():
+            problems.append("was laid out as %r, but its row is now %r" % (record.read_text().strip(), expected))
+
     # A layout resumed from a later step can fail and leave the figures of the run
     # before, so every file must be written after the one it follows.
     order = [results / "1_synth.odb", reports / "5_route_drc.rpt", logs / "5_2_route.json",
              results / "6_final.spef", reports / "6_corners.rpt", logs / "6_report.json"]
+    for path in order:
+        if not path.is_file():
+            raise UnitError("%s is missing" % path)
     for earlier, later in zip(order, order[1:]):
-        if not earlier.is_file():
-            raise UnitError("%s is missing" % earlier)
         if later.stat().st_mtime < earlier.stat().st_mtime:
             raise UnitError("%s is older than %s, so it is left from an earlier run" % (later, earlier))
 
@@ -443,9 +454,12 @@ def report(work, units):
     header += ["%s %s ps" % (corner, check) for corner in CORNERS for check in ("setup", "hold")]
     header += ["nets", "routed", "DRC", "result"]
     table, notes, failed = [], [], False
+    layouts, _, errors = rows()
+    if errors:
+        fail("; ".join(errors))
     for unit in units:
         try:
-            row, clean = unit_row(work, unit, notes)
+            row, clean = unit_row(work, unit, layouts, notes)
         except UnitError as error:
             row, clean = [unit] + ["-"] * (len(header) - 2) + ["fails"], False
             notes.append("%s %s" % (unit, error))

@@ -14,6 +14,7 @@ logs=$work/logs/asap7/$unit/base
 if [ "${RESUME:-0}" != 1 ]; then
   make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" \
     DESIGN_NAME="$unit" KB_PARAMS="$*" NUM_CORES="${NUM_CORES:-4}" clean_all >/dev/null
+  echo "$unit ${CORE_UTILIZATION:-} $*" >"$work/row"
 fi
 /usr/bin/time -v -o "$work/flow.time" \
   make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" \
