@@ -8,6 +8,13 @@ KB_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 export PLATFORM = asap7
 export DESIGN_NAME ?= kb_top
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+# the parts of kb_wmem and kb_supd take the file list of their unit
+ifneq ($(filter kb_wmem_% kb_ram_1p,$(DESIGN_NAME)),)
+KB_FILELIST ?= rtl/core/kb_wmem.f
+endif
+ifneq ($(filter kb_supd_%,$(DESIGN_NAME)),)
+KB_FILELIST ?= rtl/core/kb_supd.f
+endif
 KB_FILELIST ?= $(patsubst $(KB_ROOT)/%,%,$(firstword $(wildcard $(KB_ROOT)/rtl/*/$(DESIGN_NAME).f)))
 KB_PARAMS ?=
 export VERILOG_TOP_PARAMS = $(subst =, ,$(KB_PARAMS))
@@ -31,6 +38,12 @@ export SYNTH_MEMORY_MAX_BITS = 4160
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+
+# kb_supd and its parts skip resource sharing, as make synth does, because the share pass
+# of four carriers was still running after 32 minutes
+ifneq ($(filter kb_supd kb_supd_%,$(DESIGN_NAME)),)
+export SYNTH_ARGS = -noabc -noshare
+endif
 export ADDER_MAP_FILE =
 
 # The speed script repeats five rounds of resynthesis in ABC. On kb_bch it took 134 s

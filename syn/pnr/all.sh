@@ -10,8 +10,11 @@ test -x /usr/bin/time || {
   exit 1
 }
 
-# Every unit of kb_top must have a row, whole or by its parts, before any layout starts.
-rows=$(python3 syn/pnr/report.py --rows "$@") || exit 1
+# Every unit of kb_top must have a row, whole or by its parts. The rows that exist are
+# laid out even when some unit has none, and the run then fails at the end.
+rows=$(python3 syn/pnr/report.py --rows "$@")
+covered=$?
+test -n "$rows" || exit 1
 
 # a failed unit does not stop the ones after it
 units=
@@ -33,6 +36,7 @@ done
 IFS=' '
 
 python3 syn/pnr/report.py "$work" $units || failed="$failed report"
+[ $covered = 0 ] || failed="$failed rows"
 if [ -n "$failed" ]; then
   echo "pnr: failed:$failed" >&2
   exit 1

@@ -88,12 +88,14 @@ def instances(bodies, name):
 
 
 def own_logic(body):
-    """Always blocks and continuous assignments with operators in a module body."""
+    """Always blocks, and continuous assignments, net declarations and port connections
+    whose expression holds an operator, in a module body."""
+    operator = re.compile(r"[-+*/%&|^~!<>?=]")
     blocks = len(re.findall(r"\balways\b", body))
-    assigns = 0
-    for match in re.finditer(r"\bassign\b[^=]*=([^;]*);", body):
-        if re.search(r"[-+*/%&|^~!<>?]", re.sub(r"\[[^\]]*\]", "", match.group(1))):
-            assigns += 1
+    expressions = re.findall(r"\bassign\b[^=]*=([^;]*);", body)
+    expressions += re.findall(r"\b(?:wire|logic)\b[^;=]*=([^;]*);", body)
+    expressions += re.findall(r"\.\w+\s*\(((?:[^()]|\([^()]*\))*)\)", body)
+    assigns = sum(1 for text in expressions if operator.search(re.sub(r"\[[^\]]*\]", "", text)))
     return blocks, assigns
 
 
@@ -157,7 +159,7 @@ def check_rows(names):
         blocks, assigns = own_logic(bodies[module])
         if blocks or assigns:
             errors.append("%s is laid out by its parts, but has logic of its own (%d always blocks, "
-                          "%d assignments with operators) that no layout holds" % (module, blocks, assigns))
+                          "%d expressions with operators) that no layout holds" % (module, blocks, assigns))
         for part in sorted(listed & children):
             cover(part, module)
 
@@ -173,15 +175,13 @@ def check_rows(names):
             errors.append("%s gets no sources from %s%s" % (unit, CONFIG, (": " + " ".join(missing)) if missing else ""))
         elif not any(re.search(r"\bmodule\s+%s\b" % unit, Path(source).read_text()) for source in sources):
             errors.append("the sources that %s gives %s do not declare it" % (CONFIG, unit))
-    for name in names:
-        if name not in layouts:
-            errors.append("%s has no layout row in %s" % (name, UNITS))
-    if errors:
-        for error in errors:
-            print("pnr: " + error, file=sys.stderr)
-        fail("%s does not lay out every unit of %s" % (UNITS, TOP))
+    # a layout of some units asks only for their rows
+    if names:
+        errors = ["%s has no layout row in %s" % (name, UNITS) for name in names if name not in layouts]
+    for error in errors:
+        print("pnr: " + error, file=sys.stderr)
     order = [unit for unit in layouts if unit in reached]
-    return [(unit,) + layouts[unit] for unit in (names or order)]
+    return [(unit,) + layouts[unit] for unit in (names or order) if unit in layouts], errors
 
 
 # reports of one layout
@@ -477,14 +477,18 @@ def report(work, units):
 def main():
     arguments = sys.argv[1:]
     if arguments[:1] == ["--rows"]:
-        for unit, utilization, values in check_rows(arguments[1:]):
+        layouts, errors = check_rows(arguments[1:])
+        for unit, utilization, values in layouts:
             print(" ".join([unit, utilization] + values))
+        if errors:
+            fail("%s does not lay out every unit of %s" % (UNITS, TOP))
         return
     if not arguments or arguments[0].startswith("-"):
         fail("usage: report.py work-folder [unit ...] or report.py --rows [unit ...]")
     work = Path(arguments[0])
-    units = arguments[1:] or [row[0] for row in check_rows([])]
-    sys.exit(1 if report(work, units) else 0)
+    layouts, errors = check_rows(arguments[1:])
+    failed = report(work, [row[0] for row in layouts])
+    sys.exit(1 if failed or errors else 0)
 
 
 if __name__ == "__main__":
