@@ -174,15 +174,44 @@ foreach line [split [read $check_file] \n] {
 }
 close $check_file
 
-# parasitics of every driver
+# Parasitics of every driver that has a load. An unused input port and the dummy
+# loads of the clock tree drive nothing, so they have no parasitics to annotate.
 set annotation_path $reports/6_corners_parasitics.rpt
-report_parasitic_annotation > $annotation_path
+report_parasitic_annotation -report_unannotated > $annotation_path
 set annotation_file [open $annotation_path]
 set annotation [read $annotation_file]
 close $annotation_file
-if {![regexp {Found (\d+) unannotated drivers} $annotation -> unannotated]
-  || ![regexp {Found (\d+) partially unannotated drivers} $annotation -> partial]} {
+if {![regexp {Found (\d+) unannotated drivers} $annotation]
+  || ![regexp {Found (\d+) partially unannotated drivers} $annotation]} {
   error "report_parasitic_annotation wrote no driver counts: $annotation"
+}
+set unannotated 0
+set partial 0
+set counter unannotated
+foreach line [split $annotation \n] {
+  set line [string trim $line]
+  if {[regexp {^Found \d+ partially} $line]} {
+    set counter partial
+    continue
+  }
+  if {$line eq {} || [string match "Found *" $line]} {
+    continue
+  }
+  if {[get_ports -quiet $line] ne {}} {
+    set net [get_nets -quiet $line]
+  } elseif {[get_pins -quiet $line] ne {}} {
+    set net [get_nets -quiet -of_objects [get_pins $line]]
+  } else {
+    error "report_parasitic_annotation names $line, which is no port or pin"
+  }
+  if {$net eq {}} {
+    continue
+  }
+  set loads [get_pins -quiet -of_objects $net -filter "direction == input"]
+  set outputs [get_ports -quiet -of_objects $net -filter "direction == output"]
+  if {[llength $loads] + [llength $outputs] > 0} {
+    incr $counter
+  }
 }
 puts $report "parasitics unannotated $unannotated partial $partial"
 
