@@ -15,8 +15,9 @@ Each target below runs in CI, is listed in ``dv/known_failures.txt`` and does no
 Features not yet built
 ----------------------
 
-* ``make pnr`` has laid out kb_regs, kb_stat, kb_txfrm, kb_bch, kb_enc (64 rows), kb_out and kb_sched (four carriers, 4 lanes, 8 rows), all clean at both corners with the committed SDC (README). kb_rxsync (at full size, since it does not elaborate at 64 rows), kb_wmem and kb_syn have not been laid out. kb_supd has no layout size under 40,000 cells (94,098 cells at one carrier, 4 lanes and 8 rows), so it is timed in synthesis only.
-* ``make synth`` has not finished on kb_top, so kb_top has no worst setup slack. Its run on the RTL of commit 622c364 mapped every unit, the top glue and the statistics (4,165,207 cells, README), and was stopped in its timing step, which starts three units at a time and would need about 48 minutes for kb_sched alone on the loaded machine. The unit netlists of that run were timed one at a time with syn/synth_timing.tcl instead, and every unit meets 2.5 ns except kb_sched (-28.2 ps) and kb_supd (-832.9 ps, below). kb_sched meets 2.5 ns since commit 26f8720 (+230.4 ps in ``make syn-sched``, README). Two earlier attempts through the flow's own synthesis step produced no figure (the out-of-memory killer after 63 minutes at 5.6 GB, then more than 20 minutes in Yosys's share pass at 3.4 GB).
+* ``make pnr`` fails, because kb_wmem and kb_supd are laid out by their parts and some of their logic is in no layout. Laid out whole, kb_wmem maps to 99,084 cells with 168 macros at 256 rows and 4 lanes (73,447 at 132 rows and 2 lanes, because its 24 flip banks are fixed in number), and kb_supd to 117,173 cells at one carrier, 4 lanes and 8 rows, and a layout of 44,772 cells (kb_syn at 64 rows) already takes 12.4 GB in detailed routing, so neither fits the 23 GB of this machine. The parts are laid out alone at full size (syn/pnr/units.txt, README), but the logic of kb_wmem itself (the data-plane RAM decode, the retirement multiplexers and registers and the leave notice), of kb_supd itself (the result stage, the fan-out and the judging backlog) and of kb_supd_carrier itself (the candidates, change bits, result credit and releases), and kb_supd_derive, which has no clock for the SDC, are in no layout. ``make pnr`` reports them and fails.
+* ``make pnr`` takes one row per module, so kb_supd_bank is laid out only as a lane bank (eight 44-bit sources with the probe) and not as a flip bank (four 22-bit sources, no probe), and kb_wmem_flipbank only at phase 2 of its four phases, which differ in one constant of the row address.
+* ``make synth`` times each unit of kb_top alone against the 750 ps port budgets of syn/constraints.sdc. A path between two units is timed in two halves, one in each unit, and the halves are not added up, so a path whose halves each take more than the 750 ps their neighbour is given is not caught. Whether any path between units does so has not been checked.
 * The gate-level checks run at a reduced size only. ``make gl-synth``, ``make gl-reset`` and ``make gl-loop`` take the size of ``GL_PARAMS``, by default one carrier, two lanes and 354 rows with an interval of 975 and a floor of 1,600, and the RTL benches take the same size. kb_rxsync needs at least 320 rows, a block must hold whole client words (the geometry check of kb_txfrm_chk), which 354 is the smallest row count at or above 320 to give, and the floor of one carrier needs two lanes. ``make gl-synth`` on the RTL of commit 75bdaf3 gives 747,253 cells, and ``make gl-reset`` passes on that netlist (compile 3 minutes 40 seconds at 7.7 GB, run 2 minutes 17 seconds at 2.9 GB). The full-size netlist of ``make synth`` (4,165,207 cells, RTL of commit 622c364) remains out of reach for Icarus here. Its compile ran out of 8 GB after 32 seconds, and at about 10 kB per cell it would need about 40 GB, beyond the 23 GB of this machine.
 * ``make gl-loop`` has no result on a netlist. Its run on the 354-row netlist of commit 75bdaf3 had gone 9,000 cycles without a check failure when this was written, short of cycle 11,747 where its first block is due.
 * kb_rxsync, kb_out and kb_txfrm do not build at the proof size (8 rows), and kb_txfrm not at 64 rows either. The gearbox completes at most one row per line word, a frame must hold whole client words, and a row needs 32 parity bits. The proof size is needed only for kb_sched and kb_supd.
@@ -25,7 +26,7 @@ Missed targets and weaknesses
 -----------------------------
 
 * ``make synth`` times its netlist before placement, with no wire load and an ideal clock. abc leaves nets of high fanout unbuffered, so ``repair_design -pre_placement`` buffers them by gain before the reports. Without it the slack is far worse (kb_out -1,487.8 ps before and +943.8 ps after, kb_sched -3,048.5 ps and -28.2 ps), and the figures after buffering are an estimate of the slack after placement, not a sign-off.
-* kb_supd is timed in synthesis only, because it has no layout size below 40,000 cells (syn/pnr/units.txt). Four carriers at full size meet 2.5 ns with +290.9 ps (``make syn-supd``, RTL of commit 5ed7ad7, 689,231 cells, 46,182 flops, 64 macros, mapping of the carrier slice 56 minutes at 1.4 GB, timing 25 minutes at 4.3 GB), on a path of 45 levels from the result RAM's read data through the lane ranking and the take into ``u_results.skid_count_reg`` of a carrier slice. The flip budget of the four carriers has +345.6 ps (48 levels, from the flip bank registers of the apply stage of a carrier into ``flip_credit``), the inputs +544.2 ps and the outputs +696.6 ps. Before its pipelining kb_supd missed 2.5 ns at full size by 832.9 ps (the netlist of ``make synth``, RTL of commit 622c364, timed alone with syn/synth_timing.tcl under the same conditions as ``make syn-sched`` (slow corner, no wire load, ideal clock, high-fanout nets buffered by gain)), on a path of 58 logic levels from the ``win_oldest`` input through the window arithmetic, the bank checks of the judgment and the take from the head entry into ``u_results.skid_data_reg`` of a carrier slice. The judgment now sees the window through per-slot facts registered in kb_supd_judge (one cycle later, as doc/interface.rst states), the bank room counts the apply stage before its flush gate, the skid entries move by pointer, the take from the head entry is worked out for every count of judged results, and the change bits of the head entry are looked up per lane. The smaller sizes measured the same way also meet 2.5 ns: one carrier at full size with +321.0 ps (``make syn-supd SUPD_PARAMS="CARRIERS=1 LANES=16 ROWS=510" SUPD_KEEP=``, RTL of commit 62913cc, 174,507 cells), one carrier at 64 rows with +397.5 ps against -775.8 ps before the pipelining (RTL of commit b0395bc), and four carriers at 64 rows with +304.7 ps (``make syn-supd SUPD_PARAMS="CARRIERS=4 LANES=16 ROWS=64"``, RTL of commit 473d2fe, 487,791 cells).
+* kb_supd_judge laid out alone misses setup at the slow corner by 255.0 ps, from the input cand_slot to the output flip_spend (``make pnr PNR_UNITS=kb_supd_judge``). The path is combinational through the unit, so alone it gets 1,000 ps between the two 750 ps port budgets. Inside kb_supd it runs from the candidate registers of the carrier (cand_entry_reg) through the judgment into kb_supd_flip, and kb_supd as a whole meets 2.5 ns in ``make synth`` (worst +279.0 ps), but no layout holds the path whole.
 * Design review finding 47: a carrier whose corrected results all fall in one lane is judged below one per cycle while a block arrives, because every kb_syn delta of that lane bank after the first takes a cycle that no spare credit covers. ``make test-supd-one-lane-full`` judged 93 one-flip results of lane 15 in 95 cycles (0.979 per cycle) at full size while three rows of the lane arrived, and credit_ok stayed high. The sustained rate, about 0.967 per cycle at the nominal row rate, and the loss of credit_ok about once in 30 cycles after the backlog of 10 fills were worked out by hand and have not been run, because the testbench runs out of corrections in one lane after about 100 cycles. The architecture asks for one judged result per cycle in one lane, and the design is unchanged.
 * Design review finding 48: the right-half flips of one result all go to one flip bank, one toggle each, so results of one lane that flip two bits of their own row are judged at one per two cycles. ``make test-supd-one-lane-full`` judged 31 such results in 61 cycles (0.508 per cycle) at full size. Merging the flips of one result into one toggle entry would fix it and has not been built.
 * The leave cutoff of kb_sched (doc/interface.rst, Scan order) counts the judging backlog that a carrier has in kb_supd two cycles before a grant of its oldest set, but not the results still in the engines or the result stage then, nor writes that wait for bank room. A burst of corrections that starts within about 16 cycles of a leave can therefore still leave a grant of the oldest set without effect. Found in the review of the cutoff with a cycle model of the result queue: with one carrier loaded, rows at one per cycle and 8 two-flip results in every return cycle from the grant 13 cycles before g, the grant of g in the first closing cycle is judged about 56 cycles later, after the leave, and the grants of the nine cycles before it as well. This has not been measured in a run. At 126, 64 and 8 rows the cutoff is not built, so there a grant of the oldest set fewer than 14 cycles before its leave, plus the judging cycles of the results ahead of it, is still spent without effect.

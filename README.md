@@ -21,7 +21,7 @@ The specification is doc/interface.rst. The window memory, the scheduler, the pr
 
 All units are written and wired into kb_top (rtl/top) with its final ports for four carriers. The update network (kb_supd) judges up to four corrected results per carrier and cycle against credits and a changed-since-issue bit per codeword, with per-bank write queues, a flip credit per carrier, a result queue in a RAM macro with a two-entry skid FIFO, and a judged release port of its own per carrier and lane in kb_sched. The scheduler (kb_sched) is pipelined, with a two-stage scan per carrier and lane, candidates stamped with epoch and generation, and floor grants that stop exactly at the floor. The retirement guard is stated in cycles and runs across block boundaries and read gaps. The RAM wrappers map every array over 4,096 bits to the ASAP7 fakeram7 and fakeregfile macros, with simulation models in rtl/ram/models, and every test runs on them. The arrays that stay in flops are listed with their reasons in doc/interface.rst.
 
-The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP and client model, and an APB host. Four carriers at the recorded input error rate deliver clean blocks with exact corrected-bit counts, a carrier at that rate keeps its floor beside three aggressor carriers, every block on every carrier sees the same latency, and the register map, alarms, snapshots, resets, loss of lock and client backpressure are exercised at the top. Spare slots divide by weight within 5% for weights 1, 2, 5 and 8 and for 1, 255, 1 and 255, after a weight change in service and after a light carrier becomes saturated, and after a carrier worked in half the lanes before it became saturated, and a weight-0 carrier beside saturated carriers gets exactly its floor. A carrier with skipping off and weight 0 beside three saturated carriers delivers clean blocks at the rate recorded for skipping off (2.75e-3) with its floor in every interval, and kb_sched stops granting a leaving set in time for its results to be judged, so no result of the isolation cases is discarded by the window rule. One top-level case and the middle-size transition cases of kb_sched fail and are listed in doc/known_issues.rst. In synthesis at full size, on the RTL of commit 622c364, every unit met 2.5 ns except kb_sched and kb_supd. Both meet it since: kb_sched with +438 ps with its per-lane deficits (make syn-sched on the RTL of commit 8543606, before the leave cutoff, which has not been timed) and the pipelined kb_supd with four carriers at full size with +291 ps (make syn-supd on the RTL of commit 5ed7ad7, before the judging backlog of the leave cutoff, which has not been timed). make synth has no slack for kb_top as a whole. A netlist of kb_top at one carrier, two lanes and 354 rows leaves reset with every control output known in Icarus, but no top-level test has passed on a netlist yet. kb_regs, kb_stat, kb_txfrm, kb_bch, kb_enc, kb_out and kb_sched (at its layout size) are laid out clean at both corners with the committed SDC (see Synthesis, Gate level, Layout and doc/known_issues.rst).
+The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP and client model, and an APB host. Four carriers at the recorded input error rate deliver clean blocks with exact corrected-bit counts, a carrier at that rate keeps its floor beside three aggressor carriers, every block on every carrier sees the same latency, and the register map, alarms, snapshots, resets, loss of lock and client backpressure are exercised at the top. Spare slots divide by weight within 5% for weights 1, 2, 5 and 8 and for 1, 255, 1 and 255, after a weight change in service and after a light carrier becomes saturated, and after a carrier worked in half the lanes before it became saturated, and a weight-0 carrier beside saturated carriers gets exactly its floor. A carrier with skipping off and weight 0 beside three saturated carriers delivers clean blocks at the rate recorded for skipping off (2.75e-3) with its floor in every interval, and kb_sched stops granting a leaving set in time for its results to be judged, so no result of the isolation cases is discarded by the window rule. One top-level case and the middle-size transition cases of kb_sched fail and are listed in doc/known_issues.rst. make synth maps the whole kb_top at full size and every unit meets 2.5 ns at the slow corner, kb_supd with the least slack (+279.0 ps). A netlist of kb_top at one carrier, two lanes and 354 rows leaves reset with every control output known in Icarus, but no top-level test has passed on a netlist yet. make pnr lays out every unit whole or, for kb_wmem and kb_supd, by their parts, but it fails: the logic of kb_wmem, kb_supd and kb_supd_carrier themselves is in no layout, and kb_supd_judge alone misses its port budget (see Synthesis, Gate level, Layout and doc/known_issues.rst).
 
 | unit | own test | what the test covers |
 | --- | --- | --- |
@@ -78,9 +78,9 @@ The top-level testbench (dv/tb/top) drives four carriers, each with its own DSP 
 | kb_syn at full size, ASAP7 slow corner, 2.5 ns, after global placement and buffering, ideal clock, port delays of syn/constraints.sdc | 261,622 cells, worst slack +543 ps (register to register; flush to syn_last through logic only +629 ps) | make syn-syn |
 | kb_bch, kb_syn, kb_enc, kb_rxsync, kb_txfrm, kb_regs and kb_stat, each alone through the flow's synthesis, ASAP7 slow corner, 2.5 ns, no wire load, ideal clock, 750 ps outside the block on each port | 15,202, 337,442, 276,122, 45,391, 33,147, 3,616 and 17,148 cells, worst slack +1,155, +949, +778, +982, +837, +808 and +1,371 ps | syn/synth.sh with DESIGN_NAME set to the unit, while that script still ran the flow's synthesis |
 | kb_out alone at full size through the flow's synthesis, same conditions, RTL of commit 23da997 | 35,810 cells (12 macros), worst slack +878 ps (rst_n to m_axis_tvalid), +1,791 ps from register to register | the flow's synth target with syn/config.mk (`make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk DESIGN_NAME=kb_out synth`, the first step of make pnr), its 1_synth.odb timed by OpenSTA with syn/report.tcl and syn/constraints.sdc |
-| kb_out at full size through the mapping of make synth, same timing conditions with nets of high fanout buffered by gain, RTL of commit 622c364 | 31,475 cells (12 macros), worst slack +943.8 ps (rst_n to m_axis_tlast), -1,487.8 ps before buffering | make synth, its kb_out netlist timed with syn/synth_timing.tcl |
+| kb_out at full size through the mapping of make synth, same timing conditions with nets of high fanout buffered by gain, RTL of commit 0d4fe58 | 31,717 cells (12 macros), worst slack +943.8 ps (rst_n to m_axis_tlast), -1,496.3 ps before buffering | make synth, its kb_out netlist timed with syn/synth_timing.tcl |
 | macros of one carrier's window memory | 24 fakeram7_256x256 (data plane), 256 fakeregfile_128x64 (flip plane and two syndrome copies) | rtl/ram wrappers, make test-ram |
-| kb_top at full size, RTL of commit 622c364 | 4,165,207 cells, 526,406 flops, 1,232 macros; every unit meets 2.5 ns except kb_sched (-28.2 ps) and kb_supd (-832.9 ps), see Synthesis | make synth, stopped in its timing step |
+| kb_top at full size, RTL of commit 0d4fe58 | 4,279,309 cells, 540,870 flops, 1,232 macros; every unit meets 2.5 ns at the slow corner, worst +279.0 ps in kb_supd (see Synthesis) | make synth |
 | mutants | 32 killed, 4 proved equivalent with eqy, 1 waived, of 37 | make mutants, python3 scripts/mutants.py run |
 | line and branch coverage of the shipped RTL over the unit tests (test-supd at its 64-row size only), and the 18 cover points over the unit and top-level tests | 97.1% of lines, 98.7% of branches, every cover point hit (commit 5d55f98) | scripts/coverage.py of make coverage, on the data of an instrumented test run (make ci) |
 
@@ -115,40 +115,29 @@ Both CPU times were measured on the design with the leave cutoff, before the lan
 
 `make synth` synthesizes the whole kb_top at full size (four carriers, sixteen engines, 510 rows) on ASAP7 with Yosys and the RVT slow-corner Liberty of the OpenROAD flow scripts in `$FLOW_HOME`, then times it with OpenROAD (syn/synth.sh). read_slang elaborates the design once, and syn/dedupe.py merges the identical copies of each module. Every distinct copy of a kept unit is then mapped alone by its own Yosys process (syn/synth_unit.tcl), `SYNTH_JOBS` at a time (two unless set), with the kept units below it as black boxes, and the top glue is mapped last. The kept units are the eleven units under kb_top and, inside kb_sched and kb_supd, each distinct lane (kb_sched_lane), the ranking (kb_sched_arb) and the carrier slice (kb_supd_carrier). Each process runs `synth -noshare`, so Yosys's SAT-based resource sharing (share), in which an earlier full run stalled for over 20 minutes, is skipped. A process holds one unit, so the peak memory is that of the largest unit rather than of the whole design. The RAM wrappers map every array over 4,096 bits to the fakeram7 and fakeregfile macros of syn/config.mk, which the wrappers list in rtl/ram/macros.txt.
 
-The whole netlist is too large to time in one process on this machine, so each unit under kb_top is timed alone with everything below it, at the slow corner against the 2.5 ns clock and the port budgets of syn/constraints.sdc (750 ps outside the unit on each port), with no wire load and an ideal clock (`SYNTH_TIME_UNITS=0` times the design whole). abc leaves nets of high fanout unbuffered, so `repair_design -pre_placement` buffers them by gain before the reports, and the slack before that step is given as well. syn/summary.py then writes build/synth/summary.txt: cells, area, flops and macros per unit, the macro count and area, the worst setup slack of each timed unit with its register groups and its worst path per instance, the flop arrays above 4,096 bits, the run time and peak memory of each process, and the commit measured. The summary fails when a report, a section or a line of it is missing or does not parse, or when the flops it finds in a netlist differ from the statistics. `SYNTH_FROM=top` maps the top glue again from the unit netlists of an earlier run, and `SYNTH_FROM=timing` times and summarizes an earlier netlist again. `make syn-sched` and `make syn-supd` run the same script on kb_sched and kb_supd alone at full size and time each unit whole. `SUPD_PARAMS` gives `make syn-supd` another size, and `SUPD_KEEP` the modules it maps alone (the carrier slice unless set). `make syn-bch` and `make syn-syn` keep the single-unit flow of syn/unit.sh.
+The whole netlist is too large to time in one process on this machine, so each unit under kb_top is timed alone with everything below it, at the slow corner against the 2.5 ns clock and the port budgets of syn/constraints.sdc (750 ps outside the unit on each port), with no wire load and an ideal clock (`SYNTH_TIME_UNITS=0` times the design whole). abc leaves nets of high fanout unbuffered, so `repair_design -pre_placement` buffers them by gain before the reports, and the slack before that step is given as well. syn/summary.py then writes build/synth/summary.txt: cells, area, flops and macros per unit, the macro count and area, the worst setup slack of each timed unit with its register groups and its worst path per instance, the flop arrays above 4,096 bits, the run time and peak memory of each process, and the commit measured. The summary fails when a report, a section or a line of it is missing or does not parse, or when the flops it finds in a netlist differ from the statistics, and `make synth` fails, after printing the whole summary, when any timed unit has negative setup slack. `SYNTH_FROM=top` maps the top glue again from the unit netlists of an earlier run, and `SYNTH_FROM=timing` times and summarizes an earlier netlist again. `make syn-sched` and `make syn-supd` run the same script on kb_sched and kb_supd alone at full size and time each unit whole. `SUPD_PARAMS` gives `make syn-supd` another size, and `SUPD_KEEP` the modules it maps alone (the carrier slice unless set). `make syn-bch` and `make syn-syn` keep the single-unit flow of syn/unit.sh.
 
-| figure | value | measured by |
-| --- | --- | --- |
-| kb_top at full size, RTL of commit 622c364 | 4,165,207 cells, 1,120,579 um2, 526,406 flops, 1,232 macros (554,836 um2) and 565,744 um2 of standard cells; no worst slack, because the timing step did not finish | make synth, stopped in its timing step |
-| kb_sched alone at full size, RTL of commit 622c364 | 492,633 cells, 65,142 um2, 62,013 flops, no macro, worst setup slack -28.2 ps (+282.6 ps from register to register), timing 48 minutes at 2.8 GB | make syn-sched |
-| kb_sched alone at full size, RTL of commit 26f8720 | 499,500 cells, 65,910 um2, 62,109 flops, no macro, worst setup slack +230.4 ps (win_active to u_arb/deficit_reg, 36 logic levels), +481.6 ps from register to register (head_valid to u_arb/deficit_reg), timing 18 minutes at 2.8 GB | make syn-sched |
-| kb_sched alone at full size, RTL of commit c1b0e9e (with the notice of a leave) | 533,277 cells, 70,356 um2, 62,301 flops, no macro, worst setup slack +408.6 ps (head_valid to u_arb remaining, 42 logic levels), +549.3 ps from an input (win_active to u_arb/cap_reg), timing 30 minutes at 3.0 GB | make syn-sched |
-| kb_sched alone at full size, RTL of commit de1bfd9 (with the leave removal of the scan) | 527,174 cells, worst setup slack +360.3 ps (win_active to u_arb/deficit_reg), +465.2 ps from register to register, timing 21 minutes at 3.0 GB | make syn-sched |
-| kb_supd alone at full size | no figure, stopped after 45 minutes in abc's mapping of kb_supd_carrier (the kb_supd netlist of make synth is timed below) | make syn-supd |
-| kb_supd alone, one carrier at 64 rows, RTL of commit b0395bc (before its pipelining) | 128,875 cells, 16,806 um2, 9,008 flops, 15 macros, worst setup slack -775.8 ps (60 levels, win_forming input to u_results.skid_data_reg), -124.6 ps from register to register; mapping 13 minutes at 1.6 GB, timing 6 minutes | syn/synth.sh with the settings of the row below, which make syn-supd could not yet take |
-| kb_supd alone, one carrier at 64 rows, RTL of commit 6ff1788 (pipelined) | 124,636 cells, 16,416 um2, 9,085 flops, 15 macros, worst setup slack +397.5 ps (46 levels, result RAM read data to u_results.skid_count_reg), inputs +619.9 ps, outputs +689.0 ps; mapping 13 minutes at 1.1 GB, timing 5 minutes | make syn-supd SUPD_PARAMS="CARRIERS=1 LANES=16 ROWS=64" SUPD_KEEP= |
-| kb_supd alone, one carrier at full size, RTL of commit 62913cc (pipelined) | 174,507 cells, 23,179 um2, 12,277 flops, 16 macros, worst setup slack +321.0 ps (45 levels, result RAM read data to u_results.skid_count_reg), apply stage +363.2 ps, change bits +395.9 ps, inputs +641.2 ps, outputs +691.8 ps; mapping 22 minutes at 1.4 GB, timing 9 minutes | make syn-supd SUPD_PARAMS="CARRIERS=1 LANES=16 ROWS=510" SUPD_KEEP= |
-| kb_supd alone, four carriers at 64 rows, RTL of commit 473d2fe (pipelined) | 487,791 cells, 64,128 um2, 33,702 flops, 60 macros, worst setup slack +304.7 ps (45 levels, apply stage of a carrier through its judgment and the flip budget to flip_credit), +312.6 ps inside a carrier slice; mapping 9 minutes at 1.2 GB, timing 17 minutes at 2.9 GB | make syn-supd SUPD_PARAMS="CARRIERS=4 LANES=16 ROWS=64" |
-| kb_supd alone, four carriers at full size, RTL of commit 5ed7ad7 (pipelined) | 689,231 cells, 46,182 flops, 64 macros, worst setup slack +290.9 ps (45 levels, result RAM read data to u_results.skid_count_reg of a carrier), flip budget +345.6 ps (apply stage into flip_credit), inputs +544.2 ps, outputs +696.6 ps, carrier mapping 56 minutes at 1.4 GB, timing 25 minutes at 4.3 GB | make syn-supd SUPD_PARAMS="CARRIERS=4 LANES=16 ROWS=510" |
+The top glue of kb_top maps to no cell, so every path between two units runs straight from one unit into the other. Each half of such a path is timed in its own unit against the 750 ps that the SDC gives the neighbour, but the two halves are not added up, so a path whose halves each use more than their neighbour's 750 ps is not caught (doc/known_issues.rst).
 
-The units of that `make synth` run are below, with every copy counted. The slack is that of one copy timed alone after buffering by gain, and the worst path is given by its start and end groups. `make synth` timed kb_bch and kb_regs itself before it was stopped. The other unit netlists of the run were timed one at a time with syn/synth_timing.tcl and the environment syn/synth.sh sets, and kb_sched comes from `make syn-sched` on the same RTL, whose own elaboration gives 616 fewer cells.
+The table gives the units of `make synth` on the RTL of commit 0d4fe58, with every copy counted. The slack is that of one copy timed alone after buffering by gain, and the worst path is given by its start and end groups.
 
 | unit | copies | cells | area um2 | flops | macros | worst setup slack | worst path |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| kb_txfrm | 4 | 113,080 | 16,674 | 21,952 | 0 | +891.7 ps | tx_enable to s_axis_tready |
-| kb_enc | 4 | 813,704 | 127,592 | 153,984 | 0 | +972.9 ps | tx_enable to m_line_valid |
-| kb_rxsync | 4 | 150,084 | 23,065 | 31,652 | 0 | +977.0 ps | win_clearing to row_valid |
+| kb_txfrm | 4 | 113,180 | 16,683 | 21,952 | 0 | +937.5 ps | tx_enable to tx_block_start |
+| kb_enc | 4 | 813,712 | 127,593 | 153,984 | 0 | +972.9 ps | tx_enable to m_line_valid |
+| kb_rxsync | 4 | 150,104 | 23,075 | 31,652 | 0 | +977.0 ps | win_clearing to row_valid |
 | kb_syn | 4 | 908,192 | 124,368 | 137,168 | 0 | +957.5 ps | flush to syn_last |
-| kb_wmem | 4 | 599,448 | 619,375 | 39,004 | 1,120 | +386.9 ps | row_index to row_ready |
-| kb_out | 4 | 125,900 | 23,326 | 23,188 | 48 | +943.8 ps | rst_n to m_axis_tlast |
-| kb_sched | 1 | 493,249 | 65,199 | 62,013 | 0 | -28.2 ps | win_active to u_arb/g_account[*].remaining |
-| kb_bch | 16 | 194,416 | 21,534 | 7,600 | 0 | +1,252.3 ps | s_syndrome to u_locator.stage1_lin_reg |
-| kb_supd | 1 | 752,923 | 97,021 | 46,338 | 64 | -832.9 ps | win_oldest to u_results.skid_data_reg of a carrier |
-| kb_regs | 1 | 2,432 | 371 | 343 | 0 | +654.0 ps | rx_state to s_apb_prdata |
-| kb_stat | 1 | 11,715 | 2,048 | 3,160 | 0 | +612.4 ps | slots_used to u_slots.g_split.high_plus_reg |
-| top glue | | 64 | 6 | 4 | 0 | | |
+| kb_wmem | 4 | 686,140 | 630,971 | 49,436 | 1,120 | +371.2 ps | row_index to row_ready |
+| kb_out | 4 | 126,868 | 23,424 | 23,188 | 48 | +943.8 ps | rst_n to m_axis_tlast |
+| kb_sched | 1 | 577,900 | 75,836 | 66,133 | 0 | +418.1 ps | win_gen to u_arb/deficit_reg |
+| kb_bch | 16 | 194,400 | 21,534 | 7,600 | 0 | +1,252.3 ps | s_syndrome to u_locator.stage1_lin_reg |
+| kb_supd | 1 | 694,587 | 91,009 | 46,250 | 64 | +279.0 ps | result RAM read data to u_results.skid_count_reg of a carrier (48 levels) |
+| kb_regs | 1 | 2,510 | 376 | 347 | 0 | +676.7 ps | snap_slots to s_apb_prdata |
+| kb_stat | 1 | 11,716 | 2,048 | 3,160 | 0 | +612.4 ps | slots_used to u_slots.g_split.high_plus_reg |
+| top glue | | 0 | 0 | 0 | 0 | | |
+| kb_top | | 4,279,309 | 1,136,917 | 540,870 | 1,232 | +279.0 ps | (worst unit) |
 
-The run mapped every unit in 1 to 25 minutes at up to 1.2 GB per Yosys process, except kb_supd_carrier, which took 73 minutes at 2.4 GB, most of it in abc, while other builds loaded the machine. Elaboration took 2 minutes at 1.3 GB and the statistics 3 minutes at 5.5 GB, the peak of the run. The arrays above 4,096 bits in flops are the three of doc/interface.rst (the two column-parity banks of kb_enc and the two accumulator banks of kb_syn, 16,320 bits each, and the 4,160-bit ingress buffer of kb_rxsync). The timing step started three units at a time and was stopped to finish within the time there was, because kb_sched alone took 48 minutes to time on the loaded machine.
+The 1,232 macros take 554,836 um2 and the standard cells 582,081 um2. The run took 67 minutes of wall time and 6,521 s of CPU time on eight cores with layouts beside it, at a peak of 5.6 GB (the statistics step). Mapping took up to 18 minutes per unit (kb_supd with its carrier slice) at up to 1.6 GB, and timing up to 27 minutes (kb_supd) at 4.4 GB. The flop arrays above 4,096 bits are the three of doc/interface.rst (the two column-parity banks of kb_enc and the two accumulator banks of kb_syn, 16,320 bits each, and the 4,160-bit ingress buffer of kb_rxsync). In kb_supd the flip budget, from the apply stage of a carrier into flip_credit, has +378.7 ps. `make syn-sched`, `make syn-supd`, `make syn-bch` and `make syn-syn` time one unit alone in the same way.
 
 ### Gate level
 
@@ -169,7 +158,9 @@ No top-level test has passed on a netlist. The loopback on the 354-row netlist h
 
 ## Layout
 
-`make pnr` takes each unit of syn/pnr/units.txt alone through the stock OpenROAD flow (syn/pnr/all.sh and syn/pnr/run.sh), one unit at a time, from synthesis to the final report, with syn/config.mk and syn/constraints.sdc. `DESIGN_NAME` picks the unit and `KB_PARAMS` its size. The clock is 2.5 ns, setup and hold are repaired and checked at the slow and fast corners (CORNERS = WC BC), and every input and output has the separate minimum and maximum delays of the SDC (750 ps and 30 ps on the inputs, 750 ps and -20 ps on the outputs). The SDC takes those delays from the clock pin of one register of the unit (`-reference_pin`), because the neighbours sit on the same clock tree: with the ideal clock of synthesis and placement that pin sees the edge at the clock root, and after the clock tree step it sees the insertion delay of each corner, so a port path has the same insertion at both ends. Hold is repaired to 20 ps above zero (`HOLD_SLACK_MARGIN`). Macros are placed with a 2 um halo and joined to the power grid by the platform's macro grid from M4 to M5, and the fake macros have no GDS (`GDS_ALLOW_EMPTY`). `PNR_WORK` sets the work folder, `PNR_UNITS` picks units, and `NUM_CORES` sets the threads of a layout. A layout can go on from its last finished step with `RESUME=1` (for example `RESUME=1 sh syn/pnr/run.sh kb_regs build/pnr/kb_regs`).
+`make pnr` takes each layout row of syn/pnr/units.txt alone through the stock OpenROAD flow (syn/pnr/all.sh and syn/pnr/run.sh), one unit at a time, from synthesis to the final report, with syn/config.mk and syn/constraints.sdc. `DESIGN_NAME` picks the unit and `KB_PARAMS` its size. The clock is 2.5 ns, setup and hold are repaired and checked at the slow and fast corners (CORNERS = WC BC), and every input and output has the separate minimum and maximum delays of the SDC (750 ps and 30 ps on the inputs, 750 ps and -20 ps on the outputs). The SDC takes those delays from the clock pin of one register of the unit (`-reference_pin`), because the neighbours sit on the same clock tree: with the ideal clock of synthesis and placement that pin sees the edge at the clock root, and after the clock tree step it sees the insertion delay of each corner, so a port path has the same insertion at both ends. Hold is repaired to 20 ps above zero (`HOLD_SLACK_MARGIN`). Macros are placed with a 2 um halo and joined to the power grid by the platform's macro grid from M4 to M5, and the fake macros have no GDS (`GDS_ALLOW_EMPTY`). `PNR_WORK` sets the work folder, `PNR_UNITS` picks units, and `NUM_CORES` sets the threads of a layout. A layout can go on from its last finished step with `RESUME=1` (for example `RESUME=1 sh syn/pnr/run.sh kb_regs build/pnr/kb_regs`).
+
+Before any layout starts, `make pnr` checks that syn/pnr/units.txt lays out every unit that kb_top instantiates, either whole or by its parts. A parts row names every module the unit instantiates, each of which needs a row of its own, and it holds only when the unit has no logic of its own (no always block, and no continuous assignment, net declaration or port connection with an operator). The rows that exist are laid out even when this check fails, and `make pnr` then fails at the end. A failed layout does not stop the ones after it, and the run ends by naming the units and the step that failed.
 
 | unit | size in make pnr | reason |
 | --- | --- | --- |
@@ -177,22 +168,27 @@ No top-level test has passed on a netlist. The loopback on the 354-row netlist h
 | kb_stat, kb_out, kb_txfrm, kb_bch | full | below 40,000 cells |
 | kb_rxsync | full | 45,391 cells, just past 40,000, and it does not elaborate below 320 rows |
 | kb_syn, kb_enc | 64 rows per block | 337,442 and 276,122 cells at full size |
-| kb_wmem | 256 rows, 4 lanes | the smallest size at which every array is still a macro (48 fakeram7_128x64, 24 fakeregfile_128x64 and 96 fakeregfile_64x64). At 64 and 128 rows the arrays fall below the macro limit and go to flops. |
 | kb_sched | four carriers, 4 lanes, 8 rows, interval 975, floor 637 | 28,441 cells in the flow's synthesis (527,174 at full size, 42,309 at 16 rows), keeping the four carriers, the full interval and the full-size worst path (win_active to u_arb/deficit_reg) |
-| kb_supd | not laid out | no size under 40,000 cells: one carrier at 4 lanes and 8 rows still maps to 94,098 cells, because the judged results, flips and bank queues per carrier are fixed by kb_defs.vh, so it is timed in synthesis only (make syn-supd) |
+| kb_wmem | by its parts at full size: kb_wmem_ctrl, kb_wmem_flipbank (phase 2 of 4), kb_wmem_synbank and the data RAM wrapper kb_ram_1p (510 bits by 255 rows) | 99,084 cells with 168 macros at 256 rows and 4 lanes and 73,447 at 132 rows and 2 lanes, because its 24 flip banks are fixed in number. The four phases of a flip bank differ in one constant. |
+| kb_supd | by its parts at full size: kb_supd_results, kb_supd_judge, kb_supd_apply, kb_supd_bank (as a lane bank) and kb_supd_flip | 117,173 cells at one carrier, 4 lanes and 8 rows, because the judged results, flips and bank queues per carrier are fixed by kb_defs.vh. A flip bank is kb_supd_bank with four 22-bit sources and no probe. |
 
-`make pnr-report` (syn/pnr/report.py) reads the flow's reports of each unit and prints its cells, area, utilization, worst setup and hold slack at each corner, routed nets and router DRC count. The corner figures come from syn/pnr/corners.tcl, which the flow runs after its final report with the extracted parasitics, and are the worst path over all path groups. The report fails on a missing report or field, a metric that is not a number, an unparsed line, a corner without a constrained path, a router report whose violations disagree with the router's own count, a report older than the step before it (left from an earlier run after a failed resume) or a unit that is not clean.
+A layout of about 45,000 cells takes up to 12.4 GB in detailed routing here, so kb_wmem and kb_supd whole do not fit the 23 GB of this machine at any size, and their parts are laid out instead. The logic of kb_wmem, kb_supd and kb_supd_carrier themselves and kb_supd_derive (which has no clock) are in no layout, so `make pnr` fails its check of the rows (doc/known_issues.rst).
 
-The seven units below are laid out clean at both corners with the committed SDC, one or two layouts at a time with three or four threads (`NUM_CORES`), each on the commit given. The RTL of kb_enc, kb_stat, kb_txfrm, kb_bch and kb_sched is the same at every commit of the table, kb_out is laid out on its present RTL, and kb_regs on RTL that differs from the present only in taking its alarm numbers, flush causes and receive-state value from kb_defs.vh. kb_rxsync, kb_wmem and kb_syn have not been laid out.
+`make pnr-report` (syn/pnr/report.py) reads the flow's reports of each unit and prints its cells, area, utilization, worst setup and hold slack at each corner, routed nets and router DRC count. The corner figures come from syn/pnr/corners.tcl, which the flow runs after its final report with the extracted parasitics. They are the worst path over all path groups, sorted by slack. The report judges each layout against the requirement rather than the SDC: exactly one clock, clk, of 2,500 ps, propagated through the tree; exactly the corners WC and BC, on the slow and fast cell libraries; a separate minimum and maximum delay on every input and output other than clk, read back from the constraints that the timer holds; no finding of `check_setup -verbose` (unconstrained endpoints, unclocked registers, loops); parasitics on every driver that has a load; and every signal net of two or more pins routed, with the resistor network of the extracted parasitics joining all its pins. Timing exceptions in the SDC are listed. The report also fails on a missing report or field, a metric that is not a number, an unparsed line, a router report whose violations disagree with the router's own count, a report older than the step before it, or a layout whose size differs from its row in syn/pnr/units.txt.
 
-| unit | instances | area um2 | utilization | WC setup | WC hold | BC setup | BC hold | nets routed | DRC | run time, peak memory | commit | measured by |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| kb_regs | 5,890 | 636 | 26.8% | +638.4 ps | +42.2 ps | +835.4 ps | +30.1 ps | 7,246 of 7,246 | 0 | 11 min, 5.7 GB | 8bda12b | make pnr PNR_UNITS=kb_regs, make pnr-report |
-| kb_stat | 19,335 | 2,768 | 43.2% | +619.3 ps | +58.8 ps | +1,256.9 ps | +34.1 ps | 18,383 of 18,383 | 0 | 14 min, 6.5 GB | a33e9c3 | make pnr PNR_UNITS=kb_stat, make pnr-report |
-| kb_txfrm | 34,394 | 4,801 | 41.3% | +752.7 ps | +50.4 ps | +909.4 ps | +32.6 ps | 32,788 of 32,788 | 0 | 39 min, 11.0 GB | a33e9c3 | make pnr PNR_UNITS=kb_txfrm, make pnr-report |
-| kb_bch | 15,381 | 1,644 | 40.7% | +978.6 ps | +19.4 ps | +1,403.0 ps | +24.3 ps | 14,739 of 14,739 | 0 | 23 min, 6.1 GB | a33e9c3 | make pnr PNR_UNITS=kb_bch, make pnr-report |
-| kb_enc (64 rows) | 39,572 | 5,248 | 40.9% | +393.5 ps | +38.9 ps | +874.9 ps | +30.6 ps | 37,659 of 37,659 | 0 | 39 min, 12.1 GB | b591cf6 | make pnr PNR_UNITS=kb_enc, make pnr-report |
-| kb_out | 38,074 | 6,625 | 41.6% | +819.1 ps | +45.5 ps | +913.0 ps | +9.5 ps | 37,474 of 37,474 | 0 | 47 min, 13.1 GB | 4ff3681 | make pnr PNR_UNITS=kb_out, make pnr-report |
-| kb_sched (four carriers, 4 lanes, 8 rows) | 44,400 | 5,148 | 41.9% | +173.9 ps | +14.8 ps | +1,033.2 ps | +19.2 ps | 43,556 of 43,556 | 0 | 52 min, 12.3 GB | a33e9c3 | make pnr PNR_UNITS=kb_sched, make pnr-report |
+The units below are laid out with the committed SDC, at most two layouts at a time with two to four threads (`NUM_CORES`), each on the commit given. The first seven were laid out on earlier commits whose RTL of these units differs from the present only in comments and in kb_regs taking its alarm numbers, flush causes and receive-state value from kb_defs.vh, and their reports were written by the corners script of that time, which did not yet check the clock, the corners, the port delays, check_setup, the parasitics or the pin connectivity. They have not been laid out again. The layouts on commit 99d7263 have the RTL of their units as it is now (the one later RTL change is in kb_supd itself) and the file lists that syn/config.mk now gives the parts, and their reports were written again by the present corners script. Their run times are not given, because the machine was shared and routers were paused to keep memory free.
 
+| unit | instances | area um2 | utilization | WC setup | WC hold | BC setup | BC hold | nets routed | DRC | result | run time, peak memory | commit | measured by |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| kb_regs | 5,890 | 636 | 26.8% | +638.4 ps | +42.2 ps | +835.4 ps | +30.1 ps | 7,246 of 7,246 | 0 | clean | 11 min, 5.7 GB | 8bda12b | make pnr PNR_UNITS=kb_regs, make pnr-report |
+| kb_stat | 19,335 | 2,768 | 43.2% | +619.3 ps | +58.8 ps | +1,256.9 ps | +34.1 ps | 18,383 of 18,383 | 0 | clean | 14 min, 6.5 GB | a33e9c3 | make pnr PNR_UNITS=kb_stat, make pnr-report |
+| kb_txfrm | 34,394 | 4,801 | 41.3% | +752.7 ps | +50.4 ps | +909.4 ps | +32.6 ps | 32,788 of 32,788 | 0 | clean | 39 min, 11.0 GB | a33e9c3 | make pnr PNR_UNITS=kb_txfrm, make pnr-report |
+| kb_bch | 15,381 | 1,644 | 40.7% | +978.6 ps | +19.4 ps | +1,403.0 ps | +24.3 ps | 14,739 of 14,739 | 0 | clean | 23 min, 6.1 GB | a33e9c3 | make pnr PNR_UNITS=kb_bch, make pnr-report |
+| kb_enc (64 rows) | 39,572 | 5,248 | 40.9% | +393.5 ps | +38.9 ps | +874.9 ps | +30.6 ps | 37,659 of 37,659 | 0 | clean | 39 min, 12.1 GB | b591cf6 | make pnr PNR_UNITS=kb_enc, make pnr-report |
+| kb_out | 38,074 | 6,625 | 41.6% | +819.1 ps | +45.5 ps | +913.0 ps | +9.5 ps | 37,474 of 37,474 | 0 | clean | 47 min, 13.1 GB | 4ff3681 | make pnr PNR_UNITS=kb_out, make pnr-report |
+| kb_sched (four carriers, 4 lanes, 8 rows) | 44,400 | 5,148 | 41.9% | +173.9 ps | +14.8 ps | +1,033.2 ps | +19.2 ps | 43,556 of 43,556 | 0 | clean | 52 min, 12.3 GB | a33e9c3 | make pnr PNR_UNITS=kb_sched, make pnr-report |
+| kb_syn (64 rows) | 44,772 | 5,621 | 41.2% | +880.7 ps | +37.4 ps | +946.0 ps | +30.2 ps | 42,929 of 42,929 | 0 | clean | 12.4 GB | 99d7263 | make pnr PNR_UNITS=kb_syn, make pnr-report |
+| kb_supd_judge | 15,104 | 1,442 | 50.8% | -255.0 ps | +49.8 ps | +395.0 ps | +39.1 ps | 15,085 of 15,085 | 0 | fails (cand_slot to flip_spend) | 3.9 GB | 99d7263 | make pnr PNR_UNITS=kb_supd_judge, make pnr-report |
+| kb_wmem_flipbank (phase 2) | 7,379 | 2,989 | 41.5% | +426.1 ps | +45.6 ps | +740.9 ps | +22.7 ps | 7,105 of 7,105 | 0 | clean | 3.6 GB | 99d7263 | make pnr PNR_UNITS=kb_wmem_flipbank, make pnr-report |
+| kb_wmem_synbank | 5,608 | 1,739 | 41.6% | +472.0 ps | +66.0 ps | +759.7 ps | +25.1 ps | 5,314 of 5,314 | 0 | clean | 2.6 GB | 99d7263 | make pnr PNR_UNITS=kb_wmem_synbank, make pnr-report |
 The instance counts include the tap cells and the buffers of timing repair. Hold is repaired against the 20 ps margin before routing, and routing and extraction take up to 10.5 ps of it back at the fast corner (kb_out, +9.5 ps) and 5.2 ps at the slow corner (kb_sched, +14.8 ps). kb_regs has 1,978 pins at 20% utilization.
