@@ -15,7 +15,8 @@ Each target below runs in CI, is listed in ``dv/known_failures.txt`` and does no
 Features not yet built
 ----------------------
 
-* ``make pnr`` fails, because kb_wmem and kb_supd are laid out by their parts and some of their logic is in no layout. Laid out whole, kb_wmem maps to 99,084 cells with 168 macros at 256 rows and 4 lanes (73,447 at 132 rows and 2 lanes, because its 24 flip banks are fixed in number), and kb_supd to 117,173 cells at one carrier, 4 lanes and 8 rows, and a layout of 44,772 cells (kb_syn at 64 rows) already takes 12.4 GB in detailed routing, so neither fits the 23 GB of this machine. The parts are laid out alone at full size (syn/pnr/units.txt, README), but the logic of kb_wmem itself (the data-plane RAM decode, the retirement multiplexers and registers and the leave notice), of kb_supd itself (the result stage, the fan-out and the judging backlog) and of kb_supd_carrier itself (the candidates, change bits, result credit and releases), and kb_supd_derive, which has no clock for the SDC, are in no layout. ``make pnr`` reports them and fails.
+* ``make pnr`` fails, because kb_wmem and kb_supd are laid out by their parts and some of their logic is in no layout. Laid out whole, kb_wmem maps to 99,084 cells with 168 macros at 256 rows and 4 lanes (73,447 at 132 rows and 2 lanes, because its 24 flip banks are fixed in number), and kb_supd to 117,173 cells at one carrier, 4 lanes and 8 rows, and layouts of about 45,000 cells (kb_syn at 64 rows, kb_rxsync) already take 12.4 and 14.6 GB in detailed routing, so neither fits the 23 GB of this machine. The parts are laid out alone at full size (syn/pnr/units.txt, README), but the logic of kb_wmem itself (the data-plane RAM decode, the retirement multiplexers and registers and the leave notice), of kb_supd itself (the result stage, the fan-out and the judging backlog) and of kb_supd_carrier itself (the candidates, change bits, result credit and releases), and kb_supd_derive, which has no clock for the SDC, are in no layout. ``make pnr`` reports them and fails.
+* Some parts of kb_supd and kb_wmem have no finished layout, because this machine routes one unit of about 40,000 cells at a time (12 to 15 GB in detailed routing) and the others were stopped to keep memory for it. kb_supd_apply (41,390 cells from the flow's synthesis) was stopped in the first pass of detailed routing at 90% with 21,950 violations and 13.3 GB, kb_supd_results (16 fakeregfile_32x46) in the second pass with 3,809 violations, the data RAM wrapper kb_ram_1p in the first pass at 60% with 229 violations, and kb_supd_bank (as a lane bank) in the first pass at 80% with 351 violations. Whether those four layouts route clean and meet timing is not known.
 * ``make pnr`` takes one row per module, so kb_supd_bank is laid out only as a lane bank (eight 44-bit sources with the probe) and not as a flip bank (four 22-bit sources, no probe), and kb_wmem_flipbank only at phase 2 of its four phases, which differ in one constant of the row address.
 * ``make synth`` times each unit of kb_top alone against the 750 ps port budgets of syn/constraints.sdc. A path between two units is timed in two halves, one in each unit, and the halves are not added up, so a path whose halves each take more than the 750 ps their neighbour is given is not caught. Whether any path between units does so has not been checked.
 * The gate-level checks run at a reduced size only. ``make gl-synth``, ``make gl-reset`` and ``make gl-loop`` take the size of ``GL_PARAMS``, by default one carrier, two lanes and 354 rows with an interval of 975 and a floor of 1,600, and the RTL benches take the same size. kb_rxsync needs at least 320 rows, a block must hold whole client words (the geometry check of kb_txfrm_chk), which 354 is the smallest row count at or above 320 to give, and the floor of one carrier needs two lanes. ``make gl-synth`` on the RTL of commit 75bdaf3 gives 747,253 cells, and ``make gl-reset`` passes on that netlist (compile 3 minutes 40 seconds at 7.7 GB, run 2 minutes 17 seconds at 2.9 GB). The full-size netlist of ``make synth`` (4,165,207 cells, RTL of commit 622c364) remains out of reach for Icarus here. Its compile ran out of 8 GB after 32 seconds, and at about 10 kB per cell it would need about 40 GB, beyond the 23 GB of this machine.

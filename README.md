@@ -172,7 +172,7 @@ Before any layout starts, `make pnr` checks that syn/pnr/units.txt lays out ever
 | kb_wmem | by its parts at full size: kb_wmem_ctrl, kb_wmem_flipbank (phase 2 of 4), kb_wmem_synbank and the data RAM wrapper kb_ram_1p (510 bits by 255 rows) | 99,084 cells with 168 macros at 256 rows and 4 lanes and 73,447 at 132 rows and 2 lanes, because its 24 flip banks are fixed in number. The four phases of a flip bank differ in one constant. |
 | kb_supd | by its parts at full size: kb_supd_results, kb_supd_judge, kb_supd_apply, kb_supd_bank (as a lane bank) and kb_supd_flip | 117,173 cells at one carrier, 4 lanes and 8 rows, because the judged results, flips and bank queues per carrier are fixed by kb_defs.vh. A flip bank is kb_supd_bank with four 22-bit sources and no probe. |
 
-A layout of about 45,000 cells takes up to 12.4 GB in detailed routing here, so kb_wmem and kb_supd whole do not fit the 23 GB of this machine at any size, and their parts are laid out instead. The logic of kb_wmem, kb_supd and kb_supd_carrier themselves and kb_supd_derive (which has no clock) are in no layout, so `make pnr` fails its check of the rows (doc/known_issues.rst).
+A layout of about 45,000 cells takes 12 to 15 GB in detailed routing here (kb_syn at 64 rows 12.4 GB, kb_rxsync 14.6 GB), so kb_wmem and kb_supd whole do not fit the 23 GB of this machine at any size, and their parts are laid out instead. The logic of kb_wmem, kb_supd and kb_supd_carrier themselves and kb_supd_derive (which has no clock) are in no layout, so `make pnr` fails its check of the rows. kb_supd_apply, kb_supd_results, kb_supd_bank and kb_ram_1p have no finished layout, because their routing was stopped to leave memory for the larger layouts, and kb_supd_judge misses timing at its ports (doc/known_issues.rst).
 
 `make pnr-report` (syn/pnr/report.py) reads the flow's reports of each unit and prints its cells, area, utilization, worst setup and hold slack at each corner, routed nets and router DRC count. The corner figures come from syn/pnr/corners.tcl, which the flow runs after its final report with the extracted parasitics. They are the worst path over all path groups, sorted by slack. The report judges each layout against the requirement rather than the SDC: exactly one clock, clk, of 2,500 ps, propagated through the tree; exactly the corners WC and BC, on the slow and fast cell libraries; a separate minimum and maximum delay on every input and output other than clk, read back from the constraints that the timer holds; no finding of `check_setup -verbose` (unconstrained endpoints, unclocked registers, loops); parasitics on every driver that has a load; and every signal net of two or more pins routed, with the resistor network of the extracted parasitics joining all its pins. Timing exceptions in the SDC are listed. The report also fails on a missing report or field, a metric that is not a number, an unparsed line, a router report whose violations disagree with the router's own count, a report older than the step before it, or a layout whose size differs from its row in syn/pnr/units.txt.
 
@@ -187,8 +187,11 @@ The units below are laid out with the committed SDC, at most two layouts at a ti
 | kb_enc (64 rows) | 39,572 | 5,248 | 40.9% | +393.5 ps | +38.9 ps | +874.9 ps | +30.6 ps | 37,659 of 37,659 | 0 | clean | 39 min, 12.1 GB | b591cf6 | make pnr PNR_UNITS=kb_enc, make pnr-report |
 | kb_out | 38,074 | 6,625 | 41.6% | +819.1 ps | +45.5 ps | +913.0 ps | +9.5 ps | 37,474 of 37,474 | 0 | clean | 47 min, 13.1 GB | 4ff3681 | make pnr PNR_UNITS=kb_out, make pnr-report |
 | kb_sched (four carriers, 4 lanes, 8 rows) | 44,400 | 5,148 | 41.9% | +173.9 ps | +14.8 ps | +1,033.2 ps | +19.2 ps | 43,556 of 43,556 | 0 | clean | 52 min, 12.3 GB | a33e9c3 | make pnr PNR_UNITS=kb_sched, make pnr-report |
+| kb_rxsync | 45,178 | 6,503 | 41.2% | +763.6 ps | +68.0 ps | +957.0 ps | +34.3 ps | 43,028 of 43,028 | 0 | clean | 14.6 GB | 99d7263 | make pnr PNR_UNITS=kb_rxsync, make pnr-report |
 | kb_syn (64 rows) | 44,772 | 5,621 | 41.2% | +880.7 ps | +37.4 ps | +946.0 ps | +30.2 ps | 42,929 of 42,929 | 0 | clean | 12.4 GB | 99d7263 | make pnr PNR_UNITS=kb_syn, make pnr-report |
 | kb_supd_judge | 15,104 | 1,442 | 50.8% | -255.0 ps | +49.8 ps | +395.0 ps | +39.1 ps | 15,085 of 15,085 | 0 | fails (cand_slot to flip_spend) | 3.9 GB | 99d7263 | make pnr PNR_UNITS=kb_supd_judge, make pnr-report |
 | kb_wmem_flipbank (phase 2) | 7,379 | 2,989 | 41.5% | +426.1 ps | +45.6 ps | +740.9 ps | +22.7 ps | 7,105 of 7,105 | 0 | clean | 3.6 GB | 99d7263 | make pnr PNR_UNITS=kb_wmem_flipbank, make pnr-report |
 | kb_wmem_synbank | 5,608 | 1,739 | 41.6% | +472.0 ps | +66.0 ps | +759.7 ps | +25.1 ps | 5,314 of 5,314 | 0 | clean | 2.6 GB | 99d7263 | make pnr PNR_UNITS=kb_wmem_synbank, make pnr-report |
+| kb_wmem_ctrl | 1,261 | 154 | 44.9% | +198.8 ps | +64.2 ps | +641.5 ps | +36.9 ps | 1,152 of 1,152 | 0 | clean | 0.9 GB | 99d7263 | make pnr PNR_UNITS=kb_wmem_ctrl, make pnr-report |
+| kb_supd_flip | 696 | 66 | 44.0% | +404.6 ps | +41.4 ps | +1,138.2 ps | +37.4 ps | 631 of 631 | 0 | clean | 0.9 GB | 99d7263 | make pnr PNR_UNITS=kb_supd_flip, make pnr-report |
 The instance counts include the tap cells and the buffers of timing repair. Hold is repaired against the 20 ps margin before routing, and routing and extraction take up to 10.5 ps of it back at the fast corner (kb_out, +9.5 ps) and 5.2 ps at the slow corner (kb_sched, +14.8 ps). kb_regs has 1,978 pins at 20% utilization.
