@@ -135,53 +135,55 @@ def flow_sources(unit):
 
 
 def check_rows(names):
-    """Every unit of kb_top is laid out, whole or by its parts, and each row is of use."""
-    bodies = modules()
+    """Rows of the units named, or of every unit of kb_top, which must then all be laid out,
+    whole or by their parts, with each row of use. Returns the layout rows and the errors."""
     layouts, parts, errors = rows()
-    units = instances(bodies, TOP)
-    if not units:
-        fail("no unit instances found in %s" % TOP)
-    reached = set()
+    if names:
+        errors += ["%s has no layout row in %s" % (name, UNITS) for name in names if name not in layouts]
+        chosen = [name for name in names if name in layouts]
+    else:
+        bodies = modules()
+        units = instances(bodies, TOP)
+        if not units:
+            fail("no unit instances found in %s" % TOP)
+        reached = set()
 
-    def cover(module, parent):
-        reached.add(module)
-        if module in layouts:
-            return
-        if module not in parts:
-            errors.append("%s, instantiated by %s, has no row in %s" % (module, parent, UNITS))
-            return
-        children = instances(bodies, module)
-        listed = set(parts[module])
-        for part in sorted(listed - children):
-            errors.append("%s names %s as a part, which it does not instantiate" % (module, part))
-        for child in sorted(children - listed):
-            errors.append("%s is laid out by its parts, but its part %s is not named" % (module, child))
-        blocks, assigns = own_logic(bodies[module])
-        if blocks or assigns:
-            errors.append("%s is laid out by its parts, but has logic of its own (%d always blocks, "
-                          "%d expressions with operators) that no layout holds" % (module, blocks, assigns))
-        for part in sorted(listed & children):
-            cover(part, module)
+        def cover(module, parent):
+            reached.add(module)
+            if module in layouts:
+                return
+            if module not in parts:
+                errors.append("%s, instantiated by %s, has no row in %s" % (module, parent, UNITS))
+                return
+            children = instances(bodies, module)
+            listed = set(parts[module])
+            for part in sorted(listed - children):
+                errors.append("%s names %s as a part, which it does not instantiate" % (module, part))
+            for child in sorted(children - listed):
+                errors.append("%s is laid out by its parts, but its part %s is not named" % (module, child))
+            blocks, assigns = own_logic(bodies[module])
+            if blocks or assigns:
+                errors.append("%s is laid out by its parts, but has logic of its own (%d always blocks, "
+                              "%d expressions with operators) that no layout holds" % (module, blocks, assigns))
+            for part in sorted(listed & children):
+                cover(part, module)
 
-    for unit in sorted(units):
-        cover(unit, TOP)
-    for unit in sorted(set(layouts) | set(parts)):
-        if unit not in reached:
-            errors.append("%s has a row in %s, but is no unit or part of %s" % (unit, UNITS, TOP))
-    for unit in sorted(set(layouts) & reached):
+        for unit in sorted(units):
+            cover(unit, TOP)
+        for unit in sorted(set(layouts) | set(parts)):
+            if unit not in reached:
+                errors.append("%s has a row in %s, but is no unit or part of %s" % (unit, UNITS, TOP))
+        chosen = [unit for unit in layouts if unit in reached]
+    for unit in chosen:
         sources = flow_sources(unit)
         missing = [source for source in sources if not Path(source).is_file()]
         if not sources or missing:
             errors.append("%s gets no sources from %s%s" % (unit, CONFIG, (": " + " ".join(missing)) if missing else ""))
         elif not any(re.search(r"\bmodule\s+%s\b" % unit, Path(source).read_text()) for source in sources):
             errors.append("the sources that %s gives %s do not declare it" % (CONFIG, unit))
-    # a layout of some units asks only for their rows
-    if names:
-        errors = ["%s has no layout row in %s" % (name, UNITS) for name in names if name not in layouts]
     for error in errors:
         print("pnr: " + error, file=sys.stderr)
-    order = [unit for unit in layouts if unit in reached]
-    return [(unit,) + layouts[unit] for unit in (names or order) if unit in layouts], errors
+    return {unit: layouts[unit] for unit in chosen}, errors
 
 
 # reports of one layout
@@ -449,15 +451,12 @@ def unit_row(work, unit, layouts, notes):
     return row, clean
 
 
-def report(work, units):
+def report(work, layouts):
     header = ["unit", "cells", "area um2", "util %"]
     header += ["%s %s ps" % (corner, check) for corner in CORNERS for check in ("setup", "hold")]
     header += ["nets", "routed", "DRC", "result"]
     table, notes, failed = [], [], False
-    layouts, _, errors = rows()
-    if errors:
-        fail("; ".join(errors))
-    for unit in units:
+    for unit in layouts:
         try:
             row, clean = unit_row(work, unit, layouts, notes)
         except UnitError as error:
@@ -478,7 +477,7 @@ def main():
     arguments = sys.argv[1:]
     if arguments[:1] == ["--rows"]:
         layouts, errors = check_rows(arguments[1:])
-        for unit, utilization, values in layouts:
+        for unit, (utilization, values) in layouts.items():
             print(" ".join([unit, utilization] + values))
         if errors:
             fail("%s does not lay out every unit of %s" % (UNITS, TOP))
@@ -487,7 +486,7 @@ def main():
         fail("usage: report.py work-folder [unit ...] or report.py --rows [unit ...]")
     work = Path(arguments[0])
     layouts, errors = check_rows(arguments[1:])
-    failed = report(work, [row[0] for row in layouts])
+    failed = report(work, layouts)
     sys.exit(1 if failed or errors else 0)
 
 
