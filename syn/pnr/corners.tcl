@@ -15,11 +15,13 @@ foreach corner $::env(CORNERS) {
 }
 
 # clocks
+set clock_sources {}
 foreach clock [all_clocks] {
   set sources {}
   foreach source [get_property $clock sources] {
     lappend sources [get_full_name $source]
   }
+  lappend clock_sources {*}$sources
   puts $report [format "clock %s period %.4f propagated %d sources %s" [get_name $clock] \
     [get_property $clock period] [get_property $clock is_propagated] [join $sources]]
 }
@@ -125,12 +127,6 @@ foreach command [lsort [array names commands]] {
   puts $report "sdc $command $commands($command)"
 }
 
-set clock_sources {}
-foreach clock [all_clocks] {
-  foreach source [get_property $clock sources] {
-    lappend clock_sources [get_full_name $source]
-  }
-}
 foreach {direction ports} [list input [all_inputs] output [all_outputs]] {
   foreach port $ports {
     set name [get_full_name $port]
